@@ -1,0 +1,298 @@
+=======================================
+Mamey-DMC Design Description
+=======================================
+
+1. Structure
+============
+
+The block runs on one clock (``clk``) with one asynchronous active-low reset
+(``rst_n``). ``mdc_top`` holds four port front ends (``mdc_port_fe``, each
+with its address map and read return), one hazard tracker and one QoS arbiter
+per channel, one ``mdc_chan`` per channel, the frequency-change sequencer and
+the register block. ``mdc_chan`` holds the transaction queue (``mdc_txq``),
+the scheduler (``mdc_sched``), the bank timing engine (``mdc_timing``), the
+PHY interface unit (``mdc_phy_if``) and the per-channel maintenance units
+(refresh, power, calibration). The channel count is the top-level parameter
+``NUM_CH`` (2 in this release). No unit assumes it.
+
+Every vector that repeats per channel is packed with channel 0 in the low
+bits (``sig[c*W +: W]``). Vectors that repeat per port are packed likewise
+with port 0 low. Shared widths, opcodes, field positions and register offsets
+are in ``rtl/include/mdc_defs.vh``, ``mdc_tset.vh`` and ``mdc_regmap.vh``.
+
+2. Command slot and the cycle convention
+========================================
+
+The slot register sits in ``mdc_phy_if`` and drives the PHY command port
+directly. A command that the scheduler picks in cycle n is in the slot
+register, and on the PHY command port, in cycle n+1. Every state update in the
+channel (timing counters, bank state, queue hit bits, entry removal, data
+launch and capture) is taken from the slot register, so in cycle n+1 the
+timing counters hold every command up to and including the one of cycle n.
+
+The slot register is broadcast inside the channel as ``slot_*``:
+
+.. list-table:: Slot broadcast
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``slot_valid``
+     - 1
+     - A command is on the PHY port this cycle
+   * - ``slot_op``
+     - 5
+     - Opcode (``MDC_OP_*``)
+   * - ``slot_bank``
+     - 4
+     - Bank
+   * - ``slot_row``
+     - 16
+     - Row (ACT)
+   * - ``slot_col``
+     - 6
+     - Column (RD, WR, MWR)
+   * - ``slot_ap``
+     - 1
+     - Auto-precharge with the column command
+   * - ``slot_mra`` / ``slot_mrop``
+     - 8 / 8
+     - Mode-register address and operand (MRW, MRR)
+   * - ``slot_qidx``
+     - 6
+     - Queue entry of a column command
+   * - ``slot_port`` / ``slot_bslot``
+     - 2 / 7
+     - Port and buffer slot of a column command
+   * - ``slot_maint``
+     - 1
+     - The command came from a maintenance requester
+   * - ``slot_mreq``
+     - 2
+     - Which maintenance requester (``MDC_MREQ_*``)
+
+The scheduler presents the same fields as ``pick_*``, combinationally from its
+second stage, and ``mdc_phy_if`` registers them.
+
+3. Timing engine boundary
+=========================
+
+``mdc_timing`` takes the slot broadcast, the active timing set
+(``tset_active``, packed as in ``mdc_tset.vh``), ``cfg_bank16`` and
+``cfg_refpb_faw``. Its outputs say, in cycle n, whether a command may be in
+the slot register in cycle n+1. They are exact: they account for every
+command up to and including the one in the slot register in cycle n (counters
+for the older ones, the pairwise table for the slot one). The scheduler
+therefore applies no timing correction of its own.
+
+.. list-table:: Timing engine legality outputs
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Command
+   * - ``tm_act_ok``
+     - 16
+     - ACT per bank
+   * - ``tm_rd_ok``
+     - 16
+     - RD per bank (with or without auto-precharge)
+   * - ``tm_wr_ok``
+     - 16
+     - WR per bank
+   * - ``tm_mwr_ok``
+     - 16
+     - MWR per bank
+   * - ``tm_pre_ok``
+     - 16
+     - PRE per bank
+   * - ``tm_refpb_ok``
+     - 16
+     - REFpb per bank
+   * - ``tm_prea_ok``, ``tm_refab_ok``, ``tm_mrw_ok``, ``tm_mrr_ok``
+     - 1 each
+     - Channel commands
+   * - ``tm_pde_ok``, ``tm_pdx_ok``, ``tm_sre_ok``, ``tm_srx_ok``
+     - 1 each
+     - Power-state commands
+   * - ``tm_zqs_ok``, ``tm_zql_ok``
+     - 1 each
+     - ZQ start and latch
+   * - ``tm_idle``
+     - 1
+     - Every counter has expired
+
+The timing engine knows nothing of open rows. Bank state (open row per bank)
+is kept by the scheduler from the slot broadcast.
+
+4. Queue insertion
+==================
+
+The QoS arbiter of a channel inserts at most one chunk per cycle into the
+transaction queue. An insertion is never refused: the arbiter only inserts
+what the queue's admission flags allow.
+
+.. list-table:: Arbiter to queue
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``ins_valid``
+     - 1
+     - Insert a chunk this cycle
+   * - ``ins_write``
+     - 1
+     - 1 for a write chunk
+   * - ``ins_port``
+     - 2
+     - Source port
+   * - ``ins_bslot``
+     - 7
+     - Read-buffer or write-buffer slot of the chunk
+   * - ``ins_bank`` / ``ins_row`` / ``ins_col``
+     - 4 / 16 / 6
+     - Channel address
+   * - ``ins_masked``
+     - 1
+     - Write with at least one byte strobe clear (issued as MWR)
+   * - ``txq_acc_rd``
+     - 1
+     - A read that is not urgent may be inserted this cycle
+   * - ``txq_acc_urg``
+     - 1
+     - An urgent display read may be inserted this cycle
+   * - ``txq_acc_wr``
+     - 1
+     - A write may be inserted this cycle
+
+A read from port 2 is urgent while ``urgent_active`` is high, which the top
+level derives from the port's urgency input and ``SCHED1.URG_LEVEL``.
+
+5. Port side to channel
+=======================
+
+Each port front end offers chunks to the hazard tracker of the chunk's
+channel, one read and one write chunk per port and channel at a time. The
+tracker accepts at most one read and one write per channel per cycle, across
+ports.
+
+.. list-table:: Front end to hazard tracker, per port and channel
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``fe_rd_valid`` / ``fe_rd_ready``
+     - 1 / 1
+     - Read chunk handshake
+   * - ``fe_rd_bslot``
+     - 7
+     - Read-buffer slot allocated at split
+   * - ``fe_rd_bank`` / ``fe_rd_row`` / ``fe_rd_col``
+     - 4 / 16 / 6
+     - Channel address
+   * - ``fe_wr_valid`` / ``fe_wr_ready``
+     - 1 / 1
+     - Write chunk handshake, offered once the chunk's data is complete
+   * - ``fe_wr_bslot``
+     - 7
+     - Write-buffer slot
+   * - ``fe_wr_bank`` / ``fe_wr_row`` / ``fe_wr_col``
+     - 4 / 16 / 6
+     - Channel address
+   * - ``fe_wr_masked``
+     - 1
+     - At least one strobe clear
+
+A write chunk has entered its pool in the cycle of its ``fe_wr_valid`` and
+``fe_wr_ready`` handshake. The front end counts these for the early write
+response.
+
+The write buffer is read by the PHY interface unit at launch. The read data
+arrives exactly ``MDC_WB_RD_LAT`` (2) cycles after the request, and the slot
+is free for reuse from the cycle after the request.
+
+.. list-table:: Write-buffer read, per channel
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``wb_rd_valid``
+     - 1
+     - Read request
+   * - ``wb_rd_port`` / ``wb_rd_bslot``
+     - 2 / 7
+     - Port and slot
+   * - ``wb_rd_data``
+     - 256
+     - Chunk data, byte 0 in the low bits, two cycles later
+   * - ``wb_rd_strb``
+     - 32
+     - Byte strobes, 1 for a byte to write
+
+Read data is written into the read buffer of the destination port as a whole
+chunk once both beats have been captured.
+
+.. list-table:: Read-buffer write, per channel
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``rb_wr_valid``
+     - 1
+     - Write one chunk
+   * - ``rb_wr_port`` / ``rb_wr_bslot``
+     - 2 / 7
+     - Destination port and slot
+   * - ``rb_wr_data``
+     - 256
+     - Chunk data, beat 0 in the low half
+   * - ``rb_wr_err``
+     - 1
+     - The chunk is answered with SLVERR
+
+6. Maintenance requests
+=======================
+
+The scheduler has ``MDC_NUM_MREQ`` (4) maintenance request inputs, in fixed
+priority order refresh, calibration, power and sequencer. A requester holds
+its request until it sees ``mreq_grant`` and then changes or drops it in the
+next cycle.
+
+.. list-table:: Maintenance request, per requester
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mreq_valid``
+     - 1
+     - Request pending
+   * - ``mreq_op``
+     - 5
+     - Opcode (PRE, PREA, REFAB, REFPB, MRW, MRR, PDE, PDX, SRE, SRX, ZQS, ZQL)
+   * - ``mreq_bank``
+     - 4
+     - Bank of PRE and REFPB
+   * - ``mreq_mra`` / ``mreq_mrop``
+     - 8 / 8
+     - Mode-register address and operand
+   * - ``mreq_force``
+     - 1
+     - Deadline reached: column commands and ACTs to ``mreq_banks`` are masked
+       and a PRE or PREA ignores the row-hit rule
+   * - ``mreq_banks``
+     - 16
+     - Target banks of the request
+   * - ``mreq_grant``
+     - 1
+     - Picked this cycle, in the slot register next cycle
+
+``sched_hold`` stops new traffic commands (ACT, PRE, RD, WR, MWR from queue
+entries) while maintenance commands still issue. The scheduler reports
+``sched_bank_open`` (16 bits, from its bank-state table), ``txq_empty`` and
+``txq_count``.

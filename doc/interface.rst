@@ -1,0 +1,1789 @@
+=====================================
+Mamey-DMC Interface Specification
+=====================================
+
+1. Overview and parameters
+==========================
+
+Mamey-DMC is a two-channel LPDDR5-class memory controller. It has four AXI4
+slave ports, one APB4 register port, one command-level PHY interface per
+channel and one clock-manager handshake. Each channel is 16 bits wide on the
+device side and moves 16 bytes per controller cycle, so a BL16 burst of 32
+bytes takes two cycles on the 128-bit PHY data path. That 32-byte burst is
+the unit of work inside the block and is called a chunk.
+
+Every AXI transaction is split into chunks. Each chunk is mapped to a channel,
+bank, row and column, ordered against other chunks to the same address, and
+scheduled as device commands on the command slot of its channel. The
+controller owns the command timing and the PHY owns the CA pin encoding. All
+timing values and mode-register contents come from four software-loaded timing
+sets, one per frequency set point.
+
+This specification describes the complete block. The RTL of some units may be
+absent from a given release, and the README lists which.
+
+1.1 Parameters
+--------------
+
+The top level has one parameter. Every port that repeats per channel is a
+packed vector with channel 0 in the low bits (``phy_cmd_bank[c*4 +: 4]`` is
+the bank of channel c).
+
+======== ======= ==========================================================
+Name     Value   Meaning
+======== ======= ==========================================================
+NUM_CH   2       Number of channels. Per-channel vectors are NUM_CH wide.
+======== ======= ==========================================================
+
+The block-wide sizes below are fixed.
+
+=============================== ======= ======================================
+Quantity                        Value   Note
+=============================== ======= ======================================
+AXI ID width                    6       Every port, read and write
+AXI address width               32      Byte address
+APB address width               12      Byte address, word aligned
+Frequency set points            4       Timing sets 0 to 3
+Chunk size                      32      Bytes, one BL16 burst
+PHY data width                  128     Bits per beat, two beats a chunk
+PHY write mask width            16      One bit per byte of a beat
+Banks per channel               16      4 bank groups of 4 banks
+Row bits                        13-16   Programmed, see section 9
+Column bits                     6       Chunk index within a 2 KB row
+Transaction queue               48      Entries per channel
+Write pool                      68      Pending write chunks per channel
+=============================== ======= ======================================
+
+1.2 Port sizes
+--------------
+
+The four AXI ports have the sizes below. A transaction slot is held from
+address acceptance until the last response beat. Each port has one read
+buffer and one write buffer per channel, and their sizes count chunks.
+
+====== ================== ====== ===== ====== ====== ======== ========
+Port   Master             Data   Data  Read   Write  Read     Write
+                          bits   bytes slots  slots  buffer   buffer
+====== ================== ====== ===== ====== ====== ======== ========
+0      CPU cluster        128    16    32     16     48       16
+1      NPU                256    32    32     16     128      32
+2      Camera, display    128    16    32     16     48       16
+3      Audio island       64     8     8      4      16       4
+====== ================== ====== ===== ====== ====== ======== ========
+
+Port 2 also carries a 2-bit display urgency input (``axi2_urgency``).
+
+2. Top-level ports
+==================
+
+Signals are listed per interface. Directions are seen from the block.
+
+2.1 Clock, reset and interrupt
+------------------------------
+
+The global signals are listed below.
+
+=========== ===== ====== ====================================================
+Name        Dir   Width  Meaning
+=========== ===== ====== ====================================================
+clk         in    1      Controller clock, up to 600 MHz
+rst_n       in    1      Asynchronous active-low reset, released synchronously to clk
+irq         out   1      Interrupt, high while any enabled IRQ_STATUS bit is set
+=========== ===== ====== ====================================================
+
+2.2 AXI4 ports
+--------------
+
+Each port n (0 to 3) has the signals below under the prefix ``axi<n>_``. The
+data width is 128 bits on ports 0 and 2, 256 bits on port 1 and 64 bits on
+port 3, and the strobe width is one eighth of it.
+
+============ ===== =============== =============================================
+Name         Dir   Width           Meaning
+============ ===== =============== =============================================
+awid         in    6               Write transaction ID
+awaddr       in    32              Write start address
+awlen        in    8               Beats minus one
+awsize       in    3               Bytes per beat, log2
+awburst      in    2               FIXED (0), INCR (1), WRAP (2)
+awlock       in    1               Ignored
+awcache      in    4               Ignored
+awprot       in    3               Ignored
+awqos        in    4               Ignored
+awvalid      in    1               Write address valid
+awready      out   1               Write address ready
+wdata        in    128/256/128/64  Write data, byte lanes as in AXI4
+wstrb        in    16/32/16/8      Write strobes, one per byte lane
+wlast        in    1               Last write beat
+wvalid       in    1               Write data valid
+wready       out   1               Write data ready
+bid          out   6               Response ID
+bresp        out   2               OKAY (0), SLVERR (2) or DECERR (3)
+bvalid       out   1               Response valid
+bready       in    1               Response ready
+arid         in    6               Read transaction ID
+araddr       in    32              Read start address
+arlen        in    8               Beats minus one
+arsize       in    3               Bytes per beat, log2
+arburst      in    2               FIXED (0), INCR (1), WRAP (2)
+arlock       in    1               Ignored
+arcache      in    4               Ignored
+arprot       in    3               Ignored
+arqos        in    4               Ignored
+arvalid      in    1               Read address valid
+arready      out   1               Read address ready
+rid          out   6               Read data ID
+rdata        out   128/256/128/64  Read data, byte lanes as in AXI4
+rresp        out   2               OKAY (0), SLVERR (2) or DECERR (3), per beat
+rlast        out   1               Last beat of the transaction
+rvalid       out   1               Read data valid
+rready       in    1               Read data ready
+============ ===== =============== =============================================
+
+Port 2 has one more input.
+
+============== ===== ====== ===================================================
+Name           Dir   Width  Meaning
+============== ===== ====== ===================================================
+axi2_urgency   in    2      Display urgency level, 0 (none) to 3 (highest)
+============== ===== ====== ===================================================
+
+2.3 APB4 register port
+----------------------
+
+The register port is a standard APB4 completer.
+
+=============== ===== ====== ==================================================
+Name            Dir   Width  Meaning
+=============== ===== ====== ==================================================
+apb_psel        in    1      Select
+apb_penable     in    1      Access phase
+apb_pwrite      in    1      1 for a write
+apb_paddr       in    12     Byte address, bits [1:0] are ignored
+apb_pwdata      in    32     Write data
+apb_pstrb       in    4      Byte strobes of a write
+apb_pprot       in    3      Protection, bit 0 (privileged) is checked on writes
+apb_prdata      out   32     Read data, valid in the completing access phase
+apb_pready      out   1      High in the access phase that completes
+apb_pslverr     out   1      Error, valid with apb_pready
+=============== ===== ====== ==================================================
+
+2.4 PHY interface
+-----------------
+
+Every signal below is per channel, packed with channel 0 low. The width given
+is that of one channel.
+
+================ ===== ====== ================================================
+Name             Dir   Width  Meaning
+================ ===== ====== ================================================
+phy_cmd_valid    out   1      A command is in the slot this cycle
+phy_cmd_op       out   5      Opcode, see section 4.1
+phy_cmd_bank     out   4      Bank
+phy_cmd_row      out   16     Row
+phy_cmd_col      out   6      Column (chunk within the row)
+phy_cmd_ap       out   1      Auto-precharge with a column command
+phy_cmd_mra      out   8      Mode-register address
+phy_cmd_mrop     out   8      Mode-register operand
+phy_wr_valid     out   1      A write beat is on phy_wr_data
+phy_wr_data      out   128    Write beat, byte 0 in bits [7:0]
+phy_wr_mask      out   16     Byte mask of the beat, 1 = byte not written
+phy_rd_valid     in    1      A read beat is on phy_rd_data
+phy_rd_data      in    128    Read beat, byte 0 in bits [7:0]
+phy_freq_req     out   1      Frequency-change request
+phy_freq_fsp     out   2      Target set point, stable while phy_freq_req is high
+phy_freq_ack     in    1      Frequency-change acknowledge
+phy_upd_req      in    1      PHY update request
+phy_upd_ack      out   1      PHY update acknowledge, no command while high
+phy_train_req    in    1      Retraining request from the PHY
+phy_train_start  out   1      Retraining window open, no command while high
+phy_train_done   in    1      Retraining finished
+================ ===== ====== ================================================
+
+2.5 Clock manager
+-----------------
+
+The clock manager has one handshake for both channels.
+
+=========== ===== ====== ======================================================
+Name        Dir   Width  Meaning
+=========== ===== ====== ======================================================
+clkm_req    out   1      Clock change request
+clkm_fsp    out   2      Target set point, stable while clkm_req is high
+clkm_ack    in    1      The clock runs at the period of clkm_fsp
+=========== ===== ====== ======================================================
+
+3. Clock and reset
+==================
+
+The whole block runs on ``clk``. There is one clock domain, so a reset always
+resets the whole block. The clock manager changes the period of ``clk`` at a
+set-point switch, and every timing value is counted in cycles of the set point
+that is active. The PHY, the clock manager and the devices are outside the
+block and are not reset by ``rst_n``.
+
+``rst_n`` is asserted asynchronously and must be released synchronously to
+``clk``. A reset clears every queue, table, buffer pointer and state machine.
+Outstanding AXI transactions are lost without a response, so every AXI master
+must be reset together with the block. Register fields return to the reset
+values of section 6.
+
+The outputs are held as follows while ``rst_n`` is low.
+
+========================================== ===================================
+Outputs                                    Value during reset
+========================================== ===================================
+Every AXI ``*ready`` and ``*valid`` output 0
+apb_pready, apb_pslverr                    0
+phy_cmd_valid, phy_wr_valid                0
+phy_freq_req, phy_upd_ack, phy_train_start 0
+clkm_req                                   0
+irq                                        0
+========================================== ===================================
+
+The first cycle in which ``rst_n`` is high is the first cycle after reset. In
+that cycle the block behaves as follows:
+
+- APB accesses complete normally and read the reset values.
+- ``arready`` and ``awready`` of every port are high, so an address can be
+  accepted in the first cycle. ``wready`` follows the acceptance of the
+  matching AW.
+- Accepted requests are split and held in the queues, but no device command
+  issues until STATUS.INIT_DONE is set (section 14). Write responses follow
+  the normal rule of section 7.5 and can therefore be sent before INIT_DONE.
+- Read data (``phy_rd_valid``) is ignored until INIT_DONE is set, because no
+  read can be outstanding before then. Data of reads issued before a reset
+  must have been returned by the PHY before INIT_DONE, or it is treated as
+  data with nothing expected (section 4.4).
+
+A reset does not preserve refresh timing. The refresh deadlines of section 12
+restart when refresh is enabled after INIT_DONE, and every bank counts as
+refreshed at that point.
+
+4. PHY interface protocol
+=========================
+
+4.1 Command slot
+----------------
+
+Each channel has one command slot per cycle. A command at cycle n is the
+command on ``phy_cmd_*`` in a cycle n in which ``phy_cmd_valid`` is high. This
+cycle convention is used throughout the specification. NOP is never sent with
+``phy_cmd_valid`` high, and opcodes 17 to 31 are not used.
+
+The opcodes and the slot fields that each one uses are listed below. Fields
+that are not listed for an opcode carry no meaning, and a checker must not
+rely on their value.
+
+======= ====== ======================================== =======================
+Opcode  Value  Command                                  Fields used
+======= ====== ======================================== =======================
+NOP     0      No command (only with phy_cmd_valid low) none
+ACT     1      Activate a row                           bank, row
+RD      2      Read one chunk                           bank, col, ap
+WR      3      Write one chunk, every byte              bank, col, ap
+MWR     4      Masked write of one chunk                bank, col, ap
+PRE     5      Precharge one bank                       bank
+PREA    6      Precharge every bank                     none
+REFAB   7      All-bank refresh                         none
+REFPB   8      Per-bank refresh of bank and bank ^ 8    bank
+MRW     9      Mode-register write                      mra, mrop
+MRR     10     Mode-register read                       mra
+PDE     11     Power-down entry                         none
+PDX     12     Power-down exit                          none
+SRE     13     Self-refresh entry                       none
+SRX     14     Self-refresh exit                        none
+ZQS     15     ZQ calibration start                     none
+ZQL     16     ZQ calibration latch                     none
+======= ====== ======================================== =======================
+
+The column is the index of the chunk within the open row (a row holds 64
+chunks, or 2 KB). A column command has no row field and always addresses the
+row that is open in its bank. The auto-precharge bit (``phy_cmd_ap``) closes
+the bank with the column command, and no PRE follows it.
+
+The controller keeps the device bank state consistent as follows:
+
+- ACT is sent only to a closed bank. RD, WR and MWR are sent only to an open
+  bank. PRE is sent only to an open bank, and PREA at any time.
+- REFAB, PDE, SRE and MRW are sent only while every bank is closed. REFPB is
+  sent only while both banks of its pair are closed.
+- Between PDE and PDX, and between SRE and SRX, no other command is sent.
+- A bank counts as closed from the cycle of the PRE, PREA or auto-precharge
+  column command that closes it. The spacing that must follow is given by the
+  timing rules of section 5.3.
+
+4.2 Write data
+--------------
+
+A WR or MWR at cycle n drives ``phy_wr_valid`` high in cycles n+WDLY and
+n+WDLY+1, where WDLY is the write-data delay of the active timing set. Beat 0
+carries chunk bytes 0 to 15 and beat 1 carries bytes 16 to 31, with the lowest
+byte in bits [7:0]. Bit i of ``phy_wr_mask`` is 1 when byte i of the beat must
+not be written. A WR has every mask bit at 0. The data bits of a masked byte
+carry no meaning. ``phy_wr_valid`` is low in every other cycle.
+
+The smallest supported write-data delay is 4 cycles (``TS_WDLY_MIN``). A set
+with a smaller WDLY is a programming error and its write timing is not
+specified.
+
+4.3 Read data
+-------------
+
+An RD or MRR at cycle n expects beat 0 on ``phy_rd_valid`` at cycle n+RDLY+k,
+where 0 <= k <= RWIN, and beat 1 in the cycle right after beat 0. RDLY and
+RWIN come from the active timing set. The cycles n+RDLY to n+RDLY+RWIN are the
+read window of that command. The PHY returns bursts in command order and
+carries no tag. For an MRR the 8-bit operand is in bits [7:0] of beat 0, and
+the rest of the burst is ignored. Beat 0 of a chunk read holds bytes 0 to 15.
+
+The controller keeps consecutive RD and MRR commands of a channel at least
+RWIN+1 cycles apart, so read windows never overlap. A dropped burst can
+therefore never be taken for the burst of the next read. This spacing is part
+of the timing rules of section 5.3.
+
+4.4 Out-of-step recovery
+------------------------
+
+Read capture is out of step when one of the following happens on a channel:
+
+- ``phy_rd_valid`` is high while no read is expected, either because no RD
+  or MRR is outstanding or because the window of the oldest outstanding one
+  has not opened yet.
+- The window of the oldest outstanding read ends with no beat 0.
+- Beat 0 is not followed by beat 1 in the next cycle.
+
+In the cycle after detection the channel does the following:
+
+1. It stops issuing RD and MRR. Other commands continue under the normal
+   rules.
+2. It answers every read that is outstanding at detection, and every RD or MRR
+   issued up to one cycle after detection, with an error. A port read gets
+   SLVERR with data 0 on the beats of that chunk. An MRR result is discarded.
+3. It sets IRQ_STATUS.OOS_CHn and STATUS.OOS[n] and counts one event in the
+   channel OOS counter.
+4. It discards all read data until recovery ends. Any MR4 result of that
+   period is ignored.
+
+Recovery ends at the first cycle at which PHY_CFG.MAX_PHY_LAT cycles have
+passed since the end of the last open read window and since the last cycle
+with ``phy_rd_valid`` high. STATUS.OOS[n] then clears. When
+PHY_CFG.AUTO_RETRAIN is 1 the channel then runs a retraining (section 4.8)
+before it issues RD or MRR again. Otherwise RD and MRR resume at once. Data
+that arrives during recovery does not start a second event.
+
+4.5 Frequency-change handshake
+------------------------------
+
+Every handshake of the PHY and clock-manager interfaces is a four-phase level
+handshake. The requester raises its request, the responder raises its
+acknowledge, the requester drops the request and the responder then drops the
+acknowledge. A request is not raised again until the acknowledge of the
+previous one is low.
+
+For a frequency change the controller raises ``phy_freq_req`` of both
+channels in the same cycle, with ``phy_freq_fsp`` holding the target set point
+(0 to 3). ``phy_freq_fsp`` is stable from the rise of the request until the
+acknowledge falls. The PHY raises ``phy_freq_ack`` once it has moved to the
+read and write latencies of that set point. The controller drops the request
+once it sees the acknowledge, and the PHY then drops the acknowledge. No
+command is on the slot of a channel while its ``phy_freq_req`` or
+``phy_freq_ack`` is high. Section 13 gives the place of
+this handshake in the switch.
+
+4.6 Clock-manager handshake
+---------------------------
+
+After both PHY handshakes have completed, the controller raises ``clkm_req``
+with ``clkm_fsp`` holding the target set point, stable until ``clkm_ack``
+falls. The clock manager raises ``clkm_ack`` once ``clk`` runs at the period
+of that set point. The controller then drops ``clkm_req`` and the clock
+manager drops ``clkm_ack``. No command is on either slot during this
+handshake. The clock may change its period at any time between the rise of
+``clkm_req`` and the rise of ``clkm_ack``, and it must keep every cycle
+at least as long as the shorter of the two periods.
+
+4.7 PHY update handshake
+------------------------
+
+The PHY requests an update window by raising ``phy_upd_req`` and holds it high
+until its update is done. The channel then does the following:
+
+1. It leaves power-down or self-refresh if it is in one of them.
+2. It stops issuing traffic commands and waits until every issued write beat
+   has been sent and every outstanding read has been returned.
+3. It issues refreshes until the postponement headroom covers MAINT_WIN.UPD_WIN
+   (section 12.4).
+4. It raises ``phy_upd_ack``. No command is sent while ``phy_upd_ack`` is high.
+5. When ``phy_upd_req`` falls, it drops ``phy_upd_ack`` and resumes.
+
+An update requested during a set-point switch, during initialization or during
+a retraining of the same channel waits until that has finished.
+
+4.8 Retraining handshake
+------------------------
+
+A retraining of a channel is started for any of the following causes:
+
+- The PHY raises ``phy_train_req``. This is served whatever CTRL.TRAIN_EN
+  holds.
+- The periodic retraining interval of CAL1 expires and CTRL.TRAIN_EN is 1
+  (section 16).
+- An out-of-step recovery ends and PHY_CFG.AUTO_RETRAIN is 1.
+- A set-point switch has swapped the timing set and CTRL.TRAIN_EN is 1
+  (section 13).
+
+The channel leaves power-down or self-refresh, stops traffic, waits for its
+in-flight data as for an update, restores refresh headroom for
+MAINT_WIN.TRAIN_WIN, issues PREA if any bank is open, and waits until every
+timing constraint of the commands already issued has expired. It then raises
+``phy_train_start``. The PHY raises ``phy_train_done`` when it has finished,
+the controller drops ``phy_train_start``, and the PHY drops
+``phy_train_done``. No command is sent while ``phy_train_start`` is high.
+
+The PHY holds ``phy_train_req`` high until it sees ``phy_train_start`` and
+drops it before it raises ``phy_train_done``. Causes that are pending
+together are served by one retraining. A retraining that becomes due during a
+set-point switch waits until the switch has finished, except the one that is
+part of the switch. STATUS.TRAIN_BUSY[n] is high from the start of the
+preparation until ``phy_train_start`` falls, and IRQ_STATUS.TRAIN_DONE is set
+in the cycle ``phy_train_start`` falls.
+
+5. Timing sets and timing rules
+===============================
+
+5.1 Timing-set layout
+---------------------
+
+A timing set is 32 words of 32 bits. Words 0 to 15 hold the timing values and
+travel inside the block as one 512-bit bus, with word w in bits 32*w+31 to
+32*w. Words 16 to 31 hold the mode-register table. Every timing value is in
+cycles of the set point that the set belongs to, except where the table gives
+another unit. Bits that are not listed are reserved, read as 0 and ignore
+writes.
+
+The fields of words 0 to 15 are listed below. The names are those of the
+register header (``MDC_TS_<name>_SHIFT``) and of the RTL field positions
+(``TS_<name>_LSB``).
+
+====== ======= ========= =====================================================
+Word   Bits    Name      Meaning
+====== ======= ========= =====================================================
+0      7:0     TRCD      tRCD, ACT to column command, same bank
+0      15:8    TRAS      tRAS, ACT to PRE, same bank
+0      23:16   TRC       tRC, ACT to ACT, same bank
+0      31:24   TRPPB     tRPpb, PRE to ACT, same bank
+1      7:0     TRPAB     tRPab, PREA to ACT
+1      15:8    TRRD      tRRD, ACT to ACT, other bank
+1      23:16   TFAW      tFAW, four-activate window
+1      31:24   TPPD      tPPD, precharge to precharge
+2      7:0     TCCDL     tCCD_L, column to column, same bank group
+2      15:8    TCCDS     tCCD_S, column to column, other bank group
+2      23:16   TCCDMW    tCCDMW, WR or MWR to MWR, same bank
+2      31:24   TRTW      tRTW, RD to WR or MWR
+3      7:0     TWTRL     tWTR_L, write to RD, same bank group
+3      15:8    TWTRS     tWTR_S, write to RD, other bank group
+3      23:16   TRTP      tRTP, RD to PRE, same bank
+3      31:24   TWTP      tWTP, write command to PRE, same bank
+4      7:0     TRDAACT   tRDA_ACT, RD with auto-precharge to ACT
+4      15:8    TWRAACT   tWRA_ACT, write with auto-precharge to ACT
+4      23:16   TMRW      tMRW, mode-register command to mode-register command
+4      31:24   TMRD      tMRD, mode-register command to other command
+5      11:0    TRFCAB    tRFCab, REFAB to any command
+5      27:16   TRFCPB    tRFCpb, REFPB to ACT of its pair and to REFAB
+6      7:0     TPBR2PBR  tpbR2pbR, REFPB to REFPB
+6      15:8    TPBR2ACT  tpbR2act, REFPB to ACT of another bank
+7      7:0     TXP       tXP, PDX to any command
+7      15:8    TCKE      tCKE, PDE to PDX
+7      23:16   TSR       tSR, SRE to SRX
+8      11:0    TXSR      tXSR, SRX to any command
+8      23:16   TZQLAT    tZQLAT, ZQL to any command
+9      11:0    TZQCAL    tZQCAL, ZQS to ZQL
+9      27:16   TFC       tFC, timing-set swap to the first command (section 13)
+10     5:0     WDLY      Write-data delay, WR or MWR to beat 0, at least 4
+10     13:8    RDLY      Read latency, RD or MRR to the start of the window
+10     19:16   RWIN      Read window length minus one
+11     1:0     CAACT     CA occupancy of ACT
+11     3:2     CACOL     CA occupancy of RD, WR and MWR
+11     5:4     CAPRE     CA occupancy of PRE and PREA
+11     7:6     CAREF     CA occupancy of REFAB and REFPB
+11     9:8     CAMR      CA occupancy of MRW and MRR
+11     11:10   CAOTH     CA occupancy of PDE, PDX, SRE, SRX, ZQS and ZQL
+12     11:0    TICK      Refresh tick period in cycles (0 acts as 1)
+12     27:16   REFIAB    All-bank refresh interval in ticks
+13     11:0    REFIPB    Per-bank refresh interval in ticks
+14     none    reserved  Reads as 0, writes are ignored
+15     4:0     MRCNT     Number of mode-register entries used, 0 to 16
+====== ======= ========= =====================================================
+
+Each of words 16 to 31 holds one entry of the mode-register table (word 16+i
+is entry i). Entries 0 to MRCNT-1 are written in order by initialization and
+by a switch (sections 13 and 14), and an MRCNT above 16 acts as 16.
+
+====== ======= ========= =====================================================
+Word   Bits    Name      Meaning
+====== ======= ========= =====================================================
+16+i   7:0     MR_OP     Operand of entry i
+16+i   15:8    MR_ADDR   Mode-register address of entry i
+====== ======= ========= =====================================================
+
+The CA occupancy fields give the command-bus cycles that a command takes at
+the PHY. A value of 0 counts as 1, and ACT normally takes 2. Software must set
+TICK so that one tick lasts the same time at every set point, because refresh
+and calibration intervals count ticks across switches.
+
+5.2 Conventions of the rules
+----------------------------
+
+A rule "A to B: t" between a command A at cycle a and a later command B
+requires B's cycle to be at least a+t. Values 0 and 1 impose nothing beyond
+one command per cycle. Every value is taken from the active timing set and
+counted in its cycles. Every rule applies to every pair of commands on one
+channel. The two channels are independent.
+
+Bank b is in bank group b[3:2] (4 groups of 4 banks). With CTRL.BANK16 set the
+device has 16 banks and no bank groups. The _S values then apply between every
+pair of banks and the _L values are unused.
+
+A REFPB to bank b refreshes banks b and b^8, which form a bank pair. Both banks
+must be closed, and both take the constraints of the REFPB. In the table, a
+"same bank" rule with REFPB on either side applies to both banks of the pair.
+With CTRL.REFPB_FAW set, a REFPB counts as an ACT for tFAW and for tRRD, both
+as the earlier and as the later command.
+
+5.3 Timing rules
+----------------
+
+The rules below are normative. The device model checks every one of them
+except the last, which is a rule of the controller and is checked at the PHY.
+
+=================================== ================ =================================
+A to B                              Scope            Minimum spacing
+=================================== ================ =================================
+ACT to RD, WR, MWR                  same bank        tRCD
+ACT to PRE                          same bank        tRAS
+ACT to ACT                          same bank        tRC
+ACT to ACT                          other bank       tRRD
+ACT to ACT, four-activate           channel          tFAW from the 4th most recent ACT
+PRE to ACT                          same bank        tRPpb
+PREA to ACT                         any bank         tRPab
+PRE to REFPB                        same bank        tRPpb
+PRE to REFAB                        any bank         tRPpb
+PREA to REFAB, REFPB                channel          tRPab
+PRE, PREA to PRE, PREA              any bank         tPPD
+RD to RD                            same bank group  tCCD_L
+RD to RD                            other bank group tCCD_S
+WR, MWR to WR, MWR                  same bank group  tCCD_L
+WR, MWR to WR, MWR                  other bank group tCCD_S
+WR, MWR to MWR                      same bank        tCCDMW, in addition
+RD to WR, MWR                       any bank         tRTW
+WR, MWR to RD                       same bank group  tWTR_L
+WR, MWR to RD                       other bank group tWTR_S
+RD to PRE, PREA                     same bank        tRTP
+WR, MWR to PRE, PREA                same bank        tWTP
+RD with AP to ACT, REFPB            same bank        tRDA_ACT
+RD with AP to REFAB, PRE, PREA      its bank         tRDA_ACT
+WR, MWR with AP to ACT, REFPB       same bank        tWRA_ACT
+WR, MWR with AP to REFAB, PRE, PREA its bank         tWRA_ACT
+Any command to any command          channel          CA occupancy of A
+MRW, MRR to MRW, MRR                channel          tMRW
+MRW, MRR to any other command       channel          tMRD
+REFAB to any command                channel          tRFCab
+REFPB to ACT                        same bank        tRFCpb
+REFPB to REFAB                      channel          tRFCpb
+REFPB to REFPB                      channel          tpbR2pbR
+REFPB to ACT                        other bank       tpbR2act
+PDE to PDX                          channel          tCKE
+PDX to any command                  channel          tXP
+SRE to SRX                          channel          tSR
+SRX to any command                  channel          tXSR
+PRE to SRE                          any bank         tRPpb
+PREA to SRE                         channel          tRPab
+RD, WR, MWR with AP to SRE          its bank         tRDA_ACT, tWRA_ACT
+ZQS to ZQL                          channel          tZQCAL
+ZQL to any command                  channel          tZQLAT
+RD, MRR to RD, MRR                  channel          RWIN+1 (controller rule)
+=================================== ================ =================================
+
+The CA occupancy of A is CAACT for ACT, CACOL for RD, WR and MWR, CAPRE for
+PRE and PREA, CAREF for REFAB and REFPB, CAMR for MRW and MRR, and CAOTH for
+PDE, PDX, SRE, SRX, ZQS and ZQL. A column command with auto-precharge is also
+an RD, WR or MWR for every other rule. The data timing of WR, MWR, RD and MRR
+is given in sections 4.2 and 4.3.
+
+5.4 Exactness
+-------------
+
+Every command goes out on a cycle that meets every rule of section 5.3 under
+the active set. Wherever the scheduler intends a command, it goes out on the
+earliest such cycle.
+
+The scheduler decides in cycle n which command is in the slot in cycle n+1.
+The legality it uses for cycle n+1 covers every command up to and including
+the one in the slot in cycle n. Commands before cycle n are covered by the
+counters of the timing engine. The command in the slot is covered by a
+pairwise table that gives, for each pair of command classes and for the same
+bank, the same bank group or elsewhere, whether the later class may follow
+after one cycle. The table is derived from the active set when that set is
+swapped in.
+
+A command can be legal on a cycle and still go out later by design in the
+following cases:
+
+- The command needs the bank-state change of the command in the cycle just
+  before it (a column command right after the ACT of its bank, or an ACT right
+  after the PRE of its bank). It goes out no earlier than two cycles after that
+  command. At the top set point every such spacing is already at least 2.
+- The command is held by a maintenance mask (a refresh, calibration or power
+  request at its deadline masks column commands and ACTs to its banks), by a
+  quiesce for a switch, update or retraining, by a power state, by out-of-step
+  recovery (RD and MRR only), by a full read capture queue (RD and MRR only),
+  or before INIT_DONE.
+- The scheduler does not intend the command on that cycle, because of the
+  policy of section 11: row hits first, the batch direction and its
+  hysteresis, the starvation and deadline masks, the hit rule that bars a
+  PRE, or another command chosen for the same slot.
+
+For the first-legal-cycle target a command counts as issued on its first legal
+cycle when no cycle after the previous command of its channel would have met
+every rule of section 5.3 for it. Misses are listed with the command, its
+cycle and its first legal cycle.
+
+5.5 Shadow, committed and active copies
+---------------------------------------
+
+Each timing set exists in three kinds of copy. Software writes the shadow copy
+of a set. The committed copy is loaded from the shadow by a commit and can be
+read but not written. The active copy is the one set that the controller runs
+on. It cannot be read, and STATUS.ACTIVE_FSP tells which set it was loaded
+from.
+
+A write to COMMIT with a mask of sets copies the shadow of each named set into
+its committed copy in the cycle of the write. A set that is the target of a
+switch in progress, or the boot set while initialization runs, is held
+instead. STATUS.COMMIT_HELD is then 1 and COMMIT reads the held mask. While a
+set is held, an APB write to its shadow is stalled with ``apb_pready`` low
+until the held commit has been applied. The held commit is applied in the
+cycle the switch or initialization finishes, so it copies exactly the shadow
+values that were present when COMMIT was written. Sets of the same write that
+are not held are committed at once.
+
+The active copy changes only in two places. Initialization loads it from the
+committed copy of CTRL.BOOT_FSP, and a switch loads it from the committed copy
+of its target in one cycle (the swap). A commit of the active set therefore
+changes its committed copy but not the active copy, which is reloaded at the
+next switch. That switch may target the same set point. A switch always uses
+the committed copy of its target, so a set that was rewritten but not
+committed switches with its old committed values.
+
+A write to FSP_SWITCH requests a switch to FSP_SWITCH.TARGET. It is accepted
+when STATUS.INIT_DONE is 1 and no switch is in progress. Otherwise it is
+refused. Nothing changes and IRQ_STATUS.SWITCH_REFUSED is set. FSP_SWITCH
+reads the target of the last accepted switch (0 before the first one) and
+BUSY. SWITCH_CYC reads the controller overhead of the last
+switch in cycles, as defined in section 13.3.
+
+6. Register map
+===============
+
+6.1 APB access
+--------------
+
+The register port is an APB4 completer with zero wait states. Every access
+completes in its first access phase, except a write to the shadow of a held
+timing set (section 5.5), which is stalled with ``apb_pready`` low until the
+held commit has been applied. A write takes effect at the end of its access
+phase. ``apb_pstrb`` selects the bytes that a write changes. A bit that acts
+on a write (CTRL.INIT_START, FSP_SWITCH, COMMIT and CNT_CTRL.CLEAR) acts only
+when ``apb_pstrb[0]`` is 1. ``apb_paddr[1:0]`` is ignored.
+
+An access completes with ``apb_pslverr`` high, and is otherwise ignored, in
+the following cases. A read that fails returns 0.
+
+- The address is not mapped.
+- A write targets a read-only register.
+- A write has ``apb_pprot[0]`` at 0 (unprivileged). Reads are not checked.
+
+Reserved and unused bits read as 0, and writes to them are ignored without an
+error. Mapped addresses are the registers of sections 6.2 and 6.3, the counter
+words of the channels present (section 6.4) and the timing-set windows
+(section 6.5). Every other address is unmapped.
+
+The access types used below are RW (read and write), RO (read only, a write
+is an error), W1C (read, write 1 to clear) and WO (write only, the bit acts on
+a write and reads as 0).
+
+6.2 Register summary
+--------------------
+
+The registers are listed below with their reset values.
+
+======== ============== ====== ============ =========================================
+Offset   Name           Access Reset        Content
+======== ============== ====== ============ =========================================
+0x000    ID             RO     0x4D444301   Block identifier
+0x004    CTRL           RW     0x00000000   Global control
+0x008    STATUS         RO     0x00000000   Global status
+0x00C    FSP_SWITCH     RW     0x00000000   Set-point switch request and status
+0x010    COMMIT         RW     0x00000000   Timing-set commit
+0x014    IRQ_STATUS     W1C    0x00000000   Interrupt status
+0x018    IRQ_ENABLE     RW     0x00000000   Interrupt enable
+0x01C    CNT_CTRL       WO     0x00000000   Event counter control
+0x020    AMAP0          RW     0x00100A02   Channel bit and row field
+0x024    AMAP1          RW     0x09080706   Bank bit positions
+0x028    AMAP_XOR01     RW     0x00000000   Row masks for bank bits 0 and 1
+0x02C    AMAP_XOR23     RW     0x00000000   Row masks for bank bits 2 and 3
+0x030    TXQ_CFG        RW     0x08002004   Queue reservation, write cap, starvation
+0x034    SCHED0         RW     0x200C0818   Batching thresholds
+0x038    SCHED1         RW     0x00000200   Page policy and urgency level
+0x03C    PHY_CFG        RW     0x00000140   Read recovery settings
+0x040    REF0           RW     0x00002088   Refresh postponement and pull-in
+0x044    REF1           RW     0x00060010   Temperature polling
+0x048    REF_RATE       RW     0x11124888   Refresh interval multipliers
+0x04C    PWR0           RW     0x10000040   Power-state idle times
+0x050    PWR1           RW     0xFFFFFFFF   Allowed wake latency per urgency level
+0x054    CAL0           RW     0x01000400   ZQ calibration interval
+0x058    CAL1           RW     0x01000400   Retraining interval
+0x05C    MAINT_WIN      RW     0x00010101   Maximum maintenance window lengths
+0x060    TEMP_STATUS    RO     0x00000000   Last refresh-rate code per channel
+0x064    SWITCH_CYC     RO     0x00000000   Overhead of the last switch
+0x080    QOS_P0         RW     0x02001040   QoS settings of port 0
+0x084    QOS_P1         RW     0x02001040   QoS settings of port 1
+0x088    QOS_P2         RW     0x02001040   QoS settings of port 2
+0x08C    QOS_P3         RW     0x02001040   QoS settings of port 3
+0x100    CNT block 0    RO     0x00000000   Event counters of channel 0 (section 6.4)
+0x140    CNT block 1    RO     0x00000000   Event counters of channel 1
+0x400    TSET shadow    RW     0x00000000   Shadow copies, 0x80 bytes per set
+0x600    TSET commit    RO     0x00000000   Committed copies, 0x80 bytes per set
+======== ============== ====== ============ =========================================
+
+6.3 Register fields
+-------------------
+
+**ID (0x000).** The register reads 0x4D444301 ("MDC" and revision 1).
+
+**CTRL (0x004).** Global control is listed below. The fields BOOT_FSP,
+SKIP_INIT, BANK16 and REF_PB must be set before INIT_START and must not change
+while STATUS.INIT_DONE is 1. The effect of changing them later is not
+specified.
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+0      INIT_START   WO     0     Write 1 to start initialization (section 14)
+1      SKIP_INIT    RW     0     1 loads the boot set without device commands
+3:2    BOOT_FSP     RW     0     Boot set point
+4      BANK16       RW     0     1 for 16-bank organization, 0 for bank groups
+5      REF_EN       RW     0     Refresh engine enable
+6      REF_PB       RW     0     1 for per-bank refresh, 0 for all-bank
+7      PD_EN        RW     0     Idle power-down enable
+8      SR_EN        RW     0     Idle self-refresh enable
+9      ZQ_EN        RW     0     Periodic ZQ calibration enable
+10     TRAIN_EN     RW     0     Periodic and post-switch retraining enable
+11     REFPB_FAW    RW     0     1 counts REFPB as an ACT for tFAW and tRRD
+====== ============ ====== ===== ==============================================
+
+INIT_START is honored only while STATUS.INIT_DONE and STATUS.INIT_BUSY are
+both 0. The other fields of the same write take effect in the same cycle, so
+one write can set them and start initialization.
+
+**STATUS (0x008).** Global status is listed below. Per-channel fields hold
+channel c at the lowest bit of the field plus c (or plus 2c for PSTATE).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+0      INIT_DONE    RO     0     Initialization has finished
+2:1    ACTIVE_FSP   RO     0     Set point of the active copy
+3      SWITCH_BUSY  RO     0     A switch is in progress
+4      COMMIT_HELD  RO     0     A commit is held (section 5.5)
+5      INIT_BUSY    RO     0     Initialization is in progress
+11:8   PSTATE       RO     0     Power state per channel, 2 bits each
+13:12  OOS          RO     0     Out-of-step recovery in progress, per channel
+15:14  TRAIN_BUSY   RO     0     Retraining in progress, per channel
+====== ============ ====== ===== ==============================================
+
+PSTATE is 0 for active, 1 for power-down (from the PDE cycle to the PDX
+cycle) and 2 for self-refresh (from the SRE cycle to the SRX cycle).
+
+**FSP_SWITCH (0x00C).** The fields are listed below. A write with
+``apb_pstrb[0]`` set requests a switch to the written TARGET (section 5.5).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+1:0    TARGET       RW     0     Set point requested by a write. A read gives
+                                 the target of the last accepted switch, and 0
+                                 before the first one.
+8      BUSY         RO     0     Same as STATUS.SWITCH_BUSY, writes ignored
+====== ============ ====== ===== ==============================================
+
+**COMMIT (0x010).** The field is listed below.
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+3:0    SET          RW     0     A write with bit s set commits timing set s.
+                                 A read gives the mask of held sets.
+====== ============ ====== ===== ==============================================
+
+**IRQ_STATUS (0x014) and IRQ_ENABLE (0x018).** Both registers have the bits
+below. A status bit is set by its event whatever the enable holds, and it
+stays set until software writes 1 to it. An event in the same cycle as the
+clearing write leaves the bit set. ``irq`` is high while any bit is set in
+both registers. All bits reset to 0.
+
+====== ================ ====================================================
+Bit    Name             Set when
+====== ================ ====================================================
+0      SWITCH_DONE      A switch has finished (SWITCH_BUSY falls)
+1      SWITCH_REFUSED   A write to FSP_SWITCH was refused
+2      INIT_DONE        Initialization has finished (STATUS.INIT_DONE rises)
+3      OOS_CH0          Channel 0 detected an out-of-step read
+4      OOS_CH1          Channel 1 detected an out-of-step read
+5      TEMP_CH0         An MR4 code at or above REF1.TEMP_CODE on channel 0
+6      TEMP_CH1         An MR4 code at or above REF1.TEMP_CODE on channel 1
+7      DECERR           Any port sent a B or R beat with DECERR
+8      SLVERR           Any port sent a B or R beat with SLVERR
+9      TRAIN_DONE       A retraining handshake of either channel finished
+====== ================ ====================================================
+
+**CNT_CTRL (0x01C).** Writing 1 to CLEAR sets every event counter of every
+channel to 0. An event in the cycle of the clearing write is not counted.
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+0      CLEAR        WO     0     Write 1 to clear all event counters
+====== ============ ====== ===== ==============================================
+
+**AMAP0 (0x020).** The channel bit and the row field are listed below
+(section 9). CH_BIT is a bit number of the chunk address, and the row
+positions are bit numbers of the channel chunk address.
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+4:0    CH_BIT       RW     2     Chunk address bit that selects the channel
+12:8   ROW_BASE     RW     10    Lowest bit of the row field
+20:16  ROW_BITS     RW     16    Row width, 13 to 16
+====== ============ ====== ===== ==============================================
+
+**AMAP1 (0x024).** The sources of the four bank bits are listed below, as bit
+numbers of the channel chunk address (section 9).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+4:0    BANK0_BIT    RW     6     Source of bank bit 0
+12:8   BANK1_BIT    RW     7     Source of bank bit 1
+20:16  BANK2_BIT    RW     8     Source of bank bit 2
+28:24  BANK3_BIT    RW     9     Source of bank bit 3
+====== ============ ====== ===== ==============================================
+
+**AMAP_XOR01 (0x028) and AMAP_XOR23 (0x02C).** Each register holds two row
+masks. Bit i of a mask selects row bit i into the parity that is XORed into
+that bank bit.
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+15:0   XOR0, XOR2   RW     0     Row mask of bank bit 0 (XOR01) or 2 (XOR23)
+31:16  XOR1, XOR3   RW     0     Row mask of bank bit 1 (XOR01) or 3 (XOR23)
+====== ============ ====== ===== ==============================================
+
+**TXQ_CFG (0x030).** Queue admission and starvation are listed below
+(section 10.3 and section 11).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+5:0    URG_RSV      RW     4     Queue entries that only urgent reads may take
+13:8   WR_CAP       RW     32    Largest number of write entries, 0 for no cap
+31:16  STARVE       RW     2048  Starvation limit in cycles, 0 disables
+====== ============ ====== ===== ==============================================
+
+**SCHED0 (0x034).** Batching thresholds are listed below (section 11.3).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+5:0    WR_HI        RW     24    Write entries that start a write batch
+13:8   WR_LO        RW     8     Write entries that end a write batch
+21:16  BATCH_MIN    RW     12    Column commands before a batch may end
+29:24  BATCH_MAX    RW     32    Column commands that end a batch, 0 for none
+====== ============ ====== ===== ==============================================
+
+**SCHED1 (0x038).** Page policy and urgency are listed below (sections 10.2
+and 11.4).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+1:0    PAGE         RW     0     Page policy: 0 open, 1 closed, 2 adaptive,
+                                 3 acts as open
+9:8    URG_LEVEL    RW     2     Urgency level at which port 2 reads are urgent
+====== ============ ====== ===== ==============================================
+
+**PHY_CFG (0x03C).** Read recovery settings are listed below (section 4.4).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+7:0    MAX_PHY_LAT  RW     64    Quiet cycles that end out-of-step recovery
+8      AUTO_RETRAIN RW     1     1 retrains after out-of-step recovery
+====== ============ ====== ===== ==============================================
+
+**REF0 (0x040).** Refresh scheduling is listed below (section 12). Counts are
+in refresh commands of the current mode (REFAB, or REFPB with CTRL.REF_PB).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+3:0    POSTPONE     RW     8     Largest number of postponed refreshes
+7:4    PULLIN       RW     8     Largest number of refreshes pulled in
+15:8   IDLE         RW     32    Idle cycles before a refresh is pulled in
+====== ============ ====== ===== ==============================================
+
+**REF1 (0x044).** Temperature polling is listed below (section 12.5).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+15:0   MR4_PERIOD   RW     16    Ticks between MR4 reads
+18:16  TEMP_CODE    RW     6     Refresh-rate code that raises IRQ_TEMP_CHn
+19     MR4_EN       RW     0     Periodic MR4 polling enable
+====== ============ ====== ===== ==============================================
+
+**REF_RATE (0x048).** The register holds eight 4-bit multipliers E0 to E7 in
+bits [4c+3:4c]. The refresh interval for refresh-rate code c is
+floor(interval x Ec / 4) ticks, and an Ec of 0 acts as 1. The reset value
+gives codes 0 to 2 twice the interval, code 3 the programmed interval, code 4
+half of it and codes 5 to 7 a quarter of it.
+
+**PWR0 (0x04C).** The idle times of the power states are listed below
+(section 15).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+15:0   PD_IDLE      RW     64    Idle cycles before power-down
+31:16  SR_IDLE      RW     4096  Idle cycles before self-refresh
+====== ============ ====== ===== ==============================================
+
+**PWR1 (0x050).** The wake latency allowed at each display urgency level is
+listed below, in units of 16 cycles. A value of 0xFF sets no limit.
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+7:0    LAT_U0       RW     0xFF  Wake latency allowed at urgency level 0
+15:8   LAT_U1       RW     0xFF  Wake latency allowed at urgency level 1
+23:16  LAT_U2       RW     0xFF  Wake latency allowed at urgency level 2
+31:24  LAT_U3       RW     0xFF  Wake latency allowed at urgency level 3
+====== ============ ====== ===== ==============================================
+
+**CAL0 (0x054) and CAL1 (0x058).** CAL0 controls ZQ calibration and CAL1
+controls periodic retraining, with the same layout (section 16).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+15:0   PERIOD       RW     1024  Ticks from the last run until the next is due
+31:16  LIMIT        RW     256   Ticks after it is due until it is forced
+====== ============ ====== ===== ==============================================
+
+**MAINT_WIN (0x05C).** The longest expected window of each kind is listed
+below, in refresh intervals of the current mode (section 12.4).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+7:0    SWITCH_WIN   RW     1     Set-point switch blackout
+15:8   TRAIN_WIN    RW     1     Retraining window
+23:16  UPD_WIN      RW     1     PHY update window
+====== ============ ====== ===== ==============================================
+
+**TEMP_STATUS (0x060).** Bits [3c+2:3c] hold the refresh-rate code (MR4
+OP[2:0]) of the last valid MR4 result of channel c. The reset value is 0.
+
+**SWITCH_CYC (0x064).** Bits [15:0] hold the controller overhead of the last
+switch in cycles (section 13.3), saturating at 0xFFFF. The reset value is 0.
+
+**QOS_P0 to QOS_P3 (0x080 to 0x08C).** Each port has the QoS settings below
+(section 10).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+7:0    RATE         RW     64    Token rate in 1/256 chunk per cycle
+15:8   DEPTH        RW     16    Bucket depth in chunks
+31:16  AGE_LIMIT    RW     512   Head age that raises priority, 0 disables
+====== ============ ====== ===== ==============================================
+
+6.4 Event counters
+------------------
+
+Each channel c has eight 32-bit counters at 0x100 + 0x40*c. They count
+commands on the command slot of the channel, from traffic and maintenance
+alike, and wrap at 2^32. Words 8 to 15 of a block, and the blocks of channels
+that are not present, are unmapped.
+
+====== ====== ====================================================
+Offset Name   Counts
+====== ====== ====================================================
+0x00   RD     RD commands (MRR is not counted)
+0x04   WR     WR and MWR commands
+0x08   ACT    ACT commands
+0x0C   PRE    PRE and PREA commands, one each (auto-precharge is not counted)
+0x10   REF    REFAB and REFPB commands
+0x14   TURN   Column commands whose direction differs from the previous one
+0x18   OOS    Out-of-step detections
+0x1C   MWR    MWR commands
+====== ====== ====================================================
+
+TURN compares each RD, WR or MWR with the previous column command of the
+channel, so the first column command after reset is not counted. A clear does
+not change the direction it compares with.
+
+6.5 Timing-set windows
+----------------------
+
+Word w of set s is at 0x400 + 0x80*s + 4*w in the shadow copy (RW) and at
+0x600 + 0x80*s + 4*w in the committed copy (RO). The fields are those of
+section 5.1. Word 14 is mapped, reads as 0 and ignores writes. Every word
+resets to 0, so a set must be written and committed before it is used.
+
+7. AXI behavior
+===============
+
+7.1 Bursts and chunks
+---------------------
+
+Every port accepts the transfers listed below. An ID is 6 bits on every port.
+
+======= ================== ====================================================
+Burst   Length (beats)     Note
+======= ================== ====================================================
+INCR    1 to 256           Crossing a 4 KB boundary is not an error, and the
+                           addresses simply keep incrementing
+WRAP    2, 4, 8 or 16      Start address aligned to the transfer size
+FIXED   1 to 16            Every beat uses the start address
+======= ================== ====================================================
+
+AxSIZE may be smaller than the port width (narrow transfers), and the start
+address of INCR and FIXED may be unaligned. The beat addresses follow AXI4.
+The first beat of an unaligned transfer uses the lanes of its size-aligned
+container from the start address up, and every later beat uses the lanes of
+its own aligned container. Data sits on its natural byte lanes (the byte at
+address A uses lane A mod the port width in bytes).
+
+The block splits each transaction into chunks in beat order. A chunk is the
+32-byte aligned region that holds a beat, and consecutive beats in the same
+region share one chunk. A new chunk starts whenever a beat falls in another
+region than the beat before it. Every beat of a FIXED burst is a chunk of its
+own. A WRAP burst can therefore visit one region twice, as two chunks.
+
+AxLOCK, AxCACHE, AxPROT and AxQOS are ignored. An exclusive access is served
+as a normal access and answered OKAY, never EXOKAY.
+
+7.2 Write data
+--------------
+
+W beats are accepted only for a transaction whose AW has been accepted, in AW
+order, so ``wready`` stays low while no AW is waiting for data. The block
+counts the beats from AWLEN and does not check WLAST. Each byte is written
+exactly when its strobe is set and its lane lies in the beat container, and
+every other byte of memory is left unchanged. A chunk whose 32 byte strobes
+are all set is written with WR, and any other chunk is written with MWR. A
+chunk with no strobe set is still issued, as an MWR that masks every byte.
+
+7.3 Read data
+-------------
+
+Every read returns ARLEN+1 beats, with RLAST on the last one. RRESP is given
+per beat. The R beats of one transaction are never interleaved with those of
+another. Transactions with the same ID return in the order they were
+accepted, and transactions with different IDs may return in any order. The
+lanes of a narrow beat that lie outside its container carry no meaning.
+
+7.4 Responses and errors
+------------------------
+
+A transaction with a protocol error gets SLVERR and touches no memory. The
+protocol errors are:
+
+- a WRAP burst with a length other than 2, 4, 8 or 16,
+- a WRAP burst whose start address is not aligned to the transfer size,
+- an AxSIZE larger than the port width,
+- a FIXED burst longer than 16 beats,
+- an AxBURST of 3 (reserved).
+
+Such a read returns ARLEN+1 beats of SLVERR with data 0. Such a write accepts
+all its beats and then gets BRESP SLVERR.
+
+A chunk at or above the capacity of NUM_CH * 2^(ROW_BITS+15) bytes is a decode
+error (section 9). A read returns DECERR with data 0 on every beat of such a
+chunk, and the other beats of the transaction are served normally. A write
+gets BRESP DECERR if any of its chunks had a decode error, and its other
+chunks are still written. A protocol error takes precedence over a decode
+error. A read chunk that is answered during out-of-step recovery returns
+SLVERR with data 0 on its beats (section 4.4).
+
+IRQ_STATUS.SLVERR and IRQ_STATUS.DECERR are set when a B or R beat with that
+response is sent.
+
+7.5 Write response
+------------------
+
+The B response of a write is sent once every chunk of the transaction has
+entered the pending pool of its channel. A chunk enters its pool when its
+data is complete. A chunk with a decode error counts as entered when it is
+split, and a write with a protocol error counts as entered when its last beat
+has been accepted. B responses of one port are sent in AW acceptance order,
+whatever their IDs.
+
+The early response guarantees that any read or write accepted on any port
+after the B handshake of a write is ordered after that write (section 8).
+
+7.6 Flow control
+----------------
+
+``arready`` and ``awready`` are high while the port has a free read or write
+transaction slot (section 1.2). ``wready`` is low while the write buffer of
+the channel that the current chunk maps to is full. Accepted requests are
+never dropped. Backpressure on ``rready`` or ``bready`` holds the response
+and, once the read buffers fill, the reads of that port, but it never blocks
+another port.
+
+8. Ordering
+===========
+
+8.1 Accesses to one chunk
+-------------------------
+
+The block orders accesses at the granularity of a 32-byte chunk. Every read
+of a chunk is one RD command, and every write of a chunk is one WR or MWR
+command, so a chunk read is atomic with respect to chunk writes. All writes
+to one chunk take effect in one order, the order of their write commands. A
+write changes only the bytes whose strobes are set, so writes to different
+bytes of one chunk never undo each other.
+
+In the cases below, "accepted" means the AR or AW handshake, "B" means the B
+handshake of a write and "last R" means the handshake of the last R beat of a
+read. Two accesses are concurrent when neither response handshake came
+before the other access was accepted. The cases cover every way in which two
+requests can meet on one chunk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Two reads, any ports and IDs
+     - No interaction. Reads of one port with one ID return in acceptance order.
+   * - Two writes of one port, any IDs
+     - They take effect in AW acceptance order, and their B responses follow the same order.
+   * - Write W, then a read R accepted after the B of W, any ports
+     - R sees W or a later write, for every byte that W wrote.
+   * - Write W, then a write W2 accepted after the B of W, any ports
+     - W2 takes effect after W.
+   * - Read R, then a write W accepted after the last R of R, any ports
+     - R does not see W.
+   * - Read R and write W concurrent, any ports including one port
+     - For each chunk, R returns either the value before W or the value after W, and every byte of that chunk comes from the same one. Chunks of one read may differ in which they return.
+   * - Two writes of different ports, concurrent
+     - Either order, chosen per chunk. Every read accepted after both B responses sees the same final value, that of the later-ordered write.
+   * - Writes to different bytes of one chunk
+     - Both take effect.
+   * - FIXED write with several beats
+     - The beats take effect in beat order.
+
+A read that is concurrent with several writes returns, per chunk, the value
+after some prefix of that chunk's write order, consistent with the rules
+above. A chunk with a decode error, and a transaction with a protocol error,
+touch no memory. The data of a beat answered with SLVERR or DECERR carries no
+ordering information.
+
+8.2 Shared resources
+--------------------
+
+Requests also meet on resources that do not depend on the address. The
+outcome in each case is listed below. Where the order is free, a test must
+accept any order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Resource and requesters
+     - Outcome
+   * - Address channels of one port
+     - Requests are accepted in handshake order. Ports never wait for each
+       other at acceptance.
+   * - Hazard tracker and arbiter of a channel, chunks of several ports
+     - Order between ports is free within the classes of section 10. Chunks
+       of one port and one direction reach the queue in order.
+   * - Queue entries, urgent reads against other traffic
+     - URG_RSV entries are kept for urgent reads (section 10.3).
+   * - Command slot, traffic against maintenance
+     - Classes of section 11.2. Maintenance at its deadline goes first, and
+       maintenance requesters are ordered refresh, calibration, power and
+       sequencer.
+   * - R channel of one port, several transactions
+     - Same ID in acceptance order, different IDs in any order, never
+       interleaved.
+   * - B channel of one port, several writes
+     - AW acceptance order.
+   * - Write and read buffers
+     - Private to one port and channel. No sharing between ports.
+   * - Set-point switch against a PHY update or retraining request
+     - The switch runs first and the request waits (section 13.4).
+   * - Refresh against ZQ calibration and retraining
+     - Calibration and retraining are placed after a refresh or in idle time.
+       At a deadline the fixed maintenance order applies.
+   * - IRQ_STATUS, hardware event against a clearing write in one cycle
+     - The bit stays set.
+   * - Event counter, event against CNT_CTRL.CLEAR in one cycle
+     - The counter reads 0 and the event is not counted.
+   * - COMMIT against a running switch or initialization
+     - The commit of the target or boot set is held (section 5.5).
+   * - FSP_SWITCH against a running switch
+     - The second request is refused.
+   * - The two channels
+     - Independent, except that a switch and initialization serve both
+       together, the refresh tick is shared and all-bank refreshes are
+       aligned where traffic allows.
+
+9. Address map
+==============
+
+Each chunk address is mapped to a channel, bank, row and column by the AMAP
+registers. The map works on chunk addresses, so byte address bit k+5 is chunk
+address bit k. The steps are:
+
+1. The chunk address C is the AXI address of the chunk divided by 32 (27
+   bits).
+2. With NUM_CH = 2 the channel is C[CH_BIT], and that bit is removed from C to
+   form the channel chunk address D (the bits above CH_BIT move down by one).
+   With NUM_CH = 1 there is no channel bit and D = C.
+3. The row is D[ROW_BASE +: ROW_BITS].
+4. Bank bit i is D[BANKi_BIT] XOR the parity of (row AND XORi), for i = 0 to 3.
+5. The column is formed from the six bits of D[ROW_BITS+9:0] that are neither
+   row bits nor bank-bit sources, taken in ascending order (the lowest such
+   bit is column bit 0).
+
+The capacity of the block is NUM_CH * 2^(ROW_BITS+15) bytes. A chunk at or
+above it is a decode error. Below it, D is less than 2^(ROW_BITS+10), so every
+chunk maps to exactly one channel, bank, row and column and the map is one to
+one.
+
+Software must program a consistent map. ROW_BITS is 13 to 16, CH_BIT is at
+most ROW_BITS+10, ROW_BASE+ROW_BITS is at most ROW_BITS+10, and the four bank
+sources are distinct bits below ROW_BITS+10 outside the row field. Bank bits
+2 and 3 select the bank group. Any other setting is not specified. The map
+should only be changed while no traffic is pending.
+
+With the reset values (CH_BIT 2, ROW_BASE 10, ROW_BITS 16, bank sources 6 to
+9, no XOR) the channel changes every 128 bytes, D[5:0] is the column, D[9:6]
+is the bank and D[25:10] is the row. For example, byte address 0x0000_1260 is
+chunk 0x93. Its channel is bit 2, which is 0, and D is 0x4B, so the bank is 1,
+the row is 0 and the column is 0x0B.
+
+10. QoS arbiter
+===============
+
+10.1 Arbitration order
+----------------------
+
+Each channel has its own arbiter. It sees the oldest read chunk and the oldest
+write chunk of each port that map to the channel (the heads) and grants at
+most one per cycle into the transaction queue of the channel. A head takes
+part only when its ordering dependencies have cleared (section 8) and the
+queue admits its kind (section 10.3). The arbiter grants from the first
+non-empty class in the order below:
+
+1. heads whose age has reached the AGE_LIMIT of their port,
+2. urgent display reads (section 10.2),
+3. heads of ports that hold at least one token,
+4. every other head.
+
+Within a class the heads are served round robin in the order port 0 read,
+port 0 write, port 1 read, and so on to port 3 write, starting after the head
+that was granted last in that class. The arbiter is work-conserving, so a
+head that can be admitted is never left waiting while the queue takes
+nothing. An aged head is granted within 8 cycles of reaching its limit while
+the queue admits its kind.
+
+10.2 Display urgency
+--------------------
+
+A read chunk of port 2 is urgent while ``axi2_urgency`` is at least
+SCHED1.URG_LEVEL and is not 0. Urgency is a level and applies to every port 2
+read chunk at the arbiter and in the queue while it lasts.
+
+10.3 Queue admission
+--------------------
+
+The queue of a channel has 48 entries. TXQ_CFG.URG_RSV entries are kept for
+urgent reads. A read that is not urgent is admitted only while more than
+URG_RSV entries are free, and an urgent read is admitted while any entry is
+free. A write is admitted only while more than URG_RSV entries are free and
+fewer than TXQ_CFG.WR_CAP write entries are queued. A WR_CAP of 0 sets no cap,
+and values above 48 act as 48.
+
+10.4 Regulators
+---------------
+
+Each channel has one token bucket per port, shared by reads and writes. The
+bucket counts in units of 1/256 chunk. It gains RATE units every cycle, up to
+DEPTH * 256, and every grant to the port takes 256 units, down to no less
+than 0. A port holds a token while its bucket has at least 256 units. The
+buckets are empty after reset. A RATE of 0 leaves a port in the last class,
+where it is still served when the channel has spare capacity.
+
+10.5 Aging
+----------
+
+The age of a head counts the cycles since the chunk became the head of its
+port and direction at the arbiter of its channel. A head whose age has
+reached AGE_LIMIT is in the first class. An AGE_LIMIT of 0 disables aging for
+the port. Aging is what keeps the audio island (port 3) from being starved
+by the regulated traffic of the other ports.
+
+11. Scheduler policy
+====================
+
+11.1 Bank heads
+---------------
+
+The scheduler of a channel chooses one head entry per bank and then picks one
+command per cycle among the sixteen heads and the maintenance requests. The
+head of a bank is chosen in this order:
+
+1. the oldest entry of the bank that has passed its starvation limit
+   (TXQ_CFG.STARVE cycles after it entered the queue),
+2. the oldest urgent display read,
+3. the oldest row hit of the current direction whose dependencies have
+   cleared,
+4. the oldest entry of the current direction,
+5. the oldest entry.
+
+An entry that an entry of the current direction depends on counts as the
+current direction. A starved or urgent entry that is blocked by a dependency
+passes its override to the entry it depends on. The next command of a head is
+its column command when its row is open, PRE when another row is open and ACT
+when the bank is closed. A column command is eligible only when every older
+conflicting entry to the same chunk (read after write, write after read and
+write after write) has issued its column command.
+
+The heads may be chosen from queue state that is up to two cycles old, which
+delays a policy decision and never makes a command illegal. A head whose
+command has issued is invalidated at once and is refilled only from state
+that includes that command, so no command is issued twice. Any command that
+changes the row state of a bank (ACT, PRE, PREA, an auto-precharge, or a
+refresh mask) invalidates the heads of the affected banks at once.
+
+11.2 Command classes
+--------------------
+
+The scheduler picks from the first non-empty class below, and within a class
+the command of the oldest head. Maintenance requests are ordered refresh,
+calibration, power and sequencer.
+
+1. Maintenance commands at their deadline.
+2. Commands of heads past their starvation limit.
+3. Column commands of urgent display reads.
+4. Column commands of the current direction.
+5. ACT and PRE of heads of the current direction.
+6. ACT and PRE of heads of the other direction.
+7. Maintenance commands that are not at their deadline.
+
+A traffic PRE is not issued to a row while an eligible row hit of the current
+direction is queued for it. Hits of the other direction and hits blocked by a
+dependency do not keep a row open.
+
+11.3 Read and write batching
+----------------------------
+
+The scheduler runs in read or write direction and starts in read direction
+after reset. The batch length counts the column commands issued in the
+current direction since it began.
+
+A read batch ends, and the direction turns to write, when one of the
+following holds:
+
+- the queue holds at least SCHED0.WR_HI write entries and the batch length
+  has reached BATCH_MIN,
+- the batch length has reached both BATCH_MAX (if it is not 0) and
+  BATCH_MIN, and a write is eligible,
+- no read is eligible and a write is,
+- a write has passed its starvation limit.
+
+A write batch ends, and the direction turns to read, when one of the
+following holds:
+
+- the queue holds at most SCHED0.WR_LO write entries and the batch length
+  has reached BATCH_MIN,
+- the batch length has reached both BATCH_MAX (if it is not 0) and
+  BATCH_MIN,
+- no write is eligible,
+- an urgent display read waits and no write has passed its starvation limit.
+
+Once a write has passed its starvation limit, no RD is issued on the channel,
+urgent reads included, until that write has issued.
+
+11.4 Page policy
+----------------
+
+SCHED1.PAGE decides when a column command carries auto-precharge. Queue
+state may be up to two cycles old here too, so the choice is not predicted
+cycle by cycle and tests check only its effect on performance.
+
+===== ========= ===============================================================
+PAGE  Policy    Auto-precharge is set when
+===== ========= ===============================================================
+0     open      never
+1     closed    no other queued entry hits the same row
+2     adaptive  no other queued entry hits the same row and another queued entry of the same bank needs a different row
+3     open      never
+===== ========= ===============================================================
+
+11.5 Masks and holds
+--------------------
+
+The masks below keep rows from being held open against a deadline. Only the
+oldest entry past its starvation limit in a bank masks the other column
+commands to that bank, so that its PRE can go out. A maintenance request at
+its deadline masks the column commands and ACTs to its target banks, and its
+PRE or PREA ignores the row-hit rule. A set-point switch, an update window
+and a retraining stop all traffic commands of the channel while maintenance
+commands still issue.
+
+11.6 Service bound
+------------------
+
+An entry whose command is held only by the policy above issues its column
+command within the bound T below, counted from the cycle it entered the queue.
+The bound holds while SCHED0.BATCH_MAX is not 0, every maintenance function is
+disabled (CTRL.REF_EN, ZQ_EN, TRAIN_EN, PD_EN, SR_EN and REF1.MR4_EN all 0)
+and no switch, update, retraining or out-of-step recovery is in progress.
+
+::
+
+    T = TXQ_CFG.STARVE + BATCH_MAX * max(tCCD_L, CACOL) + max(tWTR_L, tRTW)
+        + tRAS + max(tRTP, tWTP) + tRPpb + tRCD + 64
+
+Tests of starvation and of cross-port write-then-read ordering use this
+bound.
+
+12. Refresh
+===========
+
+12.1 Intervals
+--------------
+
+The refresh engine of each channel runs while CTRL.REF_EN is 1 and
+STATUS.INIT_DONE is 1. It counts time in ticks of TICK cycles of the active
+set, and the two channels share one tick. With CTRL.REF_PB at 0 it issues
+REFAB, and one refresh falls due every floor(REFIAB * E / 4) ticks. With
+REF_PB at 1 it issues REFPB, and one falls due every floor(REFIPB * E / 4)
+ticks. E is the REF_RATE multiplier of the current refresh-rate code (section
+12.5). It is 4 while REF1.MR4_EN is 0 and before the first valid MR4 result.
+A new multiplier applies from the next refresh that falls due.
+
+12.2 Postponement and pull-in
+-----------------------------
+
+The debt of a channel is the number of refreshes that have fallen due minus
+the number issued. Under traffic a refresh that has fallen due is postponed
+while the debt is at most REF0.POSTPONE. When the debt reaches POSTPONE, or
+when a bank approaches the deadline of section 12.6, the refresh request
+reaches its deadline. Column commands and ACTs to its banks are then masked,
+its PRE or PREA ignores the row-hit rule, and the refresh goes out as soon as
+its banks are closed and the timing rules allow. When the channel has been
+idle for REF0.IDLE cycles, refreshes are pulled in ahead of time while the
+debt is above -REF0.PULLIN. REFAB and PREA are aligned across the two
+channels where the traffic allows, which is a performance feature and is not
+checked.
+
+12.3 Per-bank refresh
+---------------------
+
+In per-bank mode the bank field of a REFPB is 0 to 7, and the command
+refreshes that bank and the bank 8 above it. Each round refreshes every pair
+once. Within a round the engine prefers a pair that has no queued work. A
+round may finish early through pull-in.
+
+12.4 Headroom before a window
+-----------------------------
+
+Before a set-point switch, a retraining window or a PHY update window, the
+engine issues refreshes until the debt plus the window length of MAINT_WIN
+(SWITCH_WIN, TRAIN_WIN or UPD_WIN, in refreshes of the current mode) is at
+most POSTPONE, or the debt has reached -PULLIN. Usually that needs no
+refresh. No refresh is issued during the window, and the debt that builds up
+in it is paid afterwards under the normal rules. A window that lasts longer
+than its programmed length may cause a deadline to be missed.
+
+12.5 Temperature polling
+------------------------
+
+While REF1.MR4_EN is 1, the engine reads mode register 4 with MRR every
+REF1.MR4_PERIOD ticks. The refresh-rate code is OP[2:0] of the result. It is
+stored in TEMP_STATUS and selects the multiplier of REF_RATE. A code at or
+above REF1.TEMP_CODE sets IRQ_STATUS.TEMP_CHn. A result that is discarded by
+out-of-step recovery is ignored and the code is kept.
+
+12.6 Self-refresh and deadlines
+-------------------------------
+
+Before SRE the engine brings the debt down to 0 or below. The device refreshes
+itself in self-refresh, so no refresh falls due between SRE and SRX, and at
+SRX the debt restarts at 0 with every bank counted as refreshed.
+
+The device model checks the two rules below in time, using the tick length of
+the active set. It allows one tick of tolerance, and for the interval in which
+the multiplier changed it uses the longer of the old and new intervals.
+
+- The debt never exceeds POSTPONE.
+- No bank goes longer than (POSTPONE+1) refresh intervals without a refresh.
+  The interval is floor(REFIAB * E / 4) ticks in all-bank mode and 8 *
+  floor(REFIPB * E / 4) ticks in per-bank mode. Self-refresh counts as
+  refresh, and the check starts at the first cycle with CTRL.REF_EN and
+  STATUS.INIT_DONE both 1, with every bank counted as refreshed then.
+
+13. Frequency change
+====================
+
+13.1 Switch sequence
+--------------------
+
+A switch is requested by a write to FSP_SWITCH (section 5.5). The sequencer
+serves both channels together and runs the steps below. The AXI ports keep
+accepting requests during a switch, and queued transactions stay in the
+queues and run under the new set.
+
+1. The request is accepted. STATUS.SWITCH_BUSY and FSP_SWITCH.BUSY are set
+   and the target is latched.
+2. New traffic commands stop on both channels.
+3. The sequencer waits until every issued write beat has been sent and every
+   outstanding read has returned.
+4. A channel in power-down or self-refresh leaves it.
+5. The refresh engines restore headroom for MAINT_WIN.SWITCH_WIN (section
+   12.4).
+6. PREA is issued on each channel.
+7. After tRPab, MRW commands go out on each channel in this order: MR16 with
+   FSP-WR set to the inactive device FSP and FSP-OP to the current one, the
+   entries 0 to MRCNT-1 of the mode-register table of the target set, and MR16
+   with FSP-WR and FSP-OP both set to the inactive device FSP. Each MRW goes
+   out on its earliest legal cycle.
+8. The sequencer waits until every timing constraint of the issued commands
+   has expired on both channels.
+9. The frequency-change handshake runs with both PHYs (section 4.5), then the
+   clock-manager handshake (section 4.6).
+10. The active copy is loaded from the committed copy of the target in one
+    cycle (the swap), and STATUS.ACTIVE_FSP changes.
+11. No command goes out before tFC of the new set has passed since the swap.
+12. With CTRL.TRAIN_EN at 1, both channels are retrained (section 4.8).
+13. SWITCH_BUSY and BUSY clear, IRQ_STATUS.SWITCH_DONE is set, a held commit
+    is applied and SWITCH_CYC is updated. Traffic resumes.
+
+The mode-register table and the timing values of the switch come from the
+committed copy of the target, which cannot change during the switch. The
+MRW commands of step 7 run under the old set, and the commands after step 11
+run under the new one. Because step 8 lets every constraint of the old set
+expire, no constraint is carried across the swap except tFC. A checker
+measures a pair of commands that straddles a swap in time, with the spacing
+of the earlier command taken from the old set and the old clock period.
+
+13.2 Device set points
+----------------------
+
+The device has two FSP slots, and the controller alternates between them.
+After initialization the device runs in FSP 0, and each switch writes the
+target table into the other slot and then moves to it. A switch to the set
+point that is already active is allowed and moves to the other slot in the
+same way. MR16 has FSP-WR in OP[1:0] and FSP-OP in OP[3:2], and its other
+bits are written as 0. Mode registers 16 and 4 are the only addresses that
+the controller uses of its own. All other addresses come from the tables.
+
+13.3 Overhead budget
+--------------------
+
+The controller overhead of a switch is the number of cycles from the
+acceptance of the FSP_SWITCH write to the first command under the new set,
+less the programmed device and PHY waits. It must not exceed 64 cycles, with
+traffic pending on both channels. The waits are the cycles in which the
+sequence is held only by one of the following:
+
+- in-flight data (step 3),
+- the exit times of a power state (tCKE, tXP, tSR, tXSR),
+- refreshes paid to restore headroom, from their issue until tRFCab or
+  tRFCpb has passed,
+- tRPab after the PREA,
+- tMRW and tMRD between the MRW commands,
+- the remaining counters of the timing engine (step 8),
+- the cycles the PHYs and the clock manager take between each request and
+  the matching acknowledge, rising and falling,
+- tFC,
+- the retraining, from the rise of ``phy_train_start`` to the fall of
+  ``phy_train_done``.
+
+SWITCH_CYC reports the overhead measured by the controller, up to the cycle
+in which the switch finishes.
+
+13.4 Interactions
+-----------------
+
+A second FSP_SWITCH write during a switch, or one before INIT_DONE, is
+refused (section 5.5). A commit to the target is held until the switch
+finishes. A PHY update request, or a retraining request from the PHY or from
+the calibration manager, waits until the switch has finished. A switch
+requested while refresh is postponed to its limit pays refreshes in step 5
+only until the headroom covers SWITCH_WIN.
+
+14. Initialization
+==================
+
+Initialization starts with a write of 1 to CTRL.INIT_START. It is honored only
+while STATUS.INIT_DONE and STATUS.INIT_BUSY are both 0.
+
+With CTRL.SKIP_INIT at 1, the active copy is loaded from the committed copy of
+set CTRL.BOOT_FSP at once, INIT_DONE is set and no device command or handshake
+is issued. The device must already run at that set point in device FSP 0, with
+every bank closed and outside power-down and self-refresh. This mode is meant
+for bring-up and tests.
+
+With SKIP_INIT at 0, STATUS.INIT_BUSY is set and the sequencer runs the steps
+below.
+
+1. The frequency-change handshake with both PHYs and then the clock-manager
+   handshake request the boot set point. A reset that came while the block
+   ran at a faster set point therefore never runs the boot timings on the
+   fast clock.
+2. The active copy is loaded from the committed copy of BOOT_FSP, and no
+   command goes out before its tFC has passed.
+3. PREA is issued on each channel, which closes banks left open by a reset in
+   mid-traffic.
+4. After tRPab, MRW commands go out on each channel: MR16 with operand 0
+   (FSP-WR and FSP-OP both 0), the entries 0 to MRCNT-1 of the boot set, and
+   MR16 with operand 0 again. The first MR16 makes the table land in FSP 0
+   even when a reset left the device writing into FSP 1.
+5. ZQS is issued on each channel, and ZQL after tZQCAL.
+6. Once tZQLAT has passed, INIT_BUSY clears, INIT_DONE is set and
+   IRQ_STATUS.INIT_DONE is set.
+
+A commit to BOOT_FSP while initialization runs is held as for a switch.
+Traffic commands issue only once INIT_DONE is set.
+
+15. Power states
+================
+
+The power-state manager of a channel enters power-down and self-refresh after
+idle time. A channel is idle while its queue is empty, no chunk for it waits
+at any port, hazard tracker or arbiter, no maintenance request is pending, no
+data is in flight and no handshake is in progress. The idle time counts
+consecutive idle cycles.
+
+The channel enters power-down when all of the following hold:
+
+- CTRL.PD_EN is 1 and the idle time has reached PWR0.PD_IDLE,
+- no urgent display read is pending at any port,
+- tCKE + tXP is at most 16 * PWR1.LAT_Un, where n is the current
+  ``axi2_urgency``, unless LAT_Un is 0xFF.
+
+It enters self-refresh under the same conditions with CTRL.SR_EN, PWR0.SR_IDLE
+and the wake latency tSR + tXSR. To enter self-refresh from power-down, the
+channel first leaves power-down with PDX. Before PDE or SRE the manager issues PREA if any bank is open, and before
+SRE the refresh debt is brought to 0 or below.
+
+The channel leaves its power state with PDX or SRX, as soon as the timing
+rules allow, when any of the following happens:
+
+- a chunk that maps to the channel is split at any port,
+- in power-down, a refresh, a ZQ calibration or a periodic retraining falls
+  due,
+- a PHY update, a retraining request from the PHY or a switch needs the
+  channel.
+
+ZQ calibration and periodic retraining that fall due in self-refresh wait for
+the next exit. The idle time restarts after every exit.
+
+16. Calibration and training
+============================
+
+With CTRL.ZQ_EN at 1, ZQ calibration falls due CAL0.PERIOD ticks after the
+last one (the ZQ of initialization counts). The calibration manager places
+it right after a refresh of the channel or in idle time, and at CAL0.LIMIT
+ticks after it fell due the request reaches its deadline. It issues ZQS and,
+after tZQCAL, ZQL. Traffic continues between the two, and no command follows
+ZQL within tZQLAT.
+
+With CTRL.TRAIN_EN at 1, retraining falls due CAL1.PERIOD ticks after the last
+retraining of the channel and is forced CAL1.LIMIT ticks later. It is placed
+after a refresh or in idle time like ZQ calibration and runs the handshake of
+section 4.8. Retraining requested by the PHY or by out-of-step recovery runs
+as soon as the channel has been prepared. Each channel is calibrated and
+retrained on its own.
+
+17. Error cases
+===============
+
+Every error case and its effect are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Effect
+   * - WRAP length other than 2, 4, 8 or 16, unaligned WRAP start, AxSIZE
+       above the port width, FIXED longer than 16 beats, AxBURST of 3
+     - SLVERR on every R beat with data 0, or BRESP SLVERR after all W beats.
+       No memory is touched. IRQ_STATUS.SLVERR is set.
+   * - Read chunk at or above capacity
+     - DECERR with data 0 on the beats of that chunk. IRQ_STATUS.DECERR is set.
+   * - Write chunk at or above capacity
+     - The chunk is dropped and BRESP is DECERR. The other chunks are written.
+       IRQ_STATUS.DECERR is set.
+   * - Exclusive access (AxLOCK 1)
+     - Served as a normal access, answered OKAY.
+   * - INCR burst across a 4 KB boundary
+     - Served with linear addresses, no error.
+   * - WLAST on the wrong beat
+     - Ignored. The beat count comes from AWLEN.
+   * - Read burst outside its window, data with nothing expected, or a
+       missing beat 1
+     - Out-of-step recovery (section 4.4). Outstanding reads get SLVERR,
+       IRQ_STATUS.OOS_CHn and STATUS.OOS are set, the OOS counter counts, and
+       retraining follows when PHY_CFG.AUTO_RETRAIN is 1.
+   * - MR4 result during out-of-step recovery
+     - Ignored, and the previous refresh-rate code is kept.
+   * - Read data before INIT_DONE
+     - Ignored.
+   * - APB access to an unmapped address
+     - PSLVERR, the access is ignored and a read returns 0.
+   * - APB write to a read-only register
+     - PSLVERR, the write is ignored.
+   * - APB write with PPROT[0] at 0
+     - PSLVERR, the write is ignored.
+   * - APB write to the shadow of a held set
+     - Stalled with PREADY low until the held commit is applied.
+   * - FSP_SWITCH write during a switch or before INIT_DONE
+     - Refused, nothing changes, IRQ_STATUS.SWITCH_REFUSED is set.
+   * - COMMIT naming the target of a running switch or the boot set during
+       initialization
+     - Held and applied when the switch or initialization finishes.
+       STATUS.COMMIT_HELD is set meanwhile.
+   * - CTRL.INIT_START while INIT_DONE or INIT_BUSY is 1
+     - Ignored.
+   * - PHY update or retraining request during a switch or initialization
+     - Waits until it has finished.
+   * - PHY or clock manager that never acknowledges
+     - The handshake waits without a time limit and the switch does not finish.
+   * - Timing set with WDLY below 4, MRCNT above 16, or an inconsistent address
+       map
+     - WDLY below 4 is not specified. MRCNT above 16 acts as 16. An
+       inconsistent map is not specified.

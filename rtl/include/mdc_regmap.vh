@@ -112,6 +112,13 @@ localparam AMAP_CH_BIT_LSB        = 0;
 localparam AMAP_ROW_BASE_LSB      = 8;
 localparam AMAP_ROW_BITS_LSB      = 16;
 localparam AMAP_FIELD_W           = 5;
+localparam AMAP_BANK0_LSB         = 0;
+localparam AMAP_BANK1_LSB         = 8;
+localparam AMAP_BANK2_LSB         = 16;
+localparam AMAP_BANK3_LSB         = 24;
+localparam AMAP_XOR_LO_LSB        = 0;
+localparam AMAP_XOR_HI_LSB        = 16;
+localparam AMAP_XOR_W             = 16;
 
 // ----------------------------------------------------------------------------
 // Queue and scheduler
@@ -146,6 +153,13 @@ localparam PWR_PD_IDLE_LSB        = 0;
 localparam PWR_SR_IDLE_LSB        = 16;
 localparam CAL_PERIOD_LSB         = 0;
 localparam CAL_LIMIT_LSB          = 16;
+localparam REF_RATE_ENTRY_W       = 4;
+localparam PWR_LAT_ENTRY_W        = 8;
+localparam WIN_SWITCH_LSB         = 0;
+localparam WIN_TRAIN_LSB          = 8;
+localparam WIN_UPD_LSB            = 16;
+localparam TEMP_CODE_W            = 3;
+localparam SWITCH_CYC_W           = 16;
 
 // ----------------------------------------------------------------------------
 // QoS per port

@@ -2,6 +2,8 @@
 // mdc_defs.vh : block-wide sizes, opcodes and chunk fields
 // ============================================================================
 
+// Every including module uses only part of the constant set.
+/* verilator lint_off UNUSEDPARAM */
 // ----------------------------------------------------------------------------
 // Block sizes
 // ----------------------------------------------------------------------------
@@ -91,3 +93,5 @@ localparam MDC_MREQ_SEQ       = 3;
 // Read destination tag kinds in the capture FIFO
 localparam MDC_RDEST_PORT     = 1'b0;
 localparam MDC_RDEST_MAINT    = 1'b1;
+
+/* verilator lint_on UNUSEDPARAM */

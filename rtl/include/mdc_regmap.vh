@@ -2,6 +2,8 @@
 // mdc_regmap.vh : register offsets and field positions
 // ============================================================================
 
+// Every including module uses only part of the constant set.
+/* verilator lint_off UNUSEDPARAM */
 // ----------------------------------------------------------------------------
 // Global registers
 // ----------------------------------------------------------------------------
@@ -167,3 +169,5 @@ localparam SWITCH_CYC_W           = 16;
 localparam QOS_RATE_LSB           = 0;
 localparam QOS_DEPTH_LSB          = 8;
 localparam QOS_AGE_LSB            = 16;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -2,6 +2,8 @@
 // mdc_tset.vh : timing-set word layout and field positions
 // ============================================================================
 
+// Every including module uses only part of the constant set.
+/* verilator lint_off UNUSEDPARAM */
 // ----------------------------------------------------------------------------
 // Set geometry
 // ----------------------------------------------------------------------------
@@ -106,3 +108,5 @@ localparam TS_MR_ADDR_LSB     = 8;          localparam TS_MR_ADDR_W   = 8;
 
 // Smallest write-data delay the PHY interface unit supports
 localparam TS_WDLY_MIN        = 4;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,93 @@
+// ============================================================================
+// mdc_qos_arb_chk.sv : QoS arbiter grant and admission checker
+// ============================================================================
+
+module mdc_qos_arb_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire [127:0] cfg_qos,
+    input wire         urgent_active,
+    input wire [  3:0] arb_rd_take,
+    input wire [  3:0] arb_wr_take,
+    input wire         ins_valid,
+    input wire         ins_write,
+    input wire [  1:0] ins_port,
+    input wire         txq_acc_rd,
+    input wire         txq_acc_urg,
+    input wire         txq_acc_wr,
+    input wire [  7:0] candidate,
+    input wire [  7:0] tier_aged,
+    input wire [  7:0] tier_urgent,
+    input wire [  7:0] tier_tokens,
+    input wire [  7:0] grant
+);
+
+  wire urgent_read;
+
+  assign urgent_read = !ins_write && (ins_port == 2'd2) && urgent_active;
+
+  // --------------------------------------------------------------------------
+  // One grant, matching the insert
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(grant) && (ins_valid == (|grant)));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {arb_wr_take[3], arb_rd_take[3], arb_wr_take[2], arb_rd_take[2],
+       arb_wr_take[1], arb_rd_take[1], arb_wr_take[0], arb_rd_take[0]} == grant);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant & ~candidate) == 8'd0);
+
+  // --------------------------------------------------------------------------
+  // Admission flags
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ins_valid && ins_write |-> txq_acc_wr);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ins_valid && urgent_read |-> txq_acc_urg);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ins_valid && !ins_write && !urgent_read |-> txq_acc_rd);
+
+  // --------------------------------------------------------------------------
+  // Priority order and work conservation
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|candidate) |-> ins_valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|tier_aged) |-> (|(grant & tier_aged)));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|tier_aged) && (|tier_urgent) |-> (grant == tier_urgent));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|tier_aged) && !(|tier_urgent) && (|tier_tokens) |-> (|(grant & tier_tokens)));
+
+  cover property (@(posedge clk) disable iff (!rst_n) |(grant & tier_aged));
+  cover property (@(posedge clk) disable iff (!rst_n) |(grant & tier_urgent));
+  cover property (@(posedge clk) disable iff (!rst_n) (|grant) && !(|(grant & tier_tokens)));
+
+endmodule
+
+bind mdc_qos_arb mdc_qos_arb_chk u_qos_arb_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cfg_qos      (cfg_qos),
+    .urgent_active(urgent_active),
+    .arb_rd_take  (arb_rd_take),
+    .arb_wr_take  (arb_wr_take),
+    .ins_valid    (ins_valid),
+    .ins_write    (ins_write),
+    .ins_port     (ins_port),
+    .txq_acc_rd   (txq_acc_rd),
+    .txq_acc_urg  (txq_acc_urg),
+    .txq_acc_wr   (txq_acc_wr),
+    .candidate    (candidate),
+    .tier_aged    (tier_aged),
+    .tier_urgent  (tier_urgent),
+    .tier_tokens  (tier_tokens),
+    .grant        (grant)
+);

@@ -1,0 +1,144 @@
+// ============================================================================
+// mdc_sched_chk.sv : scheduler assertions
+// ============================================================================
+
+module mdc_sched_chk #(
+    parameter IDX_W = 6
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                init_done,
+    input logic                sched_hold,
+    input logic                pif_rd_block,
+    input logic [         3:0] mreq_valid,
+    input logic [         3:0] mreq_force,
+    input logic [        63:0] mreq_banks,
+    input logic [         3:0] mreq_grant,
+    input logic                pick_valid,
+    input logic [         4:0] pick_op,
+    input logic [         3:0] pick_bank,
+    input logic [        15:0] pick_row,
+    input logic                pick_maint,
+    input logic [        15:0] sched_bank_open,
+    input logic [       255:0] sched_bank_row,
+    input logic [        15:0] s2_grant_head,
+    input logic [        15:0] head_usable,
+    input logic [    16*5-1:0] head_op,
+    input logic [   16*16-1:0] head_row
+);
+
+`include "mdc_defs.vh"
+
+  wire pick_col = pick_op inside {MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR};
+  wire traffic = pick_valid && !pick_maint;
+  wire [15:0] forced_banks = ({16{mreq_valid[0] && mreq_force[0]}} & mreq_banks[15:0]) |
+      ({16{mreq_valid[1] && mreq_force[1]}} & mreq_banks[31:16]) |
+      ({16{mreq_valid[2] && mreq_force[2]}} & mreq_banks[47:32]) |
+      ({16{mreq_valid[3] && mreq_force[3]}} & mreq_banks[63:48]);
+
+  // ==========================================================================
+  // Pick
+  // ==========================================================================
+
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({s2_grant_head, mreq_grant}))
+  else $error("more than one command picked");
+
+  a_pick_has_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid == (|{s2_grant_head, mreq_grant}))
+  else $error("pick_valid without a granted source");
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (mreq_grant & ~mreq_valid) == 4'd0)
+  else $error("maintenance grant without a request");
+
+  a_traffic_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) traffic |-> init_done && !sched_hold)
+  else $error("traffic command before init_done or under sched_hold");
+
+  a_read_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && (pick_op inside {MDC_OP_RD, MDC_OP_MRR}) |-> !pif_rd_block)
+  else $error("read picked under pif_rd_block");
+
+  a_force_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic && (pick_col || (pick_op == MDC_OP_ACT)) |-> !forced_banks[pick_bank])
+  else $error("traffic op %0d to bank %0d under a forced request", pick_op, pick_bank);
+
+  a_act_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic && (pick_op == MDC_OP_ACT) |-> !sched_bank_open[pick_bank])
+  else $error("ACT to open bank %0d", pick_bank);
+
+  a_col_open_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic && pick_col |-> sched_bank_open[pick_bank] &&
+      (sched_bank_row[pick_bank*16+:16] == pick_row))
+  else $error("column command to bank %0d off its open row", pick_bank);
+
+  a_pre_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic && (pick_op == MDC_OP_PRE) |-> sched_bank_open[pick_bank])
+  else $error("traffic PRE to closed bank %0d", pick_bank);
+
+  // ==========================================================================
+  // Heads
+  // ==========================================================================
+
+  genvar b;
+  generate
+    for (b = 0; b < 16; b = b + 1) begin : g_head
+      wire [4:0] op = head_op[b*5+:5];
+      wire head_col = op inside {MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR};
+
+      a_picked_head_retires :
+      assert property (@(posedge clk) disable iff (!rst_n) s2_grant_head[b] |=> !head_usable[b])
+      else $error("head %0d usable right after its pick", b);
+
+      a_head_col_consistent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_usable[b] && head_col |-> sched_bank_open[b] &&
+          (sched_bank_row[b*16+:16] == head_row[b*16+:16]))
+      else $error("head %0d column command against a stale bank state", b);
+
+      a_head_act_consistent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_usable[b] && (op == MDC_OP_ACT) |-> !sched_bank_open[b])
+      else $error("head %0d ACT against an open bank", b);
+
+      a_head_pre_consistent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_usable[b] && (op == MDC_OP_PRE) |-> sched_bank_open[b] &&
+          (sched_bank_row[b*16+:16] != head_row[b*16+:16]))
+      else $error("head %0d PRE against a stale bank state", b);
+    end
+  endgenerate
+
+endmodule
+
+bind mdc_sched mdc_sched_chk #(
+    .IDX_W(IDX_W)
+) u_sched_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .init_done      (init_done),
+    .sched_hold     (sched_hold),
+    .pif_rd_block   (pif_rd_block),
+    .mreq_valid     (mreq_valid),
+    .mreq_force     (mreq_force),
+    .mreq_banks     (mreq_banks),
+    .mreq_grant     (mreq_grant),
+    .pick_valid     (pick_valid),
+    .pick_op        (pick_op),
+    .pick_bank      (pick_bank),
+    .pick_row       (pick_row),
+    .pick_maint     (pick_maint),
+    .sched_bank_open(sched_bank_open),
+    .sched_bank_row (sched_bank_row),
+    .s2_grant_head  (s2_grant_head),
+    .head_usable    (head_usable),
+    .head_op        (head_op),
+    .head_row       (head_row)
+);

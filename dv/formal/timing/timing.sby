@@ -1,0 +1,28 @@
+# ============================================================================
+# timing.sby : no command released early, bank timing engine
+# ============================================================================
+
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 40
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+
+[script]
+read_slang -DFORMAL -I. mdc_timing_cnt.v mdc_timing.v mdc_timing_chk.sv timing_formal.sv --top timing_formal
+prep -top timing_formal
+
+[files]
+../../../rtl/include/mdc_defs.vh
+../../../rtl/include/mdc_tset.vh
+../../../rtl/mdc_timing_cnt.v
+../../../rtl/mdc_timing.v
+../../../dv/checkers/mdc_timing_chk.sv
+timing_formal.sv

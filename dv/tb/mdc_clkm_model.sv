@@ -1,0 +1,98 @@
+// ============================================================================
+// mdc_clkm_model.sv : clock manager model with per-set-point periods
+// ============================================================================
+
+module mdc_clkm_model (
+    output logic       clk,
+    input  logic       rst_n,
+    input  logic       clkm_req,
+    input  logic [1:0] clkm_fsp,
+    output logic       clkm_ack
+);
+
+  // --------------------------------------------------------------------------
+  // Periods in ps per set point, and knobs
+  // --------------------------------------------------------------------------
+  int unsigned period_ps     [4] = '{1667, 2500, 5000, 10000};
+  int unsigned current_ps;
+  int unsigned next_ps;
+  int unsigned switch_delay  = 4;
+  int unsigned lock_delay    = 6;
+  bit          fatal_on_error = 1'b1;
+  int          errors;
+  int          switches;
+
+  bit          req_q;
+  bit [1:0]    fsp_q;
+  int          count;
+  bit          busy;
+
+  function automatic void error(string msg);
+    errors++;
+    if (fatal_on_error) $fatal(1, "clock manager: %s", msg);
+    else $display("clock manager: %s", msg);
+  endfunction
+
+  // The new period starts at the next rising edge.
+  function automatic void set_period(int unsigned ps);
+    next_ps = ps;
+  endfunction
+
+  function automatic void set_point(int sp);
+    current_ps = period_ps[sp];
+    next_ps    = period_ps[sp];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Clock
+  // --------------------------------------------------------------------------
+  initial begin
+    if (current_ps == 0) current_ps = period_ps[0];
+    if (next_ps == 0) next_ps = current_ps;
+    clk = 1'b0;
+    forever begin
+      #(current_ps - current_ps / 2);
+      current_ps = next_ps;
+      clk = 1'b1;
+      #(current_ps / 2);
+      clk = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Handshake
+  // --------------------------------------------------------------------------
+  initial clkm_ack = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (clkm_req) error("clkm_req high in reset");
+      clkm_ack <= 1'b0;
+      busy  = 1'b0;
+      req_q = 1'b0;
+    end else begin
+      if (clkm_req && !req_q) begin
+        if (clkm_ack) error("request while ack still high");
+        busy  = 1'b1;
+        count = int'(switch_delay + lock_delay);
+      end
+      if (clkm_req && req_q && clkm_fsp != fsp_q) error("clkm_fsp changed during a request");
+      if (!clkm_req && req_q && !clkm_ack) error("request dropped before ack");
+      if (busy) begin
+        if (count == int'(lock_delay)) begin
+          set_period(period_ps[clkm_fsp]);
+          switches++;
+        end
+        if (count > 0) count--;
+        else begin
+          busy = 1'b0;
+          clkm_ack <= 1'b1;
+        end
+      end
+      if (!clkm_req && clkm_ack) clkm_ack <= 1'b0;
+      req_q = clkm_req;
+      fsp_q = clkm_fsp;
+    end
+  end
+
+endmodule

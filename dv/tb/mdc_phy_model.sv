@@ -1,0 +1,459 @@
+// ============================================================================
+// mdc_phy_model.sv : command-level PHY model for one channel
+// ============================================================================
+
+module mdc_phy_model
+  import mdc_dv_pkg::*;
+#(
+    parameter int CH = 0
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         phy_cmd_valid,
+    input  logic [  4:0] phy_cmd_op,
+    input  logic [  3:0] phy_cmd_bank,
+    input  logic [ 15:0] phy_cmd_row,
+    input  logic [  5:0] phy_cmd_col,
+    input  logic         phy_cmd_ap,
+    input  logic [  7:0] phy_cmd_mra,
+    input  logic [  7:0] phy_cmd_mrop,
+    input  logic         phy_wr_valid,
+    input  logic [127:0] phy_wr_data,
+    input  logic [ 15:0] phy_wr_mask,
+    output logic         phy_rd_valid,
+    output logic [127:0] phy_rd_data,
+    input  logic         phy_freq_req,
+    input  logic [  1:0] phy_freq_fsp,
+    output logic         phy_freq_ack,
+    output logic         phy_upd_req,
+    input  logic         phy_upd_ack,
+    output logic         phy_train_req,
+    input  logic         phy_train_start,
+    output logic         phy_train_done,
+    input  logic         clkm_req,
+    input  logic         clkm_ack
+);
+
+  // --------------------------------------------------------------------------
+  // Device and knobs
+  // --------------------------------------------------------------------------
+  mdc_dev_model dev = new($sformatf("ch%0d", CH));
+
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_DROP,
+    FAULT_LATE1,
+    FAULT_LATE2
+  } fault_e;
+
+  // Read return offset within the window: random, or fixed at rd_k_fixed
+  bit           rd_k_random      = 1'b1;
+  int unsigned  rd_k_fixed       = 0;
+  int unsigned  freq_ack_delay   = 6;
+  int unsigned  upd_hold_cycles  = 20;
+  int unsigned  train_cycles     = 40;
+  bit           check_mask_on_wr = 1'b1;
+  bit           check_mr_at_switch;
+  fault_e       fault_next       = FAULT_NONE;
+  bit           spurious_next;
+
+  // Results
+  int           errors;
+  string        last_error;
+  int           fired            [string];
+  int           faults_done;
+  int           reads_returned;
+  int           writes_taken;
+  int           freq_changes;
+  int           updates;
+  int           trainings;
+  longint       cycle;
+  longint       period;
+  bit           fatal_on_error   = 1'b1;
+
+  // --------------------------------------------------------------------------
+  // Bursts in flight
+  // --------------------------------------------------------------------------
+  typedef struct {
+    bit                         mrr;
+    bit [7:0]                   mr_value;
+    bit [MDC_CADDR_W-1:0]       key;
+    longint                     seq;
+    longint                     issue;
+    longint                     beat0;
+    bit                         snap_valid;
+    bit [255:0]                 snap;
+  } read_burst_t;
+
+  typedef struct {
+    bit [MDC_CADDR_W-1:0]       key;
+    bit                         masked;
+    longint                     seq;
+    longint                     beat0;
+    bit [127:0]                 data0;
+    bit [15:0]                  mask0;
+  } write_burst_t;
+
+  read_burst_t  rq[$];
+  write_burst_t wq[$];
+  longint       seq;
+  longint       last_beat0;
+  bit           beat1_due;
+  bit [127:0]   beat1_data;
+  int           spurious_left;
+
+  // Handshake state
+  longint       last_edge;
+  bit           freq_req_q;
+  int           fsp_at_last_switch;
+  bit           clkm_ack_q;
+  bit [1:0]     freq_fsp_q;
+  int           freq_count;
+  bit           upd_ack_q;
+  bit           upd_pending;
+  int           upd_count;
+  bit           train_start_q;
+  bit           train_pending;
+  int           train_count;
+  bit           train_running;
+
+  // --------------------------------------------------------------------------
+  // Error reporting
+  // --------------------------------------------------------------------------
+  function automatic void error(string rule, string msg);
+    if (!fired.exists(rule)) fired[rule] = 0;
+    fired[rule]++;
+    errors++;
+    last_error = {rule, ": ", msg};
+    if (fatal_on_error) $fatal(1, "phy%0d cycle %0d: %s: %s", CH, cycle, rule, msg);
+  endfunction
+
+  function automatic int count(string rule);
+    return fired.exists(rule) ? fired[rule] : 0;
+  endfunction
+
+  function automatic void clear_counts();
+    fired.delete();
+    errors = 0;
+  endfunction
+
+  function automatic bit data_in_flight();
+    return rq.size() != 0 || wq.size() != 0 || beat1_due;
+  endfunction
+
+  function automatic mdc_timing_set active_set();
+    return dev.tset[dev.active_sp];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Requests from the test
+  // --------------------------------------------------------------------------
+  function automatic void inject_fault(fault_e f);
+    fault_next = f;
+  endfunction
+
+  function automatic void inject_spurious();
+    spurious_next = 1'b1;
+  endfunction
+
+  function automatic void request_update(int unsigned hold);
+    upd_hold_cycles = hold;
+    upd_pending     = 1'b1;
+  endfunction
+
+  function automatic void request_training(int unsigned length);
+    train_cycles  = length;
+    train_pending = 1'b1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Write data into the device
+  // --------------------------------------------------------------------------
+  // A read issued before this write but not yet returned keeps the old data.
+  function automatic void apply_write(write_burst_t w, bit [127:0] data1, bit [15:0] mask1);
+    bit [MDC_CADDR_W-1:0] k = w.key;
+    foreach (rq[i])
+      if (!rq[i].mrr && rq[i].key == k && rq[i].seq < w.seq && !rq[i].snap_valid) begin
+        rq[i].snap_valid = 1'b1;
+        rq[i].snap       = dev.read_chunk(k);
+      end
+    dev.write_chunk(k, {data1, w.data0}, {mask1, w.mask0});
+    writes_taken++;
+  endfunction
+
+  function automatic bit [255:0] read_data(read_burst_t r);
+    if (r.mrr) return {248'd0, r.mr_value};
+    if (r.snap_valid) return r.snap;
+    foreach (wq[i])
+      if (wq[i].key == r.key && wq[i].seq < r.seq)
+        error("read before write data", $sformatf("read of cycle %0d returns before the write data of an earlier write",
+                                                  r.issue));
+    return dev.read_chunk(r.key);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Command slot
+  // --------------------------------------------------------------------------
+  function automatic void take_command();
+    mdc_timing_set s = active_set();
+    bit [4:0]      op = phy_cmd_op;
+    bit [3:0]      bank = phy_cmd_bank;
+    bit [7:0]      mr_value;
+    bit [MDC_CADDR_W-1:0] k;
+    bit [15:0]     row;
+
+    if (phy_freq_req || phy_freq_ack) error("command in frequency change", mdc_dev_model::op_name(op));
+    if (phy_upd_ack) error("command in PHY update", mdc_dev_model::op_name(op));
+    if (phy_train_start) error("command in retraining", mdc_dev_model::op_name(op));
+    if (clkm_req || clkm_ack) error("command in clock change", mdc_dev_model::op_name(op));
+
+    row = dev.bank_row[bank];
+    mr_value = dev.command(op, bank, phy_cmd_row, phy_cmd_col, phy_cmd_ap, phy_cmd_mra, phy_cmd_mrop, last_edge,
+                           period, cycle);
+    k = mdc_dev_model::key(bank, row, phy_cmd_col);
+    seq++;
+
+    if (op == MDC_OP_RD || op == MDC_OP_MRR) begin
+      read_burst_t r;
+      longint      earliest = cycle + longint'(s.rdly);
+      longint      k_min = 0;
+      longint      k_pick;
+      r.mrr        = (op == MDC_OP_MRR);
+      r.mr_value   = mr_value;
+      r.key        = k;
+      r.seq        = seq;
+      r.issue      = cycle;
+      r.snap_valid = 1'b0;
+      if (last_beat0 + 2 > earliest) k_min = last_beat0 + 2 - earliest;
+      if (rd_k_random) k_pick = k_min + $urandom_range(0, (s.rwin > k_min) ? int'(s.rwin - k_min) : 0);
+      else k_pick = (rd_k_fixed > k_min) ? rd_k_fixed : k_min;
+      case (fault_next)
+        FAULT_LATE1: k_pick = s.rwin + 1;
+        FAULT_LATE2: k_pick = s.rwin + 2;
+        default: ;
+      endcase
+      if (k_pick < k_min) k_pick = k_min;
+      if (k_pick > s.rwin && fault_next == FAULT_NONE && faults_done == 0)
+        error("read burst overlap", $sformatf("read of cycle %0d cannot start inside its window", cycle));
+      r.beat0 = earliest + k_pick;
+      if (fault_next == FAULT_DROP) begin
+        $display("phy%0d cycle %0d: dropping the burst of the read of this cycle", CH, cycle);
+      end else begin
+        if (fault_next != FAULT_NONE)
+          $display("phy%0d cycle %0d: burst of this read starts at cycle %0d, window ends at %0d", CH, cycle, r.beat0,
+                   earliest + s.rwin);
+        rq.push_back(r);
+        last_beat0 = r.beat0;
+      end
+      if (fault_next != FAULT_NONE) faults_done++;
+      fault_next = FAULT_NONE;
+    end
+
+    if (op == MDC_OP_WR || op == MDC_OP_MWR) begin
+      write_burst_t w;
+      w.key    = k;
+      w.masked = (op == MDC_OP_MWR);
+      w.seq    = seq;
+      w.beat0  = cycle + longint'(s.wdly);
+      if (wq.size() > 0 && wq[$].beat0 + 2 > w.beat0)
+        error("write burst overlap", $sformatf("write of cycle %0d overlaps the one before", cycle));
+      wq.push_back(w);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Write data, checked in the cycle it is on the port
+  // --------------------------------------------------------------------------
+  function automatic void take_write_data();
+    bit expect0 = wq.size() > 0 && wq[0].beat0 == cycle;
+    bit expect1 = wq.size() > 0 && wq[0].beat0 + 1 == cycle;
+
+    if (wq.size() > 0 && wq[0].beat0 + 1 < cycle) begin
+      error("write data missing", $sformatf("burst due at cycle %0d never completed", wq[0].beat0));
+      void'(wq.pop_front());
+    end
+    if ((expect0 || expect1) && !phy_wr_valid)
+      error("write data missing", $sformatf("beat %0d not valid", expect1 ? 1 : 0));
+    if (!(expect0 || expect1) && phy_wr_valid) error("write data not expected", "phy_wr_valid with no write due");
+    if (!(expect0 || expect1)) return;
+
+    if (!wq[0].masked && check_mask_on_wr && phy_wr_mask != '0)
+      error("mask on WR", $sformatf("mask %04h on a WR burst", phy_wr_mask));
+    if (expect0) begin
+      wq[0].data0 = phy_wr_data;
+      wq[0].mask0 = phy_wr_valid ? phy_wr_mask : '1;
+    end else begin
+      write_burst_t w = wq.pop_front();
+      apply_write(w, phy_wr_data, phy_wr_valid ? phy_wr_mask : '1);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Read data for the next cycle
+  // --------------------------------------------------------------------------
+  function automatic void drive_read_data();
+    phy_rd_valid <= 1'b0;
+    phy_rd_data  <= '0;
+    if (beat1_due) begin
+      phy_rd_valid <= 1'b1;
+      phy_rd_data  <= beat1_data;
+      beat1_due = 1'b0;
+      return;
+    end
+    if (rq.size() > 0 && rq[0].beat0 == cycle + 1) begin
+      read_burst_t r = rq.pop_front();
+      bit [255:0]  d = read_data(r);
+      phy_rd_valid <= 1'b1;
+      phy_rd_data  <= d[127:0];
+      beat1_data = d[255:128];
+      beat1_due  = 1'b1;
+      reads_returned++;
+      return;
+    end
+    if (spurious_left > 0 || (spurious_next && rq.size() == 0)) begin
+      if (spurious_next) begin
+        $display("phy%0d cycle %0d: driving read data with no read outstanding", CH, cycle + 1);
+        spurious_next = 1'b0;
+        spurious_left = 2;
+        faults_done++;
+      end
+      phy_rd_valid <= 1'b1;
+      phy_rd_data  <= {$urandom, $urandom, $urandom, $urandom};
+      spurious_left--;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+  function automatic void freq_handshake();
+    if (phy_freq_req && !freq_req_q) begin
+      if (data_in_flight()) error("data in flight at frequency change", "request while data in flight");
+      if (dev.power_state != mdc_dev_model::PS_ACTIVE) error("power state at frequency change", "request in a power state");
+      if (!dev.all_closed()) error("banks open at frequency change", "request with a bank open");
+      if (dev.constraints_pending(last_edge))
+        error("constraints pending at frequency change", "request before every timing constraint expired");
+      if (dev.tset[phy_freq_fsp] == null) error("frequency change", "target set point has no timing set");
+      else if (check_mr_at_switch) begin
+        if (dev.fsp_wr() != dev.fsp_op() || dev.fsp_op() == fsp_at_last_switch)
+          error("FSP alternation", $sformatf("MR16 %02h at the switch, previous FSP-OP %0d", dev.mr16, fsp_at_last_switch));
+        if (dev.check_mr_table(dev.tset[phy_freq_fsp], $sformatf("switch to set point %0d", phy_freq_fsp)) != 0)
+          error("mode registers at frequency change", "device FSP does not hold the target table");
+      end
+      fsp_at_last_switch = dev.fsp_op();
+      freq_count = int'(freq_ack_delay);
+    end
+    if (phy_freq_req && freq_req_q && phy_freq_fsp != freq_fsp_q) error("frequency change", "phy_freq_fsp changed");
+    if (!phy_freq_req && freq_req_q && !phy_freq_ack) error("frequency change", "request dropped before ack");
+    if (phy_freq_req && !phy_freq_ack) begin
+      if (freq_count > 0) freq_count--;
+      else begin
+        if (dev.tset[phy_freq_fsp] != null) dev.set_active(int'(phy_freq_fsp));
+        freq_changes++;
+        phy_freq_ack <= 1'b1;
+      end
+    end
+    if (!phy_freq_req && phy_freq_ack) phy_freq_ack <= 1'b0;
+    freq_req_q = phy_freq_req;
+    freq_fsp_q = phy_freq_fsp;
+  endfunction
+
+  function automatic void upd_handshake();
+    if (phy_upd_ack && !upd_ack_q) begin
+      if (!phy_upd_req) error("PHY update", "ack without request");
+      if (data_in_flight()) error("data in flight at PHY update", "ack while data in flight");
+      if (dev.power_state != mdc_dev_model::PS_ACTIVE) error("power state at PHY update", "ack in a power state");
+      upd_count = int'(upd_hold_cycles);
+    end
+    if (!phy_upd_ack && upd_ack_q && phy_upd_req) error("PHY update", "ack dropped before request");
+    if (!phy_upd_req && upd_pending && !phy_upd_ack) begin
+      phy_upd_req <= 1'b1;
+      upd_pending = 1'b0;
+      updates++;
+    end
+    if (phy_upd_req && phy_upd_ack) begin
+      if (upd_count > 0) upd_count--;
+      else phy_upd_req <= 1'b0;
+    end
+    upd_ack_q = phy_upd_ack;
+  endfunction
+
+  function automatic void train_handshake();
+    if (phy_train_start && !train_start_q) begin
+      if (!dev.all_closed()) error("banks open at retraining", "phy_train_start with a bank open");
+      if (data_in_flight()) error("data in flight at retraining", "phy_train_start while data in flight");
+      if (dev.power_state != mdc_dev_model::PS_ACTIVE) error("power state at retraining", "start in a power state");
+      if (dev.constraints_pending(last_edge))
+        error("constraints pending at retraining", "phy_train_start before every timing constraint expired");
+      if (phy_train_done) error("retraining", "start while done still high");
+      phy_train_req <= 1'b0;
+      train_count   = int'(train_cycles);
+      train_running = 1'b1;
+      trainings++;
+    end
+    if (!phy_train_start && train_start_q && !phy_train_done) error("retraining", "start dropped before done");
+    if (train_running && phy_train_start) begin
+      if (train_count > 0) train_count--;
+      else begin
+        phy_train_done <= 1'b1;
+        train_running = 1'b0;
+      end
+    end
+    if (!phy_train_start && phy_train_done) phy_train_done <= 1'b0;
+    if (train_pending && !phy_train_req && !phy_train_start && !phy_train_done) begin
+      phy_train_req <= 1'b1;
+      train_pending = 1'b0;
+    end
+    train_start_q = phy_train_start;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Cycle
+  // --------------------------------------------------------------------------
+  initial begin
+    phy_rd_valid   = 1'b0;
+    phy_rd_data    = '0;
+    phy_freq_ack   = 1'b0;
+    phy_upd_req    = 1'b0;
+    phy_train_req  = 1'b0;
+    phy_train_done = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    longint now = $time;
+    period    = (last_edge == 0) ? 0 : now - last_edge;
+    last_edge = now;
+
+    if (!rst_n) begin
+      if (phy_cmd_valid) error("reset", "phy_cmd_valid high in reset");
+      if (phy_wr_valid) error("reset", "phy_wr_valid high in reset");
+      if (phy_freq_req || phy_upd_ack || phy_train_start) error("reset", "handshake output high in reset");
+      rq.delete();
+      wq.delete();
+      beat1_due     = 1'b0;
+      spurious_left = 0;
+      last_beat0    = 0;
+      freq_req_q    = 1'b0;
+      upd_ack_q     = 1'b0;
+      train_start_q = 1'b0;
+      train_running = 1'b0;
+      phy_rd_valid   <= 1'b0;
+      phy_freq_ack   <= 1'b0;
+      phy_upd_req    <= 1'b0;
+      phy_train_req  <= 1'b0;
+      phy_train_done <= 1'b0;
+    end else begin
+      if (period > 0) dev.tick(now, period);
+      if (!clkm_ack && clkm_ack_q) dev.mark_swap(now);
+      clkm_ack_q = clkm_ack;
+      if (phy_cmd_valid) take_command();
+      take_write_data();
+      freq_handshake();
+      upd_handshake();
+      train_handshake();
+      drive_read_data();
+    end
+    cycle++;
+  end
+
+endmodule

@@ -1,0 +1,1088 @@
+// ============================================================================
+// mdc_tests.svh : top-level tests, included in the harness module
+// ============================================================================
+
+  import mdc_ref_pkg::*;
+
+  // ==========================================================================
+  // Harness hooks
+  // ==========================================================================
+  function automatic mdc_dev_model vt_dev(int ch);
+    return (ch == 0) ? u_phy0.dev : u_phy1.dev;
+  endfunction
+
+  task automatic vt_reg_wr(bit [11:0] addr, bit [31:0] data);
+    apb_write(addr, data);
+  endtask
+
+  task automatic vt_reg_rd(bit [11:0] addr, output bit [31:0] data);
+    apb_read(addr, data);
+  endtask
+
+  function automatic void vt_phy_fault(int ch, int kind);
+    // verilator lint_off ENUMVALUE
+    if (ch == 0) u_phy0.inject_fault(kind);
+    else u_phy1.inject_fault(kind);
+    // verilator lint_on ENUMVALUE
+  endfunction
+
+  // Reset is asserted and released at a falling edge, away from the edge
+  // that samples it.
+  task automatic vt_set_reset(bit on);
+    @(negedge clk);
+    rst_n = !on;
+  endtask
+
+  function automatic int vt_phy_faults_done(int ch);
+    return (ch == 0) ? u_phy0.faults_done : u_phy1.faults_done;
+  endfunction
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  localparam int VT_FAULT_DROP  = 1;
+  localparam int VT_FAULT_LATE1 = 2;
+  localparam int VT_FAULT_LATE2 = 3;
+
+  typedef struct {
+    bit [31:0] ctrl;
+    bit [31:0] amap0;
+    bit [31:0] amap1;
+    bit [31:0] xor01;
+    bit [31:0] xor23;
+    bit [31:0] txq_cfg;
+    bit [31:0] sched0;
+    bit [31:0] sched1;
+    bit [31:0] phy_cfg;
+    bit [31:0] ref0;
+    bit [31:0] qos      [MDC_NUM_PORTS];
+  } vt_cfg_t;
+
+  vt_cfg_t       vt_cfg;
+  mdc_timing_set vt_ts     [MDC_NUM_FSP];
+  longint        vt_cycle;
+  int            vt_failures;
+  string         vt_name;
+
+  always @(posedge clk) vt_cycle <= vt_cycle + 1;
+
+  // Command counts per channel, seen on the PHY slot
+  int            vt_cmds   [2];
+  longint        vt_last_data [2];
+
+  always @(posedge clk) begin
+    for (int ch = 0; ch < 2; ch++) begin
+      if (rst_n && phy_cmd_valid[ch]) vt_cmds[ch]++;
+      if (phy_rd_valid[ch] || phy_wr_valid[ch]) vt_last_data[ch] = vt_cycle;
+    end
+  end
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+  function automatic void vt_fail(string msg);
+    vt_failures++;
+    $display("FAIL %s: %s", vt_name, msg);
+  endfunction
+
+  function automatic void vt_measure(string name, real value, real target, bit at_least = 1'b1);
+    bit ok = at_least ? (value >= target) : (value <= target);
+    $display("MEASURE %s %0.2f target %s%0.2f", name, value, at_least ? ">=" : "<=", target);
+    if (!ok) vt_fail($sformatf("%s %0.2f misses its target %0.2f", name, value, target));
+  endfunction
+
+  function automatic void vt_finish();
+    mdc_ref_model rm = get_ref();
+    int           axi_errors = 0;
+    for (int p = 0; p < MDC_NUM_PORTS; p++) axi_errors += get_agent(p).errors;
+    $display("RESULT %s: %0d reads, %0d writes, %0d beats and %0d bytes checked, %0d SLVERR and %0d DECERR beats",
+             vt_name, rm.reads_done, rm.writes_done, rm.beats_checked, rm.bytes_checked, rm.slverr_beats,
+             rm.decerr_beats);
+    for (int ch = 0; ch < 2; ch++)
+      $display("RESULT %s: channel %0d %0d commands, %0d timing violations", vt_name, ch, vt_cmds[ch],
+               vt_dev(ch).violations);
+    if (rm.errors != 0) vt_fail($sformatf("%0d reference model errors", rm.errors));
+    if (axi_errors != 0) vt_fail($sformatf("%0d AXI protocol errors", axi_errors));
+    for (int ch = 0; ch < 2; ch++)
+      if (vt_dev(ch).violations != 0) vt_fail($sformatf("channel %0d timing violations", ch));
+    if (vt_failures == 0) $display("PASS %s", vt_name);
+    else $fatal(1, "%s failed", vt_name);
+    $finish;
+  endfunction
+
+  // ==========================================================================
+  // Waits
+  // ==========================================================================
+  function automatic bit vt_all_idle();
+    for (int p = 0; p < MDC_NUM_PORTS; p++) if (!get_agent(p).idle()) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic vt_wait_idle(int limit, string what);
+    int n = 0;
+    while (!vt_all_idle()) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+          mdc_axi_agent a = get_agent(p);
+          foreach (a.wr_out[i])
+            $display("  outstanding %s, %0d W beats sent", a.wr_out[i].describe(), a.wr_out[i].w_beats);
+          foreach (a.rd_out[i])
+            $display("  outstanding %s, %0d R beats seen", a.rd_out[i].describe(), a.rd_out[i].beats_seen);
+          $display("  port %0d: %0d AW, %0d W and %0d AR not yet accepted", p, a.aw_q.size(), a.w_q.size(),
+                   a.ar_q.size());
+        end
+        $display("FAIL %s: %s did not complete within %0d cycles", vt_name, what, limit);
+        $fatal(1, "%s timed out", vt_name);
+      end
+    end
+  endtask
+
+  task automatic vt_wait_txn(mdc_axi_txn t, int limit);
+    int n = 0;
+    while (!t.done) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        $display("FAIL %s: %s did not complete within %0d cycles", vt_name, t.describe(), limit);
+        $fatal(1, "%s timed out", vt_name);
+      end
+    end
+  endtask
+
+  task automatic vt_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Bring-up
+  // ==========================================================================
+  function automatic void vt_default_cfg();
+    vt_cfg.ctrl    = '0;
+    vt_cfg.amap0   = 32'h0010_0A02;
+    vt_cfg.amap1   = 32'h0908_0706;
+    vt_cfg.xor01   = '0;
+    vt_cfg.xor23   = '0;
+    vt_cfg.txq_cfg = 32'h0800_2004;
+    vt_cfg.sched0  = 32'h200C_0818;
+    vt_cfg.sched1  = 32'h0000_0200;
+    vt_cfg.phy_cfg = 32'h0000_0140;
+    vt_cfg.ref0    = 32'h0000_2088;
+    foreach (vt_cfg.qos[p]) vt_cfg.qos[p] = 32'h0200_1040;
+    for (int sp = 0; sp < MDC_NUM_FSP; sp++) vt_ts[sp] = mdc_timing_set::lpddr5_like(u_clkm.period_ps[sp], sp);
+  endfunction
+
+  // Timing set of the throughput measurements: a two-cycle read window,
+  // because a four-cycle window caps reads at one every four cycles.
+  function automatic void vt_perf_set();
+    vt_ts[0].rwin = 1;
+  endfunction
+
+  task automatic vt_program_sets();
+    for (int sp = 0; sp < MDC_NUM_FSP; sp++) begin
+      mdc_timing_set s = vt_ts[sp];
+      s.pack();
+      for (int w = 0; w < TSET_WORDS; w++) vt_reg_wr(12'(REG_TSET_SHADOW + REG_TSET_STRIDE * sp + 4 * w), s.words[w]);
+    end
+    vt_reg_wr(REG_COMMIT, 32'hF);
+  endtask
+
+  task automatic vt_program_cfg();
+    vt_reg_wr(REG_AMAP0, vt_cfg.amap0);
+    vt_reg_wr(REG_AMAP1, vt_cfg.amap1);
+    vt_reg_wr(REG_AMAP_XOR01, vt_cfg.xor01);
+    vt_reg_wr(REG_AMAP_XOR23, vt_cfg.xor23);
+    vt_reg_wr(REG_TXQ_CFG, vt_cfg.txq_cfg);
+    vt_reg_wr(REG_SCHED0, vt_cfg.sched0);
+    vt_reg_wr(REG_SCHED1, vt_cfg.sched1);
+    vt_reg_wr(REG_PHY_CFG, vt_cfg.phy_cfg);
+    vt_reg_wr(REG_REF0, vt_cfg.ref0);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_reg_wr(12'(REG_QOS_P0 + 4 * p), vt_cfg.qos[p]);
+    get_ref().map.set_regs(vt_cfg.amap0, vt_cfg.amap1, vt_cfg.xor01, vt_cfg.xor23);
+  endtask
+
+  task automatic vt_wait_init(int limit);
+    bit [31:0] status;
+    int        n = 0;
+    do begin
+      vt_reg_rd(REG_STATUS, status);
+      n++;
+      if (n > limit) begin
+        vt_fail("STATUS.INIT_DONE never set");
+        $fatal(1, "%s: initialization did not finish", vt_name);
+      end
+    end while (!status[STATUS_INIT_DONE]);
+  endtask
+
+  task automatic vt_reset_pulse(int cycles);
+    vt_set_reset(1'b1);
+    vt_cycles(cycles);
+    vt_set_reset(1'b0);
+  endtask
+
+  // Boot set point 0 without device commands. The device models start in
+  // FSP 0 with the boot table loaded and every bank closed.
+  task automatic vt_bring_up();
+    for (int ch = 0; ch < 2; ch++) begin
+      mdc_dev_model dev = vt_dev(ch);
+      for (int sp = 0; sp < MDC_NUM_FSP; sp++) dev.set_tset(sp, vt_ts[sp]);
+      dev.set_active(0);
+      dev.preload_mr(0, vt_ts[0]);
+      dev.bank16    = vt_cfg.ctrl[CTRL_BANK16];
+      dev.refpb_faw = vt_cfg.ctrl[CTRL_REFPB_FAW];
+    end
+    vt_reset_pulse(16);
+    vt_program_sets();
+    vt_program_cfg();
+    vt_reg_wr(REG_CTRL, vt_cfg.ctrl | (32'd1 << CTRL_SKIP_INIT) | (32'd1 << CTRL_INIT_START));
+    vt_wait_init(1000);
+    if (!vt_cfg.ctrl[CTRL_REF_EN])
+      $display("NOTE %s runs with refresh disabled (CTRL.REF_EN 0), so refresh deadlines are not checked", vt_name);
+  endtask
+
+  // ==========================================================================
+  // Traffic generation
+  // ==========================================================================
+  function automatic mdc_axi_txn vt_random_txn(int p, bit write, bit [31:0] base, int span, int max_len,
+                                               int id_range);
+    mdc_axi_agent a = get_agent(p);
+    int           wsize = $clog2(PORT_BYTES[p]);
+    int           kind = int'($urandom_range(99));
+    int           size = pct_hit(60) ? wsize : int'($urandom_range(wsize));
+    int           burst;
+    int           len;
+    int           total;
+    bit [31:0]    addr;
+    bit [5:0]     id = 6'($urandom_range(id_range - 1));
+    if (kind < 70) begin
+      burst = BURST_INCR;
+      len   = pct_hit(85) ? int'($urandom_range(15)) : int'($urandom_range(max_len));
+    end else if (kind < 85) begin
+      burst = BURST_WRAP;
+      len   = (2 << $urandom_range(3)) - 1;
+    end else begin
+      burst = BURST_FIXED;
+      len   = int'($urandom_range(15));
+    end
+    total = (len + 1) << size;
+    if (total > span / 2) begin
+      len   = (span / 2 >> size) - 1;
+      total = (len + 1) << size;
+      if (burst == BURST_WRAP) begin
+        burst = BURST_INCR;
+      end
+    end
+    addr = base + $urandom_range(span - total - 64);
+    if (burst == BURST_WRAP || !pct_hit(30)) addr &= ~((32'd1 << size) - 1);
+    if (write) return a.write(id, addr, len, size, burst, pct_hit(70) ? 100 : 60);
+    return a.read(id, addr, len, size, burst);
+  endfunction
+
+  function automatic void vt_knobs(int p, int gap, int rready, int bready);
+    mdc_axi_agent a = get_agent(p);
+    a.aw_gap_pct = gap;
+    a.w_gap_pct  = gap;
+    a.ar_gap_pct = gap;
+    a.rready_pct = rready;
+    a.bready_pct = bready;
+  endfunction
+
+  // Read back a region in full-width INCR bursts of 8 beats
+  function automatic void vt_read_back(int p, bit [31:0] base, int bytes);
+    int step = PORT_BYTES[p] * 8;
+    for (int off = 0; off < bytes; off += step) void'(get_agent(p).read(6'(off / step), base + off, 7));
+  endfunction
+
+  // ==========================================================================
+  // Smoke on every port
+  // ==========================================================================
+  task automatic vt_test_smoke();
+    vt_bring_up();
+    for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+      bit [31:0] base = 32'h0010_0000 * (p + 1);
+      for (int i = 0; i < 4; i++) void'(get_agent(p).write(6'(i), base + 64 * i, 1));
+    end
+    vt_wait_idle(20000, "smoke writes");
+    for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+      bit [31:0] base = 32'h0010_0000 * (p + 1);
+      for (int i = 0; i < 4; i++) void'(get_agent(p).read(6'(i), base + 64 * i, 1));
+      void'(get_agent(p).read(6'(9), 32'h0010_0000 * (((p + 1) % 4) + 1), 3));
+    end
+    vt_wait_idle(20000, "smoke reads");
+    for (int p = 0; p < MDC_NUM_PORTS; p++)
+      if (get_agent(p).reads_done != 5 || get_agent(p).writes_done != 4)
+        vt_fail($sformatf("port %0d finished %0d reads and %0d writes", p, get_agent(p).reads_done,
+                          get_agent(p).writes_done));
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Random traffic on all four ports
+  // ==========================================================================
+  task automatic vt_test_random(int count, int gap, int rready, int bready);
+    vt_bring_up();
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, gap, rready, bready);
+    for (int i = 0; i < count; i++)
+      for (int p = 0; p < MDC_NUM_PORTS; p++)
+        void'(vt_random_txn(p, pct_hit(50), 32'h0200_0000, 16384, 63, 8));
+    vt_wait_idle(400000, "random traffic");
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, 0, 100, 100);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0200_0000 + 4096 * p, 4096);
+    vt_wait_idle(100000, "read back");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Same-ID and cross-ID ordering on every port
+  // ==========================================================================
+  task automatic vt_test_order();
+    mdc_axi_txn reads[$];
+    mdc_axi_txn writes[$];
+    vt_bring_up();
+    for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+      bit [31:0] base = 32'h0300_0000 + 32'h10_0000 * p;
+      mdc_axi_agent a = get_agent(p);
+
+      // Writes of several IDs to one chunk take effect in AW order
+      writes.delete();
+      for (int i = 0; i < 12; i++) writes.push_back(a.write(6'(i % 5), base + 8 * (i % 4), 0, 3, BURST_INCR));
+      for (int i = 0; i < 6; i++) writes.push_back(a.write(6'(7), base + 64 * i, 3));
+      vt_wait_idle(20000, "ordered writes");
+      for (int i = 1; i < writes.size(); i++)
+        if (writes[i].t_resp <= writes[i-1].t_resp) vt_fail($sformatf("port %0d B out of AW order", p));
+
+      // Same ID returns in acceptance order, long reads ahead of short ones
+      reads.delete();
+      for (int i = 0; i < 8; i++) reads.push_back(a.read(6'(3), base + 256 * (7 - i), 7 - i));
+      for (int i = 0; i < 8; i++) reads.push_back(a.read(6'(10 + i), base + 256 * i, i));
+      void'(a.read(6'(3), base, 0));
+      vt_wait_idle(20000, "ordered reads");
+      for (int i = 1; i < 8; i++)
+        if (reads[i].t_first <= reads[i-1].t_resp)
+          vt_fail($sformatf("port %0d same-ID read %0d returned before read %0d finished", p, i, i - 1));
+    end
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Cross-port write-then-write and write-then-read to one chunk
+  // ==========================================================================
+  task automatic vt_test_xport();
+    vt_bring_up();
+    for (int pa = 0; pa < MDC_NUM_PORTS; pa++)
+      for (int pb = 0; pb < MDC_NUM_PORTS; pb++) begin
+        bit [31:0]    x = 32'h0400_0000 + 32'h1000 * (pa * 4 + pb);
+        mdc_axi_txn   w1;
+        mdc_axi_txn   w2;
+        mdc_axi_txn   r1;
+        mdc_axi_txn   r2;
+        int           pc = (pb + 1) % MDC_NUM_PORTS;
+        if (pa == pb) continue;
+
+        // Ordered by the B handshake
+        w1 = get_agent(pa).write(6'(1), x, (32 / PORT_BYTES[pa]) - 1);
+        vt_wait_txn(w1, 5000);
+        w2 = get_agent(pb).write(6'(2), x, (32 / PORT_BYTES[pb]) - 1, -1, BURST_INCR, 50);
+        r1 = get_agent(pb).read(6'(3), x, (32 / PORT_BYTES[pb]) - 1);
+        vt_wait_txn(w2, 5000);
+        r2 = get_agent(pc).read(6'(4), x, (32 / PORT_BYTES[pc]) - 1);
+        vt_wait_idle(5000, "cross-port pair");
+
+        // Concurrent writes: either order, then one final value
+        void'(get_agent(pa).write(6'(5), x + 32, (32 / PORT_BYTES[pa]) - 1));
+        void'(get_agent(pb).write(6'(6), x + 32, (32 / PORT_BYTES[pb]) - 1, -1, BURST_INCR, 70));
+        vt_wait_idle(5000, "concurrent writes");
+        r1 = get_agent(pa).read(6'(7), x + 32, 0, 0, BURST_INCR);
+        r1 = get_agent(pa).read(6'(7), x + 32, (32 / PORT_BYTES[pa]) - 1);
+        r2 = get_agent(pc).read(6'(8), x + 32, (32 / PORT_BYTES[pc]) - 1);
+        vt_wait_idle(5000, "final reads");
+        for (int b = 0; b < 32; b++) begin
+          bit [7:0] v1 = r1.rdata[b / PORT_BYTES[pa]][8*(b%PORT_BYTES[pa])+:8];
+          bit [7:0] v2 = r2.rdata[b / PORT_BYTES[pc]][8*(b%PORT_BYTES[pc])+:8];
+          if (v1 != v2) vt_fail($sformatf("ports %0d and %0d see different final bytes at %08h", pa, pc, x + 32 + b));
+        end
+      end
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Every burst type, narrow and unaligned transfers, strobes
+  // ==========================================================================
+  task automatic vt_test_bursts();
+    int lens[] = '{0, 1, 2, 3, 7, 15, 16, 31, 63, 127, 255};
+    vt_bring_up();
+    for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+      mdc_axi_agent a = get_agent(p);
+      int           wsize = $clog2(PORT_BYTES[p]);
+      bit [31:0]    base = 32'h0500_0000 + 32'h0010_0000 * p;
+      bit [31:0]    at = base;
+      vt_knobs(p, 10, 80, 80);
+      foreach (lens[i])
+        for (int size = 0; size <= wsize; size++) begin
+          int total = (lens[i] + 1) << size;
+          void'(a.write(6'(i), at + 32'(size * 3), lens[i], size, BURST_INCR, 80));
+          void'(a.read(6'(i), at, ((total + 64) >> wsize), wsize, BURST_INCR));
+          at += 32'((total + 127) & ~63);
+        end
+      for (int l = 1; l <= 15; l = 2 * l + 1)
+        for (int size = 0; size <= wsize; size++) begin
+          int total = (l + 1) << size;
+          bit [31:0] start = at + 32'((int'($urandom_range(l)) << size));
+          void'(a.write(6'(20), start, l, size, BURST_WRAP, 70));
+          void'(a.read(6'(21), at, (total >> size) - 1, size, BURST_WRAP));
+          void'(a.read(6'(22), start, l, size, BURST_WRAP));
+          at += 32'(total + 64);
+        end
+      for (int l = 0; l < 16; l += 3)
+        for (int size = 0; size <= wsize; size++) begin
+          bit [31:0] start = at + 32'($urandom_range(31));
+          void'(a.write(6'(30), start, l, size, BURST_FIXED, 90));
+          void'(a.read(6'(31), start, l, size, BURST_FIXED));
+          void'(a.read(6'(32), start & ~32'd31, 0, wsize, BURST_INCR));
+          at += 64;
+        end
+    end
+    vt_wait_idle(400000, "burst set");
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, 0, 100, 100);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back((p + 1) % 4, 32'h0500_0000 + 32'h0010_0000 * p, 8192);
+    vt_wait_idle(100000, "read back");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Protocol errors in the middle of traffic
+  // ==========================================================================
+  task automatic vt_test_slverr();
+    bit [31:0] irq;
+    vt_bring_up();
+    for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+      mdc_axi_agent a = get_agent(p);
+      bit [31:0]    base = 32'h0600_0000 + 32'h0010_0000 * p;
+      int           wsize = $clog2(PORT_BYTES[p]);
+      for (int i = 0; i < 6; i++) begin
+        void'(a.write(6'(1), base + 256 * i, 3));
+        void'(a.read(6'(1), base + 256 * i, 3));
+        case (i % 5)
+          0: begin
+            void'(a.write(6'(2), base + 256 * i, 2, wsize, BURST_WRAP));
+            void'(a.read(6'(2), base + 256 * i, 4, wsize, BURST_WRAP));
+          end
+          1: begin
+            void'(a.write(6'(2), base + 256 * i + 4, 3, 3, BURST_WRAP));
+            void'(a.read(6'(2), base + 256 * i + 2, 3, 2, BURST_WRAP));
+          end
+          2: begin
+            void'(a.write(6'(2), base + 256 * i, 1, wsize + 1, BURST_INCR));
+            void'(a.read(6'(2), base + 256 * i, 1, wsize + 1, BURST_INCR));
+          end
+          3: begin
+            void'(a.write(6'(2), base + 256 * i, 16, wsize, BURST_FIXED));
+            void'(a.read(6'(2), base + 256 * i, 20, wsize, BURST_FIXED));
+          end
+          default: begin
+            void'(a.write(6'(2), base + 256 * i, 1, wsize, 3));
+            void'(a.read(6'(2), base + 256 * i, 1, wsize, 3));
+          end
+        endcase
+        void'(a.read(6'(1), base + 256 * i, 3));
+        void'(a.write(6'(3), base + 256 * i + 64, 1));
+      end
+    end
+    vt_wait_idle(100000, "protocol errors");
+    vt_reg_rd(REG_IRQ_STATUS, irq);
+    if (!irq[IRQ_SLVERR]) vt_fail("IRQ_STATUS.SLVERR not set");
+    if (get_ref().slverr_beats == 0) vt_fail("no SLVERR beat seen");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Transactions that straddle the capacity, past the audio buffer depth
+  // ==========================================================================
+  task automatic vt_test_capacity();
+    bit [31:0] irq;
+    bit [31:0] top;
+    vt_cfg.amap0 = 32'h000D_0A02;
+    vt_bring_up();
+    top = 32'(get_ref().map.capacity());
+    $display("NOTE capacity %08h with ROW_BITS 13", top);
+    for (int i = 0; i < 40; i++)
+      for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+        mdc_axi_agent a = get_agent(p);
+        int           pb = PORT_BYTES[p];
+        bit [31:0]    start = top - 32'(pb * (1 + (i % 6))) - 32'(32 * (p + 4 * (i % 3)));
+        void'(a.write(6'(i % 4), start, 15));
+        void'(a.read(6'(i % 4), start, 15));
+        void'(a.read(6'(4 + i % 4), top + 32'(64 * i), 1));
+        void'(a.write(6'(4 + i % 4), top + 32'(64 * i), 0));
+        void'(a.read(6'(8), top - 32'(512 * (p + 1)), 3));
+      end
+    vt_wait_idle(200000, "capacity straddle");
+    vt_reg_rd(REG_IRQ_STATUS, irq);
+    if (!irq[IRQ_DECERR]) vt_fail("IRQ_STATUS.DECERR not set");
+    if (get_ref().decerr_beats == 0) vt_fail("no DECERR beat seen");
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, top - 2048, 2048);
+    vt_wait_idle(100000, "read back");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // R and B backpressure, which never blocks another port
+  // ==========================================================================
+  task automatic vt_test_backpressure();
+    int done_before;
+    vt_bring_up();
+    vt_knobs(0, 0, 0, 0);
+    vt_knobs(2, 0, 0, 0);
+    for (int i = 0; i < 40; i++) begin
+      void'(get_agent(0).read(6'(i % 8), 32'h0700_0000 + 128 * i, 7));
+      void'(get_agent(0).write(6'(i % 8), 32'h0710_0000 + 128 * i, 7));
+      void'(get_agent(2).read(6'(i % 8), 32'h0720_0000 + 128 * i, 7));
+    end
+    vt_cycles(200);
+    for (int i = 0; i < 60; i++) begin
+      void'(vt_random_txn(1, pct_hit(50), 32'h0730_0000, 16384, 31, 8));
+      void'(vt_random_txn(3, pct_hit(50), 32'h0740_0000, 4096, 15, 4));
+    end
+    for (int n = 0; n < 60000 && !(get_agent(1).idle() && get_agent(3).idle()); n++) @(posedge clk);
+    if (!(get_agent(1).idle() && get_agent(3).idle()))
+      vt_fail("ports 1 and 3 were blocked by R and B backpressure on ports 0 and 2");
+    done_before = get_agent(0).reads_done;
+    $display("NOTE ports 1 and 3 done while ports 0 and 2 held, %0d port 0 reads done", done_before);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, 20, 15, 10);
+    for (int i = 0; i < 40; i++)
+      for (int p = 0; p < MDC_NUM_PORTS; p++) void'(vt_random_txn(p, pct_hit(50), 32'h0750_0000, 8192, 31, 8));
+    vt_wait_idle(400000, "backpressure traffic");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Reset in mid-traffic and an access in the first cycle after it
+  // ==========================================================================
+  task automatic vt_test_reset(bit skip_init);
+    mdc_axi_txn first[$];
+    vt_bring_up();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 30; i++)
+        for (int p = 0; p < MDC_NUM_PORTS; p++) void'(vt_random_txn(p, pct_hit(50), 32'h0800_0000, 8192, 31, 8));
+      vt_cycles(300 + 97 * round);
+      $display("NOTE reset asserted at cycle %0d with traffic in flight", vt_cycle);
+      vt_set_reset(1'b1);
+      vt_cycles(8);
+
+      // The device keeps its state across the reset of the block. SKIP_INIT
+      // needs every bank closed, so that variant closes the device banks as
+      // an external device reset would, once the PHY has no data in flight.
+      if (skip_init)
+        for (int ch = 0; ch < 2; ch++) vt_dev(ch).reset_state();
+      vt_cycles(8);
+
+      // First cycle after reset: an address on every port
+      first.delete();
+      for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+        first.push_back(get_agent(p).write(6'(1), 32'h0810_0000 + 32'h1000 * p, 0));
+        first.push_back(get_agent(p).read(6'(2), 32'h0810_0000 + 32'h1000 * p + 64, 0));
+      end
+      vt_set_reset(1'b0);
+      @(negedge clk);
+      @(negedge clk);
+      foreach (first[i])
+        if (!first[i].accepted)
+          vt_fail($sformatf("%s not accepted in the first cycle after reset", first[i].describe()));
+      vt_program_sets();
+      vt_program_cfg();
+      if (skip_init) vt_reg_wr(REG_CTRL, (32'd1 << CTRL_SKIP_INIT) | (32'd1 << CTRL_INIT_START));
+      else vt_reg_wr(REG_CTRL, 32'd1 << CTRL_INIT_START);
+      vt_wait_init(20000);
+      vt_wait_idle(200000, "traffic after reset");
+    end
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0800_0000 + 2048 * p, 2048);
+    vt_wait_idle(100000, "read back");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // PHY read faults: no read returns another read's data with OKAY
+  // ==========================================================================
+  task automatic vt_test_phy_faults();
+    bit [31:0] status;
+    bit [31:0] irq;
+    bit [31:0] count;
+    int        kinds[] = '{VT_FAULT_DROP, VT_FAULT_LATE1, VT_FAULT_LATE2};
+    string     names[] = '{"dropped burst", "late by one cycle", "late by two cycles"};
+    vt_cfg.phy_cfg = 32'h0000_0040;
+    vt_bring_up();
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0900_0000, 4096);
+    for (int p = 0; p < MDC_NUM_PORTS; p++)
+      for (int i = 0; i < 20; i++) void'(vt_random_txn(p, 1'b1, 32'h0900_0000, 4096, 15, 4));
+    vt_wait_idle(100000, "preload");
+    foreach (kinds[k])
+      for (int ch = 0; ch < 2; ch++) begin
+        int faults_before = vt_phy_faults_done(ch);
+        get_ref().allow_slverr = 1'b1;
+        for (int i = 0; i < 30; i++)
+          for (int p = 0; p < MDC_NUM_PORTS; p++) void'(vt_random_txn(p, pct_hit(30), 32'h0900_0000, 4096, 15, 4));
+        vt_cycles(150);
+        $display("NOTE injecting a %s on channel %0d at cycle %0d", names[k], ch, vt_cycle);
+        vt_phy_fault(ch, kinds[k]);
+        for (int n = 0; n < 5000 && vt_phy_faults_done(ch) == faults_before; n++) @(posedge clk);
+        if (vt_phy_faults_done(ch) == faults_before) vt_fail("the fault found no read to act on");
+        vt_wait_idle(200000, "traffic around the fault");
+        vt_cycles(300);
+        vt_reg_rd(REG_STATUS, status);
+        vt_reg_rd(REG_IRQ_STATUS, irq);
+        vt_reg_rd(12'(REG_CNT_BASE + REG_CNT_STRIDE * ch + CNT_OOS), count);
+        if (!irq[IRQ_OOS_CH0+ch]) vt_fail($sformatf("IRQ_STATUS.OOS_CH%0d not set after a %s", ch, names[k]));
+        if (status[STATUS_OOS_LSB+ch]) vt_fail($sformatf("STATUS.OOS[%0d] still set after recovery", ch));
+        $display("NOTE channel %0d OOS counter %0d after the %s", ch, count, names[k]);
+        vt_reg_wr(REG_IRQ_STATUS, irq);
+        get_ref().allow_slverr = 1'b0;
+        for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0900_0000, 4096);
+        vt_wait_idle(100000, "clean read back");
+      end
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Service bound of the scheduler policy
+  // ==========================================================================
+  function automatic int vt_service_bound();
+    mdc_timing_set s = vt_ts[0];
+    int starve = int'(vt_cfg.txq_cfg[31:16]);
+    int bmax = int'(vt_cfg.sched0[29:24]);
+    int t;
+    t = starve + bmax * ((s.tccdl > s.ca_col) ? s.tccdl : s.ca_col) + ((s.twtrl > s.trtw) ? s.twtrl : s.trtw) +
+        s.tras + ((s.trtp > s.twtp) ? s.trtp : s.twtp) + s.trppb + s.trcd + 64;
+    return t;
+  endfunction
+
+  // Cross-port write-then-read under a read stream
+  task automatic vt_test_xport_latency();
+    int bound;
+    int worst = 0;
+    vt_cfg.txq_cfg = 32'h0200_2004;
+    vt_bring_up();
+    bound = vt_service_bound() + int'(vt_ts[0].rdly + vt_ts[0].rwin) + 2;
+    $display("NOTE bound from AR acceptance to the last R beat: T %0d plus read latency, %0d cycles",
+             vt_service_bound(), bound);
+    for (int i = 0; i < 400; i++) void'(get_agent(1).read(6'(i % 16), 32'h0A00_0000 + 32'(512 * (i % 64)), 15));
+    vt_cycles(300);
+    for (int k = 0; k < 8; k++) begin
+      bit [31:0]  x = 32'h0A00_0000 + 32'h0002_0000 * (k + 1) + 32'(64 * k);
+      mdc_axi_txn w = get_agent(0).write(6'(k), x, 1);
+      mdc_axi_txn r;
+      vt_wait_txn(w, 20000);
+      r = get_agent(2 + k % 2).read(6'(k), x, (32 / PORT_BYTES[2 + k % 2]) - 1);
+      vt_wait_txn(r, 20000);
+      if (r.t_resp - r.t_addr > worst) worst = int'(r.t_resp - r.t_addr);
+      if (r.t_resp - r.t_addr > bound)
+        vt_fail($sformatf("%s took %0d cycles, bound %0d", r.describe(), r.t_resp - r.t_addr, bound));
+      if (get_agent(1).ar_q.size() < 20)
+        for (int i = 0; i < 100; i++) void'(get_agent(1).read(6'(i % 16), 32'h0A00_0000 + 32'(512 * i), 15));
+    end
+    $display("RESULT worst write-then-read latency %0d cycles, bound %0d", worst, bound);
+    vt_wait_idle(400000, "read stream");
+    vt_finish();
+  endtask
+
+  // Starved audio read under a row-hit stream to the same bank
+  task automatic vt_test_audio_starve();
+    int             bound;
+    int             worst = 0;
+    mdc_addr_map    map;
+    vt_cfg.txq_cfg = 32'h0200_2004;
+    vt_bring_up();
+    map   = get_ref().map;
+    bound = vt_service_bound() + int'(vt_ts[0].rdly + vt_ts[0].rwin) + 2;
+    $display("NOTE bound from AR acceptance to the last R beat: T %0d plus read latency, %0d cycles",
+             vt_service_bound(), bound);
+    for (int k = 0; k < 4; k++) begin
+      mdc_axi_txn r;
+      for (int i = 0; i < 200; i++)
+        for (int p = 0; p < 3; p++)
+          void'(get_agent(p).read(6'(i % 8), 32'(map.encode(0, 4'(3), 16'(10 + k), 6'((i * 3 + p) % 64))), 0));
+      vt_cycles(100);
+      r = get_agent(3).read(6'(1), 32'(map.encode(0, 4'(3), 16'(200 + k), 6'(k))), 3);
+      vt_wait_txn(r, 40000);
+      if (r.t_resp - r.t_addr > worst) worst = int'(r.t_resp - r.t_addr);
+      if (r.t_resp - r.t_addr > bound)
+        vt_fail($sformatf("audio %s took %0d cycles, bound %0d", r.describe(), r.t_resp - r.t_addr, bound));
+      vt_wait_idle(200000, "row-hit stream");
+    end
+    $display("RESULT worst audio read latency %0d cycles, bound %0d", worst, bound);
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Throughput measurements
+  // ==========================================================================
+  // Bank groups rotate with every chunk: bank bits 2 and 3 come from D[1:0].
+  localparam bit [31:0] VT_PERF_AMAP1 = 32'h0100_0302;
+
+  task automatic vt_test_perf_seq(int p, bit two_channels, int bytes, real target, string name);
+    mdc_axi_agent a = get_agent(p);
+    int           beats = 16;
+    int           step = PORT_BYTES[p] * beats;
+    real          rate;
+    vt_perf_set();
+    vt_cfg.amap0 = two_channels ? 32'h0010_0A00 : 32'h0010_0A1A;
+    vt_cfg.amap1 = VT_PERF_AMAP1;
+    vt_bring_up();
+    for (int off = 0; off < bytes; off += step) void'(a.read(6'((off / step) % 32), 32'h0000_0000 + off, beats - 1));
+    a.clear_stats();
+    vt_wait_idle(400000, "sequential read stream");
+    rate = real'(a.rd_bytes) / real'(a.last_r - a.first_r + 1);
+    $display("RESULT %s: %0d bytes in %0d cycles from the first to the last R beat", name, a.rd_bytes,
+             a.last_r - a.first_r + 1);
+    vt_measure(name, rate, target);
+    vt_finish();
+  endtask
+
+  // Four-port mix, two reads per write, half row hits, auto-precharge policy
+  task automatic vt_test_perf_mix();
+    longint       start_bytes;
+    longint       end_bytes;
+    int           window = 8000;
+    bit [31:0]    pointer [MDC_NUM_PORTS];
+    real          rate;
+    vt_perf_set();
+    vt_cfg.amap1  = VT_PERF_AMAP1;
+    vt_cfg.amap0  = 32'h0010_0A00;
+    vt_cfg.sched1 = 32'h0000_0201;
+    vt_cfg.sched0 = 32'h200C_0818;
+    vt_bring_up();
+    $display("NOTE page policy closed (SCHED1.PAGE 1), BATCH_MIN 12");
+    foreach (pointer[p]) pointer[p] = 32'h0100_0000 * (p + 1);
+    for (int i = 0; i < 600; i++)
+      for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+        int        len = (128 / PORT_BYTES[p]) - 1;
+        bit [31:0] addr;
+        if (pct_hit(50)) addr = pointer[p];
+        else addr = 32'h0100_0000 * (p + 1) + (32'($urandom_range(32'h3F_FFFF)) & ~32'd127);
+        pointer[p] = addr + 128;
+        if (i % 3 == 2) void'(get_agent(p).write(6'(i % 8), addr, len));
+        else void'(get_agent(p).read(6'(i % 8), addr, len));
+      end
+    vt_cycles(2000);
+    start_bytes = 0;
+    for (int p = 0; p < MDC_NUM_PORTS; p++) start_bytes += get_agent(p).rd_bytes + get_agent(p).w_bytes;
+    vt_cycles(window);
+    end_bytes = 0;
+    for (int p = 0; p < MDC_NUM_PORTS; p++) end_bytes += get_agent(p).rd_bytes + get_agent(p).w_bytes;
+    for (int p = 0; p < MDC_NUM_PORTS; p++)
+      if (get_agent(p).ar_q.size() == 0 && get_agent(p).aw_q.size() == 0)
+        vt_fail($sformatf("port %0d ran out of traffic inside the window", p));
+    rate = real'(end_bytes - start_bytes) / real'(window);
+    $display("RESULT mix: %0d bytes of R and W data in %0d cycles", end_bytes - start_bytes, window);
+    vt_measure("mix_bytes_per_cycle", rate, 0.65 * 32.0);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) get_agent(p).cut();
+    vt_wait_idle(400000, "mix drain");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Directed back-to-back patterns and the first-legal-cycle fraction
+  // ==========================================================================
+  int     vt_b2b_cmds;
+  int     vt_b2b_first;
+  int     vt_b2b_miss_count;
+
+  task automatic vt_b2b_settle();
+    vt_wait_idle(20000, "pattern");
+    vt_cycles(200);
+  endtask
+
+  // Every command of a pattern counts except the first of each channel,
+  // whose cycle is set by the arrival of the request, not by a rule.
+  task automatic vt_b2b_run(string name, int port, bit [31:0] addr[$], bit write[$], int strb_pct = 100);
+    mdc_axi_agent a = get_agent(port);
+    longint       first_cyc [2];
+    int           cmds;
+    int           on_first;
+    vt_b2b_settle();
+    for (int ch = 0; ch < 2; ch++) begin
+      vt_dev(ch).clear_counts();
+      first_cyc[ch] = -1;
+    end
+    foreach (addr[i])
+      if (write[i]) void'(a.write(6'(i % 16), addr[i], (32 / PORT_BYTES[port]) - 1, -1, BURST_INCR, strb_pct));
+      else void'(a.read(6'(i % 16), addr[i], (32 / PORT_BYTES[port]) - 1));
+    while (!vt_all_idle()) begin
+      @(negedge clk);
+      for (int ch = 0; ch < 2; ch++)
+        if (first_cyc[ch] < 0 && vt_dev(ch).commands > 0) first_cyc[ch] = vt_dev(ch).last_cmd.cyc;
+    end
+    vt_cycles(100);
+    for (int ch = 0; ch < 2; ch++) begin
+      mdc_dev_model dev = vt_dev(ch);
+      if (dev.commands == 0) continue;
+      cmds     = dev.commands - 1;
+      on_first = dev.on_first;
+      foreach (dev.misses[i]) begin
+        mdc_dev_miss m = dev.misses[i];
+        if (m.cyc == first_cyc[ch]) begin
+          on_first++;
+          continue;
+        end
+        vt_b2b_miss_count++;
+        $display("MISS %s ch%0d %s bank %0d cycle %0d first legal %0d bound by %s", name, ch,
+                 mdc_dev_model::op_name(m.op), m.bank, m.cyc, m.first_cyc, m.rule);
+      end
+      on_first--;
+      vt_b2b_cmds  += cmds;
+      vt_b2b_first += on_first;
+      $display("RESULT pattern %s ch%0d: %0d commands measured, %0d on their first legal cycle", name, ch, cmds,
+               on_first);
+    end
+  endtask
+
+  task automatic vt_test_perf_b2b();
+    mdc_addr_map map;
+    bit [31:0]   addr[$];
+    bit          write[$];
+    real         fraction;
+    vt_perf_set();
+    vt_bring_up();
+    map = get_ref().map;
+
+    // tRCD
+    addr = '{32'(map.encode(0, 0, 1, 0))};
+    write = '{0};
+    vt_b2b_run("tRCD", 1, addr, write);
+
+    // tRRD and tFAW: eight closed banks at once
+    addr.delete();
+    write.delete();
+    for (int b = 0; b < 8; b++) begin
+      addr.push_back(32'(map.encode(0, 4'(b * 2 + b / 8), 2, 0)));
+      write.push_back(0);
+    end
+    vt_b2b_run("tRRD_tFAW", 1, addr, write);
+
+    // tCCD_L, tCCD_S and read spacing on open rows
+    addr.delete();
+    write.delete();
+    for (int i = 0; i < 8; i++) begin
+      addr.push_back(32'(map.encode(0, 0, 1, 6'(8 + i))));
+      addr.push_back(32'(map.encode(0, 2, 2, 6'(8 + i))));
+      addr.push_back(32'(map.encode(0, 4, 2, 6'(8 + i))));
+      write.push_back(0);
+      write.push_back(0);
+      write.push_back(0);
+    end
+    vt_b2b_run("tCCD", 1, addr, write);
+
+    // tRAS, tRPpb and tRC: two rows of one bank
+    addr = '{32'(map.encode(0, 5, 1, 0)), 32'(map.encode(0, 5, 7, 0))};
+    write = '{0, 0};
+    vt_b2b_run("tRAS_tRP_tRC", 1, addr, write);
+
+    // tRTP: a hit on an open row, then a miss
+    addr = '{32'(map.encode(0, 5, 7, 1)), 32'(map.encode(0, 5, 9, 0))};
+    write = '{0, 0};
+    vt_b2b_run("tRTP", 1, addr, write);
+
+    // tWTP: a write hit, then a write miss
+    addr = '{32'(map.encode(0, 5, 9, 2)), 32'(map.encode(0, 5, 11, 0))};
+    write = '{1, 1};
+    vt_b2b_run("tWTP", 1, addr, write);
+
+    // tRTW and tWTR: reads and writes to open rows of two bank groups
+    addr.delete();
+    write.delete();
+    for (int i = 0; i < 4; i++) begin
+      addr.push_back(32'(map.encode(0, 0, 1, 6'(20 + i))));
+      write.push_back(0);
+    end
+    for (int i = 0; i < 4; i++) begin
+      addr.push_back(32'(map.encode(0, 0, 1, 6'(30 + i))));
+      write.push_back(1);
+    end
+    vt_b2b_run("tRTW", 1, addr, write);
+    addr.delete();
+    write.delete();
+    for (int i = 0; i < 14; i++) begin
+      addr.push_back(32'(map.encode(0, 0, 1, 6'(40 + i))));
+      write.push_back(1);
+    end
+    for (int i = 0; i < 2; i++) begin
+      addr.push_back(32'(map.encode(0, 0, 1, 6'(60 + i))));
+      addr.push_back(32'(map.encode(0, 4, 2, 6'(60 + i))));
+      write.push_back(0);
+      write.push_back(0);
+    end
+    vt_b2b_run("tWTR", 1, addr, write);
+
+    // tCCDMW: masked writes to one bank
+    addr.delete();
+    write.delete();
+    for (int i = 0; i < 4; i++) begin
+      addr.push_back(32'(map.encode(0, 2, 2, 6'(30 + i))));
+      write.push_back(1);
+    end
+    vt_b2b_run("tCCDMW", 1, addr, write, 50);
+
+    // tPPD: two row misses at once
+    addr = '{32'(map.encode(0, 0, 5, 0)), 32'(map.encode(0, 4, 5, 0))};
+    write = '{0, 0};
+    vt_b2b_run("tPPD", 1, addr, write);
+
+    // tRDA_ACT and tWRA_ACT under the closed page policy
+    vt_reg_wr(REG_SCHED1, 32'h0000_0201);
+    addr = '{32'(map.encode(0, 6, 1, 0)), 32'(map.encode(0, 6, 3, 0))};
+    write = '{0, 0};
+    vt_b2b_run("tRDA_ACT", 1, addr, write);
+    addr = '{32'(map.encode(0, 7, 1, 0)), 32'(map.encode(0, 7, 3, 0))};
+    write = '{1, 1};
+    vt_b2b_run("tWRA_ACT", 1, addr, write);
+    vt_reg_wr(REG_SCHED1, vt_cfg.sched1);
+
+    fraction = (vt_b2b_cmds == 0) ? 0.0 : 100.0 * real'(vt_b2b_first) / real'(vt_b2b_cmds);
+    $display("RESULT back-to-back set: %0d commands measured, %0d on their first legal cycle, %0d misses",
+             vt_b2b_cmds, vt_b2b_first, vt_b2b_miss_count);
+    vt_measure("first_legal_cycle_pct", fraction, 98.0);
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Set-point switch overhead
+  // ==========================================================================
+  // Cycles of the switch in which the sequence waits only on a programmed
+  // device or PHY time are marked; the rest is controller overhead.
+  bit     vt_sw_on;
+  longint vt_sw_start;
+  bit     vt_sw_wait [longint];
+  longint vt_sw_first_new;
+  bit     vt_sw_swapped;
+  bit     vt_sw_clkm_ack_q;
+
+  function automatic void vt_sw_mark(longint from, longint upto);
+    for (longint c = from; c < upto; c++) vt_sw_wait[c] = 1'b1;
+  endfunction
+
+  function automatic void vt_sw_sample();
+    for (int ch = 0; ch < 2; ch++) begin
+      mdc_dev_model dev = vt_dev(ch);
+      if (phy_rd_valid[ch] || phy_wr_valid[ch]) vt_sw_mark(vt_sw_start, vt_cycle + 1);
+      if (phy_cmd_valid[ch]) begin
+        mdc_dev_cmd c = new();
+        c.op = phy_cmd_op[5*ch+:5];
+        c.ap = phy_cmd_ap[ch];
+        c.ts = dev.tset[dev.active_sp];
+        if (vt_sw_swapped && vt_sw_first_new < 0) vt_sw_first_new = vt_cycle;
+        else if (!vt_sw_swapped) vt_sw_mark(vt_cycle, vt_cycle + longint'(dev.reach(c)));
+      end
+      if (phy_freq_req[ch] != phy_freq_ack[ch]) vt_sw_wait[vt_cycle] = 1'b1;
+      if (phy_train_start[ch]) vt_sw_wait[vt_cycle] = 1'b1;
+    end
+    if (clkm_req != clkm_ack) vt_sw_wait[vt_cycle] = 1'b1;
+    if (vt_sw_clkm_ack_q && !clkm_ack) begin
+      vt_sw_swapped = 1'b1;
+      vt_sw_mark(vt_cycle, vt_cycle + longint'(vt_ts[1].tfc) + 1);
+    end
+    vt_sw_clkm_ack_q = clkm_ack;
+  endfunction
+
+  always @(posedge clk) if (vt_sw_on) vt_sw_sample();
+
+  task automatic vt_test_fsp_switch();
+    bit [31:0] status;
+    bit [31:0] reported;
+    int        total;
+    int        overhead;
+    int        n;
+    vt_bring_up();
+    vt_sw_first_new = -1;
+    for (int i = 0; i < 100; i++)
+      for (int p = 0; p < 2; p++) void'(vt_random_txn(p, pct_hit(40), 32'h0B00_0000, 16384, 15, 8));
+    vt_cycles(400);
+    vt_sw_on    = 1'b1;
+    vt_sw_start = vt_cycle + 1;
+    vt_reg_wr(REG_FSP_SWITCH, 32'd1);
+    n = 0;
+    do begin
+      vt_reg_rd(REG_STATUS, status);
+      n++;
+    end while (n < 20000 && (status[STATUS_SWITCH_BUSY] || vt_sw_first_new < 0) && !(n > 50 && !vt_sw_swapped &&
+               !status[STATUS_SWITCH_BUSY]));
+    if (!vt_sw_swapped || vt_sw_first_new < 0) begin
+      vt_fail($sformatf("the switch to set point 1 did not finish (STATUS %08h)", status));
+      $fatal(1, "%s: switch did not finish", vt_name);
+    end
+    if (status[STATUS_ACTIVE_FSP_LSB+:2] != 2'd1) vt_fail("STATUS.ACTIVE_FSP is not 1 after the switch");
+    for (int ch = 0; ch < 2; ch++) void'(vt_dev(ch).check_mr_table(vt_ts[1], "after the switch"));
+    total    = int'(vt_sw_first_new - vt_sw_start);
+    overhead = total;
+    foreach (vt_sw_wait[c]) if (c >= vt_sw_start && c < vt_sw_first_new) overhead--;
+    vt_reg_rd(REG_SWITCH_CYC, reported);
+    $display("RESULT switch: %0d cycles to the first command under the new set, SWITCH_CYC reads %0d", total,
+             reported[15:0]);
+    vt_measure("switch_overhead_cycles", real'(overhead), 64.0, 1'b0);
+    vt_wait_idle(400000, "traffic after the switch");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Refresh deadlines under traffic
+  // ==========================================================================
+  task automatic vt_test_refresh(bit per_bank);
+    bit [31:0] count;
+    int        total = 0;
+    int        expected;
+    longint    start;
+    mdc_timing_set s = vt_ts[0];
+    int        interval;
+    vt_cfg.ctrl = (32'd1 << CTRL_REF_EN) | (per_bank ? (32'd1 << CTRL_REF_PB) : 32'd0);
+    vt_bring_up();
+    for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, per_bank, 8);
+    start    = vt_cycle;
+    interval = int'((per_bank ? s.refipb : s.refiab) * ((s.tick == 0) ? 1 : s.tick));
+    while (vt_cycle < start + 12 * interval * (per_bank ? 8 : 1)) begin
+      for (int p = 0; p < MDC_NUM_PORTS; p++)
+        if (get_agent(p).outstanding() < 8) void'(vt_random_txn(p, pct_hit(40), 32'h0C00_0000, 65536, 15, 8));
+      vt_cycles(50);
+    end
+    vt_wait_idle(200000, "traffic under refresh");
+    expected = int'((vt_cycle - start) / interval) - 9;
+    for (int ch = 0; ch < 2; ch++) begin
+      vt_reg_rd(12'(REG_CNT_BASE + REG_CNT_STRIDE * ch + CNT_REF), count);
+      $display("RESULT channel %0d issued %0d refreshes in %0d cycles, interval %0d", ch, count, vt_cycle - start,
+               interval);
+      if (int'(count) < expected) vt_fail($sformatf("channel %0d issued %0d refreshes, at least %0d due", ch, count,
+                                                    expected));
+    end
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+  task automatic vt_run(string name, output bit found);
+    vt_name = name;
+    found   = 1'b1;
+    vt_default_cfg();
+    case (name)
+      "axi_smoke":        vt_test_smoke();
+      "rand_init":        vt_test_smoke();
+      "axi_random":       vt_test_random(120, 20, 70, 70);
+      "axi_order":        vt_test_order();
+      "axi_xport":        vt_test_xport();
+      "axi_bursts":       vt_test_bursts();
+      "axi_slverr":       vt_test_slverr();
+      "axi_capacity":     vt_test_capacity();
+      "axi_backpressure": vt_test_backpressure();
+      "reset_traffic":    vt_test_reset(1'b0);
+      "reset_skip_init":  vt_test_reset(1'b1);
+      "phy_faults":       vt_test_phy_faults();
+      "xport_latency":    vt_test_xport_latency();
+      "audio_starve":     vt_test_audio_starve();
+      "perf_seq_npu":     vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_bytes_per_cycle");
+      "perf_seq_cpu":     vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_bytes_per_cycle");
+      "perf_mix":         vt_test_perf_mix();
+      "perf_b2b":         vt_test_perf_b2b();
+      "fsp_switch":       vt_test_fsp_switch();
+      "refresh_ab":       vt_test_refresh(1'b0);
+      "refresh_pb":       vt_test_refresh(1'b1);
+      default:            found = 1'b0;
+    endcase
+  endtask

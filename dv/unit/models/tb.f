@@ -1,0 +1,5 @@
++incdir+dv/tb
+dv/tb/mdc_dv_pkg.sv
+dv/tb/mdc_clkm_model.sv
+dv/tb/mdc_phy_model.sv
+dv/unit/models/tb_models.sv

@@ -1,0 +1,5 @@
+rtl/mdc_timing_cnt.v
+rtl/mdc_timing.v
+dv/checkers/mdc_timing_chk.sv
+dv/unit/timing/tb_timing_pkg.sv
+dv/unit/timing/tb_timing.sv

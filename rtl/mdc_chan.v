@@ -1,0 +1,527 @@
+// ============================================================================
+// mdc_chan.v : one memory channel
+// ============================================================================
+
+module mdc_chan (
+    input wire clk,
+    input wire rst_n,
+
+    // ------------------------------------------------------------------------
+    // Configuration
+    // ------------------------------------------------------------------------
+    input wire [ 31:0] cfg_ctrl,
+    input wire [ 31:0] cfg_txq,
+    input wire [ 31:0] cfg_sched0,
+    input wire [ 31:0] cfg_sched1,
+    input wire [ 31:0] cfg_phy,
+    input wire [ 31:0] cfg_ref0,
+    input wire [ 31:0] cfg_ref1,
+    input wire [ 31:0] cfg_ref_rate,
+    input wire [ 31:0] cfg_pwr0,
+    input wire [ 31:0] cfg_pwr1,
+    input wire [ 31:0] cfg_cal0,
+    input wire [ 31:0] cfg_cal1,
+    input wire [ 31:0] cfg_maint_win,
+    input wire [511:0] tset_active,
+    input wire         tset_swap,
+    input wire         init_done,
+    input wire         urgent_active,
+
+    // ------------------------------------------------------------------------
+    // Queue insertion
+    // ------------------------------------------------------------------------
+    input  wire        ins_valid,
+    input  wire        ins_write,
+    input  wire [ 1:0] ins_port,
+    input  wire [ 6:0] ins_bslot,
+    input  wire [ 3:0] ins_bank,
+    input  wire [15:0] ins_row,
+    input  wire [ 5:0] ins_col,
+    input  wire        ins_masked,
+    output wire        txq_acc_rd,
+    output wire        txq_acc_urg,
+    output wire        txq_acc_wr,
+
+    // ------------------------------------------------------------------------
+    // Port buffers
+    // ------------------------------------------------------------------------
+    output wire         wb_rd_valid,
+    output wire [  1:0] wb_rd_port,
+    output wire [  6:0] wb_rd_bslot,
+    input  wire [255:0] wb_rd_data,
+    input  wire [ 31:0] wb_rd_strb,
+    output wire         rb_wr_valid,
+    output wire [  1:0] rb_wr_port,
+    output wire [  6:0] rb_wr_bslot,
+    output wire [255:0] rb_wr_data,
+    output wire         rb_wr_err,
+
+    // ------------------------------------------------------------------------
+    // PHY
+    // ------------------------------------------------------------------------
+    output wire         phy_cmd_valid,
+    output wire [  4:0] phy_cmd_op,
+    output wire [  3:0] phy_cmd_bank,
+    output wire [ 15:0] phy_cmd_row,
+    output wire [  5:0] phy_cmd_col,
+    output wire         phy_cmd_ap,
+    output wire [  7:0] phy_cmd_mra,
+    output wire [  7:0] phy_cmd_mrop,
+    output wire         phy_wr_valid,
+    output wire [127:0] phy_wr_data,
+    output wire [ 15:0] phy_wr_mask,
+    input  wire         phy_rd_valid,
+    input  wire [127:0] phy_rd_data,
+    input  wire         phy_upd_req,
+    output wire         phy_upd_ack,
+    input  wire         phy_train_req,
+    output wire         phy_train_start,
+    input  wire         phy_train_done,
+
+    // ------------------------------------------------------------------------
+    // Frequency-change sequencer
+    // ------------------------------------------------------------------------
+    input  wire        seq_hold,
+    input  wire        seq_mreq_valid,
+    input  wire [ 4:0] seq_mreq_op,
+    input  wire [ 3:0] seq_mreq_bank,
+    input  wire [ 7:0] seq_mreq_mra,
+    input  wire [ 7:0] seq_mreq_mrop,
+    input  wire        seq_mreq_force,
+    input  wire [15:0] seq_mreq_banks,
+    output wire        seq_mreq_grant,
+    output wire        chan_idle,
+    output wire        chan_tm_idle,
+
+    // ------------------------------------------------------------------------
+    // Status
+    // ------------------------------------------------------------------------
+    output wire       ev_oos,
+    output wire       st_oos,
+    output wire [1:0] st_pstate,
+    output wire [2:0] st_temp_code,
+    output wire       ev_temp_high,
+    output wire       st_train_busy,
+    output wire       ev_train_done
+);
+
+  `include "mdc_defs.vh"
+  `include "mdc_regmap.vh"
+
+  localparam DEPTH = MDC_TXQ_DEPTH;
+  localparam IDX_W = MDC_TXQ_IDX_W;
+
+  wire             cfg_bank16 = cfg_ctrl[CTRL_BANK16];
+  wire             cfg_refpb_faw = cfg_ctrl[CTRL_REFPB_FAW];
+
+  // ==========================================================================
+  // Slot broadcast
+  // ==========================================================================
+  wire             slot_valid;
+  wire [      4:0] slot_op;
+  wire [      3:0] slot_bank;
+  wire [     15:0] slot_row;
+  wire [      5:0] slot_col;
+  wire             slot_ap;
+  wire [      7:0] slot_mra;
+  wire [      7:0] slot_mrop;
+  wire [IDX_W-1:0] slot_qidx;
+  wire [      1:0] slot_port;
+  wire [      6:0] slot_bslot;
+  wire             slot_maint;
+  wire [      1:0] slot_mreq;
+
+  // Scheduler pick
+  wire             pick_valid;
+  wire [      4:0] pick_op;
+  wire [      3:0] pick_bank;
+  wire [     15:0] pick_row;
+  wire [      5:0] pick_col;
+  wire             pick_ap;
+  wire [      7:0] pick_mra;
+  wire [      7:0] pick_mrop;
+  wire [IDX_W-1:0] pick_qidx;
+  wire [      1:0] pick_port;
+  wire [      6:0] pick_bslot;
+  wire             pick_maint;
+  wire [      1:0] pick_mreq;
+
+  // ==========================================================================
+  // Maintenance requests
+  // ==========================================================================
+  // Requester order is refresh, calibration, power, sequencer. Only the
+  // sequencer is connected. The refresh engine, the calibration manager and
+  // the power-state manager are not in this release, so their requests are
+  // tied inactive.
+  wire [      3:0] mreq_valid;
+  wire [     19:0] mreq_op;
+  wire [     15:0] mreq_bank;
+  wire [     31:0] mreq_mra;
+  wire [     31:0] mreq_mrop;
+  wire [      3:0] mreq_force;
+  wire [     63:0] mreq_banks;
+  wire [      3:0] mreq_grant;
+
+  assign mreq_valid = {seq_mreq_valid, 3'b000};
+  assign mreq_op    = {seq_mreq_op, 15'd0};
+  assign mreq_bank  = {seq_mreq_bank, 12'd0};
+  assign mreq_mra   = {seq_mreq_mra, 24'd0};
+  assign mreq_mrop  = {seq_mreq_mrop, 24'd0};
+  assign mreq_force = {seq_mreq_force, 3'b000};
+  assign mreq_banks = {seq_mreq_banks, 48'd0};
+
+  assign seq_mreq_grant = mreq_grant[MDC_MREQ_SEQ];
+
+  wire                   sched_hold = seq_hold;
+
+  // ==========================================================================
+  // Transaction queue
+  // ==========================================================================
+  wire [      DEPTH-1:0] txq_ready;
+  wire [      DEPTH-1:0] txq_write;
+  wire [      DEPTH-1:0] txq_masked;
+  wire [      DEPTH-1:0] txq_hit;
+  wire [      DEPTH-1:0] txq_bopen;
+  wire [      DEPTH-1:0] txq_depblk;
+  wire [      DEPTH-1:0] txq_rd_eff;
+  wire [      DEPTH-1:0] txq_wr_eff;
+  wire [      DEPTH-1:0] txq_starve_eff;
+  wire [      DEPTH-1:0] txq_urg_eff;
+  wire [      DEPTH-1:0] txq_mate;
+  wire [    DEPTH*4-1:0] txq_bank;
+  wire [   DEPTH*16-1:0] txq_row;
+  wire [    DEPTH*6-1:0] txq_col;
+  wire [    DEPTH*2-1:0] txq_port;
+  wire [    DEPTH*7-1:0] txq_bslot;
+  wire [   DEPTH*16-1:0] txq_age;
+  wire [DEPTH*DEPTH-1:0] txq_older;
+  wire [            6:0] txq_wcount;
+  wire                   txq_wr_starved;
+  wire                   txq_urg_wait;
+  wire                   txq_empty;
+  wire [            6:0] txq_count;
+
+  wire [           15:0] sched_bank_open;
+  wire [          255:0] sched_bank_row;
+  wire                   sched_dir_write;
+  wire                   sched_turn;
+
+  mdc_txq #(
+      .DEPTH(DEPTH),
+      .IDX_W(IDX_W)
+  ) u_txq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_txq        (cfg_txq),
+      .urgent_active  (urgent_active),
+      .ins_valid      (ins_valid),
+      .ins_write      (ins_write),
+      .ins_port       (ins_port),
+      .ins_bslot      (ins_bslot),
+      .ins_bank       (ins_bank),
+      .ins_row        (ins_row),
+      .ins_col        (ins_col),
+      .ins_masked     (ins_masked),
+      .txq_acc_rd     (txq_acc_rd),
+      .txq_acc_urg    (txq_acc_urg),
+      .txq_acc_wr     (txq_acc_wr),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .slot_bank      (slot_bank),
+      .slot_row       (slot_row),
+      .slot_ap        (slot_ap),
+      .slot_qidx      (slot_qidx),
+      .slot_maint     (slot_maint),
+      .sched_bank_open(sched_bank_open),
+      .sched_bank_row (sched_bank_row),
+      .txq_ready      (txq_ready),
+      .txq_write      (txq_write),
+      .txq_masked     (txq_masked),
+      .txq_hit        (txq_hit),
+      .txq_bopen      (txq_bopen),
+      .txq_depblk     (txq_depblk),
+      .txq_rd_eff     (txq_rd_eff),
+      .txq_wr_eff     (txq_wr_eff),
+      .txq_starve_eff (txq_starve_eff),
+      .txq_urg_eff    (txq_urg_eff),
+      .txq_mate       (txq_mate),
+      .txq_bank       (txq_bank),
+      .txq_row        (txq_row),
+      .txq_col        (txq_col),
+      .txq_port       (txq_port),
+      .txq_bslot      (txq_bslot),
+      .txq_age        (txq_age),
+      .txq_older      (txq_older),
+      .txq_wcount     (txq_wcount),
+      .txq_wr_starved (txq_wr_starved),
+      .txq_urg_wait   (txq_urg_wait),
+      .txq_empty      (txq_empty),
+      .txq_count      (txq_count)
+  );
+
+  // ==========================================================================
+  // Bank timing engine
+  // ==========================================================================
+  wire [15:0] tm_act_ok;
+  wire [15:0] tm_rd_ok;
+  wire [15:0] tm_wr_ok;
+  wire [15:0] tm_mwr_ok;
+  wire [15:0] tm_pre_ok;
+  wire [15:0] tm_refpb_ok;
+  wire        tm_prea_ok;
+  wire        tm_refab_ok;
+  wire        tm_mrw_ok;
+  wire        tm_mrr_ok;
+  wire        tm_pde_ok;
+  wire        tm_pdx_ok;
+  wire        tm_sre_ok;
+  wire        tm_srx_ok;
+  wire        tm_zqs_ok;
+  wire        tm_zql_ok;
+  wire        tm_idle;
+
+  mdc_timing u_timing (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tset_active  (tset_active),
+      .tset_swap    (tset_swap),
+      .cfg_bank16   (cfg_bank16),
+      .cfg_refpb_faw(cfg_refpb_faw),
+      .slot_valid   (slot_valid),
+      .slot_op      (slot_op),
+      .slot_bank    (slot_bank),
+      .slot_ap      (slot_ap),
+      .tm_act_ok    (tm_act_ok),
+      .tm_rd_ok     (tm_rd_ok),
+      .tm_wr_ok     (tm_wr_ok),
+      .tm_mwr_ok    (tm_mwr_ok),
+      .tm_pre_ok    (tm_pre_ok),
+      .tm_refpb_ok  (tm_refpb_ok),
+      .tm_prea_ok   (tm_prea_ok),
+      .tm_refab_ok  (tm_refab_ok),
+      .tm_mrw_ok    (tm_mrw_ok),
+      .tm_mrr_ok    (tm_mrr_ok),
+      .tm_pde_ok    (tm_pde_ok),
+      .tm_pdx_ok    (tm_pdx_ok),
+      .tm_sre_ok    (tm_sre_ok),
+      .tm_srx_ok    (tm_srx_ok),
+      .tm_zqs_ok    (tm_zqs_ok),
+      .tm_zql_ok    (tm_zql_ok),
+      .tm_idle      (tm_idle)
+  );
+
+  // ==========================================================================
+  // Scheduler
+  // ==========================================================================
+  wire pif_rd_block;
+
+  mdc_sched #(
+      .DEPTH(DEPTH),
+      .IDX_W(IDX_W)
+  ) u_sched (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_ctrl       (cfg_ctrl),
+      .cfg_sched0     (cfg_sched0),
+      .cfg_sched1     (cfg_sched1),
+      .tset_swap      (tset_swap),
+      .init_done      (init_done),
+      .sched_hold     (sched_hold),
+      .pif_rd_block   (pif_rd_block),
+      .txq_ready      (txq_ready),
+      .txq_write      (txq_write),
+      .txq_masked     (txq_masked),
+      .txq_hit        (txq_hit),
+      .txq_bopen      (txq_bopen),
+      .txq_depblk     (txq_depblk),
+      .txq_rd_eff     (txq_rd_eff),
+      .txq_wr_eff     (txq_wr_eff),
+      .txq_starve_eff (txq_starve_eff),
+      .txq_urg_eff    (txq_urg_eff),
+      .txq_mate       (txq_mate),
+      .txq_bank       (txq_bank),
+      .txq_row        (txq_row),
+      .txq_col        (txq_col),
+      .txq_port       (txq_port),
+      .txq_bslot      (txq_bslot),
+      .txq_age        (txq_age),
+      .txq_older      (txq_older),
+      .txq_wcount     (txq_wcount),
+      .txq_wr_starved (txq_wr_starved),
+      .txq_urg_wait   (txq_urg_wait),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .slot_bank      (slot_bank),
+      .slot_row       (slot_row),
+      .slot_ap        (slot_ap),
+      .slot_qidx      (slot_qidx),
+      .slot_maint     (slot_maint),
+      .tm_act_ok      (tm_act_ok),
+      .tm_rd_ok       (tm_rd_ok),
+      .tm_wr_ok       (tm_wr_ok),
+      .tm_mwr_ok      (tm_mwr_ok),
+      .tm_pre_ok      (tm_pre_ok),
+      .tm_refpb_ok    (tm_refpb_ok),
+      .tm_prea_ok     (tm_prea_ok),
+      .tm_refab_ok    (tm_refab_ok),
+      .tm_mrw_ok      (tm_mrw_ok),
+      .tm_mrr_ok      (tm_mrr_ok),
+      .tm_pde_ok      (tm_pde_ok),
+      .tm_pdx_ok      (tm_pdx_ok),
+      .tm_sre_ok      (tm_sre_ok),
+      .tm_srx_ok      (tm_srx_ok),
+      .tm_zqs_ok      (tm_zqs_ok),
+      .tm_zql_ok      (tm_zql_ok),
+      .mreq_valid     (mreq_valid),
+      .mreq_op        (mreq_op),
+      .mreq_bank      (mreq_bank),
+      .mreq_mra       (mreq_mra),
+      .mreq_mrop      (mreq_mrop),
+      .mreq_force     (mreq_force),
+      .mreq_banks     (mreq_banks),
+      .mreq_grant     (mreq_grant),
+      .pick_valid     (pick_valid),
+      .pick_op        (pick_op),
+      .pick_bank      (pick_bank),
+      .pick_row       (pick_row),
+      .pick_col       (pick_col),
+      .pick_ap        (pick_ap),
+      .pick_mra       (pick_mra),
+      .pick_mrop      (pick_mrop),
+      .pick_qidx      (pick_qidx),
+      .pick_port      (pick_port),
+      .pick_bslot     (pick_bslot),
+      .pick_maint     (pick_maint),
+      .pick_mreq      (pick_mreq),
+      .sched_bank_open(sched_bank_open),
+      .sched_bank_row (sched_bank_row),
+      .sched_dir_write(sched_dir_write),
+      .sched_turn     (sched_turn)
+  );
+
+  // ==========================================================================
+  // PHY interface unit
+  // ==========================================================================
+  wire       pif_idle;
+  wire       mrr_valid;
+  wire [1:0] mrr_mreq;
+  wire [7:0] mrr_data;
+  wire       mrr_err;
+  wire       oos_train_req;
+  wire       oos_train_done;
+
+  // The calibration manager is not in this release, so a retraining request
+  // after out-of-step recovery is acknowledged at once and reads resume.
+  assign oos_train_done = oos_train_req;
+
+  mdc_phy_if u_phy_if (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .tset_active   (tset_active),
+      .cfg_phy       (cfg_phy),
+      .pick_valid    (pick_valid),
+      .pick_op       (pick_op),
+      .pick_bank     (pick_bank),
+      .pick_row      (pick_row),
+      .pick_col      (pick_col),
+      .pick_ap       (pick_ap),
+      .pick_mra      (pick_mra),
+      .pick_mrop     (pick_mrop),
+      .pick_qidx     (pick_qidx),
+      .pick_port     (pick_port),
+      .pick_bslot    (pick_bslot),
+      .pick_maint    (pick_maint),
+      .pick_mreq     (pick_mreq),
+      .slot_valid    (slot_valid),
+      .slot_op       (slot_op),
+      .slot_bank     (slot_bank),
+      .slot_row      (slot_row),
+      .slot_col      (slot_col),
+      .slot_ap       (slot_ap),
+      .slot_mra      (slot_mra),
+      .slot_mrop     (slot_mrop),
+      .slot_qidx     (slot_qidx),
+      .slot_port     (slot_port),
+      .slot_bslot    (slot_bslot),
+      .slot_maint    (slot_maint),
+      .slot_mreq     (slot_mreq),
+      .phy_cmd_valid (phy_cmd_valid),
+      .phy_cmd_op    (phy_cmd_op),
+      .phy_cmd_bank  (phy_cmd_bank),
+      .phy_cmd_row   (phy_cmd_row),
+      .phy_cmd_col   (phy_cmd_col),
+      .phy_cmd_ap    (phy_cmd_ap),
+      .phy_cmd_mra   (phy_cmd_mra),
+      .phy_cmd_mrop  (phy_cmd_mrop),
+      .wb_rd_valid   (wb_rd_valid),
+      .wb_rd_port    (wb_rd_port),
+      .wb_rd_bslot   (wb_rd_bslot),
+      .wb_rd_data    (wb_rd_data),
+      .wb_rd_strb    (wb_rd_strb),
+      .phy_wr_valid  (phy_wr_valid),
+      .phy_wr_data   (phy_wr_data),
+      .phy_wr_mask   (phy_wr_mask),
+      .phy_rd_valid  (phy_rd_valid),
+      .phy_rd_data   (phy_rd_data),
+      .rb_wr_valid   (rb_wr_valid),
+      .rb_wr_port    (rb_wr_port),
+      .rb_wr_bslot   (rb_wr_bslot),
+      .rb_wr_data    (rb_wr_data),
+      .rb_wr_err     (rb_wr_err),
+      .mrr_valid     (mrr_valid),
+      .mrr_mreq      (mrr_mreq),
+      .mrr_data      (mrr_data),
+      .mrr_err       (mrr_err),
+      .pif_rd_block  (pif_rd_block),
+      .pif_idle      (pif_idle),
+      .ev_oos        (ev_oos),
+      .st_oos        (st_oos),
+      .oos_train_req (oos_train_req),
+      .oos_train_done(oos_train_done)
+  );
+
+  assign chan_idle       = txq_empty && pif_idle;
+  assign chan_tm_idle    = tm_idle;
+
+  // ==========================================================================
+  // Absent maintenance units
+  // ==========================================================================
+  // Refresh, power and calibration are not in this release. The PHY update
+  // and retraining handshakes are never acknowledged, and their status is 0.
+  assign phy_upd_ack     = 1'b0;
+  assign phy_train_start = 1'b0;
+  assign st_pstate       = 2'd0;
+  assign st_temp_code    = 3'd0;
+  assign ev_temp_high    = 1'b0;
+  assign st_train_busy   = 1'b0;
+  assign ev_train_done   = 1'b0;
+
+  wire chan_unused = ^{
+    cfg_ref0,
+    cfg_ref1,
+    cfg_ref_rate,
+    cfg_pwr0,
+    cfg_pwr1,
+    cfg_cal0,
+    cfg_cal1,
+    cfg_maint_win,
+    phy_upd_req,
+    phy_train_req,
+    phy_train_done,
+    slot_col,
+    slot_mra,
+    slot_mrop,
+    slot_port,
+    slot_bslot,
+    slot_mreq,
+    mrr_valid,
+    mrr_mreq,
+    mrr_data,
+    mrr_err,
+    txq_count,
+    sched_dir_write,
+    sched_turn
+  };
+
+endmodule

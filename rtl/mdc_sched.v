@@ -1,0 +1,371 @@
+// ============================================================================
+// mdc_sched.v : two-stage channel command scheduler
+// ============================================================================
+
+module mdc_sched #(
+    parameter DEPTH = 48,
+    parameter IDX_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ------------------------------------------------------------------------
+    // Configuration and control
+    // ------------------------------------------------------------------------
+    input wire [31:0] cfg_ctrl,
+    input wire [31:0] cfg_sched0,
+    input wire [31:0] cfg_sched1,
+    input wire        tset_swap,
+    input wire        init_done,
+    input wire        sched_hold,
+    input wire        pif_rd_block,
+
+    // ------------------------------------------------------------------------
+    // Queue entries
+    // ------------------------------------------------------------------------
+    input wire [      DEPTH-1:0] txq_ready,
+    input wire [      DEPTH-1:0] txq_write,
+    input wire [      DEPTH-1:0] txq_masked,
+    input wire [      DEPTH-1:0] txq_hit,
+    input wire [      DEPTH-1:0] txq_bopen,
+    input wire [      DEPTH-1:0] txq_depblk,
+    input wire [      DEPTH-1:0] txq_rd_eff,
+    input wire [      DEPTH-1:0] txq_wr_eff,
+    input wire [      DEPTH-1:0] txq_starve_eff,
+    input wire [      DEPTH-1:0] txq_urg_eff,
+    input wire [      DEPTH-1:0] txq_mate,
+    input wire [    DEPTH*4-1:0] txq_bank,
+    input wire [   DEPTH*16-1:0] txq_row,
+    input wire [    DEPTH*6-1:0] txq_col,
+    input wire [    DEPTH*2-1:0] txq_port,
+    input wire [    DEPTH*7-1:0] txq_bslot,
+    input wire [   DEPTH*16-1:0] txq_age,
+    input wire [DEPTH*DEPTH-1:0] txq_older,
+    input wire [            6:0] txq_wcount,
+    input wire                   txq_wr_starved,
+    input wire                   txq_urg_wait,
+
+    // ------------------------------------------------------------------------
+    // Slot broadcast
+    // ------------------------------------------------------------------------
+    input wire             slot_valid,
+    input wire [      4:0] slot_op,
+    input wire [      3:0] slot_bank,
+    input wire [     15:0] slot_row,
+    input wire             slot_ap,
+    input wire [IDX_W-1:0] slot_qidx,
+    input wire             slot_maint,
+
+    // ------------------------------------------------------------------------
+    // Timing engine
+    // ------------------------------------------------------------------------
+    input wire [15:0] tm_act_ok,
+    input wire [15:0] tm_rd_ok,
+    input wire [15:0] tm_wr_ok,
+    input wire [15:0] tm_mwr_ok,
+    input wire [15:0] tm_pre_ok,
+    input wire [15:0] tm_refpb_ok,
+    input wire        tm_prea_ok,
+    input wire        tm_refab_ok,
+    input wire        tm_mrw_ok,
+    input wire        tm_mrr_ok,
+    input wire        tm_pde_ok,
+    input wire        tm_pdx_ok,
+    input wire        tm_sre_ok,
+    input wire        tm_srx_ok,
+    input wire        tm_zqs_ok,
+    input wire        tm_zql_ok,
+
+    // ------------------------------------------------------------------------
+    // Maintenance requests, requester r at [r*W +: W]
+    // ------------------------------------------------------------------------
+    input  wire [ 3:0] mreq_valid,
+    input  wire [19:0] mreq_op,
+    input  wire [15:0] mreq_bank,
+    input  wire [31:0] mreq_mra,
+    input  wire [31:0] mreq_mrop,
+    input  wire [ 3:0] mreq_force,
+    input  wire [63:0] mreq_banks,
+    output wire [ 3:0] mreq_grant,
+
+    // ------------------------------------------------------------------------
+    // Pick to the slot register
+    // ------------------------------------------------------------------------
+    output wire             pick_valid,
+    output wire [      4:0] pick_op,
+    output wire [      3:0] pick_bank,
+    output wire [     15:0] pick_row,
+    output wire [      5:0] pick_col,
+    output wire             pick_ap,
+    output wire [      7:0] pick_mra,
+    output wire [      7:0] pick_mrop,
+    output wire [IDX_W-1:0] pick_qidx,
+    output wire [      1:0] pick_port,
+    output wire [      6:0] pick_bslot,
+    output wire             pick_maint,
+    output wire [      1:0] pick_mreq,
+
+    // ------------------------------------------------------------------------
+    // Status
+    // ------------------------------------------------------------------------
+    output wire [ 15:0] sched_bank_open,
+    output wire [255:0] sched_bank_row,
+    output wire         sched_dir_write,
+    output wire         sched_turn
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+`include "mdc_defs.vh"
+`include "mdc_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // The scheduler keeps no timing state, and the bank organization only
+  // matters to the timing engine.
+  wire unused_inputs = &{1'b0, cfg_ctrl, cfg_sched1[31:2], tset_swap};
+
+  wire [1:0] cfg_page = cfg_sched1[SCHED_PAGE_LSB+:2];
+
+  // ==========================================================================
+  // Bank table and batch direction
+  // ==========================================================================
+
+  wire sched_lowpower;
+
+  mdc_sched_bank u_bank (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .slot_bank      (slot_bank),
+      .slot_row       (slot_row),
+      .slot_ap        (slot_ap),
+      .slot_maint     (slot_maint),
+      .sched_bank_open(sched_bank_open),
+      .sched_bank_row (sched_bank_row),
+      .sched_lowpower (sched_lowpower)
+  );
+
+  mdc_sched_batch #(
+      .DEPTH(DEPTH)
+  ) u_batch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_sched0     (cfg_sched0),
+      .txq_ready      (txq_ready),
+      .txq_depblk     (txq_depblk),
+      .txq_rd_eff     (txq_rd_eff),
+      .txq_wr_eff     (txq_wr_eff),
+      .txq_wcount     (txq_wcount),
+      .txq_wr_starved (txq_wr_starved),
+      .txq_urg_wait   (txq_urg_wait),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .slot_maint     (slot_maint),
+      .sched_dir_write(sched_dir_write),
+      .sched_turn     (sched_turn)
+  );
+
+  // ==========================================================================
+  // First stage
+  // ==========================================================================
+
+  wire [         15:0] s1_valid_b;
+  wire [16*IDX_W-1:0] s1_idx_b;
+  wire [     16*5-1:0] s1_op_b;
+  wire [         15:0] s1_ap_b;
+  wire [    16*16-1:0] s1_row_b;
+  wire [     16*6-1:0] s1_col_b;
+  wire [     16*2-1:0] s1_port_b;
+  wire [     16*7-1:0] s1_bslot_b;
+  wire [         15:0] s1_write_b;
+  wire [         15:0] s1_masked_b;
+  wire [         15:0] s1_starve_b;
+  wire [         15:0] s1_urg_b;
+  wire [         15:0] s1_rd_eff_b;
+  wire [         15:0] s1_wr_eff_b;
+  wire [         15:0] s1_depblk_b;
+  wire [    16*16-1:0] s1_age_b;
+  wire [         15:0] s1_hitsum_a;
+
+  mdc_sched_s1 #(
+      .DEPTH(DEPTH),
+      .IDX_W(IDX_W)
+  ) u_s1 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dir_write     (sched_dir_write),
+      .cfg_page      (cfg_page),
+      .slot_valid    (slot_valid),
+      .slot_op       (slot_op),
+      .slot_qidx     (slot_qidx),
+      .slot_maint    (slot_maint),
+      .txq_ready     (txq_ready),
+      .txq_write     (txq_write),
+      .txq_masked    (txq_masked),
+      .txq_hit       (txq_hit),
+      .txq_bopen     (txq_bopen),
+      .txq_depblk    (txq_depblk),
+      .txq_rd_eff    (txq_rd_eff),
+      .txq_wr_eff    (txq_wr_eff),
+      .txq_starve_eff(txq_starve_eff),
+      .txq_urg_eff   (txq_urg_eff),
+      .txq_mate      (txq_mate),
+      .txq_bank      (txq_bank),
+      .txq_row       (txq_row),
+      .txq_col       (txq_col),
+      .txq_port      (txq_port),
+      .txq_bslot     (txq_bslot),
+      .txq_age       (txq_age),
+      .txq_older     (txq_older),
+      .s1_valid_b    (s1_valid_b),
+      .s1_idx_b      (s1_idx_b),
+      .s1_op_b       (s1_op_b),
+      .s1_ap_b       (s1_ap_b),
+      .s1_row_b      (s1_row_b),
+      .s1_col_b      (s1_col_b),
+      .s1_port_b     (s1_port_b),
+      .s1_bslot_b    (s1_bslot_b),
+      .s1_write_b    (s1_write_b),
+      .s1_masked_b   (s1_masked_b),
+      .s1_starve_b   (s1_starve_b),
+      .s1_urg_b      (s1_urg_b),
+      .s1_rd_eff_b   (s1_rd_eff_b),
+      .s1_wr_eff_b   (s1_wr_eff_b),
+      .s1_depblk_b   (s1_depblk_b),
+      .s1_age_b      (s1_age_b),
+      .s1_hitsum_a   (s1_hitsum_a)
+  );
+
+  // ==========================================================================
+  // Heads
+  // ==========================================================================
+
+  wire [         15:0] head_usable;
+  wire [16*IDX_W-1:0] head_idx;
+  wire [     16*5-1:0] head_op;
+  wire [         15:0] head_ap_h;
+  wire [    16*16-1:0] head_row;
+  wire [     16*6-1:0] head_col;
+  wire [     16*2-1:0] head_port;
+  wire [     16*7-1:0] head_bslot;
+  wire [         15:0] head_starve_h;
+  wire [         15:0] head_urg_h;
+  wire [         15:0] head_rd_eff_h;
+  wire [         15:0] head_wr_eff_h;
+  wire [         15:0] head_depblk_h;
+  wire [    16*16-1:0] head_older;
+  wire [         15:0] s2_grant_head;
+  wire [         15:0] s2_rowchg;
+
+  mdc_sched_head #(
+      .IDX_W(IDX_W)
+  ) u_head (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s1_valid_b   (s1_valid_b),
+      .s1_idx_b     (s1_idx_b),
+      .s1_op_b      (s1_op_b),
+      .s1_ap_b      (s1_ap_b),
+      .s1_row_b     (s1_row_b),
+      .s1_col_b     (s1_col_b),
+      .s1_port_b    (s1_port_b),
+      .s1_bslot_b   (s1_bslot_b),
+      .s1_write_b   (s1_write_b),
+      .s1_masked_b  (s1_masked_b),
+      .s1_starve_b  (s1_starve_b),
+      .s1_urg_b     (s1_urg_b),
+      .s1_rd_eff_b  (s1_rd_eff_b),
+      .s1_wr_eff_b  (s1_wr_eff_b),
+      .s1_depblk_b  (s1_depblk_b),
+      .s1_age_b     (s1_age_b),
+      .s2_grant_head(s2_grant_head),
+      .s2_rowchg    (s2_rowchg),
+      .head_usable  (head_usable),
+      .head_idx     (head_idx),
+      .head_op      (head_op),
+      .head_ap_h    (head_ap_h),
+      .head_row     (head_row),
+      .head_col     (head_col),
+      .head_port    (head_port),
+      .head_bslot   (head_bslot),
+      .head_starve_h(head_starve_h),
+      .head_urg_h   (head_urg_h),
+      .head_rd_eff_h(head_rd_eff_h),
+      .head_wr_eff_h(head_wr_eff_h),
+      .head_depblk_h(head_depblk_h),
+      .head_older   (head_older)
+  );
+
+  // ==========================================================================
+  // Second stage
+  // ==========================================================================
+
+  mdc_sched_s2 #(
+      .IDX_W(IDX_W)
+  ) u_s2 (
+      .init_done      (init_done),
+      .sched_hold     (sched_hold),
+      .pif_rd_block   (pif_rd_block),
+      .dir_write      (sched_dir_write),
+      .sched_lowpower (sched_lowpower),
+      .sched_bank_open(sched_bank_open),
+      .s1_hitsum_a    (s1_hitsum_a),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .slot_bank      (slot_bank),
+      .head_usable    (head_usable),
+      .head_idx       (head_idx),
+      .head_op        (head_op),
+      .head_ap_h      (head_ap_h),
+      .head_row       (head_row),
+      .head_col       (head_col),
+      .head_port      (head_port),
+      .head_bslot     (head_bslot),
+      .head_starve_h  (head_starve_h),
+      .head_urg_h     (head_urg_h),
+      .head_rd_eff_h  (head_rd_eff_h),
+      .head_wr_eff_h  (head_wr_eff_h),
+      .head_depblk_h  (head_depblk_h),
+      .head_older     (head_older),
+      .tm_act_ok      (tm_act_ok),
+      .tm_rd_ok       (tm_rd_ok),
+      .tm_wr_ok       (tm_wr_ok),
+      .tm_mwr_ok      (tm_mwr_ok),
+      .tm_pre_ok      (tm_pre_ok),
+      .tm_refpb_ok    (tm_refpb_ok),
+      .tm_prea_ok     (tm_prea_ok),
+      .tm_refab_ok    (tm_refab_ok),
+      .tm_mrw_ok      (tm_mrw_ok),
+      .tm_mrr_ok      (tm_mrr_ok),
+      .tm_pde_ok      (tm_pde_ok),
+      .tm_pdx_ok      (tm_pdx_ok),
+      .tm_sre_ok      (tm_sre_ok),
+      .tm_srx_ok      (tm_srx_ok),
+      .tm_zqs_ok      (tm_zqs_ok),
+      .tm_zql_ok      (tm_zql_ok),
+      .mreq_valid     (mreq_valid),
+      .mreq_op        (mreq_op),
+      .mreq_bank      (mreq_bank),
+      .mreq_mra       (mreq_mra),
+      .mreq_mrop      (mreq_mrop),
+      .mreq_force     (mreq_force),
+      .mreq_banks     (mreq_banks),
+      .mreq_grant     (mreq_grant),
+      .pick_valid     (pick_valid),
+      .pick_op        (pick_op),
+      .pick_bank      (pick_bank),
+      .pick_row       (pick_row),
+      .pick_col       (pick_col),
+      .pick_ap        (pick_ap),
+      .pick_mra       (pick_mra),
+      .pick_mrop      (pick_mrop),
+      .pick_qidx      (pick_qidx),
+      .pick_port      (pick_port),
+      .pick_bslot     (pick_bslot),
+      .pick_maint     (pick_maint),
+      .pick_mreq      (pick_mreq),
+      .s2_grant_head  (s2_grant_head),
+      .s2_rowchg      (s2_rowchg)
+  );
+
+endmodule

@@ -1,0 +1,187 @@
+// ============================================================================
+// mdc_sched_head.v : registered bank heads between the two stages
+// ============================================================================
+
+module mdc_sched_head #(
+    parameter IDX_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ------------------------------------------------------------------------
+    // Candidates from the first stage
+    // ------------------------------------------------------------------------
+    input wire [         15:0] s1_valid_b,
+    input wire [16*IDX_W-1:0] s1_idx_b,
+    input wire [     16*5-1:0] s1_op_b,
+    input wire [         15:0] s1_ap_b,
+    input wire [    16*16-1:0] s1_row_b,
+    input wire [     16*6-1:0] s1_col_b,
+    input wire [     16*2-1:0] s1_port_b,
+    input wire [     16*7-1:0] s1_bslot_b,
+    input wire [         15:0] s1_write_b,
+    input wire [         15:0] s1_masked_b,
+    input wire [         15:0] s1_starve_b,
+    input wire [         15:0] s1_urg_b,
+    input wire [         15:0] s1_rd_eff_b,
+    input wire [         15:0] s1_wr_eff_b,
+    input wire [         15:0] s1_depblk_b,
+    input wire [    16*16-1:0] s1_age_b,
+
+    // ------------------------------------------------------------------------
+    // Second-stage pick
+    // ------------------------------------------------------------------------
+    input wire [15:0] s2_grant_head,
+    input wire [15:0] s2_rowchg,
+
+    // ------------------------------------------------------------------------
+    // Heads
+    // ------------------------------------------------------------------------
+    output wire [         15:0] head_usable,
+    output wire [16*IDX_W-1:0] head_idx,
+    output wire [     16*5-1:0] head_op,
+    output reg  [         15:0] head_ap_h,
+    output wire [    16*16-1:0] head_row,
+    output wire [     16*6-1:0] head_col,
+    output wire [     16*2-1:0] head_port,
+    output wire [     16*7-1:0] head_bslot,
+    output reg  [         15:0] head_starve_h,
+    output reg  [         15:0] head_urg_h,
+    output reg  [         15:0] head_rd_eff_h,
+    output reg  [         15:0] head_wr_eff_h,
+    output reg  [         15:0] head_depblk_h,
+    output wire [    16*16-1:0] head_older
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+`include "mdc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [1:0] HOLD_CYCLES = 2'd2;
+
+  reg [         15:0] head_valid_h;
+  reg [         15:0] head_wait_h;
+  reg [         15:0] head_write_h;
+  reg [IDX_W-1:0] head_idx_h  [0:15];
+  reg [      4:0] head_op_h   [0:15];
+  reg [     15:0] head_row_h  [0:15];
+  reg [      5:0] head_col_h  [0:15];
+  reg [      1:0] head_port_h [0:15];
+  reg [      6:0] head_bslot_h[0:15];
+  reg [     15:0] head_age_h  [0:15];
+  reg             head_masked_h [0:15];
+  reg [      1:0] head_hold_h [0:15];
+  reg [     15:0] head_older_h[0:15];
+
+  // ==========================================================================
+  // Head per bank
+  // ==========================================================================
+
+  // After a command that changes a bank's row state, the first stage still
+  // works from a queue that predates it for three more cycles. Those loads
+  // are dropped. The picked head itself moves on to its next command, which
+  // is known exactly, and waits one cycle for the bank table.
+  genvar b;
+  genvar c;
+  generate
+    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_head
+      wire picked = s2_grant_head[b];
+      wire [4:0] col_op = !head_write_h[b] ? MDC_OP_RD :
+          (head_masked_h[b] ? MDC_OP_MWR : MDC_OP_WR);
+      wire load = !picked && !s2_rowchg[b] && (head_hold_h[b] == 2'd0);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_valid_h[b] <= 1'b0;
+          head_wait_h[b] <= 1'b0;
+          head_hold_h[b] <= 2'd0;
+          head_op_h[b] <= MDC_OP_NOP;
+        end else begin
+          head_wait_h[b] <= 1'b0;
+          if (s2_rowchg[b]) head_hold_h[b] <= HOLD_CYCLES;
+          else if (head_hold_h[b] != 2'd0) head_hold_h[b] <= head_hold_h[b] - 1'b1;
+
+          if (picked && (head_op_h[b] == MDC_OP_ACT)) begin
+            head_op_h[b] <= col_op;
+            head_wait_h[b] <= 1'b1;
+          end else if (picked && (head_op_h[b] == MDC_OP_PRE)) begin
+            head_op_h[b] <= MDC_OP_ACT;
+            head_wait_h[b] <= 1'b1;
+          end else if (picked || s2_rowchg[b]) begin
+            head_valid_h[b] <= 1'b0;
+          end else if (load) begin
+            head_valid_h[b] <= s1_valid_b[b];
+            head_op_h[b] <= s1_op_b[b*5+:5];
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_idx_h[b] <= {IDX_W{1'b0}};
+          head_ap_h[b] <= 1'b0;
+          head_row_h[b] <= 16'd0;
+          head_col_h[b] <= 6'd0;
+          head_port_h[b] <= 2'd0;
+          head_bslot_h[b] <= 7'd0;
+          head_write_h[b] <= 1'b0;
+          head_masked_h[b] <= 1'b0;
+          head_starve_h[b] <= 1'b0;
+          head_urg_h[b] <= 1'b0;
+          head_rd_eff_h[b] <= 1'b0;
+          head_wr_eff_h[b] <= 1'b0;
+          head_depblk_h[b] <= 1'b0;
+          head_age_h[b] <= 16'd0;
+        end else if (load) begin
+          head_idx_h[b] <= s1_idx_b[b*IDX_W+:IDX_W];
+          head_ap_h[b] <= s1_ap_b[b];
+          head_row_h[b] <= s1_row_b[b*16+:16];
+          head_col_h[b] <= s1_col_b[b*6+:6];
+          head_port_h[b] <= s1_port_b[b*2+:2];
+          head_bslot_h[b] <= s1_bslot_b[b*7+:7];
+          head_write_h[b] <= s1_write_b[b];
+          head_masked_h[b] <= s1_masked_b[b];
+          head_starve_h[b] <= s1_starve_b[b];
+          head_urg_h[b] <= s1_urg_b[b];
+          head_rd_eff_h[b] <= s1_rd_eff_b[b];
+          head_wr_eff_h[b] <= s1_wr_eff_b[b];
+          head_depblk_h[b] <= s1_depblk_b[b];
+          head_age_h[b] <= s1_age_b[b*16+:16];
+        end
+      end
+
+      assign head_usable[b] = head_valid_h[b] && !head_wait_h[b];
+      assign head_idx[b*IDX_W+:IDX_W] = head_idx_h[b];
+      assign head_op[b*5+:5] = head_op_h[b];
+      assign head_row[b*16+:16] = head_row_h[b];
+      assign head_col[b*6+:6] = head_col_h[b];
+      assign head_port[b*2+:2] = head_port_h[b];
+      assign head_bslot[b*7+:7] = head_bslot_h[b];
+      assign head_older[b*16+:16] = head_older_h[b];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Age order among heads
+  // ==========================================================================
+
+  // Built from the previous cycle's heads. It is always a strict order over
+  // the sixteen banks, so the second stage finds exactly one oldest head.
+  generate
+    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_order
+      for (c = 0; c < MDC_NUM_BANKS; c = c + 1) begin : g_other
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            head_older_h[b][c] <= (b <= c);
+          end else if (b == c) begin
+            head_older_h[b][c] <= 1'b1;
+          end else begin
+            head_older_h[b][c] <= (head_age_h[b] > head_age_h[c]) ||
+                ((head_age_h[b] == head_age_h[c]) && (b < c));
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,304 @@
+// ============================================================================
+// mdc_sched_s2.v : scheduler second stage, legality and pick
+// ============================================================================
+
+module mdc_sched_s2 #(
+    parameter IDX_W = 6
+) (
+    // ------------------------------------------------------------------------
+    // Control
+    // ------------------------------------------------------------------------
+    input wire init_done,
+    input wire sched_hold,
+    input wire pif_rd_block,
+    input wire dir_write,
+    input wire sched_lowpower,
+
+    // ------------------------------------------------------------------------
+    // Bank state and slot broadcast
+    // ------------------------------------------------------------------------
+    input wire [15:0] sched_bank_open,
+    input wire [15:0] s1_hitsum_a,
+    input wire        slot_valid,
+    input wire [ 4:0] slot_op,
+    input wire [ 3:0] slot_bank,
+
+    // ------------------------------------------------------------------------
+    // Heads
+    // ------------------------------------------------------------------------
+    input wire [         15:0] head_usable,
+    input wire [16*IDX_W-1:0] head_idx,
+    input wire [     16*5-1:0] head_op,
+    input wire [         15:0] head_ap_h,
+    input wire [    16*16-1:0] head_row,
+    input wire [     16*6-1:0] head_col,
+    input wire [     16*2-1:0] head_port,
+    input wire [     16*7-1:0] head_bslot,
+    input wire [         15:0] head_starve_h,
+    input wire [         15:0] head_urg_h,
+    input wire [         15:0] head_rd_eff_h,
+    input wire [         15:0] head_wr_eff_h,
+    input wire [         15:0] head_depblk_h,
+    input wire [    16*16-1:0] head_older,
+
+    // ------------------------------------------------------------------------
+    // Timing engine
+    // ------------------------------------------------------------------------
+    input wire [15:0] tm_act_ok,
+    input wire [15:0] tm_rd_ok,
+    input wire [15:0] tm_wr_ok,
+    input wire [15:0] tm_mwr_ok,
+    input wire [15:0] tm_pre_ok,
+    input wire [15:0] tm_refpb_ok,
+    input wire        tm_prea_ok,
+    input wire        tm_refab_ok,
+    input wire        tm_mrw_ok,
+    input wire        tm_mrr_ok,
+    input wire        tm_pde_ok,
+    input wire        tm_pdx_ok,
+    input wire        tm_sre_ok,
+    input wire        tm_srx_ok,
+    input wire        tm_zqs_ok,
+    input wire        tm_zql_ok,
+
+    // ------------------------------------------------------------------------
+    // Maintenance requests
+    // ------------------------------------------------------------------------
+    input  wire [ 3:0] mreq_valid,
+    input  wire [19:0] mreq_op,
+    input  wire [15:0] mreq_bank,
+    input  wire [31:0] mreq_mra,
+    input  wire [31:0] mreq_mrop,
+    input  wire [ 3:0] mreq_force,
+    input  wire [63:0] mreq_banks,
+    output wire [ 3:0] mreq_grant,
+
+    // ------------------------------------------------------------------------
+    // Pick to the slot register
+    // ------------------------------------------------------------------------
+    output wire             pick_valid,
+    output reg  [      4:0] pick_op,
+    output reg  [      3:0] pick_bank,
+    output reg  [     15:0] pick_row,
+    output reg  [      5:0] pick_col,
+    output reg              pick_ap,
+    output reg  [      7:0] pick_mra,
+    output reg  [      7:0] pick_mrop,
+    output reg  [IDX_W-1:0] pick_qidx,
+    output reg  [      1:0] pick_port,
+    output reg  [      6:0] pick_bslot,
+    output wire             pick_maint,
+    output reg  [      1:0] pick_mreq,
+
+    // ------------------------------------------------------------------------
+    // Feedback to the heads
+    // ------------------------------------------------------------------------
+    output wire [15:0] s2_grant_head,
+    output reg  [15:0] s2_rowchg
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+`include "mdc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NUM_REQ = MDC_NUM_MREQ;
+
+  // ==========================================================================
+  // Bank state including the slot command
+  // ==========================================================================
+
+  wire slot_act = slot_valid && (slot_op == MDC_OP_ACT);
+  wire slot_lp_enter = slot_valid && ((slot_op == MDC_OP_PDE) || (slot_op == MDC_OP_SRE));
+  wire slot_lp_exit = slot_valid && ((slot_op == MDC_OP_PDX) || (slot_op == MDC_OP_SRX));
+  wire lowpower = (sched_lowpower || slot_lp_enter) && !slot_lp_exit;
+
+  reg [15:0] slot_act_bank;
+  integer n;
+  always @(*) begin
+    for (n = 0; n < MDC_NUM_BANKS; n = n + 1) slot_act_bank[n] = slot_act && (slot_bank == n[3:0]);
+  end
+
+  // A PRE in the slot register leaves its bank marked open for one more
+  // cycle, which is safe because the PRE spacing is never below two.
+  wire [15:0] bank_closed = ~sched_bank_open & ~slot_act_bank;
+  wire all_closed = &bank_closed;
+
+  // ==========================================================================
+  // Maintenance legality
+  // ==========================================================================
+
+  reg [NUM_REQ-1:0] mreq_legal;
+  reg [15:0] force_banks;
+  integer r;
+  always @(*) begin
+    force_banks = 16'd0;
+    for (r = 0; r < NUM_REQ; r = r + 1) begin
+      if (mreq_valid[r] && mreq_force[r]) force_banks = force_banks | mreq_banks[r*16+:16];
+    end
+  end
+
+  always @(*) begin
+    for (r = 0; r < NUM_REQ; r = r + 1) begin
+      case (mreq_op[r*5+:5])
+        MDC_OP_PRE:
+        mreq_legal[r] = tm_pre_ok[mreq_bank[r*4+:4]] &&
+            (mreq_force[r] || !s1_hitsum_a[mreq_bank[r*4+:4]]);
+        MDC_OP_PREA: mreq_legal[r] = tm_prea_ok && (mreq_force[r] || !(|s1_hitsum_a));
+        MDC_OP_REFAB: mreq_legal[r] = tm_refab_ok && all_closed;
+        MDC_OP_REFPB:
+        mreq_legal[r] = tm_refpb_ok[mreq_bank[r*4+:4]] &&
+            bank_closed[{1'b0, mreq_bank[r*4+:3]}] && bank_closed[{1'b1, mreq_bank[r*4+:3]}];
+        MDC_OP_MRW: mreq_legal[r] = tm_mrw_ok;
+        MDC_OP_MRR: mreq_legal[r] = tm_mrr_ok && !pif_rd_block;
+        MDC_OP_PDE: mreq_legal[r] = tm_pde_ok && all_closed;
+        MDC_OP_SRE: mreq_legal[r] = tm_sre_ok && all_closed;
+        MDC_OP_ZQS: mreq_legal[r] = tm_zqs_ok;
+        MDC_OP_ZQL: mreq_legal[r] = tm_zql_ok;
+        default: mreq_legal[r] = 1'b0;
+      endcase
+      if (mreq_op[r*5+:5] == MDC_OP_PDX) mreq_legal[r] = tm_pdx_ok && lowpower;
+      else if (mreq_op[r*5+:5] == MDC_OP_SRX) mreq_legal[r] = tm_srx_ok && lowpower;
+      else if (lowpower) mreq_legal[r] = 1'b0;
+      mreq_legal[r] = mreq_legal[r] && mreq_valid[r];
+    end
+  end
+
+  wire [NUM_REQ-1:0] mreq_forced = mreq_legal & mreq_force;
+  wire [NUM_REQ-1:0] mreq_free = mreq_legal & ~mreq_force;
+
+  // ==========================================================================
+  // Head legality and classes
+  // ==========================================================================
+
+  wire traffic_on = init_done && !sched_hold && !lowpower;
+  wire [15:0] head_legal;
+  wire [15:0] head_is_col;
+  wire [15:0] head_cur = dir_write ? head_wr_eff_h : head_rd_eff_h;
+
+  genvar b;
+  generate
+    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_legal
+      wire [4:0] op = head_op[b*5+:5];
+      wire is_act = (op == MDC_OP_ACT);
+      wire is_pre = (op == MDC_OP_PRE);
+      wire is_rd = (op == MDC_OP_RD);
+      wire is_wr = (op == MDC_OP_WR);
+      wire is_mwr = (op == MDC_OP_MWR);
+      wire is_col = is_rd || is_wr || is_mwr;
+      wire timing_ok = (is_act && tm_act_ok[b]) || (is_pre && tm_pre_ok[b]) ||
+          (is_rd && tm_rd_ok[b]) || (is_wr && tm_wr_ok[b]) || (is_mwr && tm_mwr_ok[b]);
+      wire state_ok = is_act ? bank_closed[b] : sched_bank_open[b];
+      wire mask_ok = !(force_banks[b] && (is_act || is_col));
+      wire col_ok = !is_col || (!head_depblk_h[b] && !(is_rd && pif_rd_block));
+      // Row-hit rule for a traffic PRE
+      wire pre_ok = !is_pre || head_starve_h[b] || !s1_hitsum_a[b];
+
+      assign head_is_col[b] = is_col;
+      assign head_legal[b] = head_usable[b] && traffic_on && timing_ok && state_ok &&
+          mask_ok && col_ok && pre_ok;
+    end
+  endgenerate
+
+  wire [15:0] class_starve = head_legal & head_starve_h;
+  wire [15:0] class_urgent = head_legal & head_is_col & head_urg_h;
+  wire [15:0] class_col = head_legal & head_is_col & head_cur;
+  wire [15:0] class_row_cur = head_legal & ~head_is_col & head_cur;
+  wire [15:0] class_row_other = head_legal & ~head_is_col & ~head_cur;
+
+  // ==========================================================================
+  // Class priority and oldest head
+  // ==========================================================================
+
+  wire any_starve = |class_starve;
+  wire any_urgent = |class_urgent;
+  wire any_col = |class_col;
+  wire any_row_cur = |class_row_cur;
+  wire any_row_other = |class_row_other;
+  wire any_traffic = any_starve || any_urgent || any_col || any_row_cur || any_row_other;
+
+  wire take_forced = |mreq_forced;
+  wire take_starve = !take_forced && any_starve;
+  wire take_urgent = !take_forced && !any_starve && any_urgent;
+  wire take_col = !take_forced && !any_starve && !any_urgent && any_col;
+  wire take_row_cur = !take_forced && !any_starve && !any_urgent && !any_col && any_row_cur;
+  wire take_row_other = !take_forced && !any_starve && !any_urgent && !any_col &&
+      !any_row_cur && any_row_other;
+  wire take_free = !take_forced && !any_traffic && |mreq_free;
+
+  wire [15:0] class_set = ({16{take_starve}} & class_starve) |
+      ({16{take_urgent}} & class_urgent) | ({16{take_col}} & class_col) |
+      ({16{take_row_cur}} & class_row_cur) | ({16{take_row_other}} & class_row_other);
+
+  generate
+    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_oldest
+      assign s2_grant_head[b] = class_set[b] && &(~class_set | head_older[b*16+:16]);
+    end
+  endgenerate
+
+  wire [NUM_REQ-1:0] mreq_set = take_forced ? mreq_forced : (take_free ? mreq_free : 4'd0);
+  assign mreq_grant = mreq_set & ~{mreq_set[2:0] | {mreq_set[1:0], 1'b0} | {mreq_set[0], 2'b0},
+                                   1'b0};
+
+  // ==========================================================================
+  // Pick fields
+  // ==========================================================================
+
+  assign pick_maint = |mreq_grant;
+  assign pick_valid = pick_maint || |s2_grant_head;
+
+  integer k;
+  always @(*) begin
+    pick_op = MDC_OP_NOP;
+    pick_bank = 4'd0;
+    pick_row = 16'd0;
+    pick_col = 6'd0;
+    pick_ap = 1'b0;
+    pick_mra = 8'd0;
+    pick_mrop = 8'd0;
+    pick_qidx = {IDX_W{1'b0}};
+    pick_port = 2'd0;
+    pick_bslot = 7'd0;
+    pick_mreq = 2'd0;
+    for (k = 0; k < MDC_NUM_BANKS; k = k + 1) begin
+      if (s2_grant_head[k]) begin
+        pick_op = pick_op | head_op[k*5+:5];
+        pick_bank = pick_bank | k[3:0];
+        pick_row = pick_row | head_row[k*16+:16];
+        pick_col = pick_col | head_col[k*6+:6];
+        pick_ap = pick_ap | (head_ap_h[k] & head_is_col[k]);
+        pick_qidx = pick_qidx | head_idx[k*IDX_W+:IDX_W];
+        pick_port = pick_port | head_port[k*2+:2];
+        pick_bslot = pick_bslot | head_bslot[k*7+:7];
+      end
+    end
+    for (k = 0; k < NUM_REQ; k = k + 1) begin
+      if (mreq_grant[k]) begin
+        pick_op = pick_op | mreq_op[k*5+:5];
+        pick_bank = pick_bank | mreq_bank[k*4+:4];
+        pick_mra = pick_mra | mreq_mra[k*8+:8];
+        pick_mrop = pick_mrop | mreq_mrop[k*8+:8];
+        pick_mreq = pick_mreq | k[1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Banks whose row state this pick changes
+  // ==========================================================================
+
+  always @(*) begin
+    s2_rowchg = 16'd0;
+    for (k = 0; k < MDC_NUM_BANKS; k = k + 1) begin
+      if (s2_grant_head[k] && (!head_is_col[k] || head_ap_h[k])) s2_rowchg[k] = 1'b1;
+      if (pick_maint) begin
+        case (pick_op)
+          MDC_OP_PRE: if (pick_bank == k[3:0]) s2_rowchg[k] = 1'b1;
+          MDC_OP_REFPB: if (pick_bank[2:0] == k[2:0]) s2_rowchg[k] = 1'b1;
+          MDC_OP_PREA, MDC_OP_REFAB, MDC_OP_SRE: s2_rowchg[k] = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+endmodule

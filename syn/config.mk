@@ -1,0 +1,42 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for mdc_top on ASAP7
+# ============================================================================
+export DESIGN_NAME          = mdc_top
+export DESIGN_NICKNAME      = mdc_top
+export PLATFORM             = asap7
+
+REPO                       := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES        = $(addprefix $(REPO)/,$(shell grep -v '^\s*//' $(REPO)/rtl/mdc.f))
+export VERILOG_INCLUDE_DIRS = $(REPO)/rtl/include
+export VERILOG_DEFINES      = -D MDC_RAM_MACROS
+export SDC_FILE             = $(REPO)/syn/constraints.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export SYNTH_HIERARCHICAL   = 1
+export ADDER_MAP_FILE       =
+
+# ----------------------------------------------------------------------------
+# Register-file macros and corners
+# ----------------------------------------------------------------------------
+export ADDITIONAL_LEFS      = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+                              $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                              $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS      = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
+                              $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                              $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY      = fake.*
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION     = 40
+export PLACE_DENSITY        = 0.55
+export MACRO_PLACE_HALO     = 2 2

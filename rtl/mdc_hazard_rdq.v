@@ -10,17 +10,17 @@ module mdc_hazard_rdq #(
     parameter SLOT_W  = 7,
     parameter IDX_W   = 7
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire               push_valid,
-    input  wire [ SLOT_W-1:0] push_bslot,
-    input  wire [CADDR_W-1:0] push_caddr,
-    input  wire               push_dep_valid,
-    input  wire [  IDX_W-1:0] push_dep_idx,
+    input wire               push_valid,
+    input wire [ SLOT_W-1:0] push_bslot,
+    input wire [CADDR_W-1:0] push_caddr,
+    input wire               push_dep_valid,
+    input wire [  IDX_W-1:0] push_dep_idx,
 
-    input  wire               clr_valid,
-    input  wire [  IDX_W-1:0] clr_idx,
+    input wire             clr_valid,
+    input wire [IDX_W-1:0] clr_idx,
 
     input  wire               pop,
     output wire               head_valid,
@@ -64,17 +64,20 @@ module mdc_hazard_rdq #(
   // --------------------------------------------------------------------------
   // Dependency flags, cleared by index broadcast
   // --------------------------------------------------------------------------
-  integer entry;
+  wire [DEPTH-1:0] dep_cleared;
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < DEPTH; ge = ge + 1) begin : g_entry
+      assign dep_cleared[ge] = clr_valid && (dep_idx_mem[ge] == clr_idx);
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dep_valid_q <= {DEPTH{1'b0}};
     end else begin
-      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        if (clr_valid && (dep_idx_mem[entry] == clr_idx)) begin
-          dep_valid_q[entry] <= 1'b0;
-        end
-      end
+      dep_valid_q <= dep_valid_q & ~dep_cleared;
       if (do_push) begin
         dep_valid_q[wr_ptr_q] <= push_dep_valid;
       end

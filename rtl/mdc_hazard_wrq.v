@@ -8,11 +8,11 @@ module mdc_hazard_wrq #(
     parameter CNT_W  = 6,
     parameter SLOT_W = 7
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire              push_valid,
-    input  wire [SLOT_W-1:0] push_bslot,
+    input wire              push_valid,
+    input wire [SLOT_W-1:0] push_bslot,
 
     input  wire              pop,
     output wire              head_present,
@@ -25,12 +25,12 @@ module mdc_hazard_wrq #(
   // --------------------------------------------------------------------------
   // Storage and pointers
   // --------------------------------------------------------------------------
-  reg [SLOT_W-1:0] bslot_mem[0:DEPTH-1];
-  reg [ PTR_W-1:0] rd_ptr_q;
-  reg [ PTR_W-1:0] wr_ptr_q;
-  reg [ CNT_W-1:0] count_q;
+  reg  [SLOT_W-1:0] bslot_mem[0:DEPTH-1];
+  reg  [ PTR_W-1:0] rd_ptr_q;
+  reg  [ PTR_W-1:0] wr_ptr_q;
+  reg  [ CNT_W-1:0] count_q;
 
-  wire             do_pop;
+  wire              do_pop;
 
   assign do_pop = pop && (count_q != {CNT_W{1'b0}});
 

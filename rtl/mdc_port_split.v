@@ -96,8 +96,8 @@ module mdc_port_split #(
 
     // Next chunk index, wrapping inside the container for a long WRAP
     wire [26:0] chunk_inc   = cur_addr[31:5] + 27'd1;
-    wire [26:0] wrap_keep   = {23'h7f_ffff, ~cur_chunk_wrap_mask};
-    wire [26:0] chunk_next  = (cur_addr[31:5] & wrap_keep) | (chunk_inc & ~wrap_keep);
+    wire [26:0] wrap_bits   = {23'd0, cur_chunk_wrap_mask};
+    wire [26:0] chunk_next  = (cur_addr[31:5] & ~wrap_bits) | (chunk_inc & wrap_bits);
 
     assign cmd_ready = ~cur_valid | (gen & whole);
 
@@ -128,7 +128,7 @@ module mdc_port_split #(
             cur_wrap_mask       <= cmd_wrap_mask;
             cur_chunk_wrap_mask <= cmd_chunk_wrap_mask;
         end else if (gen) begin
-            cur_addr <= {chunk_next, 5'd0};
+            cur_addr <= (cur_chunk_wrap_mask != 4'd0) ? {chunk_next, 5'd0} : {chunk_inc, 5'd0};
             cur_left <= cur_left - beats;
         end
     end

@@ -115,8 +115,8 @@ module mdc_sched #(
 );
 
   /* verilator lint_off UNUSEDPARAM */
-`include "mdc_defs.vh"
-`include "mdc_regmap.vh"
+  `include "mdc_defs.vh"
+  `include "mdc_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // The scheduler keeps no timing state, and the bank organization only
@@ -169,23 +169,23 @@ module mdc_sched #(
   // First stage
   // ==========================================================================
 
-  wire [         15:0] s1_valid_b;
+  wire [        15:0] s1_valid_b;
   wire [16*IDX_W-1:0] s1_idx_b;
-  wire [     16*5-1:0] s1_op_b;
-  wire [         15:0] s1_ap_b;
-  wire [    16*16-1:0] s1_row_b;
-  wire [     16*6-1:0] s1_col_b;
-  wire [     16*2-1:0] s1_port_b;
-  wire [     16*7-1:0] s1_bslot_b;
-  wire [         15:0] s1_write_b;
-  wire [         15:0] s1_masked_b;
-  wire [         15:0] s1_starve_b;
-  wire [         15:0] s1_urg_b;
-  wire [         15:0] s1_rd_eff_b;
-  wire [         15:0] s1_wr_eff_b;
-  wire [         15:0] s1_depblk_b;
-  wire [    16*16-1:0] s1_age_b;
-  wire [         15:0] s1_hitsum_a;
+  wire [    16*5-1:0] s1_op_b;
+  wire [        15:0] s1_ap_b;
+  wire [   16*16-1:0] s1_row_b;
+  wire [    16*6-1:0] s1_col_b;
+  wire [    16*2-1:0] s1_port_b;
+  wire [    16*7-1:0] s1_bslot_b;
+  wire [        15:0] s1_write_b;
+  wire [        15:0] s1_masked_b;
+  wire [        15:0] s1_starve_b;
+  wire [        15:0] s1_urg_b;
+  wire [        15:0] s1_rd_eff_b;
+  wire [        15:0] s1_wr_eff_b;
+  wire [        15:0] s1_depblk_b;
+  wire [   16*16-1:0] s1_age_b;
+  wire [        15:0] s1_hitsum_a;
 
   mdc_sched_s1 #(
       .DEPTH(DEPTH),
@@ -240,22 +240,22 @@ module mdc_sched #(
   // Heads
   // ==========================================================================
 
-  wire [         15:0] head_usable;
+  wire [        15:0] head_usable;
   wire [16*IDX_W-1:0] head_idx;
-  wire [     16*5-1:0] head_op;
-  wire [         15:0] head_ap_h;
-  wire [    16*16-1:0] head_row;
-  wire [     16*6-1:0] head_col;
-  wire [     16*2-1:0] head_port;
-  wire [     16*7-1:0] head_bslot;
-  wire [         15:0] head_starve_h;
-  wire [         15:0] head_urg_h;
-  wire [         15:0] head_rd_eff_h;
-  wire [         15:0] head_wr_eff_h;
-  wire [         15:0] head_depblk_h;
-  wire [    16*16-1:0] head_older;
-  wire [         15:0] s2_grant_head;
-  wire [         15:0] s2_rowchg;
+  wire [    16*5-1:0] head_op;
+  wire [        15:0] head_ap_h;
+  wire [   16*16-1:0] head_row;
+  wire [    16*6-1:0] head_col;
+  wire [    16*2-1:0] head_port;
+  wire [    16*7-1:0] head_bslot;
+  wire [        15:0] head_starve_h;
+  wire [        15:0] head_urg_h;
+  wire [        15:0] head_rd_eff_h;
+  wire [        15:0] head_wr_eff_h;
+  wire [        15:0] head_depblk_h;
+  wire [   16*16-1:0] head_older;
+  wire [        15:0] s2_grant_head;
+  wire [        15:0] s2_rowchg;
 
   mdc_sched_head #(
       .IDX_W(IDX_W)

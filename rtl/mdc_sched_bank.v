@@ -25,7 +25,7 @@ module mdc_sched_bank (
 );
 
   /* verilator lint_off UNUSEDPARAM */
-`include "mdc_defs.vh"
+  `include "mdc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   reg [15:0] bank_row_q[0:15];
@@ -33,8 +33,7 @@ module mdc_sched_bank (
   wire slot_is_act = slot_valid && (slot_op == MDC_OP_ACT);
   wire slot_is_col = slot_valid && !slot_maint &&
       ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));
-  wire slot_bank_close = slot_valid &&
-      ((slot_op == MDC_OP_PRE) || (slot_is_col && slot_ap));
+  wire slot_bank_close = slot_valid && ((slot_op == MDC_OP_PRE) || (slot_is_col && slot_ap));
   wire slot_all_close = slot_valid &&
       ((slot_op == MDC_OP_PREA) || (slot_op == MDC_OP_REFAB) || (slot_op == MDC_OP_SRE));
   wire slot_pair_close = slot_valid && (slot_op == MDC_OP_REFPB);

@@ -39,8 +39,8 @@ module mdc_sched_batch #(
 );
 
   /* verilator lint_off UNUSEDPARAM */
-`include "mdc_defs.vh"
-`include "mdc_regmap.vh"
+  `include "mdc_defs.vh"
+  `include "mdc_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LEN_W = SCHED_CNT_W + 1;

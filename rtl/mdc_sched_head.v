@@ -11,22 +11,22 @@ module mdc_sched_head #(
     // ------------------------------------------------------------------------
     // Candidates from the first stage
     // ------------------------------------------------------------------------
-    input wire [         15:0] s1_valid_b,
+    input wire [        15:0] s1_valid_b,
     input wire [16*IDX_W-1:0] s1_idx_b,
-    input wire [     16*5-1:0] s1_op_b,
-    input wire [         15:0] s1_ap_b,
-    input wire [    16*16-1:0] s1_row_b,
-    input wire [     16*6-1:0] s1_col_b,
-    input wire [     16*2-1:0] s1_port_b,
-    input wire [     16*7-1:0] s1_bslot_b,
-    input wire [         15:0] s1_write_b,
-    input wire [         15:0] s1_masked_b,
-    input wire [         15:0] s1_starve_b,
-    input wire [         15:0] s1_urg_b,
-    input wire [         15:0] s1_rd_eff_b,
-    input wire [         15:0] s1_wr_eff_b,
-    input wire [         15:0] s1_depblk_b,
-    input wire [    16*16-1:0] s1_age_b,
+    input wire [    16*5-1:0] s1_op_b,
+    input wire [        15:0] s1_ap_b,
+    input wire [   16*16-1:0] s1_row_b,
+    input wire [    16*6-1:0] s1_col_b,
+    input wire [    16*2-1:0] s1_port_b,
+    input wire [    16*7-1:0] s1_bslot_b,
+    input wire [        15:0] s1_write_b,
+    input wire [        15:0] s1_masked_b,
+    input wire [        15:0] s1_starve_b,
+    input wire [        15:0] s1_urg_b,
+    input wire [        15:0] s1_rd_eff_b,
+    input wire [        15:0] s1_wr_eff_b,
+    input wire [        15:0] s1_depblk_b,
+    input wire [   16*16-1:0] s1_age_b,
 
     // ------------------------------------------------------------------------
     // Second-stage pick
@@ -37,41 +37,41 @@ module mdc_sched_head #(
     // ------------------------------------------------------------------------
     // Heads
     // ------------------------------------------------------------------------
-    output wire [         15:0] head_usable,
+    output wire [        15:0] head_usable,
     output wire [16*IDX_W-1:0] head_idx,
-    output wire [     16*5-1:0] head_op,
-    output reg  [         15:0] head_ap_h,
-    output wire [    16*16-1:0] head_row,
-    output wire [     16*6-1:0] head_col,
-    output wire [     16*2-1:0] head_port,
-    output wire [     16*7-1:0] head_bslot,
-    output reg  [         15:0] head_starve_h,
-    output reg  [         15:0] head_urg_h,
-    output reg  [         15:0] head_rd_eff_h,
-    output reg  [         15:0] head_wr_eff_h,
-    output reg  [         15:0] head_depblk_h,
-    output wire [    16*16-1:0] head_older
+    output wire [    16*5-1:0] head_op,
+    output reg  [        15:0] head_ap_h,
+    output wire [   16*16-1:0] head_row,
+    output wire [    16*6-1:0] head_col,
+    output wire [    16*2-1:0] head_port,
+    output wire [    16*7-1:0] head_bslot,
+    output reg  [        15:0] head_starve_h,
+    output reg  [        15:0] head_urg_h,
+    output reg  [        15:0] head_rd_eff_h,
+    output reg  [        15:0] head_wr_eff_h,
+    output reg  [        15:0] head_depblk_h,
+    output wire [   16*16-1:0] head_older
 );
 
   /* verilator lint_off UNUSEDPARAM */
-`include "mdc_defs.vh"
+  `include "mdc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [1:0] HOLD_CYCLES = 2'd2;
 
-  reg [         15:0] head_valid_h;
-  reg [         15:0] head_wait_h;
-  reg [         15:0] head_write_h;
-  reg [IDX_W-1:0] head_idx_h  [0:15];
-  reg [      4:0] head_op_h   [0:15];
-  reg [     15:0] head_row_h  [0:15];
-  reg [      5:0] head_col_h  [0:15];
-  reg [      1:0] head_port_h [0:15];
-  reg [      6:0] head_bslot_h[0:15];
-  reg [     15:0] head_age_h  [0:15];
-  reg             head_masked_h [0:15];
-  reg [      1:0] head_hold_h [0:15];
-  reg [     15:0] head_older_h[0:15];
+  reg [     15:0] head_valid_h;
+  reg [     15:0] head_wait_h;
+  reg [     15:0] head_write_h;
+  reg [IDX_W-1:0] head_idx_h   [0:15];
+  reg [      4:0] head_op_h    [0:15];
+  reg [     15:0] head_row_h   [0:15];
+  reg [      5:0] head_col_h   [0:15];
+  reg [      1:0] head_port_h  [0:15];
+  reg [      6:0] head_bslot_h [0:15];
+  reg [     15:0] head_age_h   [0:15];
+  reg             head_masked_h[0:15];
+  reg [      1:0] head_hold_h  [0:15];
+  reg [     15:0] head_older_h [0:15];
 
   // ==========================================================================
   // Head per bank
@@ -102,10 +102,10 @@ module mdc_sched_head #(
           else if (head_hold_h[b] != 2'd0) head_hold_h[b] <= head_hold_h[b] - 1'b1;
 
           if (picked && (head_op_h[b] == MDC_OP_ACT)) begin
-            head_op_h[b] <= col_op;
+            head_op_h[b]   <= col_op;
             head_wait_h[b] <= 1'b1;
           end else if (picked && (head_op_h[b] == MDC_OP_PRE)) begin
-            head_op_h[b] <= MDC_OP_ACT;
+            head_op_h[b]   <= MDC_OP_ACT;
             head_wait_h[b] <= 1'b1;
           end else if (picked || s2_rowchg[b]) begin
             head_valid_h[b] <= 1'b0;

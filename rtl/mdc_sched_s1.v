@@ -48,22 +48,22 @@ module mdc_sched_s1 #(
     // ------------------------------------------------------------------------
     // Candidate head per bank
     // ------------------------------------------------------------------------
-    output wire [       15:0] s1_valid_b,
-    output wire [ 16*IDX_W-1:0] s1_idx_b,
-    output wire [     16*5-1:0] s1_op_b,
-    output wire [       15:0] s1_ap_b,
-    output wire [    16*16-1:0] s1_row_b,
-    output wire [     16*6-1:0] s1_col_b,
-    output wire [     16*2-1:0] s1_port_b,
-    output wire [     16*7-1:0] s1_bslot_b,
-    output wire [       15:0] s1_write_b,
-    output wire [       15:0] s1_masked_b,
-    output wire [       15:0] s1_starve_b,
-    output wire [       15:0] s1_urg_b,
-    output wire [       15:0] s1_rd_eff_b,
-    output wire [       15:0] s1_wr_eff_b,
-    output wire [       15:0] s1_depblk_b,
-    output wire [    16*16-1:0] s1_age_b,
+    output wire [        15:0] s1_valid_b,
+    output wire [16*IDX_W-1:0] s1_idx_b,
+    output wire [    16*5-1:0] s1_op_b,
+    output wire [        15:0] s1_ap_b,
+    output wire [   16*16-1:0] s1_row_b,
+    output wire [    16*6-1:0] s1_col_b,
+    output wire [    16*2-1:0] s1_port_b,
+    output wire [    16*7-1:0] s1_bslot_b,
+    output wire [        15:0] s1_write_b,
+    output wire [        15:0] s1_masked_b,
+    output wire [        15:0] s1_starve_b,
+    output wire [        15:0] s1_urg_b,
+    output wire [        15:0] s1_rd_eff_b,
+    output wire [        15:0] s1_wr_eff_b,
+    output wire [        15:0] s1_depblk_b,
+    output wire [   16*16-1:0] s1_age_b,
 
     // ------------------------------------------------------------------------
     // Per-bank summary
@@ -72,8 +72,8 @@ module mdc_sched_s1 #(
 );
 
   /* verilator lint_off UNUSEDPARAM */
-`include "mdc_defs.vh"
-`include "mdc_regmap.vh"
+  `include "mdc_defs.vh"
+  `include "mdc_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam NUM_LEVELS = 5;
@@ -130,14 +130,14 @@ module mdc_sched_s1 #(
   assign level[LVL_CUR] = live & (cur | txq_urg_eff);
   assign level[LVL_OTHER] = live;
 
-  wire adaptive_page = (cfg_page == PAGE_ADAPTIVE);
-  wire closed_page = (cfg_page == PAGE_CLOSED);
+  wire                  adaptive_page = (cfg_page == PAGE_ADAPTIVE);
+  wire                  closed_page = (cfg_page == PAGE_CLOSED);
 
-  reg  [      DEPTH-1:0] s1_live_a;
-  reg  [NUM_LEVELS-1:0] s1_level_a     [0:DEPTH-1];
-  reg  [NUM_LEVELS-1:0] s1_best_a      [0:15];
-  reg  [            4:0] s1_op_a        [0:DEPTH-1];
-  reg  [      DEPTH-1:0] s1_ap_a;
+  reg  [     DEPTH-1:0] s1_live_a;
+  reg  [NUM_LEVELS-1:0] s1_level_a                                  [0:DEPTH-1];
+  reg  [NUM_LEVELS-1:0] s1_best_a                                   [     0:15];
+  reg  [           4:0] s1_op_a                                     [0:DEPTH-1];
+  reg  [     DEPTH-1:0] s1_ap_a;
 
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_entry_a
@@ -185,10 +185,10 @@ module mdc_sched_s1 #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          s1_best_a[b] <= {NUM_LEVELS{1'b0}};
+          s1_best_a[b]   <= {NUM_LEVELS{1'b0}};
           s1_hitsum_a[b] <= 1'b0;
         end else begin
-          s1_best_a[b] <= best;
+          s1_best_a[b]   <= best;
           s1_hitsum_a[b] <= |(level[LVL_CUR_HIT] & in_bank[b]);
         end
       end
@@ -207,9 +207,8 @@ module mdc_sched_s1 #(
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_entry_b
       wire [3:0] entry_bank = txq_bank[e*4+:4];
-      assign cand[e] = s1_live_a[e] && !slot_entry[e] &&
-          |(s1_level_a[e] & s1_best_a[entry_bank]);
-      assign win[e] = cand[e] && &(~cand | txq_older[e*DEPTH+:DEPTH]);
+      assign cand[e] = s1_live_a[e] && !slot_entry[e] && |(s1_level_a[e] & s1_best_a[entry_bank]);
+      assign win[e]  = cand[e] && &(~cand | txq_older[e*DEPTH+:DEPTH]);
     end
 
     for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_bank_b

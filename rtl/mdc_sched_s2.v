@@ -26,20 +26,20 @@ module mdc_sched_s2 #(
     // ------------------------------------------------------------------------
     // Heads
     // ------------------------------------------------------------------------
-    input wire [         15:0] head_usable,
+    input wire [        15:0] head_usable,
     input wire [16*IDX_W-1:0] head_idx,
-    input wire [     16*5-1:0] head_op,
-    input wire [         15:0] head_ap_h,
-    input wire [    16*16-1:0] head_row,
-    input wire [     16*6-1:0] head_col,
-    input wire [     16*2-1:0] head_port,
-    input wire [     16*7-1:0] head_bslot,
-    input wire [         15:0] head_starve_h,
-    input wire [         15:0] head_urg_h,
-    input wire [         15:0] head_rd_eff_h,
-    input wire [         15:0] head_wr_eff_h,
-    input wire [         15:0] head_depblk_h,
-    input wire [    16*16-1:0] head_older,
+    input wire [    16*5-1:0] head_op,
+    input wire [        15:0] head_ap_h,
+    input wire [   16*16-1:0] head_row,
+    input wire [    16*6-1:0] head_col,
+    input wire [    16*2-1:0] head_port,
+    input wire [    16*7-1:0] head_bslot,
+    input wire [        15:0] head_starve_h,
+    input wire [        15:0] head_urg_h,
+    input wire [        15:0] head_rd_eff_h,
+    input wire [        15:0] head_wr_eff_h,
+    input wire [        15:0] head_depblk_h,
+    input wire [   16*16-1:0] head_older,
 
     // ------------------------------------------------------------------------
     // Timing engine
@@ -98,7 +98,7 @@ module mdc_sched_s2 #(
 );
 
   /* verilator lint_off UNUSEDPARAM */
-`include "mdc_defs.vh"
+  `include "mdc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam NUM_REQ = MDC_NUM_MREQ;
@@ -118,8 +118,8 @@ module mdc_sched_s2 #(
     for (n = 0; n < MDC_NUM_BANKS; n = n + 1) slot_act_bank[n] = slot_act && (slot_bank == n[3:0]);
   end
 
-  // A PRE in the slot register leaves its bank marked open for one more
-  // cycle, which is safe because the PRE spacing is never below two.
+  // A PRE in the slot register still shows its bank open for one cycle. That
+  // can only delay a refresh or a power-state entry, never make one early.
   wire [15:0] bank_closed = ~sched_bank_open & ~slot_act_bank;
   wire all_closed = &bank_closed;
 
@@ -130,10 +130,11 @@ module mdc_sched_s2 #(
   reg [NUM_REQ-1:0] mreq_legal;
   reg [15:0] force_banks;
   integer r;
+  integer f;
   always @(*) begin
     force_banks = 16'd0;
-    for (r = 0; r < NUM_REQ; r = r + 1) begin
-      if (mreq_valid[r] && mreq_force[r]) force_banks = force_banks | mreq_banks[r*16+:16];
+    for (f = 0; f < NUM_REQ; f = f + 1) begin
+      if (mreq_valid[f] && mreq_force[f]) force_banks = force_banks | mreq_banks[f*16+:16];
     end
   end
 
@@ -214,16 +215,15 @@ module mdc_sched_s2 #(
   wire any_col = |class_col;
   wire any_row_cur = |class_row_cur;
   wire any_row_other = |class_row_other;
-  wire any_traffic = any_starve || any_urgent || any_col || any_row_cur || any_row_other;
 
   wire take_forced = |mreq_forced;
   wire take_starve = !take_forced && any_starve;
   wire take_urgent = !take_forced && !any_starve && any_urgent;
   wire take_col = !take_forced && !any_starve && !any_urgent && any_col;
-  wire take_row_cur = !take_forced && !any_starve && !any_urgent && !any_col && any_row_cur;
-  wire take_row_other = !take_forced && !any_starve && !any_urgent && !any_col &&
-      !any_row_cur && any_row_other;
-  wire take_free = !take_forced && !any_traffic && |mreq_free;
+  wire columns_idle = !take_forced && !any_starve && !any_urgent && !any_col;
+  wire take_free = columns_idle && |mreq_free;
+  wire take_row_cur = columns_idle && !take_free && any_row_cur;
+  wire take_row_other = columns_idle && !take_free && !any_row_cur && any_row_other;
 
   wire [15:0] class_set = ({16{take_starve}} & class_starve) |
       ({16{take_urgent}} & class_urgent) | ({16{take_col}} & class_col) |
@@ -236,8 +236,7 @@ module mdc_sched_s2 #(
   endgenerate
 
   wire [NUM_REQ-1:0] mreq_set = take_forced ? mreq_forced : (take_free ? mreq_free : 4'd0);
-  assign mreq_grant = mreq_set & ~{mreq_set[2:0] | {mreq_set[1:0], 1'b0} | {mreq_set[0], 2'b0},
-                                   1'b0};
+  assign mreq_grant = mreq_set & ~{mreq_set[2:0] |{mreq_set[1:0], 1'b0} |{mreq_set[0], 2'b0}, 1'b0};
 
   // ==========================================================================
   // Pick fields
@@ -273,9 +272,9 @@ module mdc_sched_s2 #(
     end
     for (k = 0; k < NUM_REQ; k = k + 1) begin
       if (mreq_grant[k]) begin
-        pick_op = pick_op | mreq_op[k*5+:5];
+        pick_op   = pick_op | mreq_op[k*5+:5];
         pick_bank = pick_bank | mreq_bank[k*4+:4];
-        pick_mra = pick_mra | mreq_mra[k*8+:8];
+        pick_mra  = pick_mra | mreq_mra[k*8+:8];
         pick_mrop = pick_mrop | mreq_mrop[k*8+:8];
         pick_mreq = pick_mreq | k[1:0];
       end
@@ -286,15 +285,16 @@ module mdc_sched_s2 #(
   // Banks whose row state this pick changes
   // ==========================================================================
 
+  integer m;
   always @(*) begin
     s2_rowchg = 16'd0;
-    for (k = 0; k < MDC_NUM_BANKS; k = k + 1) begin
-      if (s2_grant_head[k] && (!head_is_col[k] || head_ap_h[k])) s2_rowchg[k] = 1'b1;
+    for (m = 0; m < MDC_NUM_BANKS; m = m + 1) begin
+      if (s2_grant_head[m] && (!head_is_col[m] || head_ap_h[m])) s2_rowchg[m] = 1'b1;
       if (pick_maint) begin
         case (pick_op)
-          MDC_OP_PRE: if (pick_bank == k[3:0]) s2_rowchg[k] = 1'b1;
-          MDC_OP_REFPB: if (pick_bank[2:0] == k[2:0]) s2_rowchg[k] = 1'b1;
-          MDC_OP_PREA, MDC_OP_REFAB, MDC_OP_SRE: s2_rowchg[k] = 1'b1;
+          MDC_OP_PRE: if (pick_bank == m[3:0]) s2_rowchg[m] = 1'b1;
+          MDC_OP_REFPB: if (pick_bank[2:0] == m[2:0]) s2_rowchg[m] = 1'b1;
+          MDC_OP_PREA, MDC_OP_REFAB, MDC_OP_SRE: s2_rowchg[m] = 1'b1;
           default: ;
         endcase
       end

@@ -77,59 +77,48 @@ module mdc_timing #(
     end
   endfunction
 
-  function [11:0] field;
-    input [SET_W-1:0] tset;
-    input integer lsb;
-    input integer width;
-    integer i;
-    begin
-      field = 12'd0;
-      for (i = 0; i < width; i = i + 1) field[i] = tset[lsb+i];
-    end
-  endfunction
-
   // ==========================================================================
   // Derived set stage
   // ==========================================================================
 
   // The set is re-derived every cycle. A swap is followed by at least four
   // empty slot cycles, so the one-cycle lag never meets a command.
-  wire [11:0] ts_trcd = field(tset_active, TS_TRCD_LSB, TS_TRCD_W);
-  wire [11:0] ts_tras = field(tset_active, TS_TRAS_LSB, TS_TRAS_W);
-  wire [11:0] ts_trc = field(tset_active, TS_TRC_LSB, TS_TRC_W);
-  wire [11:0] ts_trppb = field(tset_active, TS_TRPPB_LSB, TS_TRPPB_W);
-  wire [11:0] ts_trpab = field(tset_active, TS_TRPAB_LSB, TS_TRPAB_W);
-  wire [11:0] ts_trrd = field(tset_active, TS_TRRD_LSB, TS_TRRD_W);
-  wire [11:0] ts_tfaw = field(tset_active, TS_TFAW_LSB, TS_TFAW_W);
-  wire [11:0] ts_tppd = field(tset_active, TS_TPPD_LSB, TS_TPPD_W);
-  wire [11:0] ts_tccdl = field(tset_active, TS_TCCDL_LSB, TS_TCCDL_W);
-  wire [11:0] ts_tccds = field(tset_active, TS_TCCDS_LSB, TS_TCCDS_W);
-  wire [11:0] ts_tccdmw = field(tset_active, TS_TCCDMW_LSB, TS_TCCDMW_W);
-  wire [11:0] ts_trtw = field(tset_active, TS_TRTW_LSB, TS_TRTW_W);
-  wire [11:0] ts_twtrl = field(tset_active, TS_TWTRL_LSB, TS_TWTRL_W);
-  wire [11:0] ts_twtrs = field(tset_active, TS_TWTRS_LSB, TS_TWTRS_W);
-  wire [11:0] ts_trtp = field(tset_active, TS_TRTP_LSB, TS_TRTP_W);
-  wire [11:0] ts_twtp = field(tset_active, TS_TWTP_LSB, TS_TWTP_W);
-  wire [11:0] ts_trdaact = field(tset_active, TS_TRDAACT_LSB, TS_TRDAACT_W);
-  wire [11:0] ts_twraact = field(tset_active, TS_TWRAACT_LSB, TS_TWRAACT_W);
-  wire [11:0] ts_tmrw = field(tset_active, TS_TMRW_LSB, TS_TMRW_W);
-  wire [11:0] ts_tmrd = field(tset_active, TS_TMRD_LSB, TS_TMRD_W);
-  wire [11:0] ts_trfcab = field(tset_active, TS_TRFCAB_LSB, TS_TRFCAB_W);
-  wire [11:0] ts_trfcpb = field(tset_active, TS_TRFCPB_LSB, TS_TRFCPB_W);
-  wire [11:0] ts_tpbr2pbr = field(tset_active, TS_TPBR2PBR_LSB, TS_TPBR2PBR_W);
-  wire [11:0] ts_tpbr2act = field(tset_active, TS_TPBR2ACT_LSB, TS_TPBR2ACT_W);
-  wire [11:0] ts_txp = field(tset_active, TS_TXP_LSB, TS_TXP_W);
-  wire [11:0] ts_tcke = field(tset_active, TS_TCKE_LSB, TS_TCKE_W);
-  wire [11:0] ts_tsr = field(tset_active, TS_TSR_LSB, TS_TSR_W);
-  wire [11:0] ts_txsr = field(tset_active, TS_TXSR_LSB, TS_TXSR_W);
-  wire [11:0] ts_tzqlat = field(tset_active, TS_TZQLAT_LSB, TS_TZQLAT_W);
-  wire [11:0] ts_tzqcal = field(tset_active, TS_TZQCAL_LSB, TS_TZQCAL_W);
-  wire [11:0] ts_caact = field(tset_active, TS_CAACT_LSB, TS_CAACT_W);
-  wire [11:0] ts_cacol = field(tset_active, TS_CACOL_LSB, TS_CACOL_W);
-  wire [11:0] ts_capre = field(tset_active, TS_CAPRE_LSB, TS_CAPRE_W);
-  wire [11:0] ts_caref = field(tset_active, TS_CAREF_LSB, TS_CAREF_W);
-  wire [11:0] ts_camr = field(tset_active, TS_CAMR_LSB, TS_CAMR_W);
-  wire [11:0] ts_caoth = field(tset_active, TS_CAOTH_LSB, TS_CAOTH_W);
+  wire [11:0] ts_trcd = {4'd0, tset_active[TS_TRCD_LSB+:TS_TRCD_W]};
+  wire [11:0] ts_tras = {4'd0, tset_active[TS_TRAS_LSB+:TS_TRAS_W]};
+  wire [11:0] ts_trc = {4'd0, tset_active[TS_TRC_LSB+:TS_TRC_W]};
+  wire [11:0] ts_trppb = {4'd0, tset_active[TS_TRPPB_LSB+:TS_TRPPB_W]};
+  wire [11:0] ts_trpab = {4'd0, tset_active[TS_TRPAB_LSB+:TS_TRPAB_W]};
+  wire [11:0] ts_trrd = {4'd0, tset_active[TS_TRRD_LSB+:TS_TRRD_W]};
+  wire [11:0] ts_tfaw = {4'd0, tset_active[TS_TFAW_LSB+:TS_TFAW_W]};
+  wire [11:0] ts_tppd = {4'd0, tset_active[TS_TPPD_LSB+:TS_TPPD_W]};
+  wire [11:0] ts_tccdl = {4'd0, tset_active[TS_TCCDL_LSB+:TS_TCCDL_W]};
+  wire [11:0] ts_tccds = {4'd0, tset_active[TS_TCCDS_LSB+:TS_TCCDS_W]};
+  wire [11:0] ts_tccdmw = {4'd0, tset_active[TS_TCCDMW_LSB+:TS_TCCDMW_W]};
+  wire [11:0] ts_trtw = {4'd0, tset_active[TS_TRTW_LSB+:TS_TRTW_W]};
+  wire [11:0] ts_twtrl = {4'd0, tset_active[TS_TWTRL_LSB+:TS_TWTRL_W]};
+  wire [11:0] ts_twtrs = {4'd0, tset_active[TS_TWTRS_LSB+:TS_TWTRS_W]};
+  wire [11:0] ts_trtp = {4'd0, tset_active[TS_TRTP_LSB+:TS_TRTP_W]};
+  wire [11:0] ts_twtp = {4'd0, tset_active[TS_TWTP_LSB+:TS_TWTP_W]};
+  wire [11:0] ts_trdaact = {4'd0, tset_active[TS_TRDAACT_LSB+:TS_TRDAACT_W]};
+  wire [11:0] ts_twraact = {4'd0, tset_active[TS_TWRAACT_LSB+:TS_TWRAACT_W]};
+  wire [11:0] ts_tmrw = {4'd0, tset_active[TS_TMRW_LSB+:TS_TMRW_W]};
+  wire [11:0] ts_tmrd = {4'd0, tset_active[TS_TMRD_LSB+:TS_TMRD_W]};
+  wire [11:0] ts_trfcab = tset_active[TS_TRFCAB_LSB+:TS_TRFCAB_W];
+  wire [11:0] ts_trfcpb = tset_active[TS_TRFCPB_LSB+:TS_TRFCPB_W];
+  wire [11:0] ts_tpbr2pbr = {4'd0, tset_active[TS_TPBR2PBR_LSB+:TS_TPBR2PBR_W]};
+  wire [11:0] ts_tpbr2act = {4'd0, tset_active[TS_TPBR2ACT_LSB+:TS_TPBR2ACT_W]};
+  wire [11:0] ts_txp = {4'd0, tset_active[TS_TXP_LSB+:TS_TXP_W]};
+  wire [11:0] ts_tcke = {4'd0, tset_active[TS_TCKE_LSB+:TS_TCKE_W]};
+  wire [11:0] ts_tsr = {4'd0, tset_active[TS_TSR_LSB+:TS_TSR_W]};
+  wire [11:0] ts_txsr = tset_active[TS_TXSR_LSB+:TS_TXSR_W];
+  wire [11:0] ts_tzqlat = {4'd0, tset_active[TS_TZQLAT_LSB+:TS_TZQLAT_W]};
+  wire [11:0] ts_tzqcal = tset_active[TS_TZQCAL_LSB+:TS_TZQCAL_W];
+  wire [11:0] ts_caact = {10'd0, tset_active[TS_CAACT_LSB+:TS_CAACT_W]};
+  wire [11:0] ts_cacol = {10'd0, tset_active[TS_CACOL_LSB+:TS_CACOL_W]};
+  wire [11:0] ts_capre = {10'd0, tset_active[TS_CAPRE_LSB+:TS_CAPRE_W]};
+  wire [11:0] ts_caref = {10'd0, tset_active[TS_CAREF_LSB+:TS_CAREF_W]};
+  wire [11:0] ts_camr = {10'd0, tset_active[TS_CAMR_LSB+:TS_CAMR_W]};
+  wire [11:0] ts_caoth = {10'd0, tset_active[TS_CAOTH_LSB+:TS_CAOTH_W]};
 
   // Load values, spacing minus one
   reg [CNT_W-1:0] tm_trcd_q;
@@ -215,162 +204,124 @@ module mdc_timing #(
   wire [CNT_W-1:0] faw_trrd_m1 = cfg_refpb_faw ? trrd_m1 : CNT_ZERO;
   wire [CNT_W-1:0] caoth_m1 = spacing_m1(ts_caoth);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tm_trcd_q          <= CNT_ZERO;
-      tm_tras_q          <= CNT_ZERO;
-      tm_trc_q           <= CNT_ZERO;
-      tm_trppb_q         <= CNT_ZERO;
-      tm_trpab_q         <= CNT_ZERO;
-      tm_trrd_q          <= CNT_ZERO;
-      tm_tfaw_q          <= CNT_ZERO;
-      tm_tppd_q          <= CNT_ZERO;
-      tm_tccdl_q         <= CNT_ZERO;
-      tm_tccds_q         <= CNT_ZERO;
-      tm_tccdmw_q        <= CNT_ZERO;
-      tm_trtw_q          <= CNT_ZERO;
-      tm_twtrl_q         <= CNT_ZERO;
-      tm_twtrs_q         <= CNT_ZERO;
-      tm_trtp_q          <= CNT_ZERO;
-      tm_twtp_q          <= CNT_ZERO;
-      tm_rda_pre_q       <= CNT_ZERO;
-      tm_wra_pre_q       <= CNT_ZERO;
-      tm_trdaact_q       <= CNT_ZERO;
-      tm_twraact_q       <= CNT_ZERO;
-      tm_tmrw_q          <= CNT_ZERO;
-      tm_tmrd_q          <= CNT_ZERO;
-      tm_trfcpb_q        <= CNT_ZERO;
-      tm_tpbr2pbr_q      <= CNT_ZERO;
-      tm_far_act_q       <= CNT_ZERO;
-      tm_far_refpb_q     <= CNT_ZERO;
-      tm_tcke_q          <= CNT_ZERO;
-      tm_tsr_q           <= CNT_ZERO;
-      tm_tzqcal_q        <= CNT_ZERO;
-      tm_caact_q         <= CNT_ZERO;
-      tm_cacol_q         <= CNT_ZERO;
-      tm_capre_q         <= CNT_ZERO;
-      tm_caref_q         <= CNT_ZERO;
-      tm_camr_q          <= CNT_ZERO;
-      tm_caoth_q         <= CNT_ZERO;
-      tm_refab_all_q     <= CNT_ZERO;
-      tm_pdx_all_q       <= CNT_ZERO;
-      tm_srx_all_q       <= CNT_ZERO;
-      tm_zql_all_q       <= CNT_ZERO;
-      tm_pair_trcd_q     <= 1'b0;
-      tm_pair_tras_q     <= 1'b0;
-      tm_pair_trc_q      <= 1'b0;
-      tm_pair_trppb_q    <= 1'b0;
-      tm_pair_trpab_q    <= 1'b0;
-      tm_pair_trrd_q     <= 1'b0;
-      tm_pair_tppd_q     <= 1'b0;
-      tm_pair_tccdl_q    <= 1'b0;
-      tm_pair_tccds_q    <= 1'b0;
-      tm_pair_tccdmw_q   <= 1'b0;
-      tm_pair_trtw_q     <= 1'b0;
-      tm_pair_twtrl_q    <= 1'b0;
-      tm_pair_twtrs_q    <= 1'b0;
-      tm_pair_trtp_q     <= 1'b0;
-      tm_pair_twtp_q     <= 1'b0;
-      tm_pair_trdaact_q  <= 1'b0;
-      tm_pair_twraact_q  <= 1'b0;
-      tm_pair_tmrw_q     <= 1'b0;
-      tm_pair_tmrd_q     <= 1'b0;
-      tm_pair_trfcpb_q   <= 1'b0;
-      tm_pair_tpbr2pbr_q <= 1'b0;
-      tm_pair_far_act_q  <= 1'b0;
-      tm_pair_tcke_q     <= 1'b0;
-      tm_pair_tsr_q      <= 1'b0;
-      tm_pair_tzqcal_q   <= 1'b0;
-      tm_pair_act_q      <= 1'b0;
-      tm_pair_col_q      <= 1'b0;
-      tm_pair_pre_q      <= 1'b0;
-      tm_pair_refab_q    <= 1'b0;
-      tm_pair_ref_q      <= 1'b0;
-      tm_pair_mr_q       <= 1'b0;
-      tm_pair_oth_q      <= 1'b0;
-      tm_pair_pdx_q      <= 1'b0;
-      tm_pair_srx_q      <= 1'b0;
-      tm_pair_zql_q      <= 1'b0;
-      tm_bank16_q        <= 1'b0;
-      tm_refpb_faw_q     <= 1'b0;
-    end else begin
-      tm_trcd_q          <= spacing_m1(ts_trcd);
-      tm_tras_q          <= spacing_m1(ts_tras);
-      tm_trc_q           <= spacing_m1(ts_trc);
-      tm_trppb_q         <= spacing_m1(ts_trppb);
-      tm_trpab_q         <= spacing_m1(ts_trpab);
-      tm_trrd_q          <= trrd_m1;
-      tm_tfaw_q          <= spacing_m1(ts_tfaw);
-      tm_tppd_q          <= spacing_m1(ts_tppd);
-      tm_tccdl_q         <= spacing_m1(ts_tccdl);
-      tm_tccds_q         <= spacing_m1(ts_tccds);
-      tm_tccdmw_q        <= spacing_m1(ts_tccdmw);
-      tm_trtw_q          <= spacing_m1(ts_trtw);
-      tm_twtrl_q         <= spacing_m1(ts_twtrl);
-      tm_twtrs_q         <= spacing_m1(ts_twtrs);
-      tm_trtp_q          <= spacing_m1(ts_trtp);
-      tm_twtp_q          <= spacing_m1(ts_twtp);
-      tm_rda_pre_q       <= max_value(spacing_m1(ts_trtp), spacing_m1(ts_trdaact));
-      tm_wra_pre_q       <= max_value(spacing_m1(ts_twtp), spacing_m1(ts_twraact));
-      tm_trdaact_q       <= spacing_m1(ts_trdaact);
-      tm_twraact_q       <= spacing_m1(ts_twraact);
-      tm_tmrw_q          <= spacing_m1(ts_tmrw);
-      tm_tmrd_q          <= spacing_m1(ts_tmrd);
-      tm_trfcpb_q        <= spacing_m1(ts_trfcpb);
-      tm_tpbr2pbr_q      <= spacing_m1(ts_tpbr2pbr);
-      tm_far_act_q       <= max_value(spacing_m1(ts_tpbr2act), faw_trrd_m1);
-      tm_far_refpb_q     <= max_value(spacing_m1(ts_tpbr2pbr), faw_trrd_m1);
-      tm_tcke_q          <= spacing_m1(ts_tcke);
-      tm_tsr_q           <= spacing_m1(ts_tsr);
-      tm_tzqcal_q        <= spacing_m1(ts_tzqcal);
-      tm_caact_q         <= spacing_m1(ts_caact);
-      tm_cacol_q         <= spacing_m1(ts_cacol);
-      tm_capre_q         <= spacing_m1(ts_capre);
-      tm_caref_q         <= spacing_m1(ts_caref);
-      tm_camr_q          <= spacing_m1(ts_camr);
-      tm_caoth_q         <= caoth_m1;
-      tm_refab_all_q     <= max_value(spacing_m1(ts_caref), spacing_m1(ts_trfcab));
-      tm_pdx_all_q       <= max_value(caoth_m1, spacing_m1(ts_txp));
-      tm_srx_all_q       <= max_value(caoth_m1, spacing_m1(ts_txsr));
-      tm_zql_all_q       <= max_value(caoth_m1, spacing_m1(ts_tzqlat));
-      tm_pair_trcd_q     <= (ts_trcd <= 12'd1);
-      tm_pair_tras_q     <= (ts_tras <= 12'd1);
-      tm_pair_trc_q      <= (ts_trc <= 12'd1);
-      tm_pair_trppb_q    <= (ts_trppb <= 12'd1);
-      tm_pair_trpab_q    <= (ts_trpab <= 12'd1);
-      tm_pair_trrd_q     <= (ts_trrd <= 12'd1);
-      tm_pair_tppd_q     <= (ts_tppd <= 12'd1);
-      tm_pair_tccdl_q    <= (ts_tccdl <= 12'd1);
-      tm_pair_tccds_q    <= (ts_tccds <= 12'd1);
-      tm_pair_tccdmw_q   <= (ts_tccdmw <= 12'd1);
-      tm_pair_trtw_q     <= (ts_trtw <= 12'd1);
-      tm_pair_twtrl_q    <= (ts_twtrl <= 12'd1);
-      tm_pair_twtrs_q    <= (ts_twtrs <= 12'd1);
-      tm_pair_trtp_q     <= (ts_trtp <= 12'd1);
-      tm_pair_twtp_q     <= (ts_twtp <= 12'd1);
-      tm_pair_trdaact_q  <= (ts_trdaact <= 12'd1);
-      tm_pair_twraact_q  <= (ts_twraact <= 12'd1);
-      tm_pair_tmrw_q     <= (ts_tmrw <= 12'd1);
-      tm_pair_tmrd_q     <= (ts_tmrd <= 12'd1);
-      tm_pair_trfcpb_q   <= (ts_trfcpb <= 12'd1);
-      tm_pair_tpbr2pbr_q <= (ts_tpbr2pbr <= 12'd1);
-      tm_pair_far_act_q  <= (ts_tpbr2act <= 12'd1) && (!cfg_refpb_faw || (ts_trrd <= 12'd1));
-      tm_pair_tcke_q     <= (ts_tcke <= 12'd1);
-      tm_pair_tsr_q      <= (ts_tsr <= 12'd1);
-      tm_pair_tzqcal_q   <= (ts_tzqcal <= 12'd1);
-      tm_pair_act_q      <= (ts_caact <= 12'd1);
-      tm_pair_col_q      <= (ts_cacol <= 12'd1);
-      tm_pair_pre_q      <= (ts_capre <= 12'd1);
-      tm_pair_refab_q    <= (ts_caref <= 12'd1) && (ts_trfcab <= 12'd1);
-      tm_pair_ref_q      <= (ts_caref <= 12'd1);
-      tm_pair_mr_q       <= (ts_camr <= 12'd1);
-      tm_pair_oth_q      <= (ts_caoth <= 12'd1);
-      tm_pair_pdx_q      <= (ts_caoth <= 12'd1) && (ts_txp <= 12'd1);
-      tm_pair_srx_q      <= (ts_caoth <= 12'd1) && (ts_txsr <= 12'd1);
-      tm_pair_zql_q      <= (ts_caoth <= 12'd1) && (ts_tzqlat <= 12'd1);
-      tm_bank16_q        <= cfg_bank16;
-      tm_refpb_faw_q     <= cfg_refpb_faw;
-    end
+  // Next derived values
+  wire [CNT_W-1:0] trcd_d                = spacing_m1(ts_trcd);
+  wire [CNT_W-1:0] tras_d                = spacing_m1(ts_tras);
+  wire [CNT_W-1:0] trc_d                 = spacing_m1(ts_trc);
+  wire [CNT_W-1:0] trppb_d               = spacing_m1(ts_trppb);
+  wire [CNT_W-1:0] trpab_d               = spacing_m1(ts_trpab);
+  wire [CNT_W-1:0] tfaw_d                = spacing_m1(ts_tfaw);
+  wire [CNT_W-1:0] tppd_d                = spacing_m1(ts_tppd);
+  wire [CNT_W-1:0] tccdl_d               = spacing_m1(ts_tccdl);
+  wire [CNT_W-1:0] tccds_d               = spacing_m1(ts_tccds);
+  wire [CNT_W-1:0] tccdmw_d              = spacing_m1(ts_tccdmw);
+  wire [CNT_W-1:0] trtw_d                = spacing_m1(ts_trtw);
+  wire [CNT_W-1:0] twtrl_d               = spacing_m1(ts_twtrl);
+  wire [CNT_W-1:0] twtrs_d               = spacing_m1(ts_twtrs);
+  wire [CNT_W-1:0] trtp_d                = spacing_m1(ts_trtp);
+  wire [CNT_W-1:0] twtp_d                = spacing_m1(ts_twtp);
+  wire [CNT_W-1:0] rda_pre_d             = max_value(spacing_m1(ts_trtp), spacing_m1(ts_trdaact));
+  wire [CNT_W-1:0] wra_pre_d             = max_value(spacing_m1(ts_twtp), spacing_m1(ts_twraact));
+  wire [CNT_W-1:0] trdaact_d             = spacing_m1(ts_trdaact);
+  wire [CNT_W-1:0] twraact_d             = spacing_m1(ts_twraact);
+  wire [CNT_W-1:0] tmrw_d                = spacing_m1(ts_tmrw);
+  wire [CNT_W-1:0] tmrd_d                = spacing_m1(ts_tmrd);
+  wire [CNT_W-1:0] trfcpb_d              = spacing_m1(ts_trfcpb);
+  wire [CNT_W-1:0] tpbr2pbr_d            = spacing_m1(ts_tpbr2pbr);
+  wire [CNT_W-1:0] far_act_d             = max_value(spacing_m1(ts_tpbr2act), faw_trrd_m1);
+  wire [CNT_W-1:0] far_refpb_d           = max_value(spacing_m1(ts_tpbr2pbr), faw_trrd_m1);
+  wire [CNT_W-1:0] tcke_d                = spacing_m1(ts_tcke);
+  wire [CNT_W-1:0] tsr_d                 = spacing_m1(ts_tsr);
+  wire [CNT_W-1:0] tzqcal_d              = spacing_m1(ts_tzqcal);
+  wire [CNT_W-1:0] caact_d               = spacing_m1(ts_caact);
+  wire [CNT_W-1:0] cacol_d               = spacing_m1(ts_cacol);
+  wire [CNT_W-1:0] capre_d               = spacing_m1(ts_capre);
+  wire [CNT_W-1:0] caref_d               = spacing_m1(ts_caref);
+  wire [CNT_W-1:0] camr_d                = spacing_m1(ts_camr);
+  wire [CNT_W-1:0] refab_all_d           = max_value(spacing_m1(ts_caref), spacing_m1(ts_trfcab));
+  wire [CNT_W-1:0] pdx_all_d             = max_value(caoth_m1, spacing_m1(ts_txp));
+  wire [CNT_W-1:0] srx_all_d             = max_value(caoth_m1, spacing_m1(ts_txsr));
+  wire [CNT_W-1:0] zql_all_d             = max_value(caoth_m1, spacing_m1(ts_tzqlat));
+
+  // The derived stage has no reset. It reloads on every clock, reset
+  // included, so it holds the active set from the first cycle after reset.
+  always @(posedge clk) begin
+    tm_trcd_q          <= trcd_d;
+    tm_tras_q          <= tras_d;
+    tm_trc_q           <= trc_d;
+    tm_trppb_q         <= trppb_d;
+    tm_trpab_q         <= trpab_d;
+    tm_trrd_q          <= trrd_m1;
+    tm_tfaw_q          <= tfaw_d;
+    tm_tppd_q          <= tppd_d;
+    tm_tccdl_q         <= tccdl_d;
+    tm_tccds_q         <= tccds_d;
+    tm_tccdmw_q        <= tccdmw_d;
+    tm_trtw_q          <= trtw_d;
+    tm_twtrl_q         <= twtrl_d;
+    tm_twtrs_q         <= twtrs_d;
+    tm_trtp_q          <= trtp_d;
+    tm_twtp_q          <= twtp_d;
+    tm_rda_pre_q       <= rda_pre_d;
+    tm_wra_pre_q       <= wra_pre_d;
+    tm_trdaact_q       <= trdaact_d;
+    tm_twraact_q       <= twraact_d;
+    tm_tmrw_q          <= tmrw_d;
+    tm_tmrd_q          <= tmrd_d;
+    tm_trfcpb_q        <= trfcpb_d;
+    tm_tpbr2pbr_q      <= tpbr2pbr_d;
+    tm_far_act_q       <= far_act_d;
+    tm_far_refpb_q     <= far_refpb_d;
+    tm_tcke_q          <= tcke_d;
+    tm_tsr_q           <= tsr_d;
+    tm_tzqcal_q        <= tzqcal_d;
+    tm_caact_q         <= caact_d;
+    tm_cacol_q         <= cacol_d;
+    tm_capre_q         <= capre_d;
+    tm_caref_q         <= caref_d;
+    tm_camr_q          <= camr_d;
+    tm_caoth_q         <= caoth_m1;
+    tm_refab_all_q     <= refab_all_d;
+    tm_pdx_all_q       <= pdx_all_d;
+    tm_srx_all_q       <= srx_all_d;
+    tm_zql_all_q       <= zql_all_d;
+    tm_pair_trcd_q     <= (ts_trcd <= 12'd1);
+    tm_pair_tras_q     <= (ts_tras <= 12'd1);
+    tm_pair_trc_q      <= (ts_trc <= 12'd1);
+    tm_pair_trppb_q    <= (ts_trppb <= 12'd1);
+    tm_pair_trpab_q    <= (ts_trpab <= 12'd1);
+    tm_pair_trrd_q     <= (ts_trrd <= 12'd1);
+    tm_pair_tppd_q     <= (ts_tppd <= 12'd1);
+    tm_pair_tccdl_q    <= (ts_tccdl <= 12'd1);
+    tm_pair_tccds_q    <= (ts_tccds <= 12'd1);
+    tm_pair_tccdmw_q   <= (ts_tccdmw <= 12'd1);
+    tm_pair_trtw_q     <= (ts_trtw <= 12'd1);
+    tm_pair_twtrl_q    <= (ts_twtrl <= 12'd1);
+    tm_pair_twtrs_q    <= (ts_twtrs <= 12'd1);
+    tm_pair_trtp_q     <= (ts_trtp <= 12'd1);
+    tm_pair_twtp_q     <= (ts_twtp <= 12'd1);
+    tm_pair_trdaact_q  <= (ts_trdaact <= 12'd1);
+    tm_pair_twraact_q  <= (ts_twraact <= 12'd1);
+    tm_pair_tmrw_q     <= (ts_tmrw <= 12'd1);
+    tm_pair_tmrd_q     <= (ts_tmrd <= 12'd1);
+    tm_pair_trfcpb_q   <= (ts_trfcpb <= 12'd1);
+    tm_pair_tpbr2pbr_q <= (ts_tpbr2pbr <= 12'd1);
+    tm_pair_far_act_q  <= (ts_tpbr2act <= 12'd1) && (!cfg_refpb_faw || (ts_trrd <= 12'd1));
+    tm_pair_tcke_q     <= (ts_tcke <= 12'd1);
+    tm_pair_tsr_q      <= (ts_tsr <= 12'd1);
+    tm_pair_tzqcal_q   <= (ts_tzqcal <= 12'd1);
+    tm_pair_act_q      <= (ts_caact <= 12'd1);
+    tm_pair_col_q      <= (ts_cacol <= 12'd1);
+    tm_pair_pre_q      <= (ts_capre <= 12'd1);
+    tm_pair_refab_q    <= (ts_caref <= 12'd1) && (ts_trfcab <= 12'd1);
+    tm_pair_ref_q      <= (ts_caref <= 12'd1);
+    tm_pair_mr_q       <= (ts_camr <= 12'd1);
+    tm_pair_oth_q      <= (ts_caoth <= 12'd1);
+    tm_pair_pdx_q      <= (ts_caoth <= 12'd1) && (ts_txp <= 12'd1);
+    tm_pair_srx_q      <= (ts_caoth <= 12'd1) && (ts_txsr <= 12'd1);
+    tm_pair_zql_q      <= (ts_caoth <= 12'd1) && (ts_tzqlat <= 12'd1);
+    tm_bank16_q        <= cfg_bank16;
+    tm_refpb_faw_q     <= cfg_refpb_faw;
   end
 
   // ==========================================================================
@@ -556,37 +507,36 @@ module mdc_timing #(
 
   // Entry 0 is the most recent activate. Entries shift in issue order, so a
   // swap to a shorter tFAW cannot reorder the window.
-  reg  [CNT_W-1:0] tm_faw_q     [0:3];
+  reg  [CNT_W-1:0] tm_faw0_q;
+  reg  [CNT_W-1:0] tm_faw1_q;
+  reg  [CNT_W-1:0] tm_faw2_q;
+  reg  [CNT_W-1:0] tm_faw3_q;
   reg  [      3:2] tm_faw_exp_q;
   reg  [      3:0] tm_faw_zero_q;
-  reg  [CNT_W-1:0] faw_dec      [0:3];
-  reg  [CNT_W-1:0] faw_d        [0:3];
-  integer entry;
-
-  always @(*) begin
-    for (entry = 0; entry < 4; entry = entry + 1) begin
-      faw_dec[entry] = (tm_faw_q[entry] == CNT_ZERO) ? CNT_ZERO : tm_faw_q[entry] - CNT_ONE;
-    end
-    faw_d[0] = slot_push ? tm_tfaw_q : faw_dec[0];
-    for (entry = 1; entry < 4; entry = entry + 1) begin
-      faw_d[entry] = slot_push ? faw_dec[entry-1] : faw_dec[entry];
-    end
-  end
+  wire [CNT_W-1:0] faw0_dec = (tm_faw0_q == CNT_ZERO) ? CNT_ZERO : tm_faw0_q - CNT_ONE;
+  wire [CNT_W-1:0] faw1_dec = (tm_faw1_q == CNT_ZERO) ? CNT_ZERO : tm_faw1_q - CNT_ONE;
+  wire [CNT_W-1:0] faw2_dec = (tm_faw2_q == CNT_ZERO) ? CNT_ZERO : tm_faw2_q - CNT_ONE;
+  wire [CNT_W-1:0] faw3_dec = (tm_faw3_q == CNT_ZERO) ? CNT_ZERO : tm_faw3_q - CNT_ONE;
+  wire [CNT_W-1:0] faw0_d = slot_push ? tm_tfaw_q : faw0_dec;
+  wire [CNT_W-1:0] faw1_d = slot_push ? faw0_dec : faw1_dec;
+  wire [CNT_W-1:0] faw2_d = slot_push ? faw1_dec : faw2_dec;
+  wire [CNT_W-1:0] faw3_d = slot_push ? faw2_dec : faw3_dec;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (entry = 0; entry < 4; entry = entry + 1) begin
-        tm_faw_q[entry] <= CNT_ZERO;
-      end
+      tm_faw0_q     <= CNT_ZERO;
+      tm_faw1_q     <= CNT_ZERO;
+      tm_faw2_q     <= CNT_ZERO;
+      tm_faw3_q     <= CNT_ZERO;
       tm_faw_exp_q  <= 2'b11;
       tm_faw_zero_q <= 4'hf;
     end else begin
-      for (entry = 0; entry < 4; entry = entry + 1) begin
-        tm_faw_q[entry]      <= faw_d[entry];
-        tm_faw_zero_q[entry] <= (faw_d[entry] == CNT_ZERO);
-      end
-      tm_faw_exp_q[2] <= (faw_d[2] <= CNT_ONE);
-      tm_faw_exp_q[3] <= (faw_d[3] <= CNT_ONE);
+      tm_faw0_q     <= faw0_d;
+      tm_faw1_q     <= faw1_d;
+      tm_faw2_q     <= faw2_d;
+      tm_faw3_q     <= faw3_d;
+      tm_faw_exp_q  <= {faw3_d <= CNT_ONE, faw2_d <= CNT_ONE};
+      tm_faw_zero_q <= {faw3_d == CNT_ZERO, faw2_d == CNT_ZERO, faw1_d == CNT_ZERO, faw0_d == CNT_ZERO};
     end
   end
 

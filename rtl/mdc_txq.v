@@ -80,8 +80,8 @@ module mdc_txq #(
 );
 
   /* verilator lint_off UNUSEDPARAM */
-`include "mdc_defs.vh"
-`include "mdc_regmap.vh"
+  `include "mdc_defs.vh"
+  `include "mdc_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam AGE_W = 16;
@@ -95,50 +95,50 @@ module mdc_txq #(
   // Configuration fields
   // ==========================================================================
 
-  wire [ 7:0] cfg_urg_rsv = cfg_txq[TXQ_URG_RSV_LSB+:8];
-  wire [ 7:0] cfg_wr_cap = cfg_txq[TXQ_WR_CAP_LSB+:8];
+  wire [7:0] cfg_urg_rsv = cfg_txq[TXQ_URG_RSV_LSB+:8];
+  wire [7:0] cfg_wr_cap = cfg_txq[TXQ_WR_CAP_LSB+:8];
   wire [15:0] cfg_starve = cfg_txq[TXQ_STARVE_LSB+:TXQ_STARVE_W];
 
   // ==========================================================================
   // Entry state
   // ==========================================================================
 
-  reg  [DEPTH-1:0] txq_valid_q;
-  reg  [DEPTH-1:0] txq_settled_q;
-  reg  [DEPTH-1:0] txq_write_q;
-  reg  [DEPTH-1:0] txq_masked_q;
-  reg  [DEPTH-1:0] txq_hit_q;
-  reg  [DEPTH-1:0] txq_bopen_q;
-  reg  [DEPTH-1:0] txq_starved_q;
-  reg  [DEPTH-1:0] txq_depblk_q;
-  reg  [DEPTH-1:0] txq_rd_eff_q;
-  reg  [DEPTH-1:0] txq_wr_eff_q;
-  reg  [DEPTH-1:0] txq_starve_eff_q;
-  reg  [DEPTH-1:0] txq_urg_eff_q;
-  reg  [DEPTH-1:0] txq_mate_q;
-  reg  [      3:0] txq_bank_q      [0:DEPTH-1];
-  reg  [     15:0] txq_row_q       [0:DEPTH-1];
-  reg  [      5:0] txq_col_q       [0:DEPTH-1];
-  reg  [      1:0] txq_port_q      [0:DEPTH-1];
-  reg  [      6:0] txq_bslot_q     [0:DEPTH-1];
-  reg  [AGE_W-1:0] txq_age_q       [0:DEPTH-1];
+  reg [DEPTH-1:0] txq_valid_q;
+  reg [DEPTH-1:0] txq_settled_q;
+  reg [DEPTH-1:0] txq_write_q;
+  reg [DEPTH-1:0] txq_masked_q;
+  reg [DEPTH-1:0] txq_hit_q;
+  reg [DEPTH-1:0] txq_bopen_q;
+  reg [DEPTH-1:0] txq_starved_q;
+  reg [DEPTH-1:0] txq_depblk_q;
+  reg [DEPTH-1:0] txq_rd_eff_q;
+  reg [DEPTH-1:0] txq_wr_eff_q;
+  reg [DEPTH-1:0] txq_starve_eff_q;
+  reg [DEPTH-1:0] txq_urg_eff_q;
+  reg [DEPTH-1:0] txq_mate_q;
+  reg [3:0] txq_bank_q[0:DEPTH-1];
+  reg [15:0] txq_row_q[0:DEPTH-1];
+  reg [5:0] txq_col_q[0:DEPTH-1];
+  reg [1:0] txq_port_q[0:DEPTH-1];
+  reg [6:0] txq_bslot_q[0:DEPTH-1];
+  reg [AGE_W-1:0] txq_age_q[0:DEPTH-1];
 
   // Row i of each matrix belongs to entry i
-  reg  [DEPTH-1:0] txq_dep_q       [0:DEPTH-1];
-  reg  [DEPTH-1:0] txq_older_q     [0:DEPTH-1];
-  reg  [DEPTH-1:0] txq_same_row_q  [0:DEPTH-1];
+  reg [DEPTH-1:0] txq_dep_q[0:DEPTH-1];
+  reg [DEPTH-1:0] txq_older_q[0:DEPTH-1];
+  reg [DEPTH-1:0] txq_same_row_q[0:DEPTH-1];
 
   // Insertion stage
-  reg              txq_ins_valid_i;
-  reg              txq_ins_write_i;
-  reg  [      1:0] txq_ins_port_i;
-  reg  [      6:0] txq_ins_bslot_i;
-  reg  [      3:0] txq_ins_bank_i;
-  reg  [     15:0] txq_ins_row_i;
-  reg  [      5:0] txq_ins_col_i;
-  reg              txq_ins_masked_i;
-  reg  [DEPTH-1:0] txq_alloc_q;
-  reg              txq_urgent_active_q;
+  reg txq_ins_valid_i;
+  reg txq_ins_write_i;
+  reg [1:0] txq_ins_port_i;
+  reg [6:0] txq_ins_bslot_i;
+  reg [3:0] txq_ins_bank_i;
+  reg [15:0] txq_ins_row_i;
+  reg [5:0] txq_ins_col_i;
+  reg txq_ins_masked_i;
+  reg [DEPTH-1:0] txq_alloc_q;
+  reg txq_urgent_active_q;
 
   // ==========================================================================
   // Slot decode
@@ -214,8 +214,7 @@ module mdc_txq #(
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_cmp
       assign cmp_same_bank[e] = (txq_bank_q[e] == txq_ins_bank_i);
-      assign cmp_same_row[e] = txq_stay[e] && cmp_same_bank[e] &&
-          (txq_row_q[e] == txq_ins_row_i);
+      assign cmp_same_row[e] = txq_stay[e] && cmp_same_bank[e] && (txq_row_q[e] == txq_ins_row_i);
       // Reads never wait on reads
       assign cmp_dep[e] = cmp_same_row[e] && (txq_col_q[e] == txq_ins_col_i) &&
           (txq_ins_write_i || txq_write_q[e]);
@@ -228,13 +227,13 @@ module mdc_txq #(
   reg ins_bopen;
   always @(*) begin
     ins_bopen = sched_bank_open[txq_ins_bank_i];
-    ins_hit = ins_bopen && (ins_open_row == txq_ins_row_i);
+    ins_hit   = ins_bopen && (ins_open_row == txq_ins_row_i);
     if (slot_act_bank[txq_ins_bank_i]) begin
       ins_bopen = 1'b1;
-      ins_hit = (slot_row == txq_ins_row_i);
+      ins_hit   = (slot_row == txq_ins_row_i);
     end else if (slot_close_bank[txq_ins_bank_i]) begin
       ins_bopen = 1'b0;
-      ins_hit = 1'b0;
+      ins_hit   = 1'b0;
     end
   end
 
@@ -278,18 +277,17 @@ module mdc_txq #(
           txq_age_q[e] <= {AGE_W{1'b0}};
           txq_starved_q[e] <= 1'b0;
         end else begin
-          txq_valid_q[e] <= txq_stay[e];
+          txq_valid_q[e]   <= txq_stay[e];
           txq_settled_q[e] <= txq_stay[e];
           if (act_here) begin
             txq_bopen_q[e] <= 1'b1;
-            txq_hit_q[e] <= (txq_row_q[e] == slot_row);
+            txq_hit_q[e]   <= (txq_row_q[e] == slot_row);
           end else if (close_here) begin
             txq_bopen_q[e] <= 1'b0;
-            txq_hit_q[e] <= 1'b0;
+            txq_hit_q[e]   <= 1'b0;
           end
           if (txq_age_q[e] != AGE_MAX) txq_age_q[e] <= txq_age_q[e] + 1'b1;
-          txq_starved_q[e] <= txq_stay[e] && (cfg_starve != 16'd0) &&
-              (txq_age_q[e] >= cfg_starve);
+          txq_starved_q[e] <= txq_stay[e] && (cfg_starve != 16'd0) && (txq_age_q[e] >= cfg_starve);
         end
       end
     end
@@ -330,7 +328,7 @@ module mdc_txq #(
   // Each override walks one dependency step per cycle, so a chain settles
   // within a few cycles. A stale bit only delays a policy decision.
   wire [DEPTH-1:0] port_is_display;
-  wire [DEPTH-1:0] dep_col          [0:DEPTH-1];
+  wire [DEPTH-1:0] dep_col         [0:DEPTH-1];
   wire [DEPTH-1:0] sum_depblk;
   wire [DEPTH-1:0] sum_rd_pass;
   wire [DEPTH-1:0] sum_wr_pass;

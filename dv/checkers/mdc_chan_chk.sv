@@ -9,11 +9,11 @@ module mdc_chan_chk (
     input logic        sched_hold,
     input logic        pif_rd_block,
     input logic        pick_valid,
-    input logic [4:0]  pick_op,
+    input logic [ 4:0] pick_op,
     input logic        pick_maint,
     input logic        slot_valid,
-    input logic [4:0]  slot_op,
-    input logic [3:0]  slot_bank,
+    input logic [ 4:0] slot_op,
+    input logic [ 3:0] slot_bank,
     input logic        slot_maint,
     input logic [15:0] tm_act_ok,
     input logic [15:0] tm_rd_ok,
@@ -49,7 +49,7 @@ module mdc_chan_chk (
   logic [15:0] mwr_ok_q;
   logic [15:0] pre_ok_q;
   logic [15:0] refpb_ok_q;
-  logic [9:0]  chan_ok_q;
+  logic [ 9:0] chan_ok_q;
   logic        hold_q;
   logic        rd_block_q;
   logic        legal_prev;
@@ -66,15 +66,25 @@ module mdc_chan_chk (
       hold_q     <= 1'b0;
       rd_block_q <= 1'b0;
     end else begin
-      act_ok_q   <= tm_act_ok;
-      rd_ok_q    <= tm_rd_ok;
-      wr_ok_q    <= tm_wr_ok;
-      mwr_ok_q   <= tm_mwr_ok;
-      pre_ok_q   <= tm_pre_ok;
+      act_ok_q <= tm_act_ok;
+      rd_ok_q <= tm_rd_ok;
+      wr_ok_q <= tm_wr_ok;
+      mwr_ok_q <= tm_mwr_ok;
+      pre_ok_q <= tm_pre_ok;
       refpb_ok_q <= tm_refpb_ok;
-      chan_ok_q  <= {tm_prea_ok, tm_refab_ok, tm_mrw_ok, tm_mrr_ok, tm_pde_ok,
-                     tm_pdx_ok, tm_sre_ok, tm_srx_ok, tm_zqs_ok, tm_zql_ok};
-      hold_q     <= sched_hold;
+      chan_ok_q <= {
+        tm_prea_ok,
+        tm_refab_ok,
+        tm_mrw_ok,
+        tm_mrr_ok,
+        tm_pde_ok,
+        tm_pdx_ok,
+        tm_sre_ok,
+        tm_srx_ok,
+        tm_zqs_ok,
+        tm_zql_ok
+      };
+      hold_q <= sched_hold;
       rd_block_q <= pif_rd_block;
     end
   end

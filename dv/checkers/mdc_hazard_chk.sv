@@ -39,8 +39,11 @@ module mdc_hazard_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (fe_rd_ready & ~fe_rd_valid) == 4'd0 && (fe_wr_ready & ~fe_wr_valid) == 4'd0);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(fe_rd_ready) && $onehot0(fe_wr_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      fe_rd_ready
+  ) && $onehot0(
+      fe_wr_ready
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       !accept_en_q |-> (fe_rd_ready == 4'd0 && fe_wr_ready == 4'd0));
@@ -50,11 +53,15 @@ module mdc_hazard_chk #(
     for (gp = 0; gp < 4; gp = gp + 1) begin : g_port
       assert property (@(posedge clk) disable iff (!rst_n)
           fe_rd_valid[gp] && !fe_rd_ready[gp] |=>
-          fe_rd_valid[gp] && $stable(fe_rd_bslot[7*gp+:7]));
+          fe_rd_valid[gp] && $stable(
+          fe_rd_bslot[7*gp+:7]
+      ));
 
       assert property (@(posedge clk) disable iff (!rst_n)
           fe_wr_valid[gp] && !fe_wr_ready[gp] |=>
-          fe_wr_valid[gp] && $stable(fe_wr_bslot[7*gp+:7]));
+          fe_wr_valid[gp] && $stable(
+          fe_wr_bslot[7*gp+:7]
+      ));
 
       assert property (@(posedge clk) disable iff (!rst_n)
           rd_count[gp*RD_CNT_W+:RD_CNT_W] <= RD_DEPTH);
@@ -64,14 +71,11 @@ module mdc_hazard_chk #(
   // --------------------------------------------------------------------------
   // Pool invariants
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_s_valid |-> !pool_pending_q[wr_s_index]);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_s_valid |-> !pool_pending_q[wr_s_index]);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(rd_match) && $onehot0(wr_match));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_match) && $onehot0(wr_match));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      clr_valid_q |-> pool_pending_q[clr_idx_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) clr_valid_q |-> pool_pending_q[clr_idx_q]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       ((rd_match | wr_match) & clr_hot) == {POOL{1'b0}});
@@ -82,8 +86,7 @@ module mdc_hazard_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (arb_rd_take & ~hz_rd_valid) == 4'd0 && (arb_wr_take & ~hz_wr_valid) == 4'd0);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({arb_rd_take, arb_wr_take}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({arb_rd_take, arb_wr_take}));
 
   cover property (@(posedge clk) disable iff (!rst_n) rd_s_valid && (|rd_match));
   cover property (@(posedge clk) disable iff (!rst_n) wr_s_valid && (|wr_match));
@@ -108,15 +111,15 @@ bind mdc_hazard mdc_hazard_chk #(
     .hz_wr_valid   (hz_wr_valid),
     .arb_rd_take   (arb_rd_take),
     .arb_wr_take   (arb_wr_take),
-    .accept_en_q   (accept_en_q),
-    .rd_s_valid    (rd_s_valid),
-    .wr_s_valid    (wr_s_valid),
-    .wr_s_index    (wr_s_index),
-    .rd_match      (rd_match),
-    .wr_match      (wr_match),
-    .pool_pending_q(pool_pending_q),
-    .clr_hot       (clr_hot),
-    .clr_valid_q   (clr_valid_q),
-    .clr_idx_q     (clr_idx_q),
-    .rd_count      (rd_count)
+    .accept_en_q   (hz_accept_en_q),
+    .rd_s_valid    (hz_rd_s_valid),
+    .wr_s_valid    (hz_wr_s_valid),
+    .wr_s_index    (hz_wr_s_index),
+    .rd_match      (hz_rd_match),
+    .wr_match      (hz_wr_match),
+    .pool_pending_q(hz_pool_pending_q),
+    .clr_hot       (hz_clr_hot),
+    .clr_valid_q   (hz_clr_valid_q),
+    .clr_idx_q     (hz_clr_idx_q),
+    .rd_count      (hz_rd_count)
 );

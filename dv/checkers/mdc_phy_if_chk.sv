@@ -29,7 +29,7 @@ module mdc_phy_if_chk #(
     input logic [255:0] rb_wr_data,
     input logic         mrr_valid,
     input logic         mrr_err,
-    input logic [7:0]   mrr_data,
+    input logic [  7:0] mrr_data,
     input logic         pif_rd_block,
     input logic         ev_oos,
     input logic         st_oos,
@@ -39,13 +39,13 @@ module mdc_phy_if_chk #(
 
   `include "mdc_tset.vh"
 
-  wire [TS_WDLY_W-1:0] wdly = tset_active[TS_WDLY_LSB+:TS_WDLY_W];
-  wire [TS_RWIN_W-1:0] rwin = tset_active[TS_RWIN_LSB+:TS_RWIN_W];
+  wire  [TS_WDLY_W-1:0] wdly = tset_active[TS_WDLY_LSB+:TS_WDLY_W];
+  wire  [TS_RWIN_W-1:0] rwin = tset_active[TS_RWIN_LSB+:TS_RWIN_W];
 
   // --------------------------------------------------------------------------
   // Read spacing tracker
   // --------------------------------------------------------------------------
-  logic [TS_RWIN_W:0] chk_read_gap;
+  logic [  TS_RWIN_W:0] chk_read_gap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

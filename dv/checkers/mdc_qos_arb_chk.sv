@@ -3,23 +3,22 @@
 // ============================================================================
 
 module mdc_qos_arb_chk (
-    input wire         clk,
-    input wire         rst_n,
-    input wire [127:0] cfg_qos,
-    input wire         urgent_active,
-    input wire [  3:0] arb_rd_take,
-    input wire [  3:0] arb_wr_take,
-    input wire         ins_valid,
-    input wire         ins_write,
-    input wire [  1:0] ins_port,
-    input wire         txq_acc_rd,
-    input wire         txq_acc_urg,
-    input wire         txq_acc_wr,
-    input wire [  7:0] candidate,
-    input wire [  7:0] tier_aged,
-    input wire [  7:0] tier_urgent,
-    input wire [  7:0] tier_tokens,
-    input wire [  7:0] grant
+    input wire       clk,
+    input wire       rst_n,
+    input wire       urgent_active,
+    input wire [3:0] arb_rd_take,
+    input wire [3:0] arb_wr_take,
+    input wire       ins_valid,
+    input wire       ins_write,
+    input wire [1:0] ins_port,
+    input wire       txq_acc_rd,
+    input wire       txq_acc_urg,
+    input wire       txq_acc_wr,
+    input wire [7:0] candidate,
+    input wire [7:0] tier_aged,
+    input wire [7:0] tier_urgent,
+    input wire [7:0] tier_tokens,
+    input wire [7:0] grant
 );
 
   wire urgent_read;
@@ -29,24 +28,20 @@ module mdc_qos_arb_chk (
   // --------------------------------------------------------------------------
   // One grant, matching the insert
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(grant) && (ins_valid == (|grant)));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant) && (ins_valid == (|grant)));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       {arb_wr_take[3], arb_rd_take[3], arb_wr_take[2], arb_rd_take[2],
        arb_wr_take[1], arb_rd_take[1], arb_wr_take[0], arb_rd_take[0]} == grant);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (grant & ~candidate) == 8'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~candidate) == 8'd0);
 
   // --------------------------------------------------------------------------
   // Admission flags
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ins_valid && ins_write |-> txq_acc_wr);
+  assert property (@(posedge clk) disable iff (!rst_n) ins_valid && ins_write |-> txq_acc_wr);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ins_valid && urgent_read |-> txq_acc_urg);
+  assert property (@(posedge clk) disable iff (!rst_n) ins_valid && urgent_read |-> txq_acc_urg);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       ins_valid && !ins_write && !urgent_read |-> txq_acc_rd);
@@ -54,11 +49,9 @@ module mdc_qos_arb_chk (
   // --------------------------------------------------------------------------
   // Priority order and work conservation
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (|candidate) |-> ins_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (|candidate) |-> ins_valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (|tier_aged) |-> (|(grant & tier_aged)));
+  assert property (@(posedge clk) disable iff (!rst_n) (|tier_aged) |-> (|(grant & tier_aged)));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       !(|tier_aged) && (|tier_urgent) |-> (grant == tier_urgent));
@@ -75,7 +68,6 @@ endmodule
 bind mdc_qos_arb mdc_qos_arb_chk u_qos_arb_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .cfg_qos      (cfg_qos),
     .urgent_active(urgent_active),
     .arb_rd_take  (arb_rd_take),
     .arb_wr_take  (arb_wr_take),
@@ -85,9 +77,9 @@ bind mdc_qos_arb mdc_qos_arb_chk u_qos_arb_chk (
     .txq_acc_rd   (txq_acc_rd),
     .txq_acc_urg  (txq_acc_urg),
     .txq_acc_wr   (txq_acc_wr),
-    .candidate    (candidate),
-    .tier_aged    (tier_aged),
-    .tier_urgent  (tier_urgent),
-    .tier_tokens  (tier_tokens),
-    .grant        (grant)
+    .candidate    (qos_candidate),
+    .tier_aged    (qos_tier_aged),
+    .tier_urgent  (qos_tier_urgent),
+    .tier_tokens  (qos_tier_tokens),
+    .grant        (qos_grant)
 );

@@ -5,29 +5,29 @@
 module mdc_sched_chk #(
     parameter IDX_W = 6
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                init_done,
-    input logic                sched_hold,
-    input logic                pif_rd_block,
-    input logic [         3:0] mreq_valid,
-    input logic [         3:0] mreq_force,
-    input logic [        63:0] mreq_banks,
-    input logic [         3:0] mreq_grant,
-    input logic                pick_valid,
-    input logic [         4:0] pick_op,
-    input logic [         3:0] pick_bank,
-    input logic [        15:0] pick_row,
-    input logic                pick_maint,
-    input logic [        15:0] sched_bank_open,
-    input logic [       255:0] sched_bank_row,
-    input logic [        15:0] s2_grant_head,
-    input logic [        15:0] head_usable,
-    input logic [    16*5-1:0] head_op,
-    input logic [   16*16-1:0] head_row
+    input logic             clk,
+    input logic             rst_n,
+    input logic             init_done,
+    input logic             sched_hold,
+    input logic             pif_rd_block,
+    input logic [      3:0] mreq_valid,
+    input logic [      3:0] mreq_force,
+    input logic [     63:0] mreq_banks,
+    input logic [      3:0] mreq_grant,
+    input logic             pick_valid,
+    input logic [      4:0] pick_op,
+    input logic [      3:0] pick_bank,
+    input logic [     15:0] pick_row,
+    input logic             pick_maint,
+    input logic [     15:0] sched_bank_open,
+    input logic [    255:0] sched_bank_row,
+    input logic [     15:0] s2_grant_head,
+    input logic [     15:0] head_usable,
+    input logic [ 16*5-1:0] head_op,
+    input logic [16*16-1:0] head_row
 );
 
-`include "mdc_defs.vh"
+  `include "mdc_defs.vh"
 
   wire pick_col = pick_op inside {MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR};
   wire traffic = pick_valid && !pick_maint;
@@ -45,8 +45,7 @@ module mdc_sched_chk #(
   else $error("more than one command picked");
 
   a_pick_has_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pick_valid == (|{s2_grant_head, mreq_grant}))
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid == (|{s2_grant_head, mreq_grant}))
   else $error("pick_valid without a granted source");
 
   a_grant_requested :

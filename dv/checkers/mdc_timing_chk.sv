@@ -41,30 +41,49 @@ module mdc_timing_chk #(
 `include "mdc_defs.vh"
 `include "mdc_tset.vh"
 
-  // Under FORMAL every property is one expression and the set is held
+  // Under FORMAL every property is an immediate assertion and the set is held
   // constant by the harness, so no spacing needs to be captured.
 `ifdef FORMAL
 `define MDC_TIMING_CHECK(name, cond, prop) \
-  name: assert property (@(posedge clk) !rst_n || !(cond) || (prop));
+  always @(*) begin \
+    if (rst_n && (cond)) name: assert (prop); \
+  end
 `else
 `define MDC_TIMING_CHECK(name, cond, prop) \
   name: assert property (@(posedge clk) disable iff (!rst_n) (cond) |-> (prop));
 `endif
 
+  // One rule: cycles since the last earlier command and its spacing
+`ifdef FORMAL
+`define MDC_TIMING_RULE(tag, event, value) \
+  reg  [DIST_W-1:0] tag``_dist_q; \
+  (* keep *) wire [DIST_W:0] tag``_gap = (event) ? {1'b0, DIST_ONE} : {1'b0, tag``_dist_q} + 1'b1; \
+  (* keep *) wire   tag``_met = (tag``_gap >= (value)); \
+  always @(posedge clk or negedge rst_n) begin \
+    if (!rst_n) tag``_dist_q <= DIST_MAX; \
+    else tag``_dist_q <= (event) ? DIST_ONE : (tag``_dist_q == DIST_MAX) ? DIST_MAX : tag``_dist_q + 1'b1; \
+  end
+`else
+`define MDC_TIMING_RULE(tag, event, value) \
+  reg  [DIST_W-1:0] tag``_dist_q; \
+  reg  [11:0]       tag``_spacing_q; \
+  (* keep *) wire [DIST_W:0] tag``_gap = (event) ? {1'b0, DIST_ONE} : {1'b0, tag``_dist_q} + 1'b1; \
+  wire [11:0]       tag``_spacing = (event) ? (value) : tag``_spacing_q; \
+  (* keep *) wire   tag``_met = (tag``_gap >= tag``_spacing); \
+  always @(posedge clk or negedge rst_n) begin \
+    if (!rst_n) begin \
+      tag``_dist_q    <= DIST_MAX; \
+      tag``_spacing_q <= 12'd0; \
+    end else begin \
+      tag``_dist_q <= (event) ? DIST_ONE : (tag``_dist_q == DIST_MAX) ? DIST_MAX : tag``_dist_q + 1'b1; \
+      if (event) tag``_spacing_q <= (value); \
+    end \
+  end
+`endif
+
   localparam NUM_CHECK = SYMBOLIC ? 1 : MDC_NUM_BANKS;
   localparam [DIST_W-1:0] DIST_MAX = {DIST_W{1'b1}};
   localparam [DIST_W-1:0] DIST_ONE = {{(DIST_W - 1) {1'b0}}, 1'b1};
-
-  function [11:0] field;
-    input [SET_W-1:0] tset;
-    input integer lsb;
-    input integer width;
-    integer i;
-    begin
-      field = 12'd0;
-      for (i = 0; i < width; i = i + 1) field[i] = tset[lsb+i];
-    end
-  endfunction
 
   function [11:0] ca_spacing;
     input [11:0] value;
@@ -77,42 +96,42 @@ module mdc_timing_chk #(
   // Current set
   // ==========================================================================
 
-  wire [11:0] t_rcd = field(tset_active, TS_TRCD_LSB, TS_TRCD_W);
-  wire [11:0] t_ras = field(tset_active, TS_TRAS_LSB, TS_TRAS_W);
-  wire [11:0] t_rc = field(tset_active, TS_TRC_LSB, TS_TRC_W);
-  wire [11:0] t_rppb = field(tset_active, TS_TRPPB_LSB, TS_TRPPB_W);
-  wire [11:0] t_rpab = field(tset_active, TS_TRPAB_LSB, TS_TRPAB_W);
-  wire [11:0] t_rrd = field(tset_active, TS_TRRD_LSB, TS_TRRD_W);
-  wire [11:0] t_faw = field(tset_active, TS_TFAW_LSB, TS_TFAW_W);
-  wire [11:0] t_ppd = field(tset_active, TS_TPPD_LSB, TS_TPPD_W);
-  wire [11:0] t_ccdl = field(tset_active, TS_TCCDL_LSB, TS_TCCDL_W);
-  wire [11:0] t_ccds = field(tset_active, TS_TCCDS_LSB, TS_TCCDS_W);
-  wire [11:0] t_ccdmw = field(tset_active, TS_TCCDMW_LSB, TS_TCCDMW_W);
-  wire [11:0] t_rtw = field(tset_active, TS_TRTW_LSB, TS_TRTW_W);
-  wire [11:0] t_wtrl = field(tset_active, TS_TWTRL_LSB, TS_TWTRL_W);
-  wire [11:0] t_wtrs = field(tset_active, TS_TWTRS_LSB, TS_TWTRS_W);
-  wire [11:0] t_rtp = field(tset_active, TS_TRTP_LSB, TS_TRTP_W);
-  wire [11:0] t_wtp = field(tset_active, TS_TWTP_LSB, TS_TWTP_W);
-  wire [11:0] t_rdaact = field(tset_active, TS_TRDAACT_LSB, TS_TRDAACT_W);
-  wire [11:0] t_wraact = field(tset_active, TS_TWRAACT_LSB, TS_TWRAACT_W);
-  wire [11:0] t_mrw = field(tset_active, TS_TMRW_LSB, TS_TMRW_W);
-  wire [11:0] t_mrd = field(tset_active, TS_TMRD_LSB, TS_TMRD_W);
-  wire [11:0] t_rfcab = field(tset_active, TS_TRFCAB_LSB, TS_TRFCAB_W);
-  wire [11:0] t_rfcpb = field(tset_active, TS_TRFCPB_LSB, TS_TRFCPB_W);
-  wire [11:0] t_pbr2pbr = field(tset_active, TS_TPBR2PBR_LSB, TS_TPBR2PBR_W);
-  wire [11:0] t_pbr2act = field(tset_active, TS_TPBR2ACT_LSB, TS_TPBR2ACT_W);
-  wire [11:0] t_xp = field(tset_active, TS_TXP_LSB, TS_TXP_W);
-  wire [11:0] t_cke = field(tset_active, TS_TCKE_LSB, TS_TCKE_W);
-  wire [11:0] t_sr = field(tset_active, TS_TSR_LSB, TS_TSR_W);
-  wire [11:0] t_xsr = field(tset_active, TS_TXSR_LSB, TS_TXSR_W);
-  wire [11:0] t_zqlat = field(tset_active, TS_TZQLAT_LSB, TS_TZQLAT_W);
-  wire [11:0] t_zqcal = field(tset_active, TS_TZQCAL_LSB, TS_TZQCAL_W);
-  wire [11:0] t_caact = ca_spacing(field(tset_active, TS_CAACT_LSB, TS_CAACT_W));
-  wire [11:0] t_cacol = ca_spacing(field(tset_active, TS_CACOL_LSB, TS_CACOL_W));
-  wire [11:0] t_capre = ca_spacing(field(tset_active, TS_CAPRE_LSB, TS_CAPRE_W));
-  wire [11:0] t_caref = ca_spacing(field(tset_active, TS_CAREF_LSB, TS_CAREF_W));
-  wire [11:0] t_camr = ca_spacing(field(tset_active, TS_CAMR_LSB, TS_CAMR_W));
-  wire [11:0] t_caoth = ca_spacing(field(tset_active, TS_CAOTH_LSB, TS_CAOTH_W));
+  wire [11:0] t_rcd = {4'd0, tset_active[TS_TRCD_LSB+:TS_TRCD_W]};
+  wire [11:0] t_ras = {4'd0, tset_active[TS_TRAS_LSB+:TS_TRAS_W]};
+  wire [11:0] t_rc = {4'd0, tset_active[TS_TRC_LSB+:TS_TRC_W]};
+  wire [11:0] t_rppb = {4'd0, tset_active[TS_TRPPB_LSB+:TS_TRPPB_W]};
+  wire [11:0] t_rpab = {4'd0, tset_active[TS_TRPAB_LSB+:TS_TRPAB_W]};
+  wire [11:0] t_rrd = {4'd0, tset_active[TS_TRRD_LSB+:TS_TRRD_W]};
+  wire [11:0] t_faw = {4'd0, tset_active[TS_TFAW_LSB+:TS_TFAW_W]};
+  wire [11:0] t_ppd = {4'd0, tset_active[TS_TPPD_LSB+:TS_TPPD_W]};
+  wire [11:0] t_ccdl = {4'd0, tset_active[TS_TCCDL_LSB+:TS_TCCDL_W]};
+  wire [11:0] t_ccds = {4'd0, tset_active[TS_TCCDS_LSB+:TS_TCCDS_W]};
+  wire [11:0] t_ccdmw = {4'd0, tset_active[TS_TCCDMW_LSB+:TS_TCCDMW_W]};
+  wire [11:0] t_rtw = {4'd0, tset_active[TS_TRTW_LSB+:TS_TRTW_W]};
+  wire [11:0] t_wtrl = {4'd0, tset_active[TS_TWTRL_LSB+:TS_TWTRL_W]};
+  wire [11:0] t_wtrs = {4'd0, tset_active[TS_TWTRS_LSB+:TS_TWTRS_W]};
+  wire [11:0] t_rtp = {4'd0, tset_active[TS_TRTP_LSB+:TS_TRTP_W]};
+  wire [11:0] t_wtp = {4'd0, tset_active[TS_TWTP_LSB+:TS_TWTP_W]};
+  wire [11:0] t_rdaact = {4'd0, tset_active[TS_TRDAACT_LSB+:TS_TRDAACT_W]};
+  wire [11:0] t_wraact = {4'd0, tset_active[TS_TWRAACT_LSB+:TS_TWRAACT_W]};
+  wire [11:0] t_mrw = {4'd0, tset_active[TS_TMRW_LSB+:TS_TMRW_W]};
+  (* keep *) wire [11:0] t_mrd = {4'd0, tset_active[TS_TMRD_LSB+:TS_TMRD_W]};
+  wire [11:0] t_rfcab = tset_active[TS_TRFCAB_LSB+:TS_TRFCAB_W];
+  wire [11:0] t_rfcpb = tset_active[TS_TRFCPB_LSB+:TS_TRFCPB_W];
+  wire [11:0] t_pbr2pbr = {4'd0, tset_active[TS_TPBR2PBR_LSB+:TS_TPBR2PBR_W]};
+  wire [11:0] t_pbr2act = {4'd0, tset_active[TS_TPBR2ACT_LSB+:TS_TPBR2ACT_W]};
+  wire [11:0] t_xp = {4'd0, tset_active[TS_TXP_LSB+:TS_TXP_W]};
+  wire [11:0] t_cke = {4'd0, tset_active[TS_TCKE_LSB+:TS_TCKE_W]};
+  wire [11:0] t_sr = {4'd0, tset_active[TS_TSR_LSB+:TS_TSR_W]};
+  wire [11:0] t_xsr = tset_active[TS_TXSR_LSB+:TS_TXSR_W];
+  wire [11:0] t_zqlat = {4'd0, tset_active[TS_TZQLAT_LSB+:TS_TZQLAT_W]};
+  wire [11:0] t_zqcal = tset_active[TS_TZQCAL_LSB+:TS_TZQCAL_W];
+  wire [11:0] t_caact = ca_spacing({10'd0, tset_active[TS_CAACT_LSB+:TS_CAACT_W]});
+  wire [11:0] t_cacol = ca_spacing({10'd0, tset_active[TS_CACOL_LSB+:TS_CACOL_W]});
+  wire [11:0] t_capre = ca_spacing({10'd0, tset_active[TS_CAPRE_LSB+:TS_CAPRE_W]});
+  wire [11:0] t_caref = ca_spacing({10'd0, tset_active[TS_CAREF_LSB+:TS_CAREF_W]});
+  wire [11:0] t_camr = ca_spacing({10'd0, tset_active[TS_CAMR_LSB+:TS_CAMR_W]});
+  wire [11:0] t_caoth = ca_spacing({10'd0, tset_active[TS_CAOTH_LSB+:TS_CAOTH_W]});
   wire [11:0] t_faw_rrd = cfg_refpb_faw ? t_rrd : 12'd0;
 
   // ==========================================================================
@@ -154,120 +173,83 @@ module mdc_timing_chk #(
   // Channel rules
   // ==========================================================================
 
-  localparam NUM_CHAN = 18;
-
-  reg  [NUM_CHAN-1:0] chan_event;
-  reg  [        11:0] chan_spacing [0:NUM_CHAN-1];
-  wire [NUM_CHAN-1:0] chan_met;
-
-  always @(*) begin
-    chan_event[0]    = is_prea;
-    chan_spacing[0]  = t_rpab;
-    chan_event[1]    = is_rd;
-    chan_spacing[1]  = t_rtw;
-    chan_event[2]    = is_pre || is_prea;
-    chan_spacing[2]  = t_ppd;
-    chan_event[3]    = is_refpb;
-    chan_spacing[3]  = t_pbr2pbr;
-    chan_event[4]    = is_pre;
-    chan_spacing[4]  = t_rppb;
-    chan_event[5]    = is_rda;
-    chan_spacing[5]  = t_rdaact;
-    chan_event[6]    = is_wra;
-    chan_spacing[6]  = t_wraact;
-    chan_event[7]    = is_refpb;
-    chan_spacing[7]  = t_rfcpb;
-    chan_event[8]    = is_pde;
-    chan_spacing[8]  = t_cke;
-    chan_event[9]    = is_sre;
-    chan_spacing[9]  = t_sr;
-    chan_event[10]   = is_zqs;
-    chan_spacing[10] = t_zqcal;
-    chan_event[11]   = is_mr;
-    chan_spacing[11] = t_mrw;
-    chan_event[12]   = is_mr;
-    chan_spacing[12] = t_mrd;
-    chan_event[13]   = is_known;
-    chan_spacing[13] = t_class;
-    chan_event[14]   = is_refab;
-    chan_spacing[14] = t_rfcab;
-    chan_event[15]   = is_pdx;
-    chan_spacing[15] = t_xp;
-    chan_event[16]   = is_srx;
-    chan_spacing[16] = t_xsr;
-    chan_event[17]   = is_zql;
-    chan_spacing[17] = t_zqlat;
-  end
-
-  genvar rule;
-  generate
-    for (rule = 0; rule < NUM_CHAN; rule = rule + 1) begin : g_chan
-      reg [DIST_W-1:0] dist_q;
-      reg [11:0] spacing_q;
-      wire [DIST_W:0] gap = chan_event[rule] ? {1'b0, DIST_ONE} : {1'b0, dist_q} + 1'b1;
-`ifdef FORMAL
-      wire [11:0] spacing = chan_spacing[rule];
-`else
-      wire [11:0] spacing = chan_event[rule] ? chan_spacing[rule] : spacing_q;
-`endif
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          dist_q    <= DIST_MAX;
-          spacing_q <= 12'd0;
-        end else begin
-          dist_q <= chan_event[rule] ? DIST_ONE : (dist_q == DIST_MAX) ? DIST_MAX : dist_q + 1'b1;
-          if (chan_event[rule]) spacing_q <= chan_spacing[rule];
-        end
-      end
-
-      assign chan_met[rule] = ({{(15 - DIST_W) {1'b0}}, gap} >= {4'd0, spacing});
-    end
-  endgenerate
+  `MDC_TIMING_RULE(prea_rpab, is_prea, t_rpab)
+  `MDC_TIMING_RULE(rd_rtw, is_rd, t_rtw)
+  `MDC_TIMING_RULE(pre_ppd, is_pre || is_prea, t_ppd)
+  `MDC_TIMING_RULE(refpb_pbr2pbr, is_refpb, t_pbr2pbr)
+  `MDC_TIMING_RULE(pre_rppb, is_pre, t_rppb)
+  `MDC_TIMING_RULE(rda_any, is_rda, t_rdaact)
+  `MDC_TIMING_RULE(wra_any, is_wra, t_wraact)
+  `MDC_TIMING_RULE(refpb_rfcpb, is_refpb, t_rfcpb)
+  `MDC_TIMING_RULE(pde_cke, is_pde, t_cke)
+  `MDC_TIMING_RULE(sre_sr, is_sre, t_sr)
+  `MDC_TIMING_RULE(zqs_zqcal, is_zqs, t_zqcal)
+  `MDC_TIMING_RULE(mr_mrw, is_mr, t_mrw)
+  `MDC_TIMING_RULE(mr_mrd, is_mr, t_mrd)
+  `MDC_TIMING_RULE(ca_any, is_known, t_class)
+  `MDC_TIMING_RULE(refab_rfcab, is_refab, t_rfcab)
+  `MDC_TIMING_RULE(pdx_xp, is_pdx, t_xp)
+  `MDC_TIMING_RULE(srx_xsr, is_srx, t_xsr)
+  `MDC_TIMING_RULE(zql_zqlat, is_zql, t_zqlat)
 
   // Rules every command obeys, and every command except MRW and MRR
-  wire any_met = chan_met[13] && chan_met[14] && chan_met[15] && chan_met[16] && chan_met[17];
-  wire common_met = any_met && chan_met[12];
+  (* keep *) wire any_met = ca_any_met && refab_rfcab_met && pdx_xp_met && srx_xsr_met && zql_zqlat_met;
+  (* keep *) wire common_met = any_met && mr_mrd_met;
 
   // ==========================================================================
   // Four-activate window
   // ==========================================================================
 
-  reg  [DIST_W-1:0] push_dist_q    [0:3];
-  reg  [      11:0] push_spacing_q [0:3];
-  integer entry;
+  // Entry 0 is the most recent activate
+  reg  [DIST_W-1:0] push0_dist_q;
+  reg  [DIST_W-1:0] push1_dist_q;
+  reg  [DIST_W-1:0] push2_dist_q;
+  reg  [DIST_W-1:0] push3_dist_q;
+  reg  [      11:0] push2_spacing_q;
+  reg  [      11:0] push1_spacing_q;
+  reg  [      11:0] push0_spacing_q;
+  reg  [      11:0] push3_spacing_q;
+  wire [DIST_W-1:0] push0_next = (push0_dist_q == DIST_MAX) ? DIST_MAX : push0_dist_q + 1'b1;
+  wire [DIST_W-1:0] push1_next = (push1_dist_q == DIST_MAX) ? DIST_MAX : push1_dist_q + 1'b1;
+  wire [DIST_W-1:0] push2_next = (push2_dist_q == DIST_MAX) ? DIST_MAX : push2_dist_q + 1'b1;
+  wire [DIST_W-1:0] push3_next = (push3_dist_q == DIST_MAX) ? DIST_MAX : push3_dist_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (entry = 0; entry < 4; entry = entry + 1) begin
-        push_dist_q[entry]    <= DIST_MAX;
-        push_spacing_q[entry] <= 12'd0;
-      end
+      push0_dist_q    <= DIST_MAX;
+      push1_dist_q    <= DIST_MAX;
+      push2_dist_q    <= DIST_MAX;
+      push3_dist_q    <= DIST_MAX;
+      push0_spacing_q <= 12'd0;
+      push1_spacing_q <= 12'd0;
+      push2_spacing_q <= 12'd0;
+      push3_spacing_q <= 12'd0;
+    end else if (is_push) begin
+      push0_dist_q    <= DIST_ONE;
+      push1_dist_q    <= push0_next;
+      push2_dist_q    <= push1_next;
+      push3_dist_q    <= push2_next;
+      push0_spacing_q <= t_faw;
+      push1_spacing_q <= push0_spacing_q;
+      push2_spacing_q <= push1_spacing_q;
+      push3_spacing_q <= push2_spacing_q;
     end else begin
-      for (entry = 0; entry < 4; entry = entry + 1) begin
-        if (push_dist_q[entry] != DIST_MAX) push_dist_q[entry] <= push_dist_q[entry] + 1'b1;
-      end
-      if (is_push) begin
-        push_dist_q[0]    <= DIST_ONE;
-        push_spacing_q[0] <= t_faw;
-        for (entry = 1; entry < 4; entry = entry + 1) begin
-          push_dist_q[entry]    <= (push_dist_q[entry-1] == DIST_MAX) ? DIST_MAX :
-                                   push_dist_q[entry-1] + 1'b1;
-          push_spacing_q[entry] <= push_spacing_q[entry-1];
-        end
-      end
+      push0_dist_q <= push0_next;
+      push1_dist_q <= push1_next;
+      push2_dist_q <= push2_next;
+      push3_dist_q <= push3_next;
     end
   end
 
   // The slot activate, if any, is the most recent one
-  wire [DIST_W:0] faw_gap = is_push ? {1'b0, push_dist_q[2]} + 1'b1 :
-                                      {1'b0, push_dist_q[3]} + 1'b1;
+  wire [DIST_W:0] faw_gap = is_push ? {1'b0, push2_dist_q} + 1'b1 :
+                                      {1'b0, push3_dist_q} + 1'b1;
 `ifdef FORMAL
   wire [11:0] faw_spacing = t_faw;
 `else
-  wire [11:0] faw_spacing = is_push ? push_spacing_q[2] : push_spacing_q[3];
+  wire [11:0] faw_spacing = is_push ? push2_spacing_q : push3_spacing_q;
 `endif
-  wire faw_met = ({{(15 - DIST_W) {1'b0}}, faw_gap} >= {4'd0, faw_spacing});
+  wire faw_met = (faw_gap >= faw_spacing);
 
   // ==========================================================================
   // Power-down and self-refresh state
@@ -300,10 +282,6 @@ module mdc_timing_chk #(
   // Per-bank rules
   // ==========================================================================
 
-  localparam NUM_BANK_RULES = 26;
-
-  wire [NUM_CHECK-1:0] pre_bank_met;
-
   genvar index;
   generate
     for (index = 0; index < NUM_CHECK; index = index + 1) begin : g_bank
@@ -312,97 +290,47 @@ module mdc_timing_chk #(
       wire same = (slot_bank == bank);
       wire in_group = (slot_bank[3:2] == bank[3:2]);
       wire in_pair = (slot_bank[2:0] == bank[2:0]);
-      reg [NUM_BANK_RULES-1:0] bank_event;
-      reg [11:0] bank_spacing[0:NUM_BANK_RULES-1];
-      wire [NUM_BANK_RULES-1:0] met;
+      `MDC_TIMING_RULE(act_rc, is_act && same, t_rc)
+      `MDC_TIMING_RULE(act_rrd, is_act && !same, t_rrd)
+      `MDC_TIMING_RULE(pre_rppb, is_pre && same, t_rppb)
+      `MDC_TIMING_RULE(rda_act, is_rda && same, t_rdaact)
+      `MDC_TIMING_RULE(wra_act, is_wra && same, t_wraact)
+      `MDC_TIMING_RULE(refpb_rfcpb, is_refpb && in_pair, t_rfcpb)
+      `MDC_TIMING_RULE(refpb_pbr2act, is_refpb && !in_pair, t_pbr2act)
+      `MDC_TIMING_RULE(refpb_rrd, is_refpb && !in_pair, t_faw_rrd)
+      `MDC_TIMING_RULE(act_rcd, is_act && same, t_rcd)
+      `MDC_TIMING_RULE(rd_near, is_rd && in_group, cfg_bank16 ? t_ccds : t_ccdl)
+      `MDC_TIMING_RULE(rd_far, is_rd && !in_group, t_ccds)
+      `MDC_TIMING_RULE(wr_wtr_near, is_wr && in_group, cfg_bank16 ? t_wtrs : t_wtrl)
+      `MDC_TIMING_RULE(wr_wtr_far, is_wr && !in_group, t_wtrs)
+      `MDC_TIMING_RULE(wr_near, is_wr && in_group, cfg_bank16 ? t_ccds : t_ccdl)
+      `MDC_TIMING_RULE(wr_far, is_wr && !in_group, t_ccds)
+      `MDC_TIMING_RULE(wr_ccdmw, is_wr && same, t_ccdmw)
+      `MDC_TIMING_RULE(act_ras, is_act && same, t_ras)
+      `MDC_TIMING_RULE(rd_rtp, is_rd && same, t_rtp)
+      `MDC_TIMING_RULE(rda_pre, is_rda && same, t_rdaact)
+      `MDC_TIMING_RULE(wr_wtp, is_wr && same, t_wtp)
+      `MDC_TIMING_RULE(wra_pre, is_wra && same, t_wraact)
+      `MDC_TIMING_RULE(pre_pair, is_pre && in_pair, t_rppb)
+      `MDC_TIMING_RULE(rda_pair, is_rda && in_pair, t_rdaact)
+      `MDC_TIMING_RULE(wra_pair, is_wra && in_pair, t_wraact)
+      `MDC_TIMING_RULE(refpb_far, is_refpb && !in_pair, t_faw_rrd)
+      `MDC_TIMING_RULE(act_far, is_act && !in_pair, t_faw_rrd)
 
-      always @(*) begin
-        bank_event[0]    = is_act && same;
-        bank_spacing[0]  = t_rc;
-        bank_event[1]    = is_act && !same;
-        bank_spacing[1]  = t_rrd;
-        bank_event[2]    = is_pre && same;
-        bank_spacing[2]  = t_rppb;
-        bank_event[3]    = is_rda && same;
-        bank_spacing[3]  = t_rdaact;
-        bank_event[4]    = is_wra && same;
-        bank_spacing[4]  = t_wraact;
-        bank_event[5]    = is_refpb && in_pair;
-        bank_spacing[5]  = t_rfcpb;
-        bank_event[6]    = is_refpb && !in_pair;
-        bank_spacing[6]  = t_pbr2act;
-        bank_event[7]    = is_refpb && !in_pair;
-        bank_spacing[7]  = t_faw_rrd;
-        bank_event[8]    = is_act && same;
-        bank_spacing[8]  = t_rcd;
-        bank_event[9]    = is_rd && in_group;
-        bank_spacing[9]  = cfg_bank16 ? t_ccds : t_ccdl;
-        bank_event[10]   = is_rd && !in_group;
-        bank_spacing[10] = t_ccds;
-        bank_event[11]   = is_wr && in_group;
-        bank_spacing[11] = cfg_bank16 ? t_wtrs : t_wtrl;
-        bank_event[12]   = is_wr && !in_group;
-        bank_spacing[12] = t_wtrs;
-        bank_event[13]   = is_wr && in_group;
-        bank_spacing[13] = cfg_bank16 ? t_ccds : t_ccdl;
-        bank_event[14]   = is_wr && !in_group;
-        bank_spacing[14] = t_ccds;
-        bank_event[15]   = is_wr && same;
-        bank_spacing[15] = t_ccdmw;
-        bank_event[16]   = is_act && same;
-        bank_spacing[16] = t_ras;
-        bank_event[17]   = is_rd && same;
-        bank_spacing[17] = t_rtp;
-        bank_event[18]   = is_rda && same;
-        bank_spacing[18] = t_rdaact;
-        bank_event[19]   = is_wr && same;
-        bank_spacing[19] = t_wtp;
-        bank_event[20]   = is_wra && same;
-        bank_spacing[20] = t_wraact;
-        bank_event[21]   = is_pre && in_pair;
-        bank_spacing[21] = t_rppb;
-        bank_event[22]   = is_rda && in_pair;
-        bank_spacing[22] = t_rdaact;
-        bank_event[23]   = is_wra && in_pair;
-        bank_spacing[23] = t_wraact;
-        bank_event[24]   = is_refpb && !in_pair;
-        bank_spacing[24] = t_faw_rrd;
-        bank_event[25]   = is_act && !in_pair;
-        bank_spacing[25] = t_faw_rrd;
-      end
+      wire act_met = act_rc_met && act_rrd_met && pre_rppb_met && rda_act_met && wra_act_met &&
+                     refpb_rfcpb_met && refpb_pbr2act_met && refpb_rrd_met;
+      wire rd_met = act_rcd_met && rd_near_met && rd_far_met && wr_wtr_near_met && wr_wtr_far_met;
+      wire wr_met = act_rcd_met && wr_near_met && wr_far_met && rd_rtw_met;
+      wire pre_met = act_ras_met && rd_rtp_met && rda_pre_met && wr_wtp_met && wra_pre_met;
+      wire refpb_met = pre_pair_met && rda_pair_met && wra_pair_met && refpb_far_met && act_far_met;
 
-      for (rule = 0; rule < NUM_BANK_RULES; rule = rule + 1) begin : g_rule
-        reg [DIST_W-1:0] dist_q;
-        reg [11:0] spacing_q;
-        wire [DIST_W:0] gap = bank_event[rule] ? {1'b0, DIST_ONE} : {1'b0, dist_q} + 1'b1;
-`ifdef FORMAL
-        wire [11:0] spacing = bank_spacing[rule];
-`else
-        wire [11:0] spacing = bank_event[rule] ? bank_spacing[rule] : spacing_q;
-`endif
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            dist_q    <= DIST_MAX;
-            spacing_q <= 12'd0;
-          end else begin
-            dist_q <= bank_event[rule] ? DIST_ONE :
-                      (dist_q == DIST_MAX) ? DIST_MAX : dist_q + 1'b1;
-            if (bank_event[rule]) spacing_q <= bank_spacing[rule];
-          end
-        end
-
-        assign met[rule] = ({{(15 - DIST_W) {1'b0}}, gap} >= {4'd0, spacing});
-      end
-
-      assign pre_bank_met[index] = &met[20:16];
-
-      `MDC_TIMING_CHECK(a_act, tm_act_ok[bank], common_met && (&met[7:0]) && chan_met[0] && faw_met)
-      `MDC_TIMING_CHECK(a_rd, tm_rd_ok[bank], common_met && (&met[12:8]))
-      `MDC_TIMING_CHECK(a_wr, tm_wr_ok[bank], common_met && met[8] && met[13] && met[14] && chan_met[1])
-      `MDC_TIMING_CHECK(a_mwr, tm_mwr_ok[bank], common_met && met[8] && met[13] && met[14] && met[15] && chan_met[1])
-      `MDC_TIMING_CHECK(a_pre, tm_pre_ok[bank], common_met && pre_bank_met[index] && chan_met[2])
-      `MDC_TIMING_CHECK(a_refpb, tm_refpb_ok[bank], common_met && (&met[25:21]) && chan_met[0] && chan_met[3] && (!cfg_refpb_faw || faw_met))
+      `MDC_TIMING_CHECK(a_act, tm_act_ok[bank], common_met && act_met && prea_rpab_met && faw_met)
+      `MDC_TIMING_CHECK(a_rd, tm_rd_ok[bank], common_met && rd_met)
+      `MDC_TIMING_CHECK(a_wr, tm_wr_ok[bank], common_met && wr_met)
+      `MDC_TIMING_CHECK(a_mwr, tm_mwr_ok[bank], common_met && wr_met && wr_ccdmw_met)
+      `MDC_TIMING_CHECK(a_pre, tm_pre_ok[bank], common_met && pre_met && pre_ppd_met)
+      `MDC_TIMING_CHECK(a_prea, tm_prea_ok, common_met && pre_met && pre_ppd_met)
+      `MDC_TIMING_CHECK(a_refpb, tm_refpb_ok[bank], common_met && refpb_met && prea_rpab_met && refpb_pbr2pbr_met && (!cfg_refpb_faw || faw_met))
     end
   endgenerate
 
@@ -410,14 +338,13 @@ module mdc_timing_chk #(
   // Channel commands
   // ==========================================================================
 
-  `MDC_TIMING_CHECK(a_prea, tm_prea_ok, common_met && (&pre_bank_met) && chan_met[2])
-  `MDC_TIMING_CHECK(a_refab, tm_refab_ok, common_met && (&chan_met[7:4]) && chan_met[0])
-  `MDC_TIMING_CHECK(a_sre, tm_sre_ok, common_met && chan_met[4] && chan_met[0])
-  `MDC_TIMING_CHECK(a_pdx, tm_pdx_ok, common_met && chan_met[8])
-  `MDC_TIMING_CHECK(a_srx, tm_srx_ok, common_met && chan_met[9])
-  `MDC_TIMING_CHECK(a_zql, tm_zql_ok, common_met && chan_met[10])
-  `MDC_TIMING_CHECK(a_mrw, tm_mrw_ok, any_met && chan_met[11])
-  `MDC_TIMING_CHECK(a_mrr, tm_mrr_ok, any_met && chan_met[11])
+  `MDC_TIMING_CHECK(a_refab, tm_refab_ok, common_met && pre_rppb_met && rda_any_met && wra_any_met && refpb_rfcpb_met && prea_rpab_met)
+  `MDC_TIMING_CHECK(a_sre, tm_sre_ok, common_met && pre_rppb_met && prea_rpab_met)
+  `MDC_TIMING_CHECK(a_pdx, tm_pdx_ok, common_met && pde_cke_met)
+  `MDC_TIMING_CHECK(a_srx, tm_srx_ok, common_met && sre_sr_met)
+  `MDC_TIMING_CHECK(a_zql, tm_zql_ok, common_met && zqs_zqcal_met)
+  `MDC_TIMING_CHECK(a_mrw, tm_mrw_ok, any_met && mr_mrw_met)
+  `MDC_TIMING_CHECK(a_mrr, tm_mrr_ok, any_met && mr_mrw_met)
   `MDC_TIMING_CHECK(a_pde, tm_pde_ok, common_met)
   `MDC_TIMING_CHECK(a_zqs, tm_zqs_ok, common_met)
 
@@ -437,6 +364,7 @@ module mdc_timing_chk #(
 `endif
 
 `undef MDC_TIMING_CHECK
+`undef MDC_TIMING_RULE
 
 endmodule
 

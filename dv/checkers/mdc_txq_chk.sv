@@ -6,35 +6,35 @@ module mdc_txq_chk #(
     parameter DEPTH = 48,
     parameter IDX_W = 6
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 urgent_active,
-    input logic                 ins_valid,
-    input logic                 ins_write,
-    input logic [          1:0] ins_port,
-    input logic                 txq_acc_rd,
-    input logic                 txq_acc_urg,
-    input logic                 txq_acc_wr,
-    input logic                 slot_valid,
-    input logic [          4:0] slot_op,
-    input logic [IDX_W-1:0]     slot_qidx,
-    input logic                 slot_maint,
-    input logic [         15:0] sched_bank_open,
-    input logic [        255:0] sched_bank_row,
-    input logic [    DEPTH-1:0] txq_valid_q,
-    input logic [    DEPTH-1:0] txq_write_q,
-    input logic [    DEPTH-1:0] txq_hit_q,
-    input logic [    DEPTH-1:0] txq_bopen_q,
-    input logic [    DEPTH-1:0] txq_alloc_q,
-    input logic                 txq_ins_valid_i,
-    input logic [  DEPTH*4-1:0] txq_bank,
-    input logic [ DEPTH*16-1:0] txq_row,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   urgent_active,
+    input logic                   ins_valid,
+    input logic                   ins_write,
+    input logic [            1:0] ins_port,
+    input logic                   txq_acc_rd,
+    input logic                   txq_acc_urg,
+    input logic                   txq_acc_wr,
+    input logic                   slot_valid,
+    input logic [            4:0] slot_op,
+    input logic [      IDX_W-1:0] slot_qidx,
+    input logic                   slot_maint,
+    input logic [           15:0] sched_bank_open,
+    input logic [          255:0] sched_bank_row,
+    input logic [      DEPTH-1:0] txq_valid_q,
+    input logic [      DEPTH-1:0] txq_write_q,
+    input logic [      DEPTH-1:0] txq_hit_q,
+    input logic [      DEPTH-1:0] txq_bopen_q,
+    input logic [      DEPTH-1:0] txq_alloc_q,
+    input logic                   txq_ins_valid_i,
+    input logic [    DEPTH*4-1:0] txq_bank,
+    input logic [   DEPTH*16-1:0] txq_row,
     input logic [DEPTH*DEPTH-1:0] txq_older,
-    input logic [          6:0] txq_count,
-    input logic [          6:0] txq_wcount
+    input logic [            6:0] txq_count,
+    input logic [            6:0] txq_wcount
 );
 
-`include "mdc_defs.vh"
+  `include "mdc_defs.vh"
 
   // ==========================================================================
   // Admission and occupancy
@@ -64,13 +64,15 @@ module mdc_txq_chk #(
   else $error("queue count does not match valid entries");
 
   a_wcount_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      txq_wcount == 7'($countones(txq_valid_q & txq_write_q)))
+  assert property (@(posedge clk) disable iff (!rst_n) txq_wcount == 7'($countones(
+      txq_valid_q & txq_write_q
+  )))
   else $error("write count does not match valid write entries");
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      txq_ins_valid_i |-> $onehot(txq_alloc_q) && ((txq_alloc_q & txq_valid_q) == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) txq_ins_valid_i |-> $onehot(
+      txq_alloc_q
+  ) && ((txq_alloc_q & txq_valid_q) == '0))
   else $error("insertion without a free entry");
 
   a_leave_valid :

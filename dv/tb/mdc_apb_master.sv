@@ -69,15 +69,17 @@ module mdc_apb_master (
 
   task automatic write(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb = 4'hF,
                        input bit [2:0] prot = PROT_DEFAULT, input int expect_err = 0);
-    bit [31:0] unused_data;
+    bit [31:0] read_back;
     bit        err;
-    access(1'b1, addr, data, strb, prot, expect_err, unused_data, err);
+    access(1'b1, addr, data, strb, prot, expect_err, read_back, err);
+    if (err && expect_err == 0) $fatal(1, "APB write of %03h failed", addr);
   endtask
 
   task automatic read(input bit [11:0] addr, output bit [31:0] data, input bit [2:0] prot = PROT_DEFAULT,
                       input int expect_err = 0);
     bit err;
     access(1'b0, addr, 32'h0, 4'h0, prot, expect_err, data, err);
+    if (err && expect_err == 0) $fatal(1, "APB read of %03h failed", addr);
   endtask
 
   // Read and compare under a mask

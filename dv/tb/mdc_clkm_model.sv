@@ -38,7 +38,7 @@ module mdc_clkm_model (
     next_ps = ps;
   endfunction
 
-  function automatic void set_point(int sp);
+  function automatic void set_point(bit [1:0] sp);
     current_ps = period_ps[sp];
     next_ps    = period_ps[sp];
   endfunction

@@ -2,35 +2,8 @@
 // mdc_dev_model.svh : LPDDR5-class device model and timing checker
 // ============================================================================
 
-// ----------------------------------------------------------------------------
-// One command as seen on the PHY command slot
-// ----------------------------------------------------------------------------
-class mdc_dev_cmd;
-  bit [4:0]      op;
-  bit [3:0]      bank;
-  bit [15:0]     row;
-  bit [5:0]      col;
-  bit            ap;
-  bit [7:0]      mra;
-  bit [7:0]      mrop;
-  longint        t;
-  longint        p;
-  longint        cyc;
-  mdc_timing_set ts;
-  longint        horizon;
-endclass
-
-// ----------------------------------------------------------------------------
-// A command that went out later than its first legal cycle
-// ----------------------------------------------------------------------------
-class mdc_dev_miss;
-  bit [4:0] op;
-  bit [3:0] bank;
-  longint cyc;
-  longint first_cyc;
-  string  rule;
-  int     slot_busy;
-endclass
+typedef class mdc_dev_cmd;
+typedef class mdc_dev_miss;
 
 class mdc_dev_model;
 
@@ -45,7 +18,7 @@ class mdc_dev_model;
   bit            check_col_row      = 1'b0;
   bit            prea_tras_check    = 1'b1;
   mdc_timing_set tset     [MDC_NUM_FSP];
-  int            active_sp;
+  int unsigned   active_sp;
 
   // Refresh deadline settings, as programmed in CTRL, REF0, REF1 and REF_RATE
   bit            ref_check_en;
@@ -137,7 +110,7 @@ class mdc_dev_model;
     tset[sp] = s.copy();
   endfunction
 
-  function void set_active(int sp);
+  function void set_active(int unsigned sp);
     if (tset[sp] == null) $fatal(1, "%s: set point %0d has no timing set", name, sp);
     active_sp = sp;
   endfunction
@@ -565,7 +538,7 @@ class mdc_dev_model;
 
   function longint tick_ps();
     mdc_timing_set s = tset[active_sp];
-    return longint'((s.tick == 0) ? 1 : s.tick) * cur_period;
+    return longint'((s.tick == 0) ? 32'd1 : s.tick) * cur_period;
   endfunction
 
   // One refresh interval of the current mode, in ps
@@ -666,6 +639,7 @@ class mdc_dev_model;
     c.horizon = t + longint'(reach(c)) * p;
     where = $sformatf("%s bank %0d cycle %0d", op_name(op), bank, cyc);
     commands++;
+    if (verbose) $display("%s: %s at %0d ps, period %0d ps", name, where, t, p);
 
     // Timing rules against every command still in reach
     bound_t     = 0;
@@ -787,8 +761,43 @@ class mdc_dev_model;
                misses[i].bank, misses[i].cyc, misses[i].first_cyc, misses[i].rule, misses[i].slot_busy);
   endfunction
 
+  function void print_status();
+    $display("%s: %0d commands, %0d violations, set point %0d, refresh check %s%s", name, commands, violations,
+             active_sp, ref_check_en ? "on" : "off: ", ref_check_en ? "" : ref_check_off_reason);
+  endfunction
+
   function void print_counts();
     foreach (fired[r]) $display("%s: rule %s fired %0d times", name, r, fired[r]);
   endfunction
 
+endclass
+
+// ----------------------------------------------------------------------------
+// One command as seen on the PHY command slot
+// ----------------------------------------------------------------------------
+class mdc_dev_cmd;
+  bit [4:0]      op;
+  bit [3:0]      bank;
+  bit [15:0]     row;
+  bit [5:0]      col;
+  bit            ap;
+  bit [7:0]      mra;
+  bit [7:0]      mrop;
+  longint        t;
+  longint        p;
+  longint        cyc;
+  mdc_timing_set ts;
+  longint        horizon;
+endclass
+
+// ----------------------------------------------------------------------------
+// A command that went out later than its first legal cycle
+// ----------------------------------------------------------------------------
+class mdc_dev_miss;
+  bit [4:0] op;
+  bit [3:0] bank;
+  longint cyc;
+  longint first_cyc;
+  string  rule;
+  int     slot_busy;
 endclass

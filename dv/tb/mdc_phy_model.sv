@@ -225,15 +225,15 @@ module mdc_phy_model
       r.issue      = cycle;
       r.snap_valid = 1'b0;
       if (last_beat0 + 2 > earliest) k_min = last_beat0 + 2 - earliest;
-      if (rd_k_random) k_pick = k_min + $urandom_range(0, (s.rwin > k_min) ? int'(s.rwin - k_min) : 0);
-      else k_pick = (rd_k_fixed > k_min) ? rd_k_fixed : k_min;
+      if (rd_k_random) k_pick = k_min + longint'($urandom_range(0, (s.rwin > k_min) ? int'(longint'(s.rwin) - k_min) : 0));
+      else k_pick = (longint'(rd_k_fixed) > k_min) ? longint'(rd_k_fixed) : k_min;
       case (fault_next)
-        FAULT_LATE1: k_pick = s.rwin + 1;
-        FAULT_LATE2: k_pick = s.rwin + 2;
+        FAULT_LATE1: k_pick = longint'(s.rwin) + 1;
+        FAULT_LATE2: k_pick = longint'(s.rwin) + 2;
         default: ;
       endcase
       if (k_pick < k_min) k_pick = k_min;
-      if (k_pick > s.rwin && fault_next == FAULT_NONE && faults_done == 0)
+      if (k_pick > longint'(s.rwin) && fault_next == FAULT_NONE && faults_done == 0)
         error("read burst overlap", $sformatf("read of cycle %0d cannot start inside its window", cycle));
       r.beat0 = earliest + k_pick;
       if (fault_next == FAULT_DROP) begin
@@ -241,7 +241,7 @@ module mdc_phy_model
       end else begin
         if (fault_next != FAULT_NONE)
           $display("phy%0d cycle %0d: burst of this read starts at cycle %0d, window ends at %0d", CH, cycle, r.beat0,
-                   earliest + s.rwin);
+                   earliest + longint'(s.rwin));
         rq.push_back(r);
         last_beat0 = r.beat0;
       end
@@ -420,7 +420,8 @@ module mdc_phy_model
   end
 
   always @(posedge clk) begin
-    longint now = $time;
+    longint now;
+    now       = $time;
     period    = (last_edge == 0) ? 0 : now - last_edge;
     last_edge = now;
 

@@ -422,7 +422,7 @@
         for (int size = 0; size <= wsize; size++) begin
           int total = (lens[i] + 1) << size;
           void'(a.write(6'(i), at + 32'(size * 3), lens[i], size, BURST_INCR, 80));
-          void'(a.read(6'(i), at, ((total + 64) >> wsize), wsize, BURST_INCR));
+          void'(a.read(6'(i), at, ((total + 64) >> wsize) > 255 ? 255 : ((total + 64) >> wsize), wsize, BURST_INCR));
           at += 32'((total + 127) & ~63);
         end
       for (int l = 1; l <= 15; l = 2 * l + 1)

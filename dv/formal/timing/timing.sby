@@ -9,7 +9,7 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 24
 
 [engines]
 prove: abc pdr

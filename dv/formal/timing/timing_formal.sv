@@ -15,51 +15,61 @@ module timing_formal (
 
   localparam CNT_W = 4;
   localparam DIST_W = 5;
+  localparam NUM_FIELDS = 30;
+  localparam NUM_CA = 6;
 
   // ==========================================================================
   // Symbolic set, configuration and checked bank
   // ==========================================================================
 
-  (* anyconst *) reg [TSET_W-1:0] tset_any;
-  (* anyconst *) reg              bank16_any;
-  (* anyconst *) reg              refpb_faw_any;
-  (* anyconst *) reg [3:0]        check_bank;
+  (* anyconst *) reg [NUM_FIELDS*CNT_W-1:0] field_any;
+  (* anyconst *) reg [NUM_CA*2-1:0]         ca_any;
+  (* anyconst *) reg                        bank16_any;
+  (* anyconst *) reg                        refpb_faw_any;
+  (* anyconst *) reg [3:0]                  check_bank;
 
   // Every spacing fits the counter, so no field is clamped
-  localparam [TSET_W-1:0] FIT_MASK =
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TRCD_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TRAS_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TRC_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TRPPB_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TRPAB_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TRRD_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TFAW_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TPPD_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TCCDL_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TCCDS_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TCCDMW_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TRTW_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TWTRL_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TWTRS_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TRTP_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TWTP_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TRDAACT_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TWRAACT_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TMRW_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TMRD_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TRFCAB_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TRFCPB_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TPBR2PBR_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TPBR2ACT_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TXP_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TCKE_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TSR_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TXSR_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TZQLAT_LSB) |
-      ({{(TSET_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << TS_TZQCAL_LSB) |
-      ({{(TSET_W - 12) {1'b0}}, 12'hfff} << TS_CAACT_LSB);
+  reg [TSET_W-1:0] tset_active;
 
-  wire [TSET_W-1:0] tset_active = tset_any & FIT_MASK;
+  always @(*) begin
+    tset_active = {TSET_W{1'b0}};
+    tset_active[TS_TRCD_LSB+:CNT_W] = field_any[0*CNT_W+:CNT_W];
+    tset_active[TS_TRAS_LSB+:CNT_W] = field_any[1*CNT_W+:CNT_W];
+    tset_active[TS_TRC_LSB+:CNT_W] = field_any[2*CNT_W+:CNT_W];
+    tset_active[TS_TRPPB_LSB+:CNT_W] = field_any[3*CNT_W+:CNT_W];
+    tset_active[TS_TRPAB_LSB+:CNT_W] = field_any[4*CNT_W+:CNT_W];
+    tset_active[TS_TRRD_LSB+:CNT_W] = field_any[5*CNT_W+:CNT_W];
+    tset_active[TS_TFAW_LSB+:CNT_W] = field_any[6*CNT_W+:CNT_W];
+    tset_active[TS_TPPD_LSB+:CNT_W] = field_any[7*CNT_W+:CNT_W];
+    tset_active[TS_TCCDL_LSB+:CNT_W] = field_any[8*CNT_W+:CNT_W];
+    tset_active[TS_TCCDS_LSB+:CNT_W] = field_any[9*CNT_W+:CNT_W];
+    tset_active[TS_TCCDMW_LSB+:CNT_W] = field_any[10*CNT_W+:CNT_W];
+    tset_active[TS_TRTW_LSB+:CNT_W] = field_any[11*CNT_W+:CNT_W];
+    tset_active[TS_TWTRL_LSB+:CNT_W] = field_any[12*CNT_W+:CNT_W];
+    tset_active[TS_TWTRS_LSB+:CNT_W] = field_any[13*CNT_W+:CNT_W];
+    tset_active[TS_TRTP_LSB+:CNT_W] = field_any[14*CNT_W+:CNT_W];
+    tset_active[TS_TWTP_LSB+:CNT_W] = field_any[15*CNT_W+:CNT_W];
+    tset_active[TS_TRDAACT_LSB+:CNT_W] = field_any[16*CNT_W+:CNT_W];
+    tset_active[TS_TWRAACT_LSB+:CNT_W] = field_any[17*CNT_W+:CNT_W];
+    tset_active[TS_TMRW_LSB+:CNT_W] = field_any[18*CNT_W+:CNT_W];
+    tset_active[TS_TMRD_LSB+:CNT_W] = field_any[19*CNT_W+:CNT_W];
+    tset_active[TS_TRFCAB_LSB+:CNT_W] = field_any[20*CNT_W+:CNT_W];
+    tset_active[TS_TRFCPB_LSB+:CNT_W] = field_any[21*CNT_W+:CNT_W];
+    tset_active[TS_TPBR2PBR_LSB+:CNT_W] = field_any[22*CNT_W+:CNT_W];
+    tset_active[TS_TPBR2ACT_LSB+:CNT_W] = field_any[23*CNT_W+:CNT_W];
+    tset_active[TS_TXP_LSB+:CNT_W] = field_any[24*CNT_W+:CNT_W];
+    tset_active[TS_TCKE_LSB+:CNT_W] = field_any[25*CNT_W+:CNT_W];
+    tset_active[TS_TSR_LSB+:CNT_W] = field_any[26*CNT_W+:CNT_W];
+    tset_active[TS_TXSR_LSB+:CNT_W] = field_any[27*CNT_W+:CNT_W];
+    tset_active[TS_TZQLAT_LSB+:CNT_W] = field_any[28*CNT_W+:CNT_W];
+    tset_active[TS_TZQCAL_LSB+:CNT_W] = field_any[29*CNT_W+:CNT_W];
+    tset_active[TS_CAACT_LSB+:2] = ca_any[0*2+:2];
+    tset_active[TS_CACOL_LSB+:2] = ca_any[1*2+:2];
+    tset_active[TS_CAPRE_LSB+:2] = ca_any[2*2+:2];
+    tset_active[TS_CAREF_LSB+:2] = ca_any[3*2+:2];
+    tset_active[TS_CAMR_LSB+:2] = ca_any[4*2+:2];
+    tset_active[TS_CAOTH_LSB+:2] = ca_any[5*2+:2];
+  end
 
   // ==========================================================================
   // Reset for the first cycle only
@@ -75,8 +85,10 @@ module timing_formal (
 
   wire rst_n = rst_n_q;
 
+  // No command is placed in the slot while the channel is in reset
   always @(*) begin
     if (init_q) assume (!rst_n);
+    if (!rst_n) assume (!slot_valid);
   end
 
   // ==========================================================================

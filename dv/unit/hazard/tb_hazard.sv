@@ -4,21 +4,24 @@
 
 module tb_hazard;
 
-`include "mdc_defs.vh"
+  `include "mdc_defs.vh"
 
-  localparam int NP         = 4;
-  localparam int NREQ       = 8;
+  localparam int NP = 4;
+  localparam int NREQ = 8;
   localparam int MAX_CYCLES = 200000;
-  localparam int TRAFFIC    = 20000;
+  localparam int TRAFFIC = 20000;
 
   // --------------------------------------------------------------------------
   // Clock, reset and watchdog
   // --------------------------------------------------------------------------
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
   int   cycle;
 
-  always #1 clk = ~clk;
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -152,23 +155,23 @@ module tb_hazard;
     bit          write;
   } chunk_t;
 
-  chunk_t offer_rd[NP];
-  chunk_t offer_wr[NP];
-  bit     rd_taken[NP];
-  bit     wr_taken[NP];
-  bit     hold_writes;
-  bit     inject_rd_on[NP];
-  bit     inject_wr_on[NP];
-  logic [25:0] inject_caddr;
+  chunk_t        offer_rd     [NP];
+  chunk_t        offer_wr     [NP];
+  bit            rd_taken     [NP];
+  bit            wr_taken     [NP];
+  bit            hold_writes;
+  bit            inject_rd_on [NP];
+  bit            inject_wr_on [NP];
+  logic   [25:0] inject_caddr;
 
   function automatic logic [25:0] random_caddr();
     logic [25:0] caddr;
     int pick;
-    pick  = $urandom_range(addr_span - 1);
+    pick = $urandom_range(addr_span - 1);
     caddr = '0;
     caddr[25:22] = 4'(pick % 2);
-    caddr[21:6]  = 16'((pick / 2) % 2);
-    caddr[5:0]   = 6'(pick / 4);
+    caddr[21:6] = 16'((pick / 2) % 2);
+    caddr[5:0] = 6'(pick / 4);
     return caddr;
   endfunction
 
@@ -188,19 +191,21 @@ module tb_hazard;
   // --------------------------------------------------------------------------
   // Reference model of the ordering rules
   // --------------------------------------------------------------------------
-  chunk_t waiting[NP][2][$];
-  chunk_t pooled[int];
+  chunk_t waiting           [  NP] [2][$];
+  chunk_t pooled            [int];
   int     accepted;
   int     inserted;
   int     masked_clear_hits;
-  int     cross_port_waits;
 
   // Independent arbiter state
-  int     bucket[NP];
-  bit     granted_last[NP];
-  int     waited[NREQ];
-  int     audio_wait[2];
+  int     bucket            [  NP];
+  bit     granted_last      [  NP];
+  int     waited            [NREQ];
+  int     audio_wait        [   2];
   int     audio_wait_max;
+  int     aged_grants;
+  int     urgent_grants;
+  int     untokened_grants;
 
   function automatic int pool_index(input int port, input int bslot);
     return int'(MDC_PORT_WPOOL_BASE[8*port+:8]) + bslot;
@@ -253,7 +258,7 @@ module tb_hazard;
         wr_taken[p] = 1;
         c = offer_wr[p];
         c.cycle = cycle;
-        index = pool_index(p, c.bslot);
+        index = pool_index(p, int'(c.bslot));
         if (pooled.exists(index)) $fatal(1, "pool index %0d entered twice", index);
         pooled[index] = c;
         waiting[p][1].push_back(c);
@@ -271,7 +276,7 @@ module tb_hazard;
     int port;
     logic [25:0] caddr;
     if (!ins_valid) return;
-    port  = ins_port;
+    port  = int'(ins_port);
     dir   = ins_write ? 1 : 0;
     caddr = {ins_bank, ins_row, ins_col};
 
@@ -291,26 +296,28 @@ module tb_hazard;
     expect_c = waiting[port][dir].pop_front();
     if (expect_c.bslot != ins_bslot || expect_c.caddr != caddr ||
         (ins_write && expect_c.masked != ins_masked)) begin
-      $fatal(1, "port %0d dir %0d out of order: slot %0d addr %h, expected slot %0d addr %h",
-             port, dir, ins_bslot, caddr, expect_c.bslot, expect_c.caddr);
+      $fatal(1, "port %0d dir %0d out of order: slot %0d addr %h, expected slot %0d addr %h", port,
+             dir, ins_bslot, caddr, expect_c.bslot, expect_c.caddr);
     end
 
     // every older pooled write to the address must already be in the queue
     foreach (pooled[index]) begin
       if (pooled[index].caddr == caddr && pooled[index].cycle < expect_c.cycle &&
-          !(ins_write && index == pool_index(port, ins_bslot))) begin
-        $fatal(1, "port %0d %s to %h passed pooled write %0d accepted at %0d",
-               port, ins_write ? "write" : "read", caddr, index, pooled[index].cycle);
+          !(ins_write && index == pool_index(
+              port, int'(ins_bslot)
+          ))) begin
+        $fatal(1, "port %0d %s to %h passed pooled write %0d accepted at %0d", port,
+               ins_write ? "write" : "read", caddr, index, pooled[index].cycle);
       end
     end
 
     if (ins_write) begin
       int index;
-      index = pool_index(port, ins_bslot);
+      index = pool_index(port, int'(ins_bslot));
       pooled.delete(index);
-      wr_free_at[port][ins_bslot] = cycle + 2 + $urandom_range(12);
+      wr_free_at[port][int'(ins_bslot)] = cycle + 2 + $urandom_range(12);
     end else begin
-      rd_free_at[port][ins_bslot] = cycle + 1 + $urandom_range(20);
+      rd_free_at[port][int'(ins_bslot)] = cycle + 1 + $urandom_range(20);
     end
     inserted++;
   endtask
@@ -323,7 +330,7 @@ module tb_hazard;
     bit any_urgent;
     bit any_tokens;
     int granted;
-    granted  = -1;
+    granted = -1;
     any_cand = 0;
     any_aged = 0;
     any_urgent = 0;
@@ -351,12 +358,16 @@ module tb_hazard;
       if (!(waited[granted] > age_limit[granted/2])) begin
         $fatal(1, "grant to %0d while an aged head waits", granted);
       end
+      aged_grants++;
     end else if (any_urgent) begin
       if (granted != 4) $fatal(1, "grant to %0d while an urgent display read waits", granted);
+      urgent_grants++;
     end else if (any_tokens) begin
       if (!model_tokens(granted / 2)) begin
         $fatal(1, "grant to %0d without tokens while a port with tokens waits", granted);
       end
+    end else begin
+      untokened_grants++;
     end
   endtask
 
@@ -383,7 +394,7 @@ module tb_hazard;
       if (audio_wait[d] > audio_wait_max) audio_wait_max = audio_wait[d];
       if (audio_wait[d] > age_limit[3] + NREQ + 2) begin
         $fatal(1, "audio %s head waited %0d admitted cycles, limit %0d",
-               d ? "write" : "read", audio_wait[d], age_limit[3]);
+               (d == 1) ? "write" : "read", audio_wait[d], age_limit[3]);
       end
     end
   endtask
@@ -391,12 +402,12 @@ module tb_hazard;
   // The clear of the same cycle must hide the entry from a search
   task automatic count_masked_clear();
     int index;
-    if (!u_hazard.clr_valid_q) return;
-    index = int'(u_hazard.clr_idx_q);
-    if (u_hazard.rd_s_valid && u_hazard.pool_caddr_q[index] == u_hazard.rd_s_caddr) begin
+    if (!u_hazard.hz_clr_valid_q) return;
+    index = int'(u_hazard.hz_clr_idx_q);
+    if (u_hazard.hz_rd_s_valid && u_hazard.hz_pool_caddr_q[index] == u_hazard.hz_rd_s_caddr) begin
       masked_clear_hits++;
     end
-    if (u_hazard.wr_s_valid && u_hazard.pool_caddr_q[index] == u_hazard.wr_s_caddr) begin
+    if (u_hazard.hz_wr_s_valid && u_hazard.hz_pool_caddr_q[index] == u_hazard.hz_wr_s_caddr) begin
       masked_clear_hits++;
     end
   endtask
@@ -425,8 +436,9 @@ module tb_hazard;
         end
       end
 
-      if (!fe_rd_valid[p] && (inject_rd_on[p] ||
-                              (traffic_on && $urandom_range(99) < offer_pct))) begin
+      if (!fe_rd_valid[p] && (inject_rd_on[p] || (traffic_on && $urandom_range(
+              99
+          ) < offer_pct))) begin
         int s;
         s = free_slot(0, p);
         if (s >= 0) begin
@@ -439,8 +451,9 @@ module tb_hazard;
           fe_rd_valid[p]     = 1'b1;
         end
       end
-      if (!fe_wr_valid[p] && (inject_wr_on[p] ||
-                              (traffic_on && $urandom_range(99) < offer_pct))) begin
+      if (!fe_wr_valid[p] && (inject_wr_on[p] || (traffic_on && $urandom_range(
+              99
+          ) < offer_pct))) begin
         int s;
         s = free_slot(1, p);
         if (s >= 0) begin
@@ -454,15 +467,15 @@ module tb_hazard;
         end
       end
 
-      fe_rd_bslot[7*p+:7]   = offer_rd[p].bslot;
-      fe_rd_bank[4*p+:4]    = offer_rd[p].caddr[25:22];
-      fe_rd_row[16*p+:16]   = offer_rd[p].caddr[21:6];
-      fe_rd_col[6*p+:6]     = offer_rd[p].caddr[5:0];
-      fe_wr_bslot[7*p+:7]   = offer_wr[p].bslot;
-      fe_wr_bank[4*p+:4]    = offer_wr[p].caddr[25:22];
-      fe_wr_row[16*p+:16]   = offer_wr[p].caddr[21:6];
-      fe_wr_col[6*p+:6]     = offer_wr[p].caddr[5:0];
-      fe_wr_masked[p]       = offer_wr[p].masked;
+      fe_rd_bslot[7*p+:7] = offer_rd[p].bslot;
+      fe_rd_bank[4*p+:4]  = offer_rd[p].caddr[25:22];
+      fe_rd_row[16*p+:16] = offer_rd[p].caddr[21:6];
+      fe_rd_col[6*p+:6]   = offer_rd[p].caddr[5:0];
+      fe_wr_bslot[7*p+:7] = offer_wr[p].bslot;
+      fe_wr_bank[4*p+:4]  = offer_wr[p].caddr[25:22];
+      fe_wr_row[16*p+:16] = offer_wr[p].caddr[21:6];
+      fe_wr_col[6*p+:6]   = offer_wr[p].caddr[5:0];
+      fe_wr_masked[p]     = offer_wr[p].masked;
     end
 
     if (force_admit) begin
@@ -512,17 +525,17 @@ module tb_hazard;
     audio_wait[0] = 0;
     audio_wait[1] = 0;
     pooled.delete();
-    fe_rd_valid   = '0;
-    fe_wr_valid   = '0;
-    fe_rd_bslot   = '0;
-    fe_rd_bank    = '0;
-    fe_rd_row     = '0;
-    fe_rd_col     = '0;
-    fe_wr_bslot   = '0;
-    fe_wr_bank    = '0;
-    fe_wr_row     = '0;
-    fe_wr_col     = '0;
-    fe_wr_masked  = '0;
+    fe_rd_valid  = '0;
+    fe_wr_valid  = '0;
+    fe_rd_bslot  = '0;
+    fe_rd_bank   = '0;
+    fe_rd_row    = '0;
+    fe_rd_col    = '0;
+    fe_wr_bslot  = '0;
+    fe_wr_bank   = '0;
+    fe_wr_row    = '0;
+    fe_wr_col    = '0;
+    fe_wr_masked = '0;
   endtask
 
   task automatic apply_reset(input int cycles);
@@ -535,7 +548,7 @@ module tb_hazard;
 
   task automatic drain();
     int limit;
-    traffic_on  = 0;
+    traffic_on = 0;
     force_admit = 1;
     limit = cycle + 5000;
     while (cycle < limit) begin
@@ -582,34 +595,41 @@ module tb_hazard;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    cycle         = 0;
-    accepted      = 0;
-    inserted      = 0;
+    cycle             = 0;
+    accepted          = 0;
+    inserted          = 0;
     masked_clear_hits = 0;
-    audio_wait_max = 0;
-    traffic_on    = 0;
-    force_admit   = 0;
-    urgent_active = 1'b0;
-    txq_acc_rd    = 1'b0;
-    txq_acc_urg   = 1'b0;
-    txq_acc_wr    = 1'b0;
-    offer_pct     = 40 + $urandom_range(50);
-    acc_pct       = 50 + $urandom_range(40);
-    addr_span     = 4 + $urandom_range(4);
+    audio_wait_max    = 0;
+    aged_grants       = 0;
+    urgent_grants     = 0;
+    untokened_grants  = 0;
+    traffic_on        = 0;
+    force_admit       = 0;
+    urgent_active     = 1'b0;
+    txq_acc_rd        = 1'b0;
+    txq_acc_urg       = 1'b0;
+    txq_acc_wr        = 1'b0;
+    offer_pct         = 40 + $urandom_range(50);
+    acc_pct           = 50 + $urandom_range(40);
+    addr_span         = 4 + $urandom_range(4);
 
     for (int p = 0; p < NP; p++) begin
-      rd_slots[p] = int'(MDC_PORT_RD_SLOTS[8*p+:8]);
-      wr_slots[p] = int'(MDC_PORT_WR_SLOTS[8*p+:8]);
-      rate[p]      = 8 + $urandom_range(120);
+      rd_slots[p]  = int'(MDC_PORT_RD_SLOTS[8*p+:8]);
+      wr_slots[p]  = int'(MDC_PORT_WR_SLOTS[8*p+:8]);
+      rate[p]      = 64 + $urandom_range(191);
       depth[p]     = 1 + $urandom_range(7);
-      age_limit[p] = 64 + $urandom_range(400);
+      age_limit[p] = 32 + $urandom_range(200);
     end
+
+    // a slow audio bucket, so that its heads are served by aging
+    rate[3]      = 1 + $urandom_range(15);
+    depth[3]     = 1;
     age_limit[3] = 16 + $urandom_range(48);
     for (int p = 0; p < NP; p++) begin
       cfg_qos[32*p+:32] = {16'(age_limit[p]), 8'(depth[p]), 8'(rate[p])};
     end
-    $display("seed %0d offer %0d%% admit %0d%% addresses %0d audio age limit %0d",
-             seed, offer_pct, acc_pct, addr_span, age_limit[3]);
+    $display("seed %0d offer %0d%% admit %0d%% addresses %0d audio age limit %0d", seed, offer_pct,
+             acc_pct, addr_span, age_limit[3]);
 
     // first phase, reset dropped in mid-traffic
     apply_reset(3);
@@ -626,8 +646,13 @@ module tb_hazard;
     directed_clear_race();
     drain();
 
-    $display("accepted %0d inserted %0d clear races %0d audio wait max %0d",
-             accepted, inserted, masked_clear_hits, audio_wait_max);
+    $display("accepted %0d inserted %0d clear races %0d audio wait max %0d", accepted, inserted,
+             masked_clear_hits, audio_wait_max);
+    $display("grants: aged %0d urgent %0d without tokens %0d", aged_grants, urgent_grants,
+             untokened_grants);
+    if (aged_grants == 0 || urgent_grants == 0 || untokened_grants == 0) begin
+      $fatal(1, "a grant tier was never exercised");
+    end
     $display("PASS tb_hazard seed %0d", seed);
     $finish;
   end

@@ -1,3 +1,4 @@
+--timescale 1ps/1ps
 +incdir+dv/tb
 dv/tb/mdc_dv_pkg.sv
 dv/tb/mdc_clkm_model.sv

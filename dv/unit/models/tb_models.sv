@@ -115,6 +115,7 @@ module tb_models;
   exp_read_t     reads          [$];
   bit            in_beat1;
   bit [127:0]    beat1_expect;
+  bit            beat1_check;
   bit [255:0]    tb_mem         [bit [MDC_CADDR_W-1:0]];
   bit [15:0]     tb_row         [MDC_NUM_BANKS];
   int            wr_fault;
@@ -142,7 +143,7 @@ module tb_models;
     mdc_timing_set s = active();
     if (in_beat1) begin
       if (!rd_valid) fail("beat 1 missing after beat 0");
-      else if (rd_data != beat1_expect) fail("beat 1 data differs");
+      else if (beat1_check && rd_data != beat1_expect) fail("beat 1 data differs");
       in_beat1 = 1'b0;
       return;
     end
@@ -166,30 +167,41 @@ module tb_models;
         if (rd_data[7:0] != r.data[7:0]) fail($sformatf("MRR returned %02h, expected %02h", rd_data[7:0], r.data[7:0]));
       end else if (rd_data != r.data[127:0]) fail($sformatf("beat 0 of the read of cycle %0d differs", r.cycle));
       in_beat1     = 1'b1;
-      beat1_expect = r.mrr ? rd_data : r.data[255:128];
+      beat1_expect = r.data[255:128];
+      beat1_check  = !r.mrr;
       checks++;
     end
   endfunction
 
-  task automatic tick();
-    @(posedge clk);
-    sample_read();
-    now_cycle++;
-    cmd_valid <= 1'b0;
-    if (wplan.exists(now_cycle)) begin
-      wr_valid <= wplan[now_cycle].valid;
-      wr_data  <= wplan[now_cycle].data;
-      wr_mask  <= wplan[now_cycle].mask;
-      wplan.delete(now_cycle);
-    end else begin
-      wr_valid <= 1'b0;
-      wr_data  <= '0;
-      wr_mask  <= '0;
+  // One process drives the command port and write data, and checks read data.
+  cmd_t   cmd_q    [$];
+  longint cmd_at   [$];
+  longint last_at;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      sample_read();
+      now_cycle++;
+      cmd_valid <= 1'b0;
+      if (wplan.exists(now_cycle)) begin
+        wr_valid <= wplan[now_cycle].valid;
+        wr_data  <= wplan[now_cycle].data;
+        wr_mask  <= wplan[now_cycle].mask;
+        wplan.delete(now_cycle);
+      end else begin
+        wr_valid <= 1'b0;
+        wr_data  <= '0;
+        wr_mask  <= '0;
+      end
+      if (cmd_q.size() > 0 && cmd_at[0] <= now_cycle) begin
+        void'(cmd_at.pop_front());
+        drive(cmd_q.pop_front());
+      end
     end
-  endtask
+  end
 
   task automatic idle(int n);
-    repeat (n) tick();
+    repeat (n) @(posedge clk);
   endtask
 
   function automatic cmd_t cmd(bit [4:0] op, int bank = 0, int gap = 0, bit ap = 1'b0, int mra = 0, int mrop = 0);
@@ -210,7 +222,7 @@ module tb_models;
   endfunction
 
   // Drive one command in the current cycle and plan its data
-  task automatic issue(cmd_t c);
+  function automatic void drive(cmd_t c);
     mdc_timing_set s = active();
     bit [MDC_CADDR_W-1:0] k = mdc_dev_model::key(c.bank, tb_row[c.bank], c.col);
     cmd_valid <= 1'b1;
@@ -244,8 +256,7 @@ module tb_models;
       r.fault = (u_phy.fault_next != u_phy.FAULT_NONE) ? 1 : 0;
       reads.push_back(r);
     end
-    tick();
-  endtask
+  endfunction
 
   // Mode-register values the test expects back, by FSP-WR of the device
   bit [7:0] mr_expect[3][256];
@@ -258,14 +269,30 @@ module tb_models;
   endfunction
 
   // Issue a sequence; the last command goes gap_delta cycles off its gap.
-  task automatic run_seq(cmd_t seq[$], int gap_delta);
+  function automatic void schedule(cmd_t seq[$], int gap_delta);
+    longint at = (last_at > now_cycle) ? last_at : now_cycle;
     foreach (seq[i]) begin
       int gap = seq[i].gap + ((i == seq.size() - 1) ? gap_delta : 0);
-      if (gap > 1) idle(gap - 1);
+      at += (gap < 1) ? 1 : gap;
       if (seq[i].op == MDC_OP_MRW && seq[i].mra == 16) mr16_expect = seq[i].mrop;
       else if (seq[i].op == MDC_OP_MRW) mr_expect[mr16_expect[1:0]][seq[i].mra] = seq[i].mrop;
-      issue(seq[i]);
+      cmd_q.push_back(seq[i]);
+      cmd_at.push_back(at);
     end
+    last_at = at;
+  endfunction
+
+  // The delay lets the driver take this cycle first, so a sequence always
+  // starts on the next cycle.
+  task automatic run_seq(cmd_t seq[$], int gap_delta);
+    #1;
+    schedule(seq, gap_delta);
+    while (cmd_q.size() > 0) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic issue(cmd_t c);
+    run_seq('{c}, 0);
   endtask
 
   // Back to a quiet, all-closed device with no constraint pending
@@ -280,6 +307,9 @@ module tb_models;
     u_phy.clear_counts();
     reads.delete();
     in_beat1 = 1'b0;
+    // Illegal cases can leave overlapping bursts behind, so expected data
+    // restarts from the device contents.
+    tb_mem.delete();
   endtask
 
   function automatic void use_set(mdc_timing_set s);
@@ -291,9 +321,49 @@ module tb_models;
   // Rule cases: the last command one cycle early must fire the rule, and on
   // its gap the whole sequence must be clean.
   // ==========================================================================
-  task automatic rule_case(string rule, cmd_t seq[$], mdc_timing_set s = null);
+  class rule_case_t;
+    string         rule;
+    cmd_t          seq     [$];
+    mdc_timing_set set;
+    bit            bank16;
+    bit            refpb_faw;
+    bit            state_only;
+  endclass
+
+  rule_case_t cases[$];
+  bit         case_bank16;
+  bit         case_faw;
+
+  function automatic void add_rule(string rule, cmd_t seq[$], mdc_timing_set s = null, bit state_only = 1'b0);
+    rule_case_t c = new();
+    c.rule       = rule;
+    c.seq        = seq;
+    c.set        = (s == null) ? base : s;
+    c.bank16     = case_bank16;
+    c.refpb_faw  = case_faw;
+    c.state_only = state_only;
+    cases.push_back(c);
+  endfunction
+
+  function automatic void add_state(string rule, cmd_t seq[$]);
+    add_rule(rule, seq, null, 1'b1);
+  endfunction
+
+  task automatic run_cases();
+    foreach (cases[i]) begin
+      u_phy.dev.bank16    = cases[i].bank16;
+      u_phy.dev.refpb_faw = cases[i].refpb_faw;
+      if (cases[i].state_only) state_case(cases[i].rule, cases[i].seq);
+      else rule_case(cases[i].rule, cases[i].seq, cases[i].set);
+    end
+    u_phy.dev.bank16    = 1'b0;
+    u_phy.dev.refpb_faw = 1'b0;
+    cases.delete();
+  endtask
+
+  task automatic rule_case(string rule, cmd_t seq[$], mdc_timing_set s);
     int fired;
-    use_set((s == null) ? base : s);
+    use_set(s);
     settle();
     run_seq(seq, -1);
     idle(40);
@@ -329,109 +399,110 @@ module tb_models;
     mdc_timing_set s = base;
     mdc_timing_set c;
 
-    rule_case("tRCD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.trcd)});
-    rule_case("tRCD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_WR, 0, s.trcd)});
-    rule_case("tRCD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MWR, 0, s.trcd)});
-    rule_case("tRAS", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, s.tras)});
-    rule_case("tRAS", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, s.tras)});
+    add_rule("tRCD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.trcd)});
+    add_rule("tRCD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_WR, 0, s.trcd)});
+    add_rule("tRCD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MWR, 0, s.trcd)});
+    add_rule("tRAS", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, s.tras)});
+    add_rule("tRAS", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, s.tras)});
 
     c = base.copy();
     c.trc = c.tras + c.trppb + 3;
-    rule_case("tRC", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, c.tras), cmd(MDC_OP_ACT, 0, c.trc - c.tras)}, c);
-    rule_case("tRRD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd)});
-    rule_case("tFAW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_ACT, 2, s.trrd),
+    add_rule("tRC", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, c.tras), cmd(MDC_OP_ACT, 0, c.trc - c.tras)}, c);
+    add_rule("tRRD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd)});
+    add_rule("tFAW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_ACT, 2, s.trrd),
                         cmd(MDC_OP_ACT, 3, s.trrd), cmd(MDC_OP_ACT, 4, s.tfaw - 3 * s.trrd)});
 
     c = base.copy();
     c.trc = c.tras;
-    rule_case("tRPpb", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, c.tras), cmd(MDC_OP_ACT, 0, c.trppb)}, c);
-    rule_case("tRPab", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, c.tras), cmd(MDC_OP_ACT, 0, c.trpab)}, c);
-    rule_case("tRPpb", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, s.tras), cmd(MDC_OP_REFPB, 0, s.trppb)});
-    rule_case("tRPpb", '{cmd(MDC_OP_ACT, 8), cmd(MDC_OP_PRE, 8, s.tras), cmd(MDC_OP_REFPB, 0, s.trppb)});
-    rule_case("tRPpb", '{cmd(MDC_OP_ACT, 5), cmd(MDC_OP_PRE, 5, s.tras), cmd(MDC_OP_REFAB, 0, s.trppb)});
-    rule_case("tRPpb", '{cmd(MDC_OP_ACT, 5), cmd(MDC_OP_PRE, 5, s.tras), cmd(MDC_OP_SRE, 0, s.trppb)});
-    rule_case("tRPab", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, s.tras), cmd(MDC_OP_REFAB, 0, s.trpab)});
-    rule_case("tRPab", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, s.tras), cmd(MDC_OP_REFPB, 3, s.trpab)});
-    rule_case("tRPab", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, s.tras), cmd(MDC_OP_SRE, 0, s.trpab)});
-    rule_case("tPPD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_PRE, 4, s.tras),
+    add_rule("tRPpb", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, c.tras), cmd(MDC_OP_ACT, 0, c.trppb)}, c);
+    add_rule("tRPab", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, c.tras), cmd(MDC_OP_ACT, 0, c.trpab)}, c);
+    add_rule("tRPpb", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, s.tras), cmd(MDC_OP_REFPB, 0, s.trppb)});
+    add_rule("tRPpb", '{cmd(MDC_OP_ACT, 8), cmd(MDC_OP_PRE, 8, s.tras), cmd(MDC_OP_REFPB, 0, s.trppb)});
+    add_rule("tRPpb", '{cmd(MDC_OP_ACT, 5), cmd(MDC_OP_PRE, 5, s.tras), cmd(MDC_OP_REFAB, 0, s.trppb)});
+    add_rule("tRPpb", '{cmd(MDC_OP_ACT, 5), cmd(MDC_OP_PRE, 5, s.tras), cmd(MDC_OP_SRE, 0, s.trppb)});
+    add_rule("tRPab", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, s.tras), cmd(MDC_OP_REFAB, 0, s.trpab)});
+    add_rule("tRPab", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, s.tras), cmd(MDC_OP_REFPB, 3, s.trpab)});
+    add_rule("tRPab", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, s.tras), cmd(MDC_OP_SRE, 0, s.trpab)});
+    add_rule("tPPD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_PRE, 4, s.tras),
                         cmd(MDC_OP_PRE, 0, s.tppd)});
-    rule_case("tPPD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, s.tras), cmd(MDC_OP_PREA, 0, s.tppd)});
+    add_rule("tPPD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, s.tras), cmd(MDC_OP_PREA, 0, s.tppd)});
 
-    rule_case("tCCD_L", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_RD, 0, s.trcd),
+    add_rule("tCCD_L", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_RD, 0, s.trcd),
                           cmd(MDC_OP_RD, 1, s.tccdl)});
-    rule_case("tCCD_L", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_WR, 0, s.trcd),
+    add_rule("tCCD_L", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_WR, 0, s.trcd),
                           cmd(MDC_OP_WR, 1, s.tccdl)});
-    rule_case("tCCD_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_WR, 0, s.trcd),
+    add_rule("tCCD_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_WR, 0, s.trcd),
                           cmd(MDC_OP_MWR, 4, s.tccds)});
     c = base.copy();
     c.rwin  = 0;
     c.tccds = 3;
-    rule_case("tCCD_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, c.trrd), cmd(MDC_OP_RD, 0, c.trcd),
+    add_rule("tCCD_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, c.trrd), cmd(MDC_OP_RD, 0, c.trcd),
                           cmd(MDC_OP_RD, 4, c.tccds)}, c);
-    rule_case("tCCDMW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_WR, 0, s.trcd), cmd(MDC_OP_MWR, 0, s.tccdmw)});
-    rule_case("tCCDMW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MWR, 0, s.trcd), cmd(MDC_OP_MWR, 0, s.tccdmw)});
-    rule_case("tRTW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.trcd), cmd(MDC_OP_WR, 0, s.trtw)});
-    rule_case("tRTW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_RD, 0, s.trcd),
+    add_rule("tCCDMW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_WR, 0, s.trcd), cmd(MDC_OP_MWR, 0, s.tccdmw)});
+    add_rule("tCCDMW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MWR, 0, s.trcd), cmd(MDC_OP_MWR, 0, s.tccdmw)});
+    add_rule("tRTW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.trcd), cmd(MDC_OP_WR, 0, s.trtw)});
+    add_rule("tRTW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_RD, 0, s.trcd),
                         cmd(MDC_OP_MWR, 4, s.trtw)});
-    rule_case("tWTR_L", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_WR, 0, s.trcd),
+    add_rule("tWTR_L", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_WR, 0, s.trcd),
                           cmd(MDC_OP_RD, 1, s.twtrl)});
-    rule_case("tWTR_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_MWR, 0, s.trcd),
+    add_rule("tWTR_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_MWR, 0, s.trcd),
                           cmd(MDC_OP_RD, 4, s.twtrs)});
-    rule_case("tRTP", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.tras), cmd(MDC_OP_PRE, 0, s.trtp)});
-    rule_case("tRTP", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.tras), cmd(MDC_OP_PREA, 0, s.trtp)});
-    rule_case("tWTP", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_WR, 0, s.trcd), cmd(MDC_OP_PRE, 0, s.twtp)});
-    rule_case("tWTP", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MWR, 0, s.trcd), cmd(MDC_OP_PREA, 0, s.twtp)});
+    add_rule("tRTP", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.tras), cmd(MDC_OP_PRE, 0, s.trtp)});
+    add_rule("tRTP", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.tras), cmd(MDC_OP_PREA, 0, s.trtp)});
+    add_rule("tWTP", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_WR, 0, s.trcd), cmd(MDC_OP_PRE, 0, s.twtp)});
+    add_rule("tWTP", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MWR, 0, s.trcd), cmd(MDC_OP_PREA, 0, s.twtp)});
 
     c = base.copy();
     c.trc = c.trcd;
-    rule_case("tRDA_ACT", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, c.trcd, 1), cmd(MDC_OP_ACT, 0, c.trdaact)}, c);
-    rule_case("tWRA_ACT", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_WR, 0, c.trcd, 1), cmd(MDC_OP_ACT, 0, c.twraact)}, c);
-    rule_case("tRDA_ACT", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.trcd, 1), cmd(MDC_OP_REFAB, 0, s.trdaact)});
-    rule_case("tRDA_ACT", '{cmd(MDC_OP_ACT, 8), cmd(MDC_OP_RD, 8, s.trcd, 1), cmd(MDC_OP_REFPB, 0, s.trdaact)});
-    rule_case("tRDA_ACT", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.trcd, 1), cmd(MDC_OP_PREA, 0, s.trdaact)});
-    rule_case("tWRA_ACT", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MWR, 0, s.trcd, 1), cmd(MDC_OP_SRE, 0, s.twraact)});
-    rule_case("tWRA_ACT", '{cmd(MDC_OP_ACT, 2), cmd(MDC_OP_WR, 2, s.trcd, 1), cmd(MDC_OP_REFPB, 2, s.twraact)});
+    add_rule("tRDA_ACT", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, c.trcd, 1), cmd(MDC_OP_ACT, 0, c.trdaact)}, c);
+    add_rule("tWRA_ACT", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_WR, 0, c.trcd, 1), cmd(MDC_OP_ACT, 0, c.twraact)}, c);
+    add_rule("tRDA_ACT", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.trcd, 1), cmd(MDC_OP_REFAB, 0, s.trdaact)});
+    add_rule("tRDA_ACT", '{cmd(MDC_OP_ACT, 8), cmd(MDC_OP_RD, 8, s.trcd, 1), cmd(MDC_OP_REFPB, 0, s.trdaact)});
+    add_rule("tRDA_ACT", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.trcd, 1), cmd(MDC_OP_PREA, 0, s.trdaact)});
+    add_rule("tWRA_ACT", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MWR, 0, s.trcd, 1), cmd(MDC_OP_SRE, 0, s.twraact)});
+    add_rule("tWRA_ACT", '{cmd(MDC_OP_ACT, 2), cmd(MDC_OP_WR, 2, s.trcd, 1), cmd(MDC_OP_REFPB, 2, s.twraact)});
 
     // CA occupancy, one class at a time
-    rule_case("CA occupancy", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MRR, 0, s.ca_act, 0, 5)});
+    add_rule("CA occupancy", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MRR, 0, s.ca_act, 0, 5)});
     c = base.copy();
     c.ca_col = 3;
-    rule_case("CA occupancy", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_WR, 0, c.trcd), cmd(MDC_OP_MRR, 0, 3, 0, 5)}, c);
+    add_rule("CA occupancy", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_WR, 0, c.trcd), cmd(MDC_OP_MRR, 0, 3, 0, 5)}, c);
     c = base.copy();
     c.ca_pre = 3;
-    rule_case("CA occupancy", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, c.tras), cmd(MDC_OP_MRR, 0, 3, 0, 5)}, c);
+    add_rule("CA occupancy", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, c.tras), cmd(MDC_OP_MRR, 0, 3, 0, 5)}, c);
     c = base.copy();
     c.ca_ref = 3;
-    rule_case("CA occupancy", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_MRR, 0, 3, 0, 5)}, c);
+    add_rule("CA occupancy", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_MRR, 0, 3, 0, 5)}, c);
     c = base.copy();
     c.ca_mr = 3;
     c.tmrw  = 2;
-    rule_case("CA occupancy", '{cmd(MDC_OP_MRW, 0, 0, 0, 1, 8'h11), cmd(MDC_OP_MRW, 0, 3, 0, 2, 8'h22)}, c);
+    add_rule("CA occupancy", '{cmd(MDC_OP_MRW, 0, 0, 0, 1, 8'h11), cmd(MDC_OP_MRW, 0, 3, 0, 2, 8'h22)}, c);
     c = base.copy();
     c.ca_oth = 3;
-    rule_case("CA occupancy", '{cmd(MDC_OP_ZQS), cmd(MDC_OP_MRR, 0, 3, 0, 5)}, c);
+    add_rule("CA occupancy", '{cmd(MDC_OP_ZQS), cmd(MDC_OP_MRR, 0, 3, 0, 5)}, c);
 
     // Mode registers, refresh, power states and calibration
-    rule_case("tMRW", '{cmd(MDC_OP_MRW, 0, 0, 0, 1, 8'h11), cmd(MDC_OP_MRR, 0, s.tmrw, 0, 1)});
-    rule_case("tMRD", '{cmd(MDC_OP_MRW, 0, 0, 0, 1, 8'h11), cmd(MDC_OP_ACT, 0, s.tmrd)});
-    rule_case("tMRD", '{cmd(MDC_OP_MRR, 0, 0, 0, 5), cmd(MDC_OP_REFAB, 0, s.tmrd)});
-    rule_case("tRFCab", '{cmd(MDC_OP_REFAB), cmd(MDC_OP_ACT, 0, s.trfcab)});
-    rule_case("tRFCab", '{cmd(MDC_OP_REFAB), cmd(MDC_OP_MRR, 0, s.trfcab, 0, 5)});
-    rule_case("tRFCpb", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 0, s.trfcpb)});
-    rule_case("tRFCpb", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 8, s.trfcpb)});
-    rule_case("tRFCpb", '{cmd(MDC_OP_REFPB, 9), cmd(MDC_OP_REFAB, 0, s.trfcpb)});
-    rule_case("tpbR2pbR", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_REFPB, 1, s.tpbr2pbr)});
-    rule_case("tpbR2act", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 1, s.tpbr2act)});
-    rule_case("tCKE", '{cmd(MDC_OP_PDE), cmd(MDC_OP_PDX, 0, s.tcke)});
-    rule_case("tXP", '{cmd(MDC_OP_PDE), cmd(MDC_OP_PDX, 0, s.tcke), cmd(MDC_OP_ACT, 0, s.txp)});
-    rule_case("tSR", '{cmd(MDC_OP_SRE), cmd(MDC_OP_SRX, 0, s.tsr)});
-    rule_case("tXSR", '{cmd(MDC_OP_SRE), cmd(MDC_OP_SRX, 0, s.tsr), cmd(MDC_OP_ACT, 0, s.txsr)});
-    rule_case("tZQCAL", '{cmd(MDC_OP_ZQS), cmd(MDC_OP_ZQL, 0, s.tzqcal)});
-    rule_case("tZQLAT", '{cmd(MDC_OP_ZQS), cmd(MDC_OP_ZQL, 0, s.tzqcal), cmd(MDC_OP_ACT, 0, s.tzqlat)});
+    add_rule("tMRW", '{cmd(MDC_OP_MRW, 0, 0, 0, 1, 8'h11), cmd(MDC_OP_MRR, 0, s.tmrw, 0, 1)});
+    add_rule("tMRD", '{cmd(MDC_OP_MRW, 0, 0, 0, 1, 8'h11), cmd(MDC_OP_ACT, 0, s.tmrd)});
+    add_rule("tMRD", '{cmd(MDC_OP_MRR, 0, 0, 0, 5), cmd(MDC_OP_REFAB, 0, s.tmrd)});
+    add_rule("tRFCab", '{cmd(MDC_OP_REFAB), cmd(MDC_OP_ACT, 0, s.trfcab)});
+    add_rule("tRFCab", '{cmd(MDC_OP_REFAB), cmd(MDC_OP_MRR, 0, s.trfcab, 0, 5)});
+    add_rule("tRFCpb", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 0, s.trfcpb)});
+    add_rule("tRFCpb", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 8, s.trfcpb)});
+    add_rule("tRFCpb", '{cmd(MDC_OP_REFPB, 9), cmd(MDC_OP_REFAB, 0, s.trfcpb)});
+    add_rule("tpbR2pbR", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_REFPB, 1, s.tpbr2pbr)});
+    add_rule("tpbR2act", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 1, s.tpbr2act)});
+    add_rule("tCKE", '{cmd(MDC_OP_PDE), cmd(MDC_OP_PDX, 0, s.tcke)});
+    add_rule("tXP", '{cmd(MDC_OP_PDE), cmd(MDC_OP_PDX, 0, s.tcke), cmd(MDC_OP_ACT, 0, s.txp)});
+    add_rule("tSR", '{cmd(MDC_OP_SRE), cmd(MDC_OP_SRX, 0, s.tsr)});
+    add_rule("tXSR", '{cmd(MDC_OP_SRE), cmd(MDC_OP_SRX, 0, s.tsr), cmd(MDC_OP_ACT, 0, s.txsr)});
+    add_rule("tZQCAL", '{cmd(MDC_OP_ZQS), cmd(MDC_OP_ZQL, 0, s.tzqcal)});
+    add_rule("tZQLAT", '{cmd(MDC_OP_ZQS), cmd(MDC_OP_ZQL, 0, s.tzqcal), cmd(MDC_OP_ACT, 0, s.tzqlat)});
     c = base.copy();
     c.tmrw = 2;
-    rule_case("read spacing", '{cmd(MDC_OP_MRR, 0, 0, 0, 5), cmd(MDC_OP_MRR, 0, c.rwin + 1, 0, 6)}, c);
-    rule_case("read spacing", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, c.trcd), cmd(MDC_OP_MRR, 0, c.rwin + 1, 0, 5)}, c);
+    add_rule("read spacing", '{cmd(MDC_OP_MRR, 0, 0, 0, 5), cmd(MDC_OP_MRR, 0, c.rwin + 1, 0, 6)}, c);
+    add_rule("read spacing", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, c.trcd), cmd(MDC_OP_MRR, 0, c.rwin + 1, 0, 5)}, c);
+    run_cases();
   endtask
 
   // ==========================================================================
@@ -442,27 +513,29 @@ module tb_models;
     int            earlier;
 
     // 16-bank organization has no bank groups.
-    u_phy.dev.bank16 = 1'b1;
-    rule_case("tCCD_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, base.trrd), cmd(MDC_OP_WR, 0, base.trcd),
+    case_bank16 = 1'b1;
+    add_rule("tCCD_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, base.trrd), cmd(MDC_OP_WR, 0, base.trcd),
                           cmd(MDC_OP_WR, 1, base.tccds)});
-    rule_case("tWTR_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, base.trrd), cmd(MDC_OP_WR, 0, base.trcd),
+    add_rule("tWTR_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, base.trrd), cmd(MDC_OP_WR, 0, base.trcd),
                           cmd(MDC_OP_RD, 1, base.twtrs)});
-    u_phy.dev.bank16 = 1'b0;
+    case_bank16 = 1'b0;
 
     // With REFPB_FAW a REFPB is an ACT for tRRD and tFAW.
     c.tpbr2act = 2;
     c.tpbr2pbr = 2;
     c.trrd     = 4;
     c.tfaw     = 18;
-    u_phy.dev.refpb_faw = 1'b1;
-    rule_case("tRRD", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 1, c.trrd)}, c);
-    rule_case("tRRD", '{cmd(MDC_OP_ACT, 1), cmd(MDC_OP_REFPB, 0, c.trrd)}, c);
-    rule_case("tRRD", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_REFPB, 1, c.trrd)}, c);
-    rule_case("tFAW", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 1, c.trrd), cmd(MDC_OP_ACT, 2, c.trrd),
+    case_faw = 1'b1;
+    add_rule("tRRD", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 1, c.trrd)}, c);
+    add_rule("tRRD", '{cmd(MDC_OP_ACT, 1), cmd(MDC_OP_REFPB, 0, c.trrd)}, c);
+    add_rule("tRRD", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_REFPB, 1, c.trrd)}, c);
+    add_rule("tFAW", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 1, c.trrd), cmd(MDC_OP_ACT, 2, c.trrd),
                         cmd(MDC_OP_ACT, 3, c.trrd), cmd(MDC_OP_ACT, 4, c.tfaw - 3 * c.trrd)}, c);
 
+    case_faw = 1'b0;
+    run_cases();
+
     // The same stream is legal without the option.
-    u_phy.dev.refpb_faw = 1'b0;
     use_set(c);
     settle();
     earlier = u_phy.dev.violations;
@@ -478,22 +551,23 @@ module tb_models;
   // Bank-state and power-state rules
   // ==========================================================================
   task automatic test_state_rules();
-    state_case("ACT to open bank", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 0, base.trc)});
-    state_case("column to closed bank", '{cmd(MDC_OP_RD, 3)});
-    state_case("column to closed bank", '{cmd(MDC_OP_ACT, 3), cmd(MDC_OP_WR, 3, base.trcd, 1),
+    add_state("ACT to open bank", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 0, base.trc)});
+    add_state("column to closed bank", '{cmd(MDC_OP_RD, 3)});
+    add_state("column to closed bank", '{cmd(MDC_OP_ACT, 3), cmd(MDC_OP_WR, 3, base.trcd, 1),
                                           cmd(MDC_OP_WR, 3, base.twraact)});
-    state_case("PRE to closed bank", '{cmd(MDC_OP_PRE, 3)});
-    state_case("REFAB with banks open", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_REFAB, 0, base.tras)});
-    state_case("REFPB with bank open", '{cmd(MDC_OP_ACT, 8), cmd(MDC_OP_REFPB, 0, 50)});
-    state_case("PDE with banks open", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PDE, 0, 50)});
-    state_case("SRE with banks open", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_SRE, 0, 50)});
-    state_case("MRW with banks open", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MRW, 0, 50, 0, 2, 8'h05)});
-    state_case("command in power-down", '{cmd(MDC_OP_PDE), cmd(MDC_OP_MRR, 0, 50, 0, 5)});
-    state_case("command in self-refresh", '{cmd(MDC_OP_SRE), cmd(MDC_OP_ACT, 0, 50)});
-    state_case("PDX outside power-down", '{cmd(MDC_OP_PDX)});
-    state_case("SRX outside self-refresh", '{cmd(MDC_OP_SRX)});
-    state_case("opcode", '{cmd(MDC_OP_NOP)});
-    state_case("opcode", '{cmd(5'd20)});
+    add_state("PRE to closed bank", '{cmd(MDC_OP_PRE, 3)});
+    add_state("REFAB with banks open", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_REFAB, 0, base.tras)});
+    add_state("REFPB with bank open", '{cmd(MDC_OP_ACT, 8), cmd(MDC_OP_REFPB, 0, 50)});
+    add_state("PDE with banks open", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PDE, 0, 50)});
+    add_state("SRE with banks open", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_SRE, 0, 50)});
+    add_state("MRW with banks open", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MRW, 0, 50, 0, 2, 8'h05)});
+    add_state("command in power-down", '{cmd(MDC_OP_PDE), cmd(MDC_OP_MRR, 0, 50, 0, 5)});
+    add_state("command in self-refresh", '{cmd(MDC_OP_SRE), cmd(MDC_OP_ACT, 0, 50)});
+    add_state("PDX outside power-down", '{cmd(MDC_OP_PDX)});
+    add_state("SRX outside self-refresh", '{cmd(MDC_OP_SRX)});
+    add_state("opcode", '{cmd(MDC_OP_NOP)});
+    add_state("opcode", '{cmd(5'd20)});
+    run_cases();
   endtask
 
   // ==========================================================================
@@ -699,7 +773,7 @@ module tb_models;
   task automatic wait_for(ref logic sig, input logic value, input int limit, input string what);
     int n = 0;
     while (sig !== value) begin
-      tick();
+      @(posedge clk);
       if (++n > limit) fail($sformatf("timeout waiting for %s", what));
     end
   endtask
@@ -708,19 +782,19 @@ module tb_models;
   task automatic switch_to(int sp);
     freq_fsp <= 2'(sp);
     freq_req <= 1'b1;
-    tick();
+    @(posedge clk);
     wait_for(freq_ack, 1'b1, 100, "phy_freq_ack");
     freq_req <= 1'b0;
-    tick();
+    @(posedge clk);
     wait_for(freq_ack, 1'b0, 100, "phy_freq_ack low");
     clkm_fsp <= 2'(sp);
     clkm_req <= 1'b1;
-    tick();
+    @(posedge clk);
     wait_for(clkm_ack, 1'b1, 100, "clkm_ack");
     clkm_req <= 1'b0;
-    tick();
+    @(posedge clk);
     wait_for(clkm_ack, 1'b0, 100, "clkm_ack low");
-    tick();
+    @(posedge clk);
   endtask
 
   task automatic test_handshakes();
@@ -738,7 +812,7 @@ module tb_models;
     u_phy.request_update(12);
     wait_for(upd_req, 1'b1, 20, "phy_upd_req");
     upd_ack <= 1'b1;
-    tick();
+    @(posedge clk);
     issue(cmd(MDC_OP_MRR, 0, 0, 0, 5));
     wait_for(upd_req, 1'b0, 40, "phy_upd_req low");
     upd_ack <= 1'b0;
@@ -751,7 +825,7 @@ module tb_models;
     wait_for(upd_req, 1'b1, 20, "phy_upd_req");
     run_seq('{cmd(MDC_OP_MRR, 0, 0, 0, 5)}, 0);
     upd_ack <= 1'b1;
-    tick();
+    @(posedge clk);
     wait_for(upd_req, 1'b0, 40, "phy_upd_req low");
     upd_ack <= 1'b0;
     idle(30);
@@ -762,12 +836,12 @@ module tb_models;
     u_phy.request_training(15);
     wait_for(train_req, 1'b1, 20, "phy_train_req");
     train_start <= 1'b1;
-    tick();
+    @(posedge clk);
     wait_for(train_req, 1'b0, 5, "phy_train_req low");
     issue(cmd(MDC_OP_MRR, 0, 0, 0, 5));
     wait_for(train_done, 1'b1, 40, "phy_train_done");
     train_start <= 1'b0;
-    tick();
+    @(posedge clk);
     wait_for(train_done, 1'b0, 5, "phy_train_done low");
     idle(30);
     if (u_phy.count("command in retraining") != 1 || u_phy.errors != 1) fail("retraining handshake checks");
@@ -775,28 +849,28 @@ module tb_models;
     run_seq('{cmd(MDC_OP_ACT, 2)}, 0);
     idle(100);
     train_start <= 1'b1;
-    tick();
+    @(posedge clk);
     wait_for(train_done, 1'b1, 40, "phy_train_done");
     train_start <= 1'b0;
-    tick();
+    @(posedge clk);
     if (u_phy.count("banks open at retraining") != 1) fail("retraining with a bank open not detected");
     settle();
     run_seq('{cmd(MDC_OP_REFAB)}, 0);
     train_start <= 1'b1;
-    tick();
+    @(posedge clk);
     wait_for(train_done, 1'b1, 40, "phy_train_done");
     train_start <= 1'b0;
-    tick();
+    @(posedge clk);
     if (u_phy.count("constraints pending at retraining") != 1) fail("retraining inside tRFCab not detected");
     settle();
     train_start <= 1'b1;
-    tick();
+    @(posedge clk);
     wait_for(train_done, 1'b1, 40, "phy_train_done");
     train_start <= 1'b0;
-    tick();
+    @(posedge clk);
     idle(5);
     train_start <= 1'b1;
-    tick();
+    @(posedge clk);
     train_start <= 1'b0;
     idle(5);
     if (u_phy.count("retraining") == 0) fail("start dropped before done not detected");
@@ -807,22 +881,22 @@ module tb_models;
     settle();
     freq_fsp <= 2'd0;
     freq_req <= 1'b1;
-    tick();
+    @(posedge clk);
     issue(cmd(MDC_OP_MRR, 0, 0, 0, 5));
     wait_for(freq_ack, 1'b1, 100, "phy_freq_ack");
     freq_req <= 1'b0;
-    tick();
+    @(posedge clk);
     wait_for(freq_ack, 1'b0, 100, "phy_freq_ack low");
     idle(30);
     if (u_phy.count("command in frequency change") != 1) fail("command in frequency change not detected");
     settle();
     clkm_fsp <= 2'd0;
     clkm_req <= 1'b1;
-    tick();
+    @(posedge clk);
     issue(cmd(MDC_OP_MRR, 0, 0, 0, 5));
     wait_for(clkm_ack, 1'b1, 100, "clkm_ack");
     clkm_req <= 1'b0;
-    tick();
+    @(posedge clk);
     wait_for(clkm_ack, 1'b0, 100, "clkm_ack low");
     idle(30);
     if (u_phy.count("command in clock change") != 1) fail("command in clock change not detected");
@@ -840,7 +914,7 @@ module tb_models;
       fast = longint'(u_clkm.period_ps[0]);
       if (u_phy.period != fast) fail("period not restored after the switch to set point 0");
       // A command driven now is sampled one clock later.
-      while ($time + (early ? 2 * fast : fast) < need) tick();
+      while ($time + (early ? 2 * fast : fast) < need) @(posedge clk);
       issue(cmd(MDC_OP_ZQL));
       idle(40);
       if (early && u_phy.dev.count("tZQCAL") != 1) fail("tZQCAL carried across the switch did not fire");
@@ -901,6 +975,7 @@ module tb_models;
   // ==========================================================================
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    u_phy.dev.verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     base       = mdc_timing_set::lpddr5_like(1667, 0);
     base.tfaw  = 16;

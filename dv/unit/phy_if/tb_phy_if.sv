@@ -62,61 +62,61 @@ module tb_phy_if;
   // DUT
   // ==========================================================================
   logic         pick_valid;
-  logic [4:0]   pick_op;
-  logic [3:0]   pick_bank;
-  logic [15:0]  pick_row;
-  logic [5:0]   pick_col;
+  logic [  4:0] pick_op;
+  logic [  3:0] pick_bank;
+  logic [ 15:0] pick_row;
+  logic [  5:0] pick_col;
   logic         pick_ap;
-  logic [7:0]   pick_mra;
-  logic [7:0]   pick_mrop;
-  logic [5:0]   pick_qidx;
-  logic [1:0]   pick_port;
-  logic [6:0]   pick_bslot;
+  logic [  7:0] pick_mra;
+  logic [  7:0] pick_mrop;
+  logic [  5:0] pick_qidx;
+  logic [  1:0] pick_port;
+  logic [  6:0] pick_bslot;
   logic         pick_maint;
-  logic [1:0]   pick_mreq;
+  logic [  1:0] pick_mreq;
 
   logic         slot_valid;
-  logic [4:0]   slot_op;
-  logic [3:0]   slot_bank;
-  logic [15:0]  slot_row;
-  logic [5:0]   slot_col;
+  logic [  4:0] slot_op;
+  logic [  3:0] slot_bank;
+  logic [ 15:0] slot_row;
+  logic [  5:0] slot_col;
   logic         slot_ap;
-  logic [7:0]   slot_mra;
-  logic [7:0]   slot_mrop;
-  logic [5:0]   slot_qidx;
-  logic [1:0]   slot_port;
-  logic [6:0]   slot_bslot;
+  logic [  7:0] slot_mra;
+  logic [  7:0] slot_mrop;
+  logic [  5:0] slot_qidx;
+  logic [  1:0] slot_port;
+  logic [  6:0] slot_bslot;
   logic         slot_maint;
-  logic [1:0]   slot_mreq;
+  logic [  1:0] slot_mreq;
 
   logic         phy_cmd_valid;
-  logic [4:0]   phy_cmd_op;
-  logic [3:0]   phy_cmd_bank;
-  logic [15:0]  phy_cmd_row;
-  logic [5:0]   phy_cmd_col;
+  logic [  4:0] phy_cmd_op;
+  logic [  3:0] phy_cmd_bank;
+  logic [ 15:0] phy_cmd_row;
+  logic [  5:0] phy_cmd_col;
   logic         phy_cmd_ap;
-  logic [7:0]   phy_cmd_mra;
-  logic [7:0]   phy_cmd_mrop;
+  logic [  7:0] phy_cmd_mra;
+  logic [  7:0] phy_cmd_mrop;
 
   logic         wb_rd_valid;
-  logic [1:0]   wb_rd_port;
-  logic [6:0]   wb_rd_bslot;
+  logic [  1:0] wb_rd_port;
+  logic [  6:0] wb_rd_bslot;
   logic [255:0] wb_rd_data;
-  logic [31:0]  wb_rd_strb;
+  logic [ 31:0] wb_rd_strb;
   logic         phy_wr_valid;
   logic [127:0] phy_wr_data;
-  logic [15:0]  phy_wr_mask;
+  logic [ 15:0] phy_wr_mask;
 
   logic         phy_rd_valid;
   logic [127:0] phy_rd_data;
   logic         rb_wr_valid;
-  logic [1:0]   rb_wr_port;
-  logic [6:0]   rb_wr_bslot;
+  logic [  1:0] rb_wr_port;
+  logic [  6:0] rb_wr_bslot;
   logic [255:0] rb_wr_data;
   logic         rb_wr_err;
   logic         mrr_valid;
-  logic [1:0]   mrr_mreq;
-  logic [7:0]   mrr_data;
+  logic [  1:0] mrr_mreq;
+  logic [  7:0] mrr_data;
   logic         mrr_err;
 
   logic         pif_rd_block;
@@ -130,69 +130,69 @@ module tb_phy_if;
       .LAUNCH_DEPTH (LAUNCH_DEPTH),
       .CAPTURE_DEPTH(CAPTURE_DEPTH)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (init_done),
-      .tset_active  (tset_active),
-      .cfg_phy      (cfg_phy),
-      .pick_valid   (pick_valid),
-      .pick_op      (pick_op),
-      .pick_bank    (pick_bank),
-      .pick_row     (pick_row),
-      .pick_col     (pick_col),
-      .pick_ap      (pick_ap),
-      .pick_mra     (pick_mra),
-      .pick_mrop    (pick_mrop),
-      .pick_qidx    (pick_qidx),
-      .pick_port    (pick_port),
-      .pick_bslot   (pick_bslot),
-      .pick_maint   (pick_maint),
-      .pick_mreq    (pick_mreq),
-      .slot_valid   (slot_valid),
-      .slot_op      (slot_op),
-      .slot_bank    (slot_bank),
-      .slot_row     (slot_row),
-      .slot_col     (slot_col),
-      .slot_ap      (slot_ap),
-      .slot_mra     (slot_mra),
-      .slot_mrop    (slot_mrop),
-      .slot_qidx    (slot_qidx),
-      .slot_port    (slot_port),
-      .slot_bslot   (slot_bslot),
-      .slot_maint   (slot_maint),
-      .slot_mreq    (slot_mreq),
-      .phy_cmd_valid(phy_cmd_valid),
-      .phy_cmd_op   (phy_cmd_op),
-      .phy_cmd_bank (phy_cmd_bank),
-      .phy_cmd_row  (phy_cmd_row),
-      .phy_cmd_col  (phy_cmd_col),
-      .phy_cmd_ap   (phy_cmd_ap),
-      .phy_cmd_mra  (phy_cmd_mra),
-      .phy_cmd_mrop (phy_cmd_mrop),
-      .wb_rd_valid  (wb_rd_valid),
-      .wb_rd_port   (wb_rd_port),
-      .wb_rd_bslot  (wb_rd_bslot),
-      .wb_rd_data   (wb_rd_data),
-      .wb_rd_strb   (wb_rd_strb),
-      .phy_wr_valid (phy_wr_valid),
-      .phy_wr_data  (phy_wr_data),
-      .phy_wr_mask  (phy_wr_mask),
-      .phy_rd_valid (phy_rd_valid),
-      .phy_rd_data  (phy_rd_data),
-      .rb_wr_valid  (rb_wr_valid),
-      .rb_wr_port   (rb_wr_port),
-      .rb_wr_bslot  (rb_wr_bslot),
-      .rb_wr_data   (rb_wr_data),
-      .rb_wr_err    (rb_wr_err),
-      .mrr_valid    (mrr_valid),
-      .mrr_mreq     (mrr_mreq),
-      .mrr_data     (mrr_data),
-      .mrr_err      (mrr_err),
-      .pif_rd_block (pif_rd_block),
-      .pif_idle     (pif_idle),
-      .ev_oos       (ev_oos),
-      .st_oos       (st_oos),
-      .oos_train_req(oos_train_req),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .tset_active   (tset_active),
+      .cfg_phy       (cfg_phy),
+      .pick_valid    (pick_valid),
+      .pick_op       (pick_op),
+      .pick_bank     (pick_bank),
+      .pick_row      (pick_row),
+      .pick_col      (pick_col),
+      .pick_ap       (pick_ap),
+      .pick_mra      (pick_mra),
+      .pick_mrop     (pick_mrop),
+      .pick_qidx     (pick_qidx),
+      .pick_port     (pick_port),
+      .pick_bslot    (pick_bslot),
+      .pick_maint    (pick_maint),
+      .pick_mreq     (pick_mreq),
+      .slot_valid    (slot_valid),
+      .slot_op       (slot_op),
+      .slot_bank     (slot_bank),
+      .slot_row      (slot_row),
+      .slot_col      (slot_col),
+      .slot_ap       (slot_ap),
+      .slot_mra      (slot_mra),
+      .slot_mrop     (slot_mrop),
+      .slot_qidx     (slot_qidx),
+      .slot_port     (slot_port),
+      .slot_bslot    (slot_bslot),
+      .slot_maint    (slot_maint),
+      .slot_mreq     (slot_mreq),
+      .phy_cmd_valid (phy_cmd_valid),
+      .phy_cmd_op    (phy_cmd_op),
+      .phy_cmd_bank  (phy_cmd_bank),
+      .phy_cmd_row   (phy_cmd_row),
+      .phy_cmd_col   (phy_cmd_col),
+      .phy_cmd_ap    (phy_cmd_ap),
+      .phy_cmd_mra   (phy_cmd_mra),
+      .phy_cmd_mrop  (phy_cmd_mrop),
+      .wb_rd_valid   (wb_rd_valid),
+      .wb_rd_port    (wb_rd_port),
+      .wb_rd_bslot   (wb_rd_bslot),
+      .wb_rd_data    (wb_rd_data),
+      .wb_rd_strb    (wb_rd_strb),
+      .phy_wr_valid  (phy_wr_valid),
+      .phy_wr_data   (phy_wr_data),
+      .phy_wr_mask   (phy_wr_mask),
+      .phy_rd_valid  (phy_rd_valid),
+      .phy_rd_data   (phy_rd_data),
+      .rb_wr_valid   (rb_wr_valid),
+      .rb_wr_port    (rb_wr_port),
+      .rb_wr_bslot   (rb_wr_bslot),
+      .rb_wr_data    (rb_wr_data),
+      .rb_wr_err     (rb_wr_err),
+      .mrr_valid     (mrr_valid),
+      .mrr_mreq      (mrr_mreq),
+      .mrr_data      (mrr_data),
+      .mrr_err       (mrr_err),
+      .pif_rd_block  (pif_rd_block),
+      .pif_idle      (pif_idle),
+      .ev_oos        (ev_oos),
+      .st_oos        (st_oos),
+      .oos_train_req (oos_train_req),
       .oos_train_done(oos_train_done)
   );
 
@@ -205,10 +205,46 @@ module tb_phy_if;
   int ram_errors[4];
   logic ram_start;
 
-  ram_check #(.DEPTH(48),  .WIDTH(256), .ADDR_W(6)) u_ram_rb_cpu (.clk(clk), .start(ram_start), .done(ram_done[0]), .errors(ram_errors[0]));
-  ram_check #(.DEPTH(128), .WIDTH(256), .ADDR_W(7)) u_ram_rb_npu (.clk(clk), .start(ram_start), .done(ram_done[1]), .errors(ram_errors[1]));
-  ram_check #(.DEPTH(16),  .WIDTH(288), .ADDR_W(4)) u_ram_wb_cpu (.clk(clk), .start(ram_start), .done(ram_done[2]), .errors(ram_errors[2]));
-  ram_check #(.DEPTH(32),  .WIDTH(288), .ADDR_W(5)) u_ram_wb_npu (.clk(clk), .start(ram_start), .done(ram_done[3]), .errors(ram_errors[3]));
+  ram_check #(
+      .DEPTH (48),
+      .WIDTH (256),
+      .ADDR_W(6)
+  ) u_ram_rb_cpu (
+      .clk(clk),
+      .start(ram_start),
+      .done(ram_done[0]),
+      .errors(ram_errors[0])
+  );
+  ram_check #(
+      .DEPTH (128),
+      .WIDTH (256),
+      .ADDR_W(7)
+  ) u_ram_rb_npu (
+      .clk(clk),
+      .start(ram_start),
+      .done(ram_done[1]),
+      .errors(ram_errors[1])
+  );
+  ram_check #(
+      .DEPTH (16),
+      .WIDTH (288),
+      .ADDR_W(4)
+  ) u_ram_wb_cpu (
+      .clk(clk),
+      .start(ram_start),
+      .done(ram_done[2]),
+      .errors(ram_errors[2])
+  );
+  ram_check #(
+      .DEPTH (32),
+      .WIDTH (288),
+      .ADDR_W(5)
+  ) u_ram_wb_npu (
+      .clk(clk),
+      .start(ram_start),
+      .done(ram_done[3]),
+      .errors(ram_errors[3])
+  );
 
   // ==========================================================================
   // Test state
@@ -227,18 +263,18 @@ module tb_phy_if;
   } read_t;
 
   typedef struct {
-    bit   valid;
-    bit   maint;
+    bit valid;
+    bit maint;
     logic [4:0] op;
     logic [3:0] bank;
     logic [15:0] row;
     logic [5:0] col;
-    bit   ap;
+    bit ap;
     logic [7:0] mra;
     logic [7:0] mrop;
-    int   port;
-    int   bslot;
-    int   mreq;
+    int port;
+    int bslot;
+    int mreq;
   } pick_t;
 
   typedef struct {
@@ -353,7 +389,7 @@ module tb_phy_if;
     if (traffic_on) begin
       if (roll < read_weight) begin
         if (col_ok && !pif_rd_block) begin
-          p.port = $urandom_range(0, 3);
+          p.port  = $urandom_range(0, 3);
           p.bslot = free_rd_slot(p.port);
           if (p.bslot >= 0) begin
             p.valid = 1;
@@ -363,7 +399,7 @@ module tb_phy_if;
         end
       end else if (roll < read_weight + 25) begin
         if (col_ok) begin
-          p.port = $urandom_range(0, 3);
+          p.port  = $urandom_range(0, 3);
           p.bslot = free_wr_slot(p.port);
           if (p.bslot >= 0) begin
             p.valid = 1;
@@ -415,11 +451,11 @@ module tb_phy_if;
   task automatic drive_phy();
     if (phy_beats.exists(cyc)) begin
       phy_rd_valid = 1'b1;
-      phy_rd_data = phy_beats[cyc];
+      phy_rd_data  = phy_beats[cyc];
       phy_beats.delete(cyc);
     end else begin
       phy_rd_valid = garbage_on && ($urandom_range(0, 9) == 0);
-      phy_rd_data = rand128();
+      phy_rd_data  = rand128();
     end
 
     // Calibration manager answers a retraining request after a while
@@ -464,7 +500,9 @@ module tb_phy_if;
     fault = FAULT_NONE;
 
     if (traffic_on && !fault_pending && !st_oos && (cyc >= quiet_until) && (fault_rate > 0)
-        && ($urandom_range(0, 999) < fault_rate)) begin
+        && ($urandom_range(
+            0, 999
+        ) < fault_rate)) begin
       fault = pick_fault();
       if (fault == FAULT_EARLY && (open - 1 < phy_next_free || open - 1 <= t)) fault = FAULT_LATE1;
     end
@@ -531,7 +569,8 @@ module tb_phy_if;
       pick_log.delete(cyc - 1);
       accepted = p.valid && (init_done || p.maint);
     end
-    if (phy_cmd_valid !== accepted) fail($sformatf("phy_cmd_valid %b, expected %b", phy_cmd_valid, accepted));
+    if (phy_cmd_valid !== accepted)
+      fail($sformatf("phy_cmd_valid %b, expected %b", phy_cmd_valid, accepted));
     if (slot_valid !== phy_cmd_valid) fail("slot_valid differs from phy_cmd_valid");
     if (accepted) begin
       if (phy_cmd_op !== p.op || phy_cmd_bank !== p.bank || phy_cmd_row !== p.row
@@ -551,12 +590,12 @@ module tb_phy_if;
     // Commands seen by the PHY
     if (accepted && (p.op == MDC_OP_WR || p.op == MDC_OP_MWR)) begin
       logic [255:0] d;
-      logic [31:0] s;
+      logic [ 31:0] s;
       d = wr_data_mem[p.port][p.bslot];
       s = wr_strb_mem[p.port][p.bslot];
       if (wr_expect.exists(cyc + cfg_wdly) || wr_expect.exists(cyc + cfg_wdly + 1))
         fail("write data beats of two writes overlap in the test");
-      wr_expect[cyc+cfg_wdly] = {~s[15:0], d[127:0]};
+      wr_expect[cyc+cfg_wdly]   = {~s[15:0], d[127:0]};
       wr_expect[cyc+cfg_wdly+1] = {~s[31:16], d[255:128]};
       write_queue.push_back('{p.port, p.bslot, cyc});
       n_writes++;
@@ -634,18 +673,26 @@ module tb_phy_if;
     if (oos_train_req && !pif_rd_block) fail("reads not blocked before retraining");
     if (oos_train_req && !train_req_prev) begin
       n_train++;
-      if (!(st_oos_prev && !st_oos && cfg_retrain)) fail("retraining requested outside recovery end");
+      if (!(st_oos_prev && !st_oos && cfg_retrain))
+        fail("retraining requested outside recovery end");
     end
     if (st_oos_prev && !st_oos) begin
       int expect_end;
       expect_end = ((last_close > last_data) ? last_close : last_data) + cfg_max_lat + 1;
       if (cyc != expect_end)
-        fail($sformatf("recovery ended at %0d, expected %0d (close %0d data %0d lat %0d)", cyc,
-                       expect_end, last_close, last_data, cfg_max_lat));
+        fail($sformatf(
+             "recovery ended at %0d, expected %0d (close %0d data %0d lat %0d)",
+             cyc,
+             expect_end,
+             last_close,
+             last_data,
+             cfg_max_lat
+             ));
       if (cfg_retrain && !oos_train_req) fail("no retraining request at recovery end");
       quiet_until = cyc + 20;
     end
-    if (train_req_prev && !oos_train_req && !train_done_prev) fail("retraining request dropped early");
+    if (train_req_prev && !oos_train_req && !train_done_prev)
+      fail("retraining request dropped early");
     if (train_req_prev && train_done_prev && oos_train_req && !(st_oos_prev && !st_oos))
       fail("retraining request held after done");
     st_oos_prev = st_oos;
@@ -666,8 +713,13 @@ module tb_phy_if;
         return;
       end
       if (rb_wr_port !== 2'(r.port) || rb_wr_bslot !== 7'(r.bslot))
-        fail($sformatf("read routed to port %0d slot %0d, expected %0d/%0d", rb_wr_port,
-                       rb_wr_bslot, r.port, r.bslot));
+        fail($sformatf(
+             "read routed to port %0d slot %0d, expected %0d/%0d",
+             rb_wr_port,
+             rb_wr_bslot,
+             r.port,
+             r.bslot
+             ));
       rd_busy[r.port][r.bslot] = 0;
       if (rb_wr_err) begin
         n_reads_err++;
@@ -677,7 +729,8 @@ module tb_phy_if;
         n_reads_ok++;
         if (r.fault) fail("faulty read answered OKAY");
         if (r.oos_seen) fail("read outstanding at detection answered OKAY");
-        if (rb_wr_data !== {r.beat1, r.beat0}) fail("read answered OKAY with data of another burst");
+        if (rb_wr_data !== {r.beat1, r.beat0})
+          fail("read answered OKAY with data of another burst");
       end
     end else begin
       if (!r.maint) begin
@@ -739,7 +792,9 @@ module tb_phy_if;
       drive_pick();
       drive_phy();
       if (traffic_on && !fault_pending && !st_oos && cyc >= quiet_until && fault_rate > 0
-          && read_queue.size() == 0 && phy_beats.size() == 0 && $urandom_range(0, 999) < 3)
+          && read_queue.size() == 0 && phy_beats.size() == 0 && $urandom_range(
+              0, 999
+          ) < 3)
         phy_stray_burst();
     end
   endtask
@@ -751,11 +806,12 @@ module tb_phy_if;
     do begin
       run_cycles(1);
       guard++;
-      if (guard > 2000) $fatal(1, "drain did not finish: reads %0d writes %0d", read_queue.size(),
-                               write_queue.size());
-    end while (!(pif_idle && read_queue.size() == 0 && write_queue.size() == 0
-                 && wr_expect.size() == 0 && phy_beats.size() == 0 && !fault_pending
-                 && !oos_train_req));
+      if (guard > 2000)
+        $fatal(
+            1, "drain did not finish: reads %0d writes %0d", read_queue.size(), write_queue.size()
+        );
+    end while (!(pif_idle && read_queue.size() == 0 && write_queue.size() == 0 && wr_expect.size()
+                 == 0 && phy_beats.size() == 0 && !fault_pending && !oos_train_req));
     run_cycles(4);
   endtask
 
@@ -788,9 +844,10 @@ module tb_phy_if;
       drain();
       if (n_reads_ok == ok_mid) fail("no good read after the last recovery");
     end
-    $display("phase WDLY %0d RDLY %0d RWIN %0d MAX_LAT %0d: reads ok %0d, out-of-step %0d, retrain %0d",
-             wdly, rdly, rwin, max_lat, n_reads_ok - ok_before, n_oos - oos_before,
-             n_train - train_before);
+    $display(
+        "phase WDLY %0d RDLY %0d RWIN %0d MAX_LAT %0d: reads ok %0d, out-of-step %0d, retrain %0d",
+        wdly, rdly, rwin, max_lat, n_reads_ok - ok_before, n_oos - oos_before,
+        n_train - train_before);
     if (n_reads_ok == ok_before) fail("phase returned no good read");
     if (!retrain && n_train != train_before) fail("retraining requested with AUTO_RETRAIN clear");
     if (retrain && n_oos != oos_before && n_train == train_before)
@@ -826,8 +883,8 @@ module tb_phy_if;
 
     // Traffic picks are dropped and read data ignored until initialization is done
     read_weight = 40;
-    traffic_on = 1;
-    garbage_on = 1;
+    traffic_on  = 1;
+    garbage_on  = 1;
     run_cycles(300);
     garbage_on = 0;
     drain();
@@ -851,21 +908,22 @@ module tb_phy_if;
     phase(20, 5, 0, 2, 1, 40, 45, 20000);
 
     // Reset in mid-traffic, then a read in the first cycle after reset
-    cfg_rdly = 10;
-    cfg_rwin = 1;
+    cfg_rdly   = 10;
+    cfg_rwin   = 1;
     traffic_on = 1;
     fault_rate = 0;
     run_cycles(500);
     apply_reset(3);
     if (rb_wr_valid || mrr_valid || phy_wr_valid || phy_cmd_valid || st_oos || wb_rd_valid)
       fail("outputs active after reset");
-    traffic_on = 1;
+    traffic_on  = 1;
     read_weight = 60;
     run_cycles(2000);
     drain();
 
     foreach (n_fault_kind[k]) begin
-      if (k != FAULT_NONE && n_fault_kind[k] == 0) fail($sformatf("fault kind %0d never injected", k));
+      if (k != FAULT_NONE && n_fault_kind[k] == 0)
+        fail($sformatf("fault kind %0d never injected", k));
     end
     if (n_oos != n_faults) fail($sformatf("%0d faults but %0d recoveries", n_faults, n_oos));
     if (n_mrr_ok == 0 || n_mrr_err == 0 || n_reads_err == 0) fail("result kinds not all seen");
@@ -873,11 +931,12 @@ module tb_phy_if;
     foreach (ram_errors[i]) if (ram_errors[i] != 0) fail("RAM wrapper check failed");
     if (u_ram_rb_npu.u_ram.USE_MACROS != 0) fail("flop build of the RAM wrapper uses macros");
 
-    $display("reads ok %0d err %0d, MRR ok %0d err %0d, writes %0d, faults %0d, recoveries %0d",
-             n_reads_ok, n_reads_err, n_mrr_ok, n_mrr_err, n_writes, n_faults, n_oos);
-    $display("fault kinds drop %0d late1 %0d late2 %0d early %0d no-beat1 %0d stray %0d",
-             n_fault_kind[1], n_fault_kind[2], n_fault_kind[3], n_fault_kind[4],
-             n_fault_kind[5], n_fault_kind[6]);
+    $display(
+        "RESULT reads ok %0d err %0d, MRR ok %0d err %0d, writes %0d, faults %0d, recoveries %0d",
+        n_reads_ok, n_reads_err, n_mrr_ok, n_mrr_err, n_writes, n_faults, n_oos);
+    $display("RESULT fault kinds drop %0d late1 %0d late2 %0d early %0d no-beat1 %0d stray %0d",
+             n_fault_kind[1], n_fault_kind[2], n_fault_kind[3], n_fault_kind[4], n_fault_kind[5],
+             n_fault_kind[6]);
     if (errors != 0) $fatal(1, "FAIL with %0d errors", errors);
     $display("PASS tb_phy_if");
     $finish;

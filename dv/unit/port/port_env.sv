@@ -398,6 +398,11 @@ module port_env
       if (conflicts(t)) return 0;
     end
     prepare(t);
+`ifdef PORT_DEBUG
+    $display("%0t issue w%0d id %0d addr %h len %0d size %0d burst %0d illegal %0d", $time, t.write,
+             t.id, t.addr, t.len, t.size, t.burst, t.illegal);
+    if (t.write) foreach (t.wstrb[n]) $display("   strb %h data %h", t.wstrb[n], t.wdata[n]);
+`endif
     mark_busy(t, 1);
     count_kinds(t);
     if (t.write) begin
@@ -581,6 +586,22 @@ module port_env
     end
   end
 
+`ifdef PORT_DEBUG
+  always @(posedge clk) begin
+    if (rst_n && dut.u_wbuf.complete)
+      $display("%0t wbuf complete txn %0d ch %0d bank %h row %h col %h slot %0d strb %h", $time,
+               dut.u_wbuf.desc_txn, dut.u_wbuf.desc_ch, dut.u_wbuf.desc_bank, dut.u_wbuf.desc_row,
+               dut.u_wbuf.desc_col, dut.u_wbuf.slot_cand[dut.u_wbuf.desc_ch*2+:2], dut.u_wbuf.merge_strb);
+    if (rst_n && dut.u_wbuf.beat_take)
+      $display("%0t wbeat txn %0d cnt %0d addr %h strb %h", $time, dut.u_wbuf.desc_txn,
+               dut.u_wbuf.beat_cnt, dut.u_wbuf.beat_addr, wstrb);
+    if (rst_n && wb_rd_valid[0]) $display("%0t wbrd ch0 slot %0d", $time, wb_rd_bslot[6:0]);
+    if (rst_n && wb_rd_valid[1]) $display("%0t wbrd ch1 slot %0d", $time, wb_rd_bslot[13:7]);
+    if (rst_n && fe_wr_valid[0] && fe_wr_ready[0]) $display("%0t fewr ch0 slot %0d", $time, fe_wr_bslot[6:0]);
+    if (rst_n && fe_wr_valid[1] && fe_wr_ready[1]) $display("%0t fewr ch1 slot %0d", $time, fe_wr_bslot[13:7]);
+  end
+`endif
+
   // ==========================================================================
   // Responder, one per channel
   // ==========================================================================
@@ -634,12 +655,17 @@ module port_env
       end else begin
         // Write data two cycles after the buffer read
         if (wpipe_valid[1]) begin
-          bit [255:0] chunk = st.resp_mem.exists(wpipe[1].key) ? st.resp_mem[wpipe[1].key]
-                                                                : pattern(wpipe[1].key);
-          bit [31:0] strb = wb_rd_strb[c*32+:32];
+          bit [255:0] chunk;
+          bit [31:0]  strb;
+          chunk = st.resp_mem.exists(wpipe[1].key) ? st.resp_mem[wpipe[1].key]
+                                                   : pattern(wpipe[1].key);
+          strb  = wb_rd_strb[c*32+:32];
           for (int b = 0; b < 32; b++)
             if (strb[b]) chunk[b*8+:8] = wb_rd_data[c*256+b*8+:8];
           st.resp_mem[wpipe[1].key] = chunk;
+`ifdef PORT_DEBUG
+          $display("%0t resp write key %h strb %h chunk %h", $time, wpipe[1].key, strb, chunk);
+`endif
           found = -1;
           for (int i = 0; i < pend.size(); i++)
             if (found < 0 && pend[i].seq == wpipe[1].seq) found = i;
@@ -660,6 +686,8 @@ module port_env
         end
 
         // Chunk handshakes
+`ifdef PORT_DEBUG
+`endif
         if (fe_rd_valid[c] && rd_ready_c) begin
           op_t o;
           o.write    = 1'b0;
@@ -694,7 +722,8 @@ module port_env
 
         // Launch one write, in random order among those free to go
         if (pend.size() > 0 && $urandom_range(99) < 60) begin
-          int pick = $urandom_range(pend.size() - 1);
+          int pick;
+          pick = int'($urandom % pend.size());
           if (pend[pick].write && !pend[pick].launched && !older_conflict(pick, 1)) begin
             pend[pick].launched = 1'b1;
             wb_valid_c <= 1'b1;
@@ -704,7 +733,8 @@ module port_env
 
         // Answer one read
         if (pend.size() > 0 && $urandom_range(99) < 60) begin
-          int pick = $urandom_range(pend.size() - 1);
+          int pick;
+          pick = int'($urandom % pend.size());
           if (!pend[pick].write && !older_conflict(pick, 0)) begin
             rb_valid_c <= 1'b1;
             rb_slot_c  <= pend[pick].slot;

@@ -17,6 +17,7 @@ module tb_port;
   // --------------------------------------------------------------------------
   // NPU port, 256 bits, channel bit 8
   // --------------------------------------------------------------------------
+`ifndef PORT_AUDIO_ONLY
   port_env #(
       .PORT     (1),
       .DATA_W   (256),
@@ -36,6 +37,9 @@ module tb_port;
       .clk (clk),
       .done(done_npu)
   );
+`else
+  assign done_npu = 1'b1;
+`endif
 
   // --------------------------------------------------------------------------
   // Audio port, 64 bits, channel bit 5, row field low

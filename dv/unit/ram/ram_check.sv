@@ -38,7 +38,7 @@ module ram_check #(
   // ==========================================================================
   // Reference
   // ==========================================================================
-  logic [WIDTH-1:0] model[DEPTH];
+  logic [WIDTH-1:0] model        [DEPTH];
   logic [WIDTH-1:0] expect_q;
   bit               expect_valid;
   int               reads;
@@ -83,18 +83,18 @@ module ram_check #(
     // Fill every word first
     for (int a = 0; a < DEPTH; a++) begin
       @(negedge clk);
-      wr_en = 1'b1;
+      wr_en   = 1'b1;
       wr_addr = ADDR_W'(a);
       wr_data = rand_word();
-      rd_en = 1'b0;
+      rd_en   = 1'b0;
     end
 
     for (int c = 0; c < CYCLES; c++) begin
       @(negedge clk);
-      wr_en = ($urandom_range(0, 2) != 0);
+      wr_en   = ($urandom_range(0, 2) != 0);
       wr_addr = ADDR_W'($urandom_range(0, DEPTH - 1));
       wr_data = rand_word();
-      rd_en = ($urandom_range(0, 2) != 0);
+      rd_en   = ($urandom_range(0, 2) != 0);
       rd_addr = ($urandom_range(0, 3) == 0) ? wr_addr : ADDR_W'($urandom_range(0, DEPTH - 1));
       if (!rd_en) rd_addr = ADDR_W'($urandom);
     end

@@ -19,19 +19,89 @@ module tb_ram;
   // ==========================================================================
   // Sizes of the port buffers and a few odd shapes
   // ==========================================================================
-  // Each row: depth, width, address width, expected macro (0 32x46, 1 64x64,
-  // 2 128x64) and whether the macro build tiles it.
   logic [7:0] done;
   int         errors[8];
 
-  ram_check #(.DEPTH(48),  .WIDTH(256), .ADDR_W(6)) u_rb_cpu  (.clk(clk), .start(start), .done(done[0]), .errors(errors[0]));
-  ram_check #(.DEPTH(128), .WIDTH(256), .ADDR_W(7)) u_rb_npu  (.clk(clk), .start(start), .done(done[1]), .errors(errors[1]));
-  ram_check #(.DEPTH(16),  .WIDTH(288), .ADDR_W(4)) u_wb_cpu  (.clk(clk), .start(start), .done(done[2]), .errors(errors[2]));
-  ram_check #(.DEPTH(32),  .WIDTH(288), .ADDR_W(5)) u_wb_npu  (.clk(clk), .start(start), .done(done[3]), .errors(errors[3]));
-  ram_check #(.DEPTH(16),  .WIDTH(256), .ADDR_W(4)) u_rb_aud  (.clk(clk), .start(start), .done(done[4]), .errors(errors[4]));
-  ram_check #(.DEPTH(4),   .WIDTH(288), .ADDR_W(2)) u_wb_aud  (.clk(clk), .start(start), .done(done[5]), .errors(errors[5]));
-  ram_check #(.DEPTH(96),  .WIDTH(46),  .ADDR_W(7)) u_rows3   (.clk(clk), .start(start), .done(done[6]), .errors(errors[6]));
-  ram_check #(.DEPTH(200), .WIDTH(40),  .ADDR_W(8)) u_rows2   (.clk(clk), .start(start), .done(done[7]), .errors(errors[7]));
+  ram_check #(
+      .DEPTH (48),
+      .WIDTH (256),
+      .ADDR_W(6)
+  ) u_rb_cpu (
+      .clk(clk),
+      .start(start),
+      .done(done[0]),
+      .errors(errors[0])
+  );
+  ram_check #(
+      .DEPTH (128),
+      .WIDTH (256),
+      .ADDR_W(7)
+  ) u_rb_npu (
+      .clk(clk),
+      .start(start),
+      .done(done[1]),
+      .errors(errors[1])
+  );
+  ram_check #(
+      .DEPTH (16),
+      .WIDTH (288),
+      .ADDR_W(4)
+  ) u_wb_cpu (
+      .clk(clk),
+      .start(start),
+      .done(done[2]),
+      .errors(errors[2])
+  );
+  ram_check #(
+      .DEPTH (32),
+      .WIDTH (288),
+      .ADDR_W(5)
+  ) u_wb_npu (
+      .clk(clk),
+      .start(start),
+      .done(done[3]),
+      .errors(errors[3])
+  );
+  ram_check #(
+      .DEPTH (16),
+      .WIDTH (256),
+      .ADDR_W(4)
+  ) u_rb_aud (
+      .clk(clk),
+      .start(start),
+      .done(done[4]),
+      .errors(errors[4])
+  );
+  ram_check #(
+      .DEPTH (4),
+      .WIDTH (288),
+      .ADDR_W(2)
+  ) u_wb_aud (
+      .clk(clk),
+      .start(start),
+      .done(done[5]),
+      .errors(errors[5])
+  );
+  ram_check #(
+      .DEPTH (96),
+      .WIDTH (46),
+      .ADDR_W(7)
+  ) u_rows3 (
+      .clk(clk),
+      .start(start),
+      .done(done[6]),
+      .errors(errors[6])
+  );
+  ram_check #(
+      .DEPTH (200),
+      .WIDTH (40),
+      .ADDR_W(8)
+  ) u_rows2 (
+      .clk(clk),
+      .start(start),
+      .done(done[7]),
+      .errors(errors[7])
+  );
 
   // ==========================================================================
   // Build check
@@ -64,6 +134,7 @@ module tb_ram;
     build_errors = 0;
     start = 1'b0;
 
+    // Macro kinds are 0 for 32x46, 1 for 64x64 and 2 for 128x64
     expect_build("48x256", u_rb_cpu.u_ram.USE_MACROS, u_rb_cpu.u_ram.MACRO_KIND, 1, 1);
     expect_build("128x256", u_rb_npu.u_ram.USE_MACROS, u_rb_npu.u_ram.MACRO_KIND, 1, 2);
     expect_build("16x288", u_wb_cpu.u_ram.USE_MACROS, u_wb_cpu.u_ram.MACRO_KIND, 1, 0);

@@ -2,12 +2,10 @@
 // tb_sched.sv : transaction queue and scheduler unit testbench
 // ============================================================================
 
-`timescale 1ns / 1ps
-
 module tb_sched;
 
-`include "mdc_defs.vh"
-`include "mdc_regmap.vh"
+  `include "mdc_defs.vh"
+  `include "mdc_regmap.vh"
 
   localparam int DEPTH = 48;
   localparam int NREQ = 4;
@@ -137,53 +135,53 @@ module tb_sched;
   wire sched_turn;
 
   mdc_txq u_txq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_txq       (cfg_txq),
-      .urgent_active (urgent_active),
-      .ins_valid     (ins_valid),
-      .ins_write     (ins_write),
-      .ins_port      (ins_port),
-      .ins_bslot     (ins_bslot),
-      .ins_bank      (ins_bank),
-      .ins_row       (ins_row),
-      .ins_col       (ins_col),
-      .ins_masked    (ins_masked),
-      .txq_acc_rd    (txq_acc_rd),
-      .txq_acc_urg   (txq_acc_urg),
-      .txq_acc_wr    (txq_acc_wr),
-      .slot_valid    (slot_valid),
-      .slot_op       (slot_op),
-      .slot_bank     (slot_bank),
-      .slot_row      (slot_row),
-      .slot_ap       (slot_ap),
-      .slot_qidx     (slot_qidx),
-      .slot_maint    (slot_maint),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_txq        (cfg_txq),
+      .urgent_active  (urgent_active),
+      .ins_valid      (ins_valid),
+      .ins_write      (ins_write),
+      .ins_port       (ins_port),
+      .ins_bslot      (ins_bslot),
+      .ins_bank       (ins_bank),
+      .ins_row        (ins_row),
+      .ins_col        (ins_col),
+      .ins_masked     (ins_masked),
+      .txq_acc_rd     (txq_acc_rd),
+      .txq_acc_urg    (txq_acc_urg),
+      .txq_acc_wr     (txq_acc_wr),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .slot_bank      (slot_bank),
+      .slot_row       (slot_row),
+      .slot_ap        (slot_ap),
+      .slot_qidx      (slot_qidx),
+      .slot_maint     (slot_maint),
       .sched_bank_open(sched_bank_open),
-      .sched_bank_row(sched_bank_row),
-      .txq_ready     (txq_ready),
-      .txq_write     (txq_write),
-      .txq_masked    (txq_masked),
-      .txq_hit       (txq_hit),
-      .txq_bopen     (txq_bopen),
-      .txq_depblk    (txq_depblk),
-      .txq_rd_eff    (txq_rd_eff),
-      .txq_wr_eff    (txq_wr_eff),
-      .txq_starve_eff(txq_starve_eff),
-      .txq_urg_eff   (txq_urg_eff),
-      .txq_mate      (txq_mate),
-      .txq_bank      (txq_bank),
-      .txq_row       (txq_row),
-      .txq_col       (txq_col),
-      .txq_port      (txq_port),
-      .txq_bslot     (txq_bslot),
-      .txq_age       (txq_age),
-      .txq_older     (txq_older),
-      .txq_wcount    (txq_wcount),
-      .txq_wr_starved(txq_wr_starved),
-      .txq_urg_wait  (txq_urg_wait),
-      .txq_empty     (txq_empty),
-      .txq_count     (txq_count)
+      .sched_bank_row (sched_bank_row),
+      .txq_ready      (txq_ready),
+      .txq_write      (txq_write),
+      .txq_masked     (txq_masked),
+      .txq_hit        (txq_hit),
+      .txq_bopen      (txq_bopen),
+      .txq_depblk     (txq_depblk),
+      .txq_rd_eff     (txq_rd_eff),
+      .txq_wr_eff     (txq_wr_eff),
+      .txq_starve_eff (txq_starve_eff),
+      .txq_urg_eff    (txq_urg_eff),
+      .txq_mate       (txq_mate),
+      .txq_bank       (txq_bank),
+      .txq_row        (txq_row),
+      .txq_col        (txq_col),
+      .txq_port       (txq_port),
+      .txq_bslot      (txq_bslot),
+      .txq_age        (txq_age),
+      .txq_older      (txq_older),
+      .txq_wcount     (txq_wcount),
+      .txq_wr_starved (txq_wr_starved),
+      .txq_urg_wait   (txq_urg_wait),
+      .txq_empty      (txq_empty),
+      .txq_count      (txq_count)
   );
 
   mdc_sched u_sched (
@@ -564,25 +562,25 @@ module tb_sched;
         last_act[bank] = now;
         act_window.push_back(now);
         bank_open[bank] = 1'b1;
-        bank_row[bank] = row;
+        bank_row[bank]  = row;
       end
       MDC_OP_RD: begin
         last_rd[bank] = now;
         last_rd_any = now;
-        last_rd_bg[bank16 ? 0 : bank / 4] = now;
+        last_rd_bg[bank16?0 : bank/4] = now;
         if (bank16) for (int g = 0; g < 4; g++) last_rd_bg[g] = now;
         if (ap) begin
-          last_rda[bank] = now;
+          last_rda[bank]  = now;
           bank_open[bank] = 1'b0;
         end
       end
       MDC_OP_WR, MDC_OP_MWR: begin
         last_wr[bank] = now;
         last_wr_any = now;
-        last_wr_bg[bank16 ? 0 : bank / 4] = now;
+        last_wr_bg[bank16?0 : bank/4] = now;
         if (bank16) for (int g = 0; g < 4; g++) last_wr_bg[g] = now;
         if (ap) begin
-          last_wra[bank] = now;
+          last_wra[bank]  = now;
           bank_open[bank] = 1'b0;
         end
       end
@@ -595,14 +593,14 @@ module tb_sched;
         last_prea = now;
         last_pre_any = now;
         for (int c = 0; c < 16; c++) begin
-          last_pre[c] = now;
+          last_pre[c]  = now;
           bank_open[c] = 1'b0;
         end
       end
       MDC_OP_REFPB: begin
         last_refpb[bank] = now;
         last_refpb[pair] = now;
-        last_refpb_any = now;
+        last_refpb_any   = now;
         if (refpb_faw) act_window.push_back(now);
       end
       MDC_OP_REFAB: last_refab = now;
@@ -653,16 +651,16 @@ module tb_sched;
       tm_pre_ok[b] <= sb_legal(MDC_OP_PRE, b, next);
       tm_refpb_ok[b] <= sb_legal(MDC_OP_REFPB, b, next);
     end
-    tm_prea_ok <= sb_legal(MDC_OP_PREA, 0, next);
+    tm_prea_ok  <= sb_legal(MDC_OP_PREA, 0, next);
     tm_refab_ok <= sb_legal(MDC_OP_REFAB, 0, next);
-    tm_mrw_ok <= sb_legal(MDC_OP_MRW, 0, next);
-    tm_mrr_ok <= sb_legal(MDC_OP_MRR, 0, next);
-    tm_pde_ok <= sb_legal(MDC_OP_PDE, 0, next);
-    tm_pdx_ok <= sb_legal(MDC_OP_PDX, 0, next);
-    tm_sre_ok <= sb_legal(MDC_OP_SRE, 0, next);
-    tm_srx_ok <= sb_legal(MDC_OP_SRX, 0, next);
-    tm_zqs_ok <= sb_legal(MDC_OP_ZQS, 0, next);
-    tm_zql_ok <= sb_legal(MDC_OP_ZQL, 0, next);
+    tm_mrw_ok   <= sb_legal(MDC_OP_MRW, 0, next);
+    tm_mrr_ok   <= sb_legal(MDC_OP_MRR, 0, next);
+    tm_pde_ok   <= sb_legal(MDC_OP_PDE, 0, next);
+    tm_pdx_ok   <= sb_legal(MDC_OP_PDX, 0, next);
+    tm_sre_ok   <= sb_legal(MDC_OP_SRE, 0, next);
+    tm_srx_ok   <= sb_legal(MDC_OP_SRX, 0, next);
+    tm_zqs_ok   <= sb_legal(MDC_OP_ZQS, 0, next);
+    tm_zql_ok   <= sb_legal(MDC_OP_ZQL, 0, next);
   endtask
 
   // ==========================================================================
@@ -681,14 +679,14 @@ module tb_sched;
     longint    t_ins;
   } chunk_t;
 
-  chunk_t pending[$];
-  chunk_t queued[$];
-  bit     slot_used[4][128];
-  longint issued_at[int];
-  longint ins_time[int];
+  chunk_t pending          [$];
+  chunk_t queued           [$];
+  bit     slot_used        [4]   [128];
+  longint issued_at        [int];
+  longint ins_time         [int];
   int     act_col_2 = 0;
   int     act_act_1 = 0;
-  int     issue_order[$];
+  int     issue_order      [$];
   int     next_id = 0;
   int     served = 0;
   int     inserted = 0;
@@ -738,25 +736,44 @@ module tb_sched;
     for (int k = 0; k < queued.size(); k++) begin
       if ((queued[k].port == port) && (queued[k].bslot == bslot)) hit = k;
     end
-    if (hit < 0) $fatal(1, "cycle %0d: column for port %0d slot %0d matches no queued chunk",
-                        now, port, bslot);
+    if (hit < 0)
+      $fatal(
+          1, "cycle %0d: column for port %0d slot %0d matches no queued chunk", now, port, bslot
+      );
     if (chunk_op(queued[hit]) != op)
       $fatal(1, "cycle %0d: chunk %0d issued as op %0d", now, queued[hit].id, op);
     if ((queued[hit].bank != bank) || (queued[hit].col != col))
       $fatal(1, "cycle %0d: chunk %0d issued to the wrong address", now, queued[hit].id);
     if (!bank_open[bank] || (bank_row[bank] != queued[hit].row))
-      $fatal(1, "cycle %0d: chunk %0d issued to row %0h, open row %0h", now, queued[hit].id,
-             queued[hit].row, bank_row[bank]);
+      $fatal(
+          1,
+          "cycle %0d: chunk %0d issued to row %0h, open row %0h",
+          now,
+          queued[hit].id,
+          queued[hit].row,
+          bank_row[bank]
+      );
     for (int k = 0; k < hit; k++) begin
       if ((queued[k].bank == queued[hit].bank) && (queued[k].row == queued[hit].row) &&
           (queued[k].col == queued[hit].col) && (queued[k].write || queued[hit].write))
-        $fatal(1, "cycle %0d: chunk %0d passed older chunk %0d on the same address", now,
-               queued[hit].id, queued[k].id);
+        $fatal(
+            1,
+            "cycle %0d: chunk %0d passed older chunk %0d on the same address",
+            now,
+            queued[hit].id,
+            queued[k].id
+        );
     end
     if (now - queued[hit].t_ins > max_age) max_age = now - queued[hit].t_ins;
     if ((age_bound > 0) && (now - queued[hit].t_ins > age_bound))
-      $fatal(1, "cycle %0d: chunk %0d waited %0d cycles, bound %0d", now, queued[hit].id,
-             now - queued[hit].t_ins, age_bound);
+      $fatal(
+          1,
+          "cycle %0d: chunk %0d waited %0d cycles, bound %0d",
+          now,
+          queued[hit].id,
+          now - queued[hit].t_ins,
+          age_bound
+      );
     issued_at[queued[hit].id] = now;
     issue_order.push_back(queued[hit].id);
     slot_used[queued[hit].port][queued[hit].bslot] = 1'b0;
@@ -778,14 +795,14 @@ module tb_sched;
     bit        chain;
   } mreq_t;
 
-  mreq_t  mreq_list[NREQ][$];
-  bit     mreq_on[NREQ];
-  mreq_t  mreq_cur[NREQ];
-  longint mreq_since[NREQ];
+  mreq_t  mreq_list         [NREQ] [$];
+  bit     mreq_on           [NREQ];
+  mreq_t  mreq_cur          [NREQ];
+  longint mreq_since        [NREQ];
   longint mreq_bound = 0;
   longint mreq_max_wait = 0;
   int     mreq_granted = 0;
-  longint last_grant_at[NREQ];
+  longint last_grant_at     [NREQ];
 
   task automatic add_mreq(int r, int op, int bank, bit force_now, bit [15:0] banks);
     mreq_t m;
@@ -814,22 +831,22 @@ module tb_sched;
   // Stimulus state
   // ==========================================================================
 
-  int  ins_rate = 100;
-  int  hold_rate = 0;
-  int  block_rate = 0;
-  bit  sched_hold_force = 1'b0;
+  int ins_rate = 100;
+  int hold_rate = 0;
+  int block_rate = 0;
+  bit sched_hold_force = 1'b0;
   longint opportunities = 0;
   longint missed = 0;
   longint turn_count = 0;
-  int  commands = 0;
-  bit  mask_seen;
-  int  pre_while_hit_q = 0;
+  int commands = 0;
+  bit mask_seen;
+  int urg_held = 0;
 
   // Inputs change at the falling edge, so the pick seen at the rising edge
   // always matches the inputs of its own cycle.
   always @(negedge clk) begin
     if (!rst_n) begin
-      ins_valid <= 1'b0;
+      ins_valid  <= 1'b0;
       mreq_valid <= 4'd0;
     end else begin
       // Insertion
@@ -854,7 +871,7 @@ module tb_sched;
       end
 
       // Holds
-      sched_hold <= sched_hold_force || (int'($urandom % 1000) < hold_rate);
+      sched_hold   <= sched_hold_force || (int'($urandom % 1000) < hold_rate);
       pif_rd_block <= (int'($urandom % 1000) < block_rate);
 
       // Maintenance requests, held until granted
@@ -904,6 +921,7 @@ module tb_sched;
         inserted++;
       end
       if (sched_turn) turn_count++;
+      if (txq_wr_starved && !txq_acc_urg && !txq_acc_rd) urg_held++;
 
       // The pick of this cycle is the slot command of the next one
       if (pick_valid) begin
@@ -912,8 +930,14 @@ module tb_sched;
         if (!sb_legal(int'(pick_op), int'(pick_bank), now))
           $fatal(1, "cycle %0d: op %0d bank %0d breaks a timing rule", now, pick_op, pick_bank);
         if (!state_ok(int'(pick_op), int'(pick_bank), pick_row, pick_maint) && !pick_maint)
-          $fatal(1, "cycle %0d: op %0d bank %0d row %0h against bank state", now, pick_op,
-                 pick_bank, pick_row);
+          $fatal(
+              1,
+              "cycle %0d: op %0d bank %0d row %0h against bank state",
+              now,
+              pick_op,
+              pick_bank,
+              pick_row
+          );
         if (pick_maint && !state_ok(int'(pick_op), int'(pick_bank), pick_row, 1'b1))
           $fatal(1, "cycle %0d: maintenance op %0d with banks open", now, pick_op);
         if (!pick_maint && (pick_op == MDC_OP_RD || pick_op == MDC_OP_WR ||
@@ -957,8 +981,9 @@ module tb_sched;
       if (!init_done) $fatal(1, "cycle %0d: traffic command before init_done", cyc);
       if (sched_hold) $fatal(1, "cycle %0d: traffic command under sched_hold", cyc);
       if ((is_col || pick_op == MDC_OP_ACT) && masked_banks[pick_bank])
-        $fatal(1, "cycle %0d: op %0d to bank %0d masked by a forced request", cyc, pick_op,
-               pick_bank);
+        $fatal(
+            1, "cycle %0d: op %0d to bank %0d masked by a forced request", cyc, pick_op, pick_bank
+        );
       if (masked_banks != 0) mask_seen = 1'b1;
     end
     if (pick_valid && pif_rd_block && (pick_op == MDC_OP_RD || pick_op == MDC_OP_MRR))
@@ -997,9 +1022,11 @@ module tb_sched;
                                 (is_col && u_sched.head_urg_h[b]));
       if (is_col) intended &= !u_sched.head_depblk_h[b] && !(op == MDC_OP_RD && pif_rd_block);
       if (op == MDC_OP_PRE) intended &= u_sched.head_starve_h[b] || !u_sched.s1_hitsum_a[b];
-      if (intended && sb_legal(op, b, cyc + 1) &&
-          state_ok(op, b, u_sched.u_head.head_row_h[b], 1'b0) &&
-          !(is_col && bank_row[b] != u_sched.u_head.head_row_h[b]))
+      if (intended && sb_legal(
+              op, b, cyc + 1
+          ) && state_ok(
+              op, b, u_sched.u_head.head_row_h[b], 1'b0
+          ) && !(is_col && bank_row[b] != u_sched.u_head.head_row_h[b]))
         any_ready = 1'b1;
     end
     if (any_ready) begin
@@ -1012,8 +1039,8 @@ module tb_sched;
   // Test phases
   // ==========================================================================
 
-  task automatic set_config(int urg_rsv, int wr_cap, int starve, int wr_hi, int wr_lo,
-                            int bmin, int bmax, int page);
+  task automatic set_config(int urg_rsv, int wr_cap, int starve, int wr_hi, int wr_lo, int bmin,
+                            int bmax, int page);
     cfg_txq = (32'(starve) << TXQ_STARVE_LSB) | (32'(wr_cap) << TXQ_WR_CAP_LSB) |
         (32'(urg_rsv) << TXQ_URG_RSV_LSB);
     cfg_sched0 = (32'(bmax) << SCHED_BATCH_MAX_LSB) | (32'(bmin) << SCHED_BATCH_MIN_LSB) |
@@ -1031,7 +1058,7 @@ module tb_sched;
     for (int p = 0; p < 4; p++) for (int s = 0; s < 128; s++) slot_used[p][s] = 1'b0;
     for (int r = 0; r < NREQ; r++) begin
       mreq_list[r].delete();
-      mreq_on[r] = 1'b0;
+      mreq_on[r]  = 1'b0;
       mreq_cur[r] = '{default: 0};
     end
     repeat (4) @(posedge clk);
@@ -1054,12 +1081,18 @@ module tb_sched;
       @(posedge clk);
       waited++;
       if (waited > limit)
-        $fatal(1, "%s: not drained after %0d cycles (%0d pending, %0d queued, count %0d)",
-               name, limit, pending.size(), queued.size(), u_txq.txq_count);
+        $fatal(
+            1,
+            "%s: not drained after %0d cycles (%0d pending, %0d queued, count %0d)",
+            name,
+            limit,
+            pending.size(),
+            queued.size(),
+            u_txq.txq_count
+        );
     end
     repeat (8) @(posedge clk);
-    if (u_txq.txq_count != 0) $fatal(1, "%s: queue count %0d after drain", name,
-                                      u_txq.txq_count);
+    if (u_txq.txq_count != 0) $fatal(1, "%s: queue count %0d after drain", name, u_txq.txq_count);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1082,7 +1115,7 @@ module tb_sched;
     init_done = 1'b1;
     for (int k = 0; k < 16; k++) add_chunk(1'b1, 1'b1, k % 4, 3, 5, k, id);
     wait_drain(5000, "masked-write stream");
-    for (int k = 0; k < 16; k++) times.push_back(issued_at[id - 15 + k]);
+    for (int k = 0; k < 16; k++) times.push_back(issued_at[id-15+k]);
     times.sort();
     for (int k = 1; k < 16; k++) begin
       if (times[k] - times[k-1] != t_ccdmw)
@@ -1105,7 +1138,8 @@ module tb_sched;
     act_col_2 = 0;
     act_act_1 = 0;
     wait_drain(5000, "row-miss stream");
-    if (act_col_2 == 0) $fatal(1, "no read went out two cycles after its ACT");
+    if (act_col_2 != 24)
+      $fatal(1, "%0d of 24 reads went out two cycles after their ACT", act_col_2);
     if (act_act_1 == 0) $fatal(1, "no ACT followed another ACT on the next cycle");
     $display("case row_miss: 24 reads, %0d reads two cycles after ACT, %0d ACT pairs", act_col_2,
              act_act_1);
@@ -1124,8 +1158,7 @@ module tb_sched;
     wait_drain(5000, "read behind write hit");
     if (issued_at[r] > issued_at[w])
       $fatal(1, "read to another row waited for a write hit of the other direction");
-    $display("case read_behind_write_hit: read at %0d, write at %0d", issued_at[r],
-             issued_at[w]);
+    $display("case read_behind_write_hit: read at %0d, write at %0d", issued_at[r], issued_at[w]);
   endtask
 
   task automatic case_read_on_write();
@@ -1167,8 +1200,7 @@ module tb_sched;
     ins_rate = 100;
     if (victim_age(victim) > bound)
       $fatal(1, "starved entry waited %0d cycles, bound %0d", victim_age(victim), bound);
-    $display("case starved_under_hits: waited %0d cycles, bound %0d", victim_age(victim),
-             bound);
+    $display("case starved_under_hits: waited %0d cycles, bound %0d", victim_age(victim), bound);
   endtask
 
   function automatic longint victim_age(int id);
@@ -1223,6 +1255,7 @@ module tb_sched;
     init_done = 1'b1;
     urgent_active = 1'b1;
     add_chunk(1'b1, 1'b0, 1, 6, 12, 1, w);
+    urg_held = 0;
     for (int k = 0; k < 60; k++) begin
       add_chunk(1'b0, 1'b0, 2, k % 16, 500 + k % 3, k % 64, id);
       repeat (8) @(posedge clk);
@@ -1232,6 +1265,7 @@ module tb_sched;
     urgent_active = 1'b0;
     if (victim_age(w) > bound)
       $fatal(1, "starved write waited %0d cycles, bound %0d", victim_age(w), bound);
+    if (urg_held == 0) $fatal(1, "reads were never held behind the starved write");
     $display("case urgent_vs_starved_write: write waited %0d cycles, bound %0d", victim_age(w),
              bound);
   endtask
@@ -1260,6 +1294,34 @@ module tb_sched;
     end
     $display("case stream %s: 1024 chunks in %0d cycles, data bus %0.1f%% busy",
              write ? "write" : "read", t1 - t0 + 2, 100.0 * 2048 / (t1 - t0 + 2));
+  endtask
+
+  // Reset with work queued, then a chunk offered in the first cycle after it
+  task automatic case_reset_mid_traffic();
+    int id;
+    timing_random();
+    set_config(2, 40, 300, 16, 2, 2, 32, 2);
+    do_reset();
+    init_done = 1'b1;
+    for (int k = 0; k < 200; k++) begin
+      add_chunk(($urandom % 3) == 0, 1'b0, k % 4, int'($urandom % 16), int'($urandom % 4),
+                int'($urandom % 8), id);
+    end
+    repeat (150) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    inserted -= queued.size();
+    sb_reset();
+    pending.delete();
+    queued.delete();
+    for (int p = 0; p < 4; p++) for (int s = 0; s < 128; s++) slot_used[p][s] = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    if (u_txq.txq_count != 0) $fatal(1, "queue not empty after reset");
+    add_chunk(1'b0, 1'b0, 0, 4, 9, 1, id);
+    add_chunk(1'b1, 1'b1, 3, 4, 9, 1, id);
+    wait_drain(3000, "reset in mid-traffic");
+    $display("case reset_mid_traffic: queue empty after reset, two chunks served after it");
   endtask
 
   // --------------------------------------------------------------------------
@@ -1311,11 +1373,11 @@ module tb_sched;
                8 + int'($urandom % 40), page);
     do_reset();
     repeat (20) @(posedge clk);
-    init_done = 1'b1;
-    hold_rate = 10;
+    init_done  = 1'b1;
+    hold_rate  = 10;
     block_rate = 30;
-    ins_rate = 50 + int'($urandom % 50);
-    age_bound = longint'(starve_limit) + 48 * spacing_sum();
+    ins_rate   = 50 + int'($urandom % 50);
+    age_bound  = longint'(starve_limit) + 48 * spacing_sum();
     mreq_bound = 4 * spacing_sum() + 200;
     for (int b = 0; b < 16; b++) hot_row[b] = int'($urandom % 8);
     for (int k = 0; k < chunks; k++) begin
@@ -1368,14 +1430,15 @@ module tb_sched;
     case_urgent_vs_starved_write();
     case_stream(1'b0);
     case_stream(1'b1);
+    case_reset_mid_traffic();
     case_random(3000, 1'b0);
     case_random(3000, 1'b1);
 
     if (served != inserted) $fatal(1, "served %0d of %0d chunks", served, inserted);
-    $display("commands %0d, chunks %0d, maintenance grants %0d, turnarounds %0d", commands,
-             served, mreq_granted, turn_count);
-    $display("missed first legal cycle: %0d of %0d opportunities (%0.3f%%)", missed,
-             opportunities, (opportunities == 0) ? 0.0 : 100.0 * missed / opportunities);
+    $display("commands %0d, chunks %0d, maintenance grants %0d, turnarounds %0d", commands, served,
+             mreq_granted, turn_count);
+    $display("missed first legal cycle: %0d of %0d opportunities (%0.3f%%)", missed, opportunities,
+             (opportunities == 0) ? 0.0 : 100.0 * missed / opportunities);
     if (missed != 0) $fatal(1, "a ready head was left without a pick");
     $display("PASS tb_sched seed %0d", seed);
     $finish;

@@ -1256,6 +1256,41 @@ accept any order.
        together, the refresh tick is shared and all-bank refreshes are
        aligned where traffic allows.
 
+8.3 Rules settled by the ordering models
+---------------------------------------
+
+The ordering protocol and the scheduler pipeline were model-checked at their
+smallest colliding sizes (two ports and two chunk addresses for the messages,
+two banks and two queue entries for the pipeline). The rules below were
+settled there, and each one has a counterexample when it is removed.
+
+.. list-table:: Rules settled by the ordering models
+   :header-rows: 1
+
+   * - Rule
+     - Failure without it
+   * - A hazard search ignores the pool entry that is cleared in the same
+       cycle.
+     - A read records a write that has just left the pool and waits for ever.
+   * - A write response counts a chunk as entered in the cycle of its pool
+       handshake.
+     - A response could follow the departure of the write and the reuse of
+       its buffer slot.
+   * - The first scheduler stage derives each head command from the bank
+       state with the command in the slot register applied, and skips the
+       entry whose column command is in the slot register.
+     - A second ACT reaches an open bank.
+   * - Every maintenance command that changes bank state invalidates the
+       heads of its banks when it is picked.
+     - A column command reaches a bank that a maintenance PRE has closed.
+   * - The legality used by the second stage includes the command in the
+       slot register.
+     - Two column commands go out one cycle apart.
+
+The models leave out per-port order within one direction, decode errors,
+queue admission limits, read and write batching, auto-precharge, refresh and
+the urgency and starvation classes. These are covered by simulation only.
+
 9. Address map
 ==============
 
@@ -1396,9 +1431,13 @@ calibration, power and sequencer.
 2. Commands of heads past their starvation limit.
 3. Column commands of urgent display reads.
 4. Column commands of the current direction.
-5. ACT and PRE of heads of the current direction.
-6. ACT and PRE of heads of the other direction.
-7. Maintenance commands that are not at their deadline.
+5. Maintenance commands that are not at their deadline.
+6. ACT and PRE of heads of the current direction.
+7. ACT and PRE of heads of the other direction.
+
+Maintenance that is not at its deadline ranks above ACT and PRE so that an MR4
+read or a pulled-in refresh is not held off indefinitely by a stream of row
+misses, which have no deadline of their own.
 
 A traffic PRE is not issued to a row while an eligible row hit of the current
 direction is queued for it. Hits of the other direction and hits blocked by a

@@ -226,57 +226,60 @@ module mdc_regs #(
   // --------------------------------------------------------------------------
   // Timing-set field mask
   // --------------------------------------------------------------------------
-  // Bits outside the named fields of the timing-set layout are reserved, read as zero
-  // and are not stored. The block below is constant.
-  reg [TSET_W-1:0] regs_tset_mask;
+  // Bits outside the named fields of the timing-set layout are reserved, read
+  // as zero and are not stored.
+  function [TSET_W-1:0] tset_field_mask;
+    input [TSET_W-1:0] reserved;
+    begin
+      tset_field_mask = reserved;
+      tset_field_mask[TS_TRCD_LSB+:TS_TRCD_W] = {TS_TRCD_W{1'b1}};
+      tset_field_mask[TS_TRAS_LSB+:TS_TRAS_W] = {TS_TRAS_W{1'b1}};
+      tset_field_mask[TS_TRC_LSB+:TS_TRC_W] = {TS_TRC_W{1'b1}};
+      tset_field_mask[TS_TRPPB_LSB+:TS_TRPPB_W] = {TS_TRPPB_W{1'b1}};
+      tset_field_mask[TS_TRPAB_LSB+:TS_TRPAB_W] = {TS_TRPAB_W{1'b1}};
+      tset_field_mask[TS_TRRD_LSB+:TS_TRRD_W] = {TS_TRRD_W{1'b1}};
+      tset_field_mask[TS_TFAW_LSB+:TS_TFAW_W] = {TS_TFAW_W{1'b1}};
+      tset_field_mask[TS_TPPD_LSB+:TS_TPPD_W] = {TS_TPPD_W{1'b1}};
+      tset_field_mask[TS_TCCDL_LSB+:TS_TCCDL_W] = {TS_TCCDL_W{1'b1}};
+      tset_field_mask[TS_TCCDS_LSB+:TS_TCCDS_W] = {TS_TCCDS_W{1'b1}};
+      tset_field_mask[TS_TCCDMW_LSB+:TS_TCCDMW_W] = {TS_TCCDMW_W{1'b1}};
+      tset_field_mask[TS_TRTW_LSB+:TS_TRTW_W] = {TS_TRTW_W{1'b1}};
+      tset_field_mask[TS_TWTRL_LSB+:TS_TWTRL_W] = {TS_TWTRL_W{1'b1}};
+      tset_field_mask[TS_TWTRS_LSB+:TS_TWTRS_W] = {TS_TWTRS_W{1'b1}};
+      tset_field_mask[TS_TRTP_LSB+:TS_TRTP_W] = {TS_TRTP_W{1'b1}};
+      tset_field_mask[TS_TWTP_LSB+:TS_TWTP_W] = {TS_TWTP_W{1'b1}};
+      tset_field_mask[TS_TRDAACT_LSB+:TS_TRDAACT_W] = {TS_TRDAACT_W{1'b1}};
+      tset_field_mask[TS_TWRAACT_LSB+:TS_TWRAACT_W] = {TS_TWRAACT_W{1'b1}};
+      tset_field_mask[TS_TMRW_LSB+:TS_TMRW_W] = {TS_TMRW_W{1'b1}};
+      tset_field_mask[TS_TMRD_LSB+:TS_TMRD_W] = {TS_TMRD_W{1'b1}};
+      tset_field_mask[TS_TRFCAB_LSB+:TS_TRFCAB_W] = {TS_TRFCAB_W{1'b1}};
+      tset_field_mask[TS_TRFCPB_LSB+:TS_TRFCPB_W] = {TS_TRFCPB_W{1'b1}};
+      tset_field_mask[TS_TPBR2PBR_LSB+:TS_TPBR2PBR_W] = {TS_TPBR2PBR_W{1'b1}};
+      tset_field_mask[TS_TPBR2ACT_LSB+:TS_TPBR2ACT_W] = {TS_TPBR2ACT_W{1'b1}};
+      tset_field_mask[TS_TXP_LSB+:TS_TXP_W] = {TS_TXP_W{1'b1}};
+      tset_field_mask[TS_TCKE_LSB+:TS_TCKE_W] = {TS_TCKE_W{1'b1}};
+      tset_field_mask[TS_TSR_LSB+:TS_TSR_W] = {TS_TSR_W{1'b1}};
+      tset_field_mask[TS_TXSR_LSB+:TS_TXSR_W] = {TS_TXSR_W{1'b1}};
+      tset_field_mask[TS_TZQLAT_LSB+:TS_TZQLAT_W] = {TS_TZQLAT_W{1'b1}};
+      tset_field_mask[TS_TZQCAL_LSB+:TS_TZQCAL_W] = {TS_TZQCAL_W{1'b1}};
+      tset_field_mask[TS_TFC_LSB+:TS_TFC_W] = {TS_TFC_W{1'b1}};
+      tset_field_mask[TS_WDLY_LSB+:TS_WDLY_W] = {TS_WDLY_W{1'b1}};
+      tset_field_mask[TS_RDLY_LSB+:TS_RDLY_W] = {TS_RDLY_W{1'b1}};
+      tset_field_mask[TS_RWIN_LSB+:TS_RWIN_W] = {TS_RWIN_W{1'b1}};
+      tset_field_mask[TS_CAACT_LSB+:TS_CAACT_W] = {TS_CAACT_W{1'b1}};
+      tset_field_mask[TS_CACOL_LSB+:TS_CACOL_W] = {TS_CACOL_W{1'b1}};
+      tset_field_mask[TS_CAPRE_LSB+:TS_CAPRE_W] = {TS_CAPRE_W{1'b1}};
+      tset_field_mask[TS_CAREF_LSB+:TS_CAREF_W] = {TS_CAREF_W{1'b1}};
+      tset_field_mask[TS_CAMR_LSB+:TS_CAMR_W] = {TS_CAMR_W{1'b1}};
+      tset_field_mask[TS_CAOTH_LSB+:TS_CAOTH_W] = {TS_CAOTH_W{1'b1}};
+      tset_field_mask[TS_TICK_LSB+:TS_TICK_W] = {TS_TICK_W{1'b1}};
+      tset_field_mask[TS_REFIAB_LSB+:TS_REFIAB_W] = {TS_REFIAB_W{1'b1}};
+      tset_field_mask[TS_REFIPB_LSB+:TS_REFIPB_W] = {TS_REFIPB_W{1'b1}};
+      tset_field_mask[TS_MRCNT_LSB+:TS_MRCNT_W] = {TS_MRCNT_W{1'b1}};
+    end
+  endfunction
 
-  always @(*) begin
-    regs_tset_mask = {TSET_W{1'b0}};
-    regs_tset_mask[TS_TRCD_LSB+:TS_TRCD_W] = {TS_TRCD_W{1'b1}};
-    regs_tset_mask[TS_TRAS_LSB+:TS_TRAS_W] = {TS_TRAS_W{1'b1}};
-    regs_tset_mask[TS_TRC_LSB+:TS_TRC_W] = {TS_TRC_W{1'b1}};
-    regs_tset_mask[TS_TRPPB_LSB+:TS_TRPPB_W] = {TS_TRPPB_W{1'b1}};
-    regs_tset_mask[TS_TRPAB_LSB+:TS_TRPAB_W] = {TS_TRPAB_W{1'b1}};
-    regs_tset_mask[TS_TRRD_LSB+:TS_TRRD_W] = {TS_TRRD_W{1'b1}};
-    regs_tset_mask[TS_TFAW_LSB+:TS_TFAW_W] = {TS_TFAW_W{1'b1}};
-    regs_tset_mask[TS_TPPD_LSB+:TS_TPPD_W] = {TS_TPPD_W{1'b1}};
-    regs_tset_mask[TS_TCCDL_LSB+:TS_TCCDL_W] = {TS_TCCDL_W{1'b1}};
-    regs_tset_mask[TS_TCCDS_LSB+:TS_TCCDS_W] = {TS_TCCDS_W{1'b1}};
-    regs_tset_mask[TS_TCCDMW_LSB+:TS_TCCDMW_W] = {TS_TCCDMW_W{1'b1}};
-    regs_tset_mask[TS_TRTW_LSB+:TS_TRTW_W] = {TS_TRTW_W{1'b1}};
-    regs_tset_mask[TS_TWTRL_LSB+:TS_TWTRL_W] = {TS_TWTRL_W{1'b1}};
-    regs_tset_mask[TS_TWTRS_LSB+:TS_TWTRS_W] = {TS_TWTRS_W{1'b1}};
-    regs_tset_mask[TS_TRTP_LSB+:TS_TRTP_W] = {TS_TRTP_W{1'b1}};
-    regs_tset_mask[TS_TWTP_LSB+:TS_TWTP_W] = {TS_TWTP_W{1'b1}};
-    regs_tset_mask[TS_TRDAACT_LSB+:TS_TRDAACT_W] = {TS_TRDAACT_W{1'b1}};
-    regs_tset_mask[TS_TWRAACT_LSB+:TS_TWRAACT_W] = {TS_TWRAACT_W{1'b1}};
-    regs_tset_mask[TS_TMRW_LSB+:TS_TMRW_W] = {TS_TMRW_W{1'b1}};
-    regs_tset_mask[TS_TMRD_LSB+:TS_TMRD_W] = {TS_TMRD_W{1'b1}};
-    regs_tset_mask[TS_TRFCAB_LSB+:TS_TRFCAB_W] = {TS_TRFCAB_W{1'b1}};
-    regs_tset_mask[TS_TRFCPB_LSB+:TS_TRFCPB_W] = {TS_TRFCPB_W{1'b1}};
-    regs_tset_mask[TS_TPBR2PBR_LSB+:TS_TPBR2PBR_W] = {TS_TPBR2PBR_W{1'b1}};
-    regs_tset_mask[TS_TPBR2ACT_LSB+:TS_TPBR2ACT_W] = {TS_TPBR2ACT_W{1'b1}};
-    regs_tset_mask[TS_TXP_LSB+:TS_TXP_W] = {TS_TXP_W{1'b1}};
-    regs_tset_mask[TS_TCKE_LSB+:TS_TCKE_W] = {TS_TCKE_W{1'b1}};
-    regs_tset_mask[TS_TSR_LSB+:TS_TSR_W] = {TS_TSR_W{1'b1}};
-    regs_tset_mask[TS_TXSR_LSB+:TS_TXSR_W] = {TS_TXSR_W{1'b1}};
-    regs_tset_mask[TS_TZQLAT_LSB+:TS_TZQLAT_W] = {TS_TZQLAT_W{1'b1}};
-    regs_tset_mask[TS_TZQCAL_LSB+:TS_TZQCAL_W] = {TS_TZQCAL_W{1'b1}};
-    regs_tset_mask[TS_TFC_LSB+:TS_TFC_W] = {TS_TFC_W{1'b1}};
-    regs_tset_mask[TS_WDLY_LSB+:TS_WDLY_W] = {TS_WDLY_W{1'b1}};
-    regs_tset_mask[TS_RDLY_LSB+:TS_RDLY_W] = {TS_RDLY_W{1'b1}};
-    regs_tset_mask[TS_RWIN_LSB+:TS_RWIN_W] = {TS_RWIN_W{1'b1}};
-    regs_tset_mask[TS_CAACT_LSB+:TS_CAACT_W] = {TS_CAACT_W{1'b1}};
-    regs_tset_mask[TS_CACOL_LSB+:TS_CACOL_W] = {TS_CACOL_W{1'b1}};
-    regs_tset_mask[TS_CAPRE_LSB+:TS_CAPRE_W] = {TS_CAPRE_W{1'b1}};
-    regs_tset_mask[TS_CAREF_LSB+:TS_CAREF_W] = {TS_CAREF_W{1'b1}};
-    regs_tset_mask[TS_CAMR_LSB+:TS_CAMR_W] = {TS_CAMR_W{1'b1}};
-    regs_tset_mask[TS_CAOTH_LSB+:TS_CAOTH_W] = {TS_CAOTH_W{1'b1}};
-    regs_tset_mask[TS_TICK_LSB+:TS_TICK_W] = {TS_TICK_W{1'b1}};
-    regs_tset_mask[TS_REFIAB_LSB+:TS_REFIAB_W] = {TS_REFIAB_W{1'b1}};
-    regs_tset_mask[TS_REFIPB_LSB+:TS_REFIPB_W] = {TS_REFIPB_W{1'b1}};
-    regs_tset_mask[TS_MRCNT_LSB+:TS_MRCNT_W] = {TS_MRCNT_W{1'b1}};
-  end
+  localparam [TSET_W-1:0] TSET_MASK = tset_field_mask({TSET_W{1'b0}});
 
   // --------------------------------------------------------------------------
   // State
@@ -319,7 +322,7 @@ module mdc_regs #(
     input [MDC_APB_ADDR_W-1:2] word;
     reg [MDC_APB_ADDR_W-1:0] word_addr;
     begin
-      word_addr = {word, 2'b00};
+      word_addr   = {word, 2'b00};
       regs_decode = ACC_NONE;
       case (word_addr)
         REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_SWITCH_CYC: regs_decode = ACC_RO;
@@ -362,9 +365,9 @@ module mdc_regs #(
   wire regs_wr_shadow = (regs_addr_q & ~(REG_TSET_COMMIT - REG_TSET_SHADOW - 1)) == REG_TSET_SHADOW;
 
   wire regs_stall = apb_pwrite & ~regs_err_q & regs_wr_shadow & regs_held_q[regs_wr_set];
-  assign apb_pready = regs_live_q & regs_access & ~regs_stall;
+  assign apb_pready  = regs_live_q & regs_access & ~regs_stall;
   assign apb_pslverr = apb_pready & regs_err_q;
-  assign apb_prdata = regs_rdata_q;
+  assign apb_prdata  = regs_rdata_q;
 
   wire regs_wr_fire = apb_pready & apb_pwrite & ~regs_err_q;
 
@@ -500,8 +503,7 @@ module mdc_regs #(
   wire regs_wr_timing = regs_wr_tset & (regs_wr_word < TSET_TIMING_WORDS);
   wire regs_wr_mr = regs_wr_tset & (regs_wr_word >= TSET_TIMING_WORDS);
   wire [TSET_MR_IDX_W-1:0] regs_wr_entry = regs_wr_word[TSET_MR_IDX_W-1:0];
-  wire [WORD_W-1:0] regs_wr_tmask = regs_tset_mask[regs_wr_entry*WORD_W+:WORD_W] &
-                                    regs_strb_mask;
+  wire [WORD_W-1:0] regs_wr_tmask = TSET_MASK[regs_wr_entry*WORD_W+:WORD_W] & regs_strb_mask;
   wire [MR_ENTRY_W-1:0] regs_wr_mrmask = regs_strb_mask[MR_ENTRY_W-1:0];
   integer tset_idx;
 
@@ -576,10 +578,8 @@ module mdc_regs #(
   wire [QOS_IDX_W-1:0] regs_qos_wr_idx = regs_addr_q[QOS_IDX_W+1:2] - REG_QOS_P0[QOS_IDX_W+1:2];
   wire regs_wr_cfg = regs_wr_fire & (regs_addr_q >= REG_AMAP0) & (regs_addr_q <= REG_MAINT_WIN);
   wire regs_wr_qos = regs_wr_fire & (regs_addr_q >= REG_QOS_P0) & (regs_addr_q <= REG_QOS_P3);
-  wire [WORD_W-1:0] regs_cfg_wmask = CFG_MASK[regs_cfg_wr_idx*WORD_W+:WORD_W] &
-                                     regs_strb_mask;
-  wire [WORD_W-1:0] regs_qos_wmask = QOS_MASK[regs_qos_wr_idx*WORD_W+:WORD_W] &
-                                     regs_strb_mask;
+  wire [WORD_W-1:0] regs_cfg_wmask = CFG_MASK[regs_cfg_wr_idx*WORD_W+:WORD_W] & regs_strb_mask;
+  wire [WORD_W-1:0] regs_qos_wmask = QOS_MASK[regs_qos_wr_idx*WORD_W+:WORD_W] & regs_strb_mask;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -801,7 +801,9 @@ module mdc_regs #(
       if (regs_rd_word < TSET_TIMING_WORDS) begin
         regs_rd_value = regs_rd_timing[regs_rd_entry*WORD_W+:WORD_W];
       end else begin
-        regs_rd_value = {{(WORD_W - MR_ENTRY_W) {1'b0}}, regs_rd_mr[regs_rd_entry*MR_ENTRY_W+:MR_ENTRY_W]};
+        regs_rd_value = {
+          {(WORD_W - MR_ENTRY_W) {1'b0}}, regs_rd_mr[regs_rd_entry*MR_ENTRY_W+:MR_ENTRY_W]
+        };
       end
     end
   end

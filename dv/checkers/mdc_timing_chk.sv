@@ -152,22 +152,10 @@ module mdc_timing_chk #(
   wire is_srx = slot_valid && (slot_op == MDC_OP_SRX);
   wire is_zqs = slot_valid && (slot_op == MDC_OP_ZQS);
   wire is_zql = slot_valid && (slot_op == MDC_OP_ZQL);
-  wire is_known = is_act || is_rd || is_wr || is_pre || is_prea || is_refab || is_refpb ||
-                  is_mr || is_pde || is_pdx || is_sre || is_srx || is_zqs || is_zql;
   wire is_rda = is_rd && slot_ap;
   wire is_wra = is_wr && slot_ap;
   wire is_push = is_act || (is_refpb && cfg_refpb_faw);
 
-  reg [11:0] t_class;
-
-  always @(*) begin
-    t_class = t_caoth;
-    if (is_act) t_class = t_caact;
-    if (is_rd || is_wr) t_class = t_cacol;
-    if (is_pre || is_prea) t_class = t_capre;
-    if (is_refab || is_refpb) t_class = t_caref;
-    if (is_mr) t_class = t_camr;
-  end
 
   // ==========================================================================
   // Channel rules
@@ -186,14 +174,20 @@ module mdc_timing_chk #(
   `MDC_TIMING_RULE(zqs_zqcal, is_zqs, t_zqcal)
   `MDC_TIMING_RULE(mr_mrw, is_mr, t_mrw)
   `MDC_TIMING_RULE(mr_mrd, is_mr, t_mrd)
-  `MDC_TIMING_RULE(ca_any, is_known, t_class)
+  `MDC_TIMING_RULE(ca_act, is_act, t_caact)
+  `MDC_TIMING_RULE(ca_col, is_rd || is_wr, t_cacol)
+  `MDC_TIMING_RULE(ca_pre, is_pre || is_prea, t_capre)
+  `MDC_TIMING_RULE(ca_ref, is_refab || is_refpb, t_caref)
+  `MDC_TIMING_RULE(ca_mr, is_mr, t_camr)
+  `MDC_TIMING_RULE(ca_oth, is_pde || is_pdx || is_sre || is_srx || is_zqs || is_zql, t_caoth)
   `MDC_TIMING_RULE(refab_rfcab, is_refab, t_rfcab)
   `MDC_TIMING_RULE(pdx_xp, is_pdx, t_xp)
   `MDC_TIMING_RULE(srx_xsr, is_srx, t_xsr)
   `MDC_TIMING_RULE(zql_zqlat, is_zql, t_zqlat)
 
   // Rules every command obeys, and every command except MRW and MRR
-  (* keep *) wire any_met = ca_any_met && refab_rfcab_met && pdx_xp_met && srx_xsr_met && zql_zqlat_met;
+  (* keep *) wire any_met = ca_act_met && ca_col_met && ca_pre_met && ca_ref_met && ca_mr_met &&
+                            ca_oth_met && refab_rfcab_met && pdx_xp_met && srx_xsr_met && zql_zqlat_met;
   (* keep *) wire common_met = any_met && mr_mrd_met;
 
   // ==========================================================================

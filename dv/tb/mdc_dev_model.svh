@@ -57,7 +57,6 @@ class mdc_dev_model;
   mdc_dev_cmd    last_cmd;
   longint        last_ref_t    [MDC_NUM_BANKS];
   bit            ref_overdue   [MDC_NUM_BANKS];
-  longint        slot_cycles   [$];
   longint        cur_period;
   longint        ref_due;
   longint        ref_issued;
@@ -102,7 +101,6 @@ class mdc_dev_model;
     power_state = PS_ACTIVE;
     history.delete();
     faw_window.delete();
-    slot_cycles.delete();
     last_cmd = null;
   endfunction
 
@@ -677,6 +675,8 @@ class mdc_dev_model;
       design_rule = bound_rule;
     end
     design_cyc = first_cycle(design_t, c);
+    // A cycle taken by the previous command is not a cycle this one missed.
+    if (last_cmd != null && design_cyc <= last_cmd.cyc) design_cyc = last_cmd.cyc + 1;
     if (design_cyc >= cyc) on_first++;
     else begin
       mdc_dev_miss m = new();
@@ -685,8 +685,6 @@ class mdc_dev_model;
       m.cyc       = cyc;
       m.first_cyc = design_cyc;
       m.rule      = (design_rule == "") ? "none" : design_rule;
-      m.slot_busy = 0;
-      foreach (slot_cycles[i]) if (slot_cycles[i] >= design_cyc) m.slot_busy++;
       misses.push_back(m);
     end
     // State update
@@ -735,8 +733,6 @@ class mdc_dev_model;
       faw_window.push_back(c);
       if (faw_window.size() > 4) void'(faw_window.pop_front());
     end
-    slot_cycles.push_back(cyc);
-    if (slot_cycles.size() > 64) void'(slot_cycles.pop_front());
     last_cmd = c;
     return result;
   endfunction
@@ -757,8 +753,8 @@ class mdc_dev_model;
   function void print_misses();
     $display("%s: %0d commands, %0d on their first legal cycle, %0d misses", name, commands, on_first, misses.size());
     foreach (misses[i])
-      $display("  miss %-5s bank %2d cycle %0d first legal %0d bound by %s, slot busy %0d", op_name(misses[i].op),
-               misses[i].bank, misses[i].cyc, misses[i].first_cyc, misses[i].rule, misses[i].slot_busy);
+      $display("  miss %-5s bank %2d cycle %0d first legal %0d bound by %s", op_name(misses[i].op), misses[i].bank,
+               misses[i].cyc, misses[i].first_cyc, misses[i].rule);
   endfunction
 
   function void print_status();
@@ -799,5 +795,4 @@ class mdc_dev_miss;
   longint cyc;
   longint first_cyc;
   string  rule;
-  int     slot_busy;
 endclass

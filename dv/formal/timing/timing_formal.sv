@@ -4,6 +4,11 @@
 
 module timing_formal (
     input wire       clk,
+    input wire [119:0] field_in,
+    input wire [11:0]  ca_in,
+    input wire         bank16_in,
+    input wire         refpb_faw_in,
+    input wire [3:0]   check_bank_in,
     input wire       slot_valid,
     input wire [4:0] slot_op,
     input wire [3:0] slot_bank,
@@ -22,11 +27,25 @@ module timing_formal (
   // Symbolic set, configuration and checked bank
   // ==========================================================================
 
-  (* anyconst *) reg [NUM_FIELDS*CNT_W-1:0] field_any;
-  (* anyconst *) reg [NUM_CA*2-1:0]         ca_any;
-  (* anyconst *) reg                        bank16_any;
-  (* anyconst *) reg                        refpb_faw_any;
-  (* anyconst *) reg [3:0]                  check_bank;
+  // Free inputs held constant from the first cycle on
+  wire [NUM_FIELDS*CNT_W-1:0] field_any = field_in;
+  wire [NUM_CA*2-1:0]         ca_any = ca_in;
+  wire                        bank16_any = bank16_in;
+  wire                        refpb_faw_any = refpb_faw_in;
+  wire [3:0]                  check_bank = check_bank_in;
+  reg  [NUM_FIELDS*CNT_W-1:0] field_q;
+  reg  [NUM_CA*2-1:0]         ca_q;
+  reg                         bank16_q;
+  reg                         refpb_faw_q;
+  reg  [3:0]                  check_bank_q;
+
+  always @(posedge clk) begin
+    field_q      <= field_in;
+    ca_q         <= ca_in;
+    bank16_q     <= bank16_in;
+    refpb_faw_q  <= refpb_faw_in;
+    check_bank_q <= check_bank_in;
+  end
 
   // Every spacing fits the counter, so no field is clamped
   reg [TSET_W-1:0] tset_active;
@@ -89,6 +108,13 @@ module timing_formal (
   always @(*) begin
     if (init_q) assume (!rst_n);
     if (!rst_n) assume (!slot_valid);
+    if (!init_q) begin
+      assume (field_in == field_q);
+      assume (ca_in == ca_q);
+      assume (bank16_in == bank16_q);
+      assume (refpb_faw_in == refpb_faw_q);
+      assume (check_bank_in == check_bank_q);
+    end
   end
 
   // ==========================================================================

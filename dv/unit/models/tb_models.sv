@@ -722,7 +722,7 @@ module tb_models;
     if (limit != 170) fail($sformatf("all-bank refresh limit %0d cycles, expected 170", limit));
     for (int i = 0; i < 6; i++) run_seq('{cmd(MDC_OP_REFAB, 0, 75)}, 0);
     if (u_phy.dev.count("refresh deadline") + u_phy.dev.count("refresh debt") != 0) fail("refresh check fired on time");
-    idle(180);
+    idle(260);
     if (u_phy.dev.count("refresh deadline") != 16) fail("refresh deadline did not fire for every bank");
     if (u_phy.dev.count("refresh debt") == 0) fail("refresh debt did not fire");
 

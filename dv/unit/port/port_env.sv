@@ -493,6 +493,9 @@ module port_env
       w_beat = 0;
     end else begin
       if (wvalid && wready) begin
+`ifdef PORT_DEBUG
+        $display("%0t wdrv addr %h beat %0d strb %h", $time, w_cur.addr, w_beat, wstrb);
+`endif
         w_beat++;
         wvalid <= 1'b0;
         if (w_beat > w_cur.len) begin
@@ -595,6 +598,12 @@ module port_env
     if (rst_n && dut.u_wbuf.beat_take)
       $display("%0t wbeat txn %0d cnt %0d addr %h strb %h", $time, dut.u_wbuf.desc_txn,
                dut.u_wbuf.beat_cnt, dut.u_wbuf.beat_addr, wstrb);
+    if (rst_n && dut.u_wr_split.gen)
+      $display("%0t wgen addr %h beats %0d whole %0d left %0d", $time, dut.u_wr_split.cur_addr,
+               dut.u_wr_split.beats, dut.u_wr_split.whole, dut.u_wr_split.cur_left);
+    if (rst_n && dut.u_wr_split.chunk_valid && dut.u_wr_split.chunk_ready)
+      $display("%0t wchunk txn %0d last %0d beats %0d ofs %h", $time, dut.u_wr_split.chunk_txn, dut.u_wr_split.chunk_last,
+               dut.u_wr_split.chunk_beats, dut.u_wr_split.chunk_offset);
     if (rst_n && wb_rd_valid[0]) $display("%0t wbrd ch0 slot %0d", $time, wb_rd_bslot[6:0]);
     if (rst_n && wb_rd_valid[1]) $display("%0t wbrd ch1 slot %0d", $time, wb_rd_bslot[13:7]);
     if (rst_n && fe_wr_valid[0] && fe_wr_ready[0]) $display("%0t fewr ch0 slot %0d", $time, fe_wr_bslot[6:0]);

@@ -18,56 +18,56 @@ module tb_regs;
   // ==========================================================================
   // Signals
   // ==========================================================================
-  logic                   clk;
-  logic                   rst_n;
+  logic                clk;
+  logic                rst_n;
 
-  logic                   apb_psel;
-  logic                   apb_penable;
-  logic                   apb_pwrite;
-  logic [11:0]            apb_paddr;
-  logic [31:0]            apb_pwdata;
-  logic [3:0]             apb_pstrb;
-  logic [2:0]             apb_pprot;
-  logic [31:0]            apb_prdata;
-  logic                   apb_pready;
-  logic                   apb_pslverr;
+  logic                apb_psel;
+  logic                apb_penable;
+  logic                apb_pwrite;
+  logic [        11:0] apb_paddr;
+  logic [        31:0] apb_pwdata;
+  logic [         3:0] apb_pstrb;
+  logic [         2:0] apb_pprot;
+  logic [        31:0] apb_prdata;
+  logic                apb_pready;
+  logic                apb_pslverr;
 
-  logic [31:0]            cfg_ctrl;
-  logic [31:0]            cfg_word          [16];
-  logic [127:0]           cfg_qos;
+  logic [        31:0] cfg_ctrl;
+  logic [        31:0] cfg_word          [16];
+  logic [       127:0] cfg_qos;
 
-  logic [TSET_W-1:0]      tset_active;
-  logic                   tset_swap;
-  logic [1:0]             active_fsp;
-  logic                   init_done;
-  logic                   init_req;
-  logic                   switch_req;
-  logic [1:0]             switch_target;
-  logic                   seq_ready;
-  logic                   seq_busy;
-  logic                   seq_swap;
-  logic [1:0]             seq_swap_fsp;
-  logic                   seq_init_done;
-  logic                   seq_switch_done;
-  logic [15:0]            seq_switch_cycles;
-  logic [TSET_W-1:0]      tset_target;
-  logic [3:0]             seq_mr_idx;
-  logic [15:0]            seq_mr_entry;
-  logic [4:0]             seq_mr_count;
+  logic [  TSET_W-1:0] tset_active;
+  logic                tset_swap;
+  logic [         1:0] active_fsp;
+  logic                init_done;
+  logic                init_req;
+  logic                switch_req;
+  logic [         1:0] switch_target;
+  logic                seq_ready;
+  logic                seq_busy;
+  logic                seq_swap;
+  logic [         1:0] seq_swap_fsp;
+  logic                seq_init_done;
+  logic                seq_switch_done;
+  logic [        15:0] seq_switch_cycles;
+  logic [  TSET_W-1:0] tset_target;
+  logic [         3:0] seq_mr_idx;
+  logic [        15:0] seq_mr_entry;
+  logic [         4:0] seq_mr_count;
 
-  logic [NUM_CH*2-1:0]    st_pstate;
-  logic [NUM_CH-1:0]      st_oos;
-  logic [NUM_CH-1:0]      st_train_busy;
-  logic [NUM_CH*3-1:0]    st_temp_code;
-  logic [NUM_CH-1:0]      ev_oos;
-  logic [NUM_CH-1:0]      ev_temp_high;
-  logic [NUM_CH-1:0]      ev_train_done;
-  logic                   ev_decerr;
-  logic                   ev_slverr;
+  logic [NUM_CH*2-1:0] st_pstate;
+  logic [  NUM_CH-1:0] st_oos;
+  logic [  NUM_CH-1:0] st_train_busy;
+  logic [NUM_CH*3-1:0] st_temp_code;
+  logic [  NUM_CH-1:0] ev_oos;
+  logic [  NUM_CH-1:0] ev_temp_high;
+  logic [  NUM_CH-1:0] ev_train_done;
+  logic                ev_decerr;
+  logic                ev_slverr;
 
-  logic [NUM_CH-1:0]      phy_cmd_valid;
-  logic [NUM_CH*5-1:0]    phy_cmd_op;
-  logic                   irq;
+  logic [  NUM_CH-1:0] phy_cmd_valid;
+  logic [NUM_CH*5-1:0] phy_cmd_op;
+  logic                irq;
 
   // ==========================================================================
   // Clock, watchdog and device under test
@@ -159,29 +159,77 @@ module tb_regs;
   // Writable bits of each timing-set word, from the field table of the
   // timing-set layout. Words 16 to 31 are mode-register entries.
   localparam logic [31:0] TSET_WORD_MASK[32] = '{
-      32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
-      32'hFFFF_FFFF, 32'h0FFF_0FFF, 32'h0000_FFFF, 32'h00FF_FFFF,
-      32'h00FF_0FFF, 32'h0FFF_0FFF, 32'h000F_3F3F, 32'h0000_0FFF,
-      32'h0FFF_0FFF, 32'h0000_0FFF, 32'h0000_0000, 32'h0000_001F,
-      32'h0000_FFFF, 32'h0000_FFFF, 32'h0000_FFFF, 32'h0000_FFFF,
-      32'h0000_FFFF, 32'h0000_FFFF, 32'h0000_FFFF, 32'h0000_FFFF,
-      32'h0000_FFFF, 32'h0000_FFFF, 32'h0000_FFFF, 32'h0000_FFFF,
-      32'h0000_FFFF, 32'h0000_FFFF, 32'h0000_FFFF, 32'h0000_FFFF
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0FFF_0FFF,
+      32'h0000_FFFF,
+      32'h00FF_FFFF,
+      32'h00FF_0FFF,
+      32'h0FFF_0FFF,
+      32'h000F_3F3F,
+      32'h0000_0FFF,
+      32'h0FFF_0FFF,
+      32'h0000_0FFF,
+      32'h0000_0000,
+      32'h0000_001F,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF
   };
   localparam logic [31:0] CTRL_RW_MASK = 32'h0000_0FFE;
 
   // Fields and reset values of AMAP0 to MAINT_WIN, in address order
   localparam logic [31:0] CFG_FIELD_MASK[16] = '{
-      32'h001F_1F1F, 32'h1F1F_1F1F, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
-      32'hFFFF_3F3F, 32'h3F3F_3F3F, 32'h0000_0303, 32'h0000_01FF,
-      32'h0000_FFFF, 32'h000F_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
-      32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h00FF_FFFF
+      32'h001F_1F1F,
+      32'h1F1F_1F1F,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_3F3F,
+      32'h3F3F_3F3F,
+      32'h0000_0303,
+      32'h0000_01FF,
+      32'h0000_FFFF,
+      32'h000F_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h00FF_FFFF
   };
   localparam logic [31:0] CFG_RESET_VALUE[16] = '{
-      32'h0010_0A02, 32'h0908_0706, 32'h0000_0000, 32'h0000_0000,
-      32'h0800_2004, 32'h200C_0818, 32'h0000_0200, 32'h0000_0140,
-      32'h0000_2088, 32'h0006_0010, 32'h1112_4888, 32'h1000_0040,
-      32'hFFFF_FFFF, 32'h0100_0400, 32'h0100_0400, 32'h0001_0101
+      32'h0010_0A02,
+      32'h0908_0706,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0800_2004,
+      32'h200C_0818,
+      32'h0000_0200,
+      32'h0000_0140,
+      32'h0000_2088,
+      32'h0006_0010,
+      32'h1112_4888,
+      32'h1000_0040,
+      32'hFFFF_FFFF,
+      32'h0100_0400,
+      32'h0100_0400,
+      32'h0001_0101
   };
   localparam logic [31:0] QOS_RESET_VALUE = 32'h0200_1040;
   localparam logic [31:0] IRQ_BITS = 32'h0000_03FF;
@@ -207,29 +255,29 @@ module tb_regs;
 
   // Model state
   logic [31:0] m_ctrl;
-  logic [31:0] m_cfg        [16];
-  logic [31:0] m_qos        [4];
+  logic [31:0] m_cfg         [      16];
+  logic [31:0] m_qos         [       4];
   logic [31:0] m_irq_status;
   logic [31:0] m_irq_enable;
-  logic [31:0] m_shadow     [NUM_SETS][32];
-  logic [31:0] m_commit     [NUM_SETS][32];
-  logic [31:0] m_active     [16];
-  logic [3:0]  m_held;
-  logic [1:0]  m_target;
+  logic [31:0] m_shadow      [NUM_SETS] [32];
+  logic [31:0] m_commit      [NUM_SETS] [32];
+  logic [31:0] m_active      [      16];
+  logic [ 3:0] m_held;
+  logic [ 1:0] m_target;
   logic        m_switch_run;
   logic        m_init_done;
   logic        m_init_busy;
-  logic [1:0]  m_init_fsp;
-  logic [1:0]  m_active_fsp;
-  logic [31:0] m_cnt        [NUM_CH][8];
-  logic        m_dir_valid  [NUM_CH];
-  logic        m_dir_write  [NUM_CH];
+  logic [ 1:0] m_init_fsp;
+  logic [ 1:0] m_active_fsp;
+  logic [31:0] m_cnt         [  NUM_CH] [ 8];
+  logic        m_dir_valid   [  NUM_CH];
+  logic        m_dir_write   [  NUM_CH];
   int          m_switch_reqs;
   int          m_init_reqs;
 
   function automatic kind_t addr_kind(input logic [11:0] addr, output int idx);
     logic [11:0] a;
-    a = {addr[11:2], 2'b00};
+    a   = {addr[11:2], 2'b00};
     idx = 0;
     if (a >= 12'h400 && a < 12'h600) begin
       idx = (a - 12'h400) >> 2;
@@ -297,8 +345,7 @@ module tb_regs;
     return v;
   endfunction
 
-  function automatic void m_read(input logic [11:0] addr, output logic [31:0] data,
-                                 output bit err);
+  function automatic void m_read(input logic [11:0] addr, output logic [31:0] data, output bit err);
     int idx;
     kind_t k;
     k = addr_kind(addr, idx);
@@ -339,13 +386,13 @@ module tb_regs;
     kind_t k;
     logic [31:0] bm;
     logic [31:0] ctrl_new;
-    k = addr_kind(addr, idx);
+    k  = addr_kind(addr, idx);
     bm = strb_mask(strb);
     if (k == K_NONE || kind_ro(k) || !prot[0]) return 1'b1;
     case (k)
       K_CTRL: begin
         ctrl_new = merge(m_ctrl, data, bm) & CTRL_RW_MASK;
-        m_ctrl = ctrl_new;
+        m_ctrl   = ctrl_new;
         if (strb[0] && data[0] && !m_init_busy && !m_init_done) begin
           m_init_fsp = ctrl_new[3:2];
           if (ctrl_new[1]) begin
@@ -387,11 +434,11 @@ module tb_regs;
           for (int c = 0; c < NUM_CH; c++) for (int i = 0; i < 8; i++) m_cnt[c][i] = '0;
         end
       end
-      K_CFG:    m_cfg[idx] = merge(m_cfg[idx], data, bm & CFG_FIELD_MASK[idx]);
-      K_QOS:    m_qos[idx] = merge(m_qos[idx], data, bm);
-      K_SHADOW: m_shadow[idx/32][idx%32] =
-          merge(m_shadow[idx/32][idx%32], data, bm & TSET_WORD_MASK[idx%32]);
-      default:  ;
+      K_CFG: m_cfg[idx] = merge(m_cfg[idx], data, bm & CFG_FIELD_MASK[idx]);
+      K_QOS: m_qos[idx] = merge(m_qos[idx], data, bm);
+      K_SHADOW:
+      m_shadow[idx/32][idx%32] = merge(m_shadow[idx/32][idx%32], data, bm & TSET_WORD_MASK[idx%32]);
+      default: ;
     endcase
     return 1'b0;
   endfunction
@@ -445,7 +492,7 @@ module tb_regs;
     bit wr;
     if (!valid) return;
     col = op inside {MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR};
-    wr = (op != MDC_OP_RD);
+    wr  = (op != MDC_OP_RD);
     if (op == MDC_OP_RD) m_cnt[c][0]++;
     if (op inside {MDC_OP_WR, MDC_OP_MWR}) m_cnt[c][1]++;
     if (op == MDC_OP_ACT) m_cnt[c][2]++;
@@ -512,8 +559,8 @@ module tb_regs;
   endtask
 
   task automatic apb_xfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                          input logic [3:0] strb, input logic [2:0] prot,
-                          output logic [31:0] rdata, output bit err, input bit now = 1'b0);
+                          input logic [3:0] strb, input logic [2:0] prot, output logic [31:0] rdata,
+                          output bit err, input bit now = 1'b0);
     int waits;
     if (!now) @(negedge clk);
     xfer_aborted = 1'b0;
@@ -548,8 +595,8 @@ module tb_regs;
   endtask
 
   // Write and read with model comparison
-  task automatic wr(input logic [11:0] addr, input logic [31:0] data,
-                    input logic [3:0] strb = 4'hF, input logic [2:0] prot = 3'b001);
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF,
+                    input logic [2:0] prot = 3'b001);
     logic [31:0] rdata;
     bit err;
     bit exp_err;
@@ -715,11 +762,35 @@ module tb_regs;
 
   task automatic test_slverr();
     logic [11:0] bad[$];
-    logic [11:0] ro[$];
-    bad = '{12'h068, 12'h07C, 12'h090, 12'h0FC, 12'h120, 12'h13C, 12'h160, 12'h180, 12'h3FC,
-            12'h800, 12'hABC, 12'hFFC};
-    ro = '{REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_SWITCH_CYC, 12'h100, 12'h11C, 12'h140,
-           12'h15C, 12'h600, 12'h67C, 12'h700, 12'h7FC};
+    logic [11:0] ro [$];
+    bad = '{
+        12'h068,
+        12'h07C,
+        12'h090,
+        12'h0FC,
+        12'h120,
+        12'h13C,
+        12'h160,
+        12'h180,
+        12'h3FC,
+        12'h800,
+        12'hABC,
+        12'hFFC
+    };
+    ro = '{
+        REG_ID,
+        REG_STATUS,
+        REG_TEMP_STATUS,
+        REG_SWITCH_CYC,
+        12'h100,
+        12'h11C,
+        12'h140,
+        12'h15C,
+        12'h600,
+        12'h67C,
+        12'h700,
+        12'h7FC
+    };
     foreach (bad[i]) begin
       wr(bad[i], $urandom);
       rd(bad[i]);
@@ -807,8 +878,8 @@ module tb_regs;
     check1("tset_swap after seq_swap", tset_swap, 1'b1);
     check_active();
     // A shadow write to the boot set waits for the end of initialization
-    stall_addr = 12'h400 + 12'h80 * 3 + 4 * ($urandom % 32);
-    stall_data = $urandom;
+    stall_addr  = 12'h400 + 12'h80 * 3 + 4 * ($urandom % 32);
+    stall_data  = $urandom;
     hold_cycles = 3 + $urandom % 10;
     fork
       begin
@@ -844,7 +915,7 @@ module tb_regs;
     wr(REG_IRQ_STATUS, 32'h2);
     rd(REG_IRQ_STATUS);
     seq_ready = 1'b1;
-    seq_busy = 1'b1;
+    seq_busy  = 1'b1;
     wr(REG_FSP_SWITCH, 32'h2);
     rd(REG_FSP_SWITCH);
     rd(REG_STATUS);
@@ -896,8 +967,8 @@ module tb_regs;
     wr(12'h400 + 12'h80 * other, $urandom);
     check32("wait states outside the held set", last_waits, 0);
     // The stalled write completes only after the switch has finished
-    stall_addr = 12'h400 + 12'h80 * target + 4 * ($urandom % 32);
-    stall_data = $urandom;
+    stall_addr  = 12'h400 + 12'h80 * target + 4 * ($urandom % 32);
+    stall_data  = $urandom;
     hold_cycles = 5 + $urandom % 20;
     fork
       begin
@@ -1049,15 +1120,28 @@ module tb_regs;
 
   task automatic test_counters(input int cycles);
     logic [4:0] ops[$];
-    ops = '{MDC_OP_NOP, MDC_OP_ACT, MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR, MDC_OP_PRE, MDC_OP_PREA,
-            MDC_OP_REFAB, MDC_OP_REFPB, MDC_OP_MRW, MDC_OP_MRR, MDC_OP_PDE, MDC_OP_ZQS};
+    ops = '{
+        MDC_OP_NOP,
+        MDC_OP_ACT,
+        MDC_OP_RD,
+        MDC_OP_WR,
+        MDC_OP_MWR,
+        MDC_OP_PRE,
+        MDC_OP_PREA,
+        MDC_OP_REFAB,
+        MDC_OP_REFPB,
+        MDC_OP_MRW,
+        MDC_OP_MRR,
+        MDC_OP_PDE,
+        MDC_OP_ZQS
+    };
     wr(REG_CNT_CTRL, 32'h1);
     for (int c = 0; c < NUM_CH; c++) for (int i = 0; i < 8; i++) rd(12'h100 + 12'h40 * c + 4 * i);
     @(negedge clk);
     for (int n = 0; n < cycles; n++) begin
       for (int c = 0; c < NUM_CH; c++) begin
         phy_cmd_valid[c] = ($urandom % 4) != 0;
-        phy_cmd_op[5*c+:5] = ops[$urandom % ops.size()];
+        phy_cmd_op[5*c+:5] = ops[$urandom%ops.size()];
         ev_oos[c] = ($urandom % 16) == 0;
         m_command(c, phy_cmd_valid[c], phy_cmd_op[5*c+:5]);
         if (ev_oos[c]) begin

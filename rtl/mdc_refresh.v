@@ -1,0 +1,659 @@
+// ============================================================================
+// mdc_refresh.v : channel refresh engine and MR4 polling
+// ============================================================================
+
+module mdc_refresh (
+    input wire clk,
+    input wire rst_n,
+
+    // ------------------------------------------------------------------------
+    // Configuration
+    // ------------------------------------------------------------------------
+    input wire [31:0] cfg_ctrl,
+    input wire [31:0] cfg_ref0,
+    input wire [31:0] cfg_ref1,
+    input wire [31:0] cfg_ref_rate,
+    input wire [11:0] tset_tick,
+    input wire [11:0] tset_refiab,
+    input wire [11:0] tset_refipb,
+    input wire        init_done,
+
+    // ------------------------------------------------------------------------
+    // Channel state
+    // ------------------------------------------------------------------------
+    input wire        chan_idle,
+    input wire [15:0] txq_bank_work,
+    input wire [15:0] sched_bank_open,
+    input wire        slot_valid,
+    input wire [ 4:0] slot_op,
+    input wire [ 3:0] slot_bank,
+    input wire        slot_ap,
+    input wire        slot_maint,
+    input wire        pick_valid,
+    input wire [ 4:0] pick_op,
+    input wire [ 3:0] pick_bank,
+    input wire        pick_ap,
+
+    // ------------------------------------------------------------------------
+    // Maintenance request
+    // ------------------------------------------------------------------------
+    output wire        mreq_valid,
+    output wire [ 4:0] mreq_op,
+    output wire [ 3:0] mreq_bank,
+    output wire [ 7:0] mreq_mra,
+    output wire [ 7:0] mreq_mrop,
+    output wire        mreq_force,
+    output wire [15:0] mreq_banks,
+    input  wire        mreq_grant,
+
+    // ------------------------------------------------------------------------
+    // MR4 results
+    // ------------------------------------------------------------------------
+    input wire       mrr_valid,
+    input wire [1:0] mrr_mreq,
+    input wire [7:0] mrr_data,
+    input wire       mrr_err,
+
+    // ------------------------------------------------------------------------
+    // Headroom before a maintenance window
+    // ------------------------------------------------------------------------
+    input  wire       ref_prep_req,
+    input  wire [7:0] ref_prep_win,
+    output reg        ref_prep_done,
+
+    // ------------------------------------------------------------------------
+    // Status
+    // ------------------------------------------------------------------------
+    output wire [2:0] st_temp_code,
+    output reg        ev_temp_high
+);
+
+  `include "mdc_defs.vh"
+  `include "mdc_regmap.vh"
+
+  localparam DEBT_W = 8;
+  localparam AGE_W = 8;
+  localparam IVAL_W = 14;
+  localparam TICK_W = 12;
+  localparam MR4_W = 16;
+  localparam IDLE_W = 8;
+  localparam RANK_W = 4;
+  localparam SUM_W = 10;
+  localparam NUM_PAIRS = 8;
+  localparam PAIR_W = 3;
+  localparam SETTLE_W = 3;
+  localparam PREP_W = 3;
+
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 3'd4;
+  localparam [PREP_W-1:0] PREP_SETTLED = 3'd4;
+  localparam [MDC_MRA_W-1:0] MR4_ADDR = 8'd4;
+  localparam [3:0] RATE_NOMINAL = 4'd4;
+  localparam signed [DEBT_W-1:0] DEBT_MAX = 8'sd127;
+  localparam signed [DEBT_W-1:0] DEBT_MIN = -8'sd128;
+  localparam [AGE_W-1:0] AGE_MAX = 8'hFF;
+
+  // ==========================================================================
+  // Configuration fields
+  // ==========================================================================
+
+  wire cfg_ref_en = cfg_ctrl[CTRL_REF_EN];
+  wire cfg_ref_pb = cfg_ctrl[CTRL_REF_PB];
+  wire [3:0] cfg_postpone = cfg_ref0[REF_POSTPONE_LSB+:4];
+  wire [3:0] cfg_pullin = cfg_ref0[REF_PULLIN_LSB+:4];
+  wire [IDLE_W-1:0] cfg_idle = cfg_ref0[REF_IDLE_LSB+:IDLE_W];
+  wire [MR4_W-1:0] cfg_mr4_period = cfg_ref1[REF_MR4_PERIOD_LSB+:MR4_W];
+  wire [TEMP_CODE_W-1:0] cfg_temp_code = cfg_ref1[REF_TEMP_CODE_LSB+:TEMP_CODE_W];
+  wire cfg_mr4_en = cfg_ref1[REF_MR4_EN];
+
+  wire signed [DEBT_W-1:0] postpone_s = {4'd0, cfg_postpone};
+  wire signed [DEBT_W-1:0] pullin_neg_s = -$signed({4'd0, cfg_pullin});
+  wire signed [DEBT_W-1:0] force_level_s = (cfg_postpone == 4'd0) ? 8'sd1 : postpone_s;
+
+  // ==========================================================================
+  // Enable, self-refresh and restart
+  // ==========================================================================
+
+  reg ref_sr_q;
+  wire slot_sre = slot_valid && (slot_op == MDC_OP_SRE);
+  wire slot_srx = slot_valid && (slot_op == MDC_OP_SRX);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_sr_q <= 1'b0;
+    else if (slot_sre) ref_sr_q <= 1'b1;
+    else if (slot_srx) ref_sr_q <= 1'b0;
+  end
+
+  // Every deadline restarts while the engine is stopped, so enable and SRX
+  // both count every bank as refreshed.
+  wire ref_run = cfg_ref_en && init_done && !ref_sr_q;
+
+  // ==========================================================================
+  // Tick prescaler
+  // ==========================================================================
+
+  reg [TICK_W-1:0] ref_tick_cnt_q;
+  reg ref_tick_q;
+  wire [TICK_W-1:0] tick_last = (tset_tick == {TICK_W{1'b0}}) ? {TICK_W{1'b0}} : tset_tick - 1'b1;
+
+  // The compare is >= so that a shorter period after a set-point swap ends
+  // the running tick at once instead of wrapping.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_tick_cnt_q <= {TICK_W{1'b0}};
+      ref_tick_q <= 1'b0;
+    end else if (ref_tick_cnt_q >= tick_last) begin
+      ref_tick_cnt_q <= {TICK_W{1'b0}};
+      ref_tick_q <= 1'b1;
+    end else begin
+      ref_tick_cnt_q <= ref_tick_cnt_q + 1'b1;
+      ref_tick_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Refresh-rate code and interval length
+  // ==========================================================================
+
+  reg [TEMP_CODE_W-1:0] ref_code_q;
+  reg ref_code_valid_q;
+  wire mrr_mine = mrr_valid && (mrr_mreq == MDC_MREQ_REFRESH[1:0]);
+  wire mrr_good = mrr_mine && !mrr_err;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_code_q <= {TEMP_CODE_W{1'b0}};
+      ref_code_valid_q <= 1'b0;
+      ev_temp_high <= 1'b0;
+    end else begin
+      ev_temp_high <= mrr_good && (mrr_data[TEMP_CODE_W-1:0] >= cfg_temp_code);
+      if (mrr_good) begin
+        ref_code_q <= mrr_data[TEMP_CODE_W-1:0];
+        ref_code_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  assign st_temp_code = ref_code_q;
+
+  reg [3:0] rate_entry;
+  always @(*) begin
+    case (ref_code_q)
+      3'd0: rate_entry = cfg_ref_rate[3:0];
+      3'd1: rate_entry = cfg_ref_rate[7:4];
+      3'd2: rate_entry = cfg_ref_rate[11:8];
+      3'd3: rate_entry = cfg_ref_rate[15:12];
+      3'd4: rate_entry = cfg_ref_rate[19:16];
+      3'd5: rate_entry = cfg_ref_rate[23:20];
+      3'd6: rate_entry = cfg_ref_rate[27:24];
+      default: rate_entry = cfg_ref_rate[31:28];
+    endcase
+  end
+
+  wire [3:0] rate_mult = (!cfg_mr4_en || !ref_code_valid_q) ? RATE_NOMINAL :
+      ((rate_entry == 4'd0) ? 4'd1 : rate_entry);
+  wire [11:0] refi = cfg_ref_pb ? tset_refipb : tset_refiab;
+  wire [15:0] refi_scaled = refi * rate_mult;
+
+  reg [IVAL_W-1:0] ref_ival_next_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_ival_next_q <= {{(IVAL_W - 1) {1'b0}}, 1'b1};
+    else if (refi_scaled[15:2] == {IVAL_W{1'b0}}) ref_ival_next_q <= {{(IVAL_W - 1) {1'b0}}, 1'b1};
+    else ref_ival_next_q <= refi_scaled[15:2];
+  end
+
+  // ==========================================================================
+  // Interval counter
+  // ==========================================================================
+
+  reg [IVAL_W-1:0] ref_ival_cnt_q;
+  reg [IVAL_W-1:0] ref_ival_len_q;
+  reg ref_due_q;
+  wire [IVAL_W-1:0] ival_cnt_inc = ref_ival_cnt_q + 1'b1;
+  wire ival_end = ival_cnt_inc >= ref_ival_len_q;
+
+  // A new multiplier takes effect when the running interval ends.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_ival_cnt_q <= {IVAL_W{1'b0}};
+      ref_ival_len_q <= {{(IVAL_W - 1) {1'b0}}, 1'b1};
+      ref_due_q <= 1'b0;
+    end else if (!ref_run) begin
+      ref_ival_cnt_q <= {IVAL_W{1'b0}};
+      ref_ival_len_q <= ref_ival_next_q;
+      ref_due_q <= 1'b0;
+    end else if (ref_tick_q) begin
+      ref_due_q <= ival_end;
+      if (ival_end) begin
+        ref_ival_cnt_q <= {IVAL_W{1'b0}};
+        ref_ival_len_q <= ref_ival_next_q;
+      end else begin
+        ref_ival_cnt_q <= ival_cnt_inc;
+      end
+    end else begin
+      ref_due_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Request registers and grant decode
+  // ==========================================================================
+
+  reg ref_req_valid_q;
+  reg [4:0] ref_req_op_q;
+  reg [3:0] ref_req_bank_q;
+  reg [PAIR_W-1:0] ref_req_pair_q;
+  reg ref_req_force_q;
+  reg [15:0] ref_req_banks_q;
+
+  wire grant_ref = mreq_grant && ((ref_req_op_q == MDC_OP_REFAB) || (ref_req_op_q == MDC_OP_REFPB));
+  wire grant_refpb = mreq_grant && (ref_req_op_q == MDC_OP_REFPB);
+  wire grant_refab = mreq_grant && (ref_req_op_q == MDC_OP_REFAB);
+  wire grant_close = mreq_grant && ((ref_req_op_q == MDC_OP_PRE) || (ref_req_op_q == MDC_OP_PREA));
+  wire grant_mrr = mreq_grant && (ref_req_op_q == MDC_OP_MRR);
+
+  // ==========================================================================
+  // Debt
+  // ==========================================================================
+
+  reg signed [DEBT_W-1:0] ref_debt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_debt_q <= {DEBT_W{1'b0}};
+    else if (!ref_run) ref_debt_q <= {DEBT_W{1'b0}};
+    else if (ref_due_q && !grant_ref && (ref_debt_q != DEBT_MAX)) ref_debt_q <= ref_debt_q + 1'b1;
+    else if (!ref_due_q && grant_ref && (ref_debt_q != DEBT_MIN)) ref_debt_q <= ref_debt_q - 1'b1;
+  end
+
+  // Debt thresholds
+  reg ref_debt_force_q;
+  reg ref_debt_pos_q;
+  reg ref_above_pullin_q;
+  reg ref_prep_debt_q;
+  wire signed [SUM_W-1:0] debt_win = {{(SUM_W - DEBT_W) {ref_debt_q[DEBT_W-1]}}, ref_debt_q} +
+      $signed({2'b00, ref_prep_win});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_debt_force_q <= 1'b0;
+      ref_debt_pos_q <= 1'b0;
+      ref_above_pullin_q <= 1'b0;
+      ref_prep_debt_q <= 1'b0;
+    end else begin
+      ref_debt_force_q <= ref_debt_q >= force_level_s;
+      ref_debt_pos_q <= ref_debt_q > 8'sd0;
+      ref_above_pullin_q <= ref_debt_q > pullin_neg_s;
+      ref_prep_debt_q <= debt_win > $signed({6'd0, cfg_postpone});
+    end
+  end
+
+  // ==========================================================================
+  // Pair ages and the per-bank round
+  // ==========================================================================
+  // In all-bank mode only pair 0 is live, so its age is the age of every bank.
+
+  reg [AGE_W-1:0] ref_age_q[0:NUM_PAIRS-1];
+  reg [NUM_PAIRS-1:0] ref_round_q;
+
+  genvar p;
+  generate
+    for (p = 0; p < NUM_PAIRS; p = p + 1) begin : g_age
+      wire hit = grant_refab || (grant_refpb && (ref_req_pair_q == p));
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) ref_age_q[p] <= {AGE_W{1'b0}};
+        else if (!ref_run || hit) ref_age_q[p] <= {AGE_W{1'b0}};
+        else if (ref_due_q && (ref_age_q[p] != AGE_MAX)) ref_age_q[p] <= ref_age_q[p] + 1'b1;
+      end
+    end
+  endgenerate
+
+  wire [NUM_PAIRS-1:0] round_next = ref_round_q | (8'd1 << ref_req_pair_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_round_q <= {NUM_PAIRS{1'b0}};
+    else if (!ref_run) ref_round_q <= {NUM_PAIRS{1'b0}};
+    else if (grant_refpb) ref_round_q <= (&round_next) ? {NUM_PAIRS{1'b0}} : round_next;
+  end
+
+  wire [NUM_PAIRS-1:0] pair_live = cfg_ref_pb ? ~ref_round_q : 8'h01;
+
+  // ==========================================================================
+  // Deadline pipeline
+  // ==========================================================================
+  // A pair is forced once its age plus the number of live pairs at least as
+  // old reaches the deadline in intervals. Forcing the oldest first then
+  // leaves one interval for each refresh still owed ahead of a deadline. A
+  // pair of age 0 needs one more, because its refresh may have come late in
+  // the running interval.
+
+  // Stage 1: age compares
+  reg [NUM_PAIRS*NUM_PAIRS-1:0] age_ge_s1;
+  reg [AGE_W-1:0] age_s1[0:NUM_PAIRS-1];
+  reg [NUM_PAIRS-1:0] live_s1;
+
+  integer i;
+  integer j;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_ge_s1 <= {NUM_PAIRS * NUM_PAIRS{1'b0}};
+      live_s1 <= {NUM_PAIRS{1'b0}};
+      for (i = 0; i < NUM_PAIRS; i = i + 1) age_s1[i] <= {AGE_W{1'b0}};
+    end else begin
+      live_s1 <= pair_live;
+      for (i = 0; i < NUM_PAIRS; i = i + 1) begin
+        age_s1[i] <= ref_age_q[i];
+        for (j = 0; j < NUM_PAIRS; j = j + 1) begin
+          age_ge_s1[i*NUM_PAIRS+j] <= ref_age_q[i] >= ref_age_q[j];
+        end
+      end
+    end
+  end
+
+  // Stage 2: rank and oldest
+  reg [RANK_W-1:0] rank_comb[0:NUM_PAIRS-1];
+  reg [NUM_PAIRS-1:0] oldest_comb;
+  always @(*) begin
+    for (i = 0; i < NUM_PAIRS; i = i + 1) begin
+      rank_comb[i] = {RANK_W{1'b0}};
+      oldest_comb[i] = live_s1[i];
+      for (j = 0; j < NUM_PAIRS; j = j + 1) begin
+        if (live_s1[j] && age_ge_s1[j*NUM_PAIRS+i]) rank_comb[i] = rank_comb[i] + 1'b1;
+        if (live_s1[j] && (j < i) && age_ge_s1[j*NUM_PAIRS+i]) oldest_comb[i] = 1'b0;
+        if (live_s1[j] && (j > i) && !age_ge_s1[i*NUM_PAIRS+j]) oldest_comb[i] = 1'b0;
+      end
+    end
+  end
+
+  reg [SUM_W-1:0] age_rank_s2[0:NUM_PAIRS-1];
+  reg [NUM_PAIRS-1:0] zero_s2;
+  reg [NUM_PAIRS-1:0] live_s2;
+  reg [NUM_PAIRS-1:0] oldest_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_s2 <= {NUM_PAIRS{1'b0}};
+      live_s2 <= {NUM_PAIRS{1'b0}};
+      oldest_s2 <= {NUM_PAIRS{1'b0}};
+      for (i = 0; i < NUM_PAIRS; i = i + 1) age_rank_s2[i] <= {SUM_W{1'b0}};
+    end else begin
+      live_s2 <= live_s1;
+      oldest_s2 <= oldest_comb;
+      for (i = 0; i < NUM_PAIRS; i = i + 1) begin
+        age_rank_s2[i] <= {{(SUM_W - AGE_W) {1'b0}}, age_s1[i]} +
+            {{(SUM_W - RANK_W) {1'b0}}, rank_comb[i]};
+        zero_s2[i] <= (age_s1[i] == {AGE_W{1'b0}});
+      end
+    end
+  end
+
+  // Stage 3: deadline compare, with the window length added during a prep
+  wire [4:0] postpone_inc = {1'b0, cfg_postpone} + 5'd1;
+  wire [SUM_W-1:0] deadline = cfg_ref_pb ? {2'b00, postpone_inc, 3'b000} : {5'd0, postpone_inc};
+  wire [SUM_W-1:0] win_add = ref_prep_req ? {2'b00, ref_prep_win} : {SUM_W{1'b0}};
+
+  reg ref_age_force_q;
+  reg [PAIR_W-1:0] ref_oldest_q;
+  reg [NUM_PAIRS-1:0] age_due;
+  reg [PAIR_W-1:0] oldest_idx;
+
+  always @(*) begin
+    oldest_idx = {PAIR_W{1'b0}};
+    for (i = 0; i < NUM_PAIRS; i = i + 1) begin
+      age_due[i] = live_s2[i] &&
+          ({1'b0, age_rank_s2[i]} + {1'b0, win_add} >= {1'b0, deadline} + {{SUM_W{1'b0}}, zero_s2[i]});
+      if (oldest_s2[i]) oldest_idx = oldest_idx | i[PAIR_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_age_force_q <= 1'b0;
+      ref_oldest_q <= {PAIR_W{1'b0}};
+    end else begin
+      ref_age_force_q <= |age_due;
+      ref_oldest_q <= oldest_idx;
+    end
+  end
+
+  // ==========================================================================
+  // Preferred pair
+  // ==========================================================================
+  // Among the pairs still owed in this round, the lowest one without queued
+  // work is taken, and otherwise the lowest one.
+
+  reg [NUM_PAIRS-1:0] ref_pair_work_q;
+  reg ref_any_work_q;
+  reg [PAIR_W-1:0] ref_pref_q;
+
+  wire [NUM_PAIRS-1:0] pair_work = txq_bank_work[7:0] | txq_bank_work[15:8];
+  wire [NUM_PAIRS-1:0] pair_quiet = ~ref_round_q & ~pair_work;
+
+  reg [PAIR_W-1:0] pref_idx;
+  always @(*) begin
+    pref_idx = {PAIR_W{1'b0}};
+    for (i = NUM_PAIRS - 1; i >= 0; i = i - 1) begin
+      if (|pair_quiet) begin
+        if (pair_quiet[i]) pref_idx = i[PAIR_W-1:0];
+      end else if (!ref_round_q[i]) begin
+        pref_idx = i[PAIR_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_pair_work_q <= {NUM_PAIRS{1'b0}};
+      ref_any_work_q <= 1'b0;
+      ref_pref_q <= {PAIR_W{1'b0}};
+    end else begin
+      ref_pair_work_q <= pair_work;
+      ref_any_work_q <= |txq_bank_work;
+      ref_pref_q <= pref_idx;
+    end
+  end
+
+  // ==========================================================================
+  // Idle time and MR4 period
+  // ==========================================================================
+
+  reg [IDLE_W-1:0] ref_idle_cnt_q;
+  reg ref_idle_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_idle_cnt_q <= {IDLE_W{1'b0}};
+      ref_idle_ok_q <= 1'b0;
+    end else begin
+      ref_idle_ok_q <= chan_idle && (ref_idle_cnt_q >= cfg_idle);
+      if (!chan_idle) ref_idle_cnt_q <= {IDLE_W{1'b0}};
+      else if (ref_idle_cnt_q != {IDLE_W{1'b1}}) ref_idle_cnt_q <= ref_idle_cnt_q + 1'b1;
+    end
+  end
+
+  reg [MR4_W-1:0] ref_mr4_cnt_q;
+  reg ref_mr4_pend_q;
+  wire [MR4_W-1:0] mr4_cnt_inc = ref_mr4_cnt_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_mr4_cnt_q <= {MR4_W{1'b0}};
+      ref_mr4_pend_q <= 1'b0;
+    end else if (!ref_run || !cfg_mr4_en) begin
+      ref_mr4_cnt_q <= {MR4_W{1'b0}};
+      ref_mr4_pend_q <= 1'b0;
+    end else begin
+      if (ref_tick_q) begin
+        if (mr4_cnt_inc >= cfg_mr4_period) ref_mr4_cnt_q <= {MR4_W{1'b0}};
+        else ref_mr4_cnt_q <= mr4_cnt_inc;
+      end
+      if (ref_tick_q && (mr4_cnt_inc >= cfg_mr4_period)) ref_mr4_pend_q <= 1'b1;
+      else if (grant_mrr) ref_mr4_pend_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Settle time, target lock and prep state
+  // ==========================================================================
+  // After a grant no request is made until the deadline pipeline and the
+  // bank table have seen the command.
+
+  reg [SETTLE_W-1:0] ref_settle_q;
+  reg ref_lock_q;
+  reg [PAIR_W-1:0] ref_lock_pair_q;
+  reg [PREP_W-1:0] ref_prep_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_settle_q <= {SETTLE_W{1'b0}};
+      ref_lock_q <= 1'b0;
+      ref_lock_pair_q <= {PAIR_W{1'b0}};
+      ref_prep_age_q <= {PREP_W{1'b0}};
+    end else begin
+      if (mreq_grant) ref_settle_q <= SETTLE_CYCLES;
+      else if (ref_settle_q != {SETTLE_W{1'b0}}) ref_settle_q <= ref_settle_q - 1'b1;
+
+      if (!ref_run || grant_ref) ref_lock_q <= 1'b0;
+      else if (grant_close) ref_lock_q <= 1'b1;
+      if (grant_close) ref_lock_pair_q <= ref_req_pair_q;
+
+      if (!ref_prep_req) ref_prep_age_q <= {PREP_W{1'b0}};
+      else if (ref_prep_age_q != PREP_SETTLED) ref_prep_age_q <= ref_prep_age_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Bank state as the next command will find it
+  // ==========================================================================
+
+  reg [15:0] slot_close;
+  reg [15:0] slot_open;
+  reg [15:0] pick_close;
+  integer b;
+  always @(*) begin
+    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin
+      slot_open[b] = slot_valid && (slot_op == MDC_OP_ACT) && (slot_bank == b[3:0]);
+      slot_close[b] = slot_valid && (
+          (slot_op == MDC_OP_PREA) || (slot_op == MDC_OP_REFAB) || (slot_op == MDC_OP_SRE) ||
+          ((slot_op == MDC_OP_PRE) && (slot_bank == b[3:0])) ||
+          ((slot_op == MDC_OP_REFPB) && (slot_bank[2:0] == b[2:0])) ||
+          (!slot_maint && slot_ap && (slot_bank == b[3:0]) &&
+           ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR))));
+      pick_close[b] = pick_valid && (
+          (pick_op == MDC_OP_PREA) ||
+          ((pick_op == MDC_OP_PRE) && (pick_bank == b[3:0])) ||
+          (pick_ap && (pick_bank == b[3:0]) &&
+           ((pick_op == MDC_OP_RD) || (pick_op == MDC_OP_WR) || (pick_op == MDC_OP_MWR))));
+    end
+  end
+
+  wire [15:0] bank_open_view = (sched_bank_open & ~slot_close) | slot_open;
+
+  // ==========================================================================
+  // Next request
+  // ==========================================================================
+
+  wire [PAIR_W-1:0] tgt_pair = ref_lock_q ? ref_lock_pair_q :
+      (ref_age_force_q ? ref_oldest_q : ref_pref_q);
+  wire [15:0] tgt_banks = cfg_ref_pb ? ((16'h0101) << tgt_pair) : 16'hFFFF;
+  wire [15:0] tgt_open = bank_open_view & tgt_banks;
+  wire tgt_quiet = cfg_ref_pb ? !ref_pair_work_q[tgt_pair] : !ref_any_work_q;
+  wire [3:0] pre_bank = tgt_open[{1'b0, tgt_pair}] ? {1'b0, tgt_pair} : {1'b1, tgt_pair};
+
+  reg [4:0] step_op;
+  reg [3:0] step_bank;
+  always @(*) begin
+    if (tgt_open == 16'd0) begin
+      step_op   = cfg_ref_pb ? MDC_OP_REFPB : MDC_OP_REFAB;
+      step_bank = cfg_ref_pb ? {1'b0, tgt_pair} : 4'd0;
+    end else if (cfg_ref_pb) begin
+      step_op   = MDC_OP_PRE;
+      step_bank = pre_bank;
+    end else begin
+      step_op   = MDC_OP_PREA;
+      step_bank = 4'd0;
+    end
+  end
+
+  wire step_is_ref = (tgt_open == 16'd0);
+  wire prep_settled = (ref_prep_age_q == PREP_SETTLED);
+  wire prep_pay = ref_above_pullin_q && (ref_prep_debt_q || ref_age_force_q);
+  wire want_force = ref_prep_req ? prep_pay : (ref_debt_force_q || ref_age_force_q);
+  wire want_mrr = ref_mr4_pend_q && !ref_prep_req;
+  wire want_pull = ref_idle_ok_q && ref_above_pullin_q;
+  wire want_due = ref_debt_pos_q && (step_is_ref || tgt_quiet);
+  wire quiet = !ref_run || ref_prep_done || (ref_settle_q != {SETTLE_W{1'b0}}) || mreq_grant;
+
+  // A PRE is dropped when the command picked this cycle closes its bank,
+  // because the bank table shows that change only a cycle later.
+  wire pre_killed = (step_op == MDC_OP_PRE) && pick_close[step_bank];
+
+  reg req_valid_d;
+  reg [4:0] req_op_d;
+  reg [3:0] req_bank_d;
+  reg req_force_d;
+  reg [15:0] req_banks_d;
+
+  always @(*) begin
+    req_valid_d = 1'b0;
+    req_op_d    = step_op;
+    req_bank_d  = step_bank;
+    req_force_d = 1'b0;
+    req_banks_d = tgt_banks;
+    if (quiet) begin
+      req_valid_d = 1'b0;
+    end else if (want_force) begin
+      req_valid_d = !pre_killed;
+      req_force_d = 1'b1;
+    end else if (ref_prep_req) begin
+      req_valid_d = 1'b0;
+    end else if (want_mrr) begin
+      req_valid_d = 1'b1;
+      req_op_d    = MDC_OP_MRR;
+      req_bank_d  = 4'd0;
+      req_banks_d = 16'd0;
+    end else if (want_pull || want_due) begin
+      req_valid_d = !pre_killed;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_req_valid_q <= 1'b0;
+      ref_req_op_q    <= MDC_OP_NOP;
+      ref_req_bank_q  <= 4'd0;
+      ref_req_pair_q  <= {PAIR_W{1'b0}};
+      ref_req_force_q <= 1'b0;
+      ref_req_banks_q <= 16'd0;
+    end else begin
+      ref_req_valid_q <= req_valid_d;
+      ref_req_op_q    <= req_op_d;
+      ref_req_bank_q  <= req_bank_d;
+      ref_req_pair_q  <= tgt_pair;
+      ref_req_force_q <= req_force_d;
+      ref_req_banks_q <= req_banks_d;
+    end
+  end
+
+  assign mreq_valid = ref_req_valid_q && ref_run;
+  assign mreq_op    = ref_req_op_q;
+  assign mreq_bank  = ref_req_bank_q;
+  assign mreq_mra   = (ref_req_op_q == MDC_OP_MRR) ? MR4_ADDR : 8'd0;
+  assign mreq_mrop  = 8'd0;
+  assign mreq_force = ref_req_force_q;
+  assign mreq_banks = ref_req_banks_q;
+
+  // ==========================================================================
+  // Window handshake
+  // ==========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_prep_done <= 1'b0;
+    else if (!ref_prep_req) ref_prep_done <= 1'b0;
+    else if (!ref_run) ref_prep_done <= 1'b1;
+    else if (prep_settled && !prep_pay && !ref_req_valid_q && !mreq_grant &&
+             (ref_settle_q == {SETTLE_W{1'b0}}))
+      ref_prep_done <= 1'b1;
+  end
+
+  wire unused_bits = &{1'b0, cfg_ref0[31:16], mrr_data[7:TEMP_CODE_W], refi_scaled[1:0]};
+
+endmodule

@@ -562,6 +562,7 @@ A to B                              Scope            Minimum spacing
 =================================== ================ =================================
 ACT to RD, WR, MWR                  same bank        tRCD
 ACT to PRE                          same bank        tRAS
+ACT to PREA                         any bank         tRAS
 ACT to ACT                          same bank        tRC
 ACT to ACT                          other bank       tRRD
 ACT to ACT, four-activate           channel          tFAW from the 4th most recent ACT
@@ -608,7 +609,10 @@ RD, MRR to RD, MRR                  channel          RWIN+1 (controller rule)
 The CA occupancy of A is CAACT for ACT, CACOL for RD, WR and MWR, CAPRE for
 PRE and PREA, CAREF for REFAB and REFPB, CAMR for MRW and MRR, and CAOTH for
 PDE, PDX, SRE, SRX, ZQS and ZQL. A column command with auto-precharge is also
-an RD, WR or MWR for every other rule. The data timing of WR, MWR, RD and MRR
+an RD, WR or MWR for every other rule. A spacing that was loaded before a swap
+of the active timing set keeps the value of the set that was active when the
+earlier command issued. The switch sequence waits until every such spacing has
+expired before the clock changes (section 13). The data timing of WR, MWR, RD and MRR
 is given in sections 4.2 and 4.3.
 
 5.4 Exactness

@@ -10,14 +10,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'axi?_a?cache'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'axi?_a?prot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'axi?_a?qos'*"
 
-// The frequency-change sequencer is not in this release. Its handshake
-// inputs and the register block's sequencer outputs have no load yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'phy_freq_ack'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'clkm_ack'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'tset_target'*"
+// STATUS.ACTIVE_FSP is read inside the register block, and no other unit
+// at the top level needs the set point number.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'active_fsp'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'init_req'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'switch_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'seq_mr*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'chan_idle'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'chan_tm_idle'*"
+
+// Only PPROT[0], the privileged bit, decides an access, and PADDR[1:0] is
+// ignored because every register is a 32-bit word.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_regs.v" -match "*apb_pprot*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_regs.v" -match "*apb_paddr*"

@@ -26,4 +26,5 @@ rtl/mdc_sched.v
 rtl/mdc_phy_if.v
 rtl/mdc_chan.v
 rtl/mdc_regs.v
+rtl/mdc_fsp_seq.v
 rtl/mdc_top.v

@@ -90,6 +90,8 @@ module mdc_chan (
     input  wire        seq_mreq_force,
     input  wire [15:0] seq_mreq_banks,
     output wire        seq_mreq_grant,
+    input  wire        seq_ref_prep,
+    output wire        ref_prep_done,
     output wire        chan_idle,
     output wire        chan_tm_idle,
 
@@ -107,6 +109,7 @@ module mdc_chan (
 
   `include "mdc_defs.vh"
   `include "mdc_regmap.vh"
+  `include "mdc_tset.vh"
 
   localparam DEPTH = MDC_TXQ_DEPTH;
   localparam IDX_W = MDC_TXQ_IDX_W;
@@ -149,10 +152,9 @@ module mdc_chan (
   // ==========================================================================
   // Maintenance requests
   // ==========================================================================
-  // Requester order is refresh, calibration, power, sequencer. Only the
-  // sequencer is connected. The refresh engine, the calibration manager and
-  // the power-state manager are not in this release, so their requests are
-  // tied inactive.
+  // Requester order is refresh, calibration, power, sequencer. The
+  // calibration manager and the power-state manager are not in this release,
+  // so their requests are tied inactive.
   wire [      3:0] mreq_valid;
   wire [     19:0] mreq_op;
   wire [     15:0] mreq_bank;
@@ -162,13 +164,21 @@ module mdc_chan (
   wire [     63:0] mreq_banks;
   wire [      3:0] mreq_grant;
 
-  assign mreq_valid = {seq_mreq_valid, 3'b000};
-  assign mreq_op    = {seq_mreq_op, 15'd0};
-  assign mreq_bank  = {seq_mreq_bank, 12'd0};
-  assign mreq_mra   = {seq_mreq_mra, 24'd0};
-  assign mreq_mrop  = {seq_mreq_mrop, 24'd0};
-  assign mreq_force = {seq_mreq_force, 3'b000};
-  assign mreq_banks = {seq_mreq_banks, 48'd0};
+  wire             ref_mreq_valid;
+  wire [      4:0] ref_mreq_op;
+  wire [      3:0] ref_mreq_bank;
+  wire [      7:0] ref_mreq_mra;
+  wire [      7:0] ref_mreq_mrop;
+  wire             ref_mreq_force;
+  wire [     15:0] ref_mreq_banks;
+
+  assign mreq_valid = {seq_mreq_valid, 2'b00, ref_mreq_valid};
+  assign mreq_op    = {seq_mreq_op, 10'd0, ref_mreq_op};
+  assign mreq_bank  = {seq_mreq_bank, 8'd0, ref_mreq_bank};
+  assign mreq_mra   = {seq_mreq_mra, 16'd0, ref_mreq_mra};
+  assign mreq_mrop  = {seq_mreq_mrop, 16'd0, ref_mreq_mrop};
+  assign mreq_force = {seq_mreq_force, 2'b00, ref_mreq_force};
+  assign mreq_banks = {seq_mreq_banks, 32'd0, ref_mreq_banks};
 
   assign seq_mreq_grant = mreq_grant[MDC_MREQ_SEQ];
 
@@ -481,31 +491,92 @@ module mdc_chan (
       .oos_train_done(oos_train_done)
   );
 
-  assign chan_idle       = txq_empty && pif_idle;
-  assign chan_tm_idle    = tm_idle;
+  assign chan_idle    = txq_empty && pif_idle;
+  assign chan_tm_idle = tm_idle;
+
+  // ==========================================================================
+  // Refresh engine
+  // ==========================================================================
+
+  // Queued work per bank
+  reg     [15:0] ref_bank_work_q;
+  reg     [15:0] bank_work;
+  integer        e;
+  always @(*) begin
+    bank_work = 16'd0;
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      if (txq_ready[e]) bank_work[txq_bank[e*4+:4]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_bank_work_q <= 16'd0;
+    else ref_bank_work_q <= bank_work;
+  end
+
+  // Only the sequencer asks for headroom in this release, so the window is
+  // always the switch blackout.
+  wire [7:0] ref_prep_win = cfg_maint_win[WIN_SWITCH_LSB+:8];
+
+  mdc_refresh u_refresh (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_ctrl       (cfg_ctrl),
+      .cfg_ref0       (cfg_ref0),
+      .cfg_ref1       (cfg_ref1),
+      .cfg_ref_rate   (cfg_ref_rate),
+      .tset_tick      (tset_active[TS_TICK_LSB+:TS_TICK_W]),
+      .tset_refiab    (tset_active[TS_REFIAB_LSB+:TS_REFIAB_W]),
+      .tset_refipb    (tset_active[TS_REFIPB_LSB+:TS_REFIPB_W]),
+      .init_done      (init_done),
+      .chan_idle      (chan_idle),
+      .txq_bank_work  (ref_bank_work_q),
+      .sched_bank_open(sched_bank_open),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .slot_bank      (slot_bank),
+      .slot_ap        (slot_ap),
+      .slot_maint     (slot_maint),
+      .pick_valid     (pick_valid),
+      .pick_op        (pick_op),
+      .pick_bank      (pick_bank),
+      .pick_ap        (pick_ap),
+      .mreq_valid     (ref_mreq_valid),
+      .mreq_op        (ref_mreq_op),
+      .mreq_bank      (ref_mreq_bank),
+      .mreq_mra       (ref_mreq_mra),
+      .mreq_mrop      (ref_mreq_mrop),
+      .mreq_force     (ref_mreq_force),
+      .mreq_banks     (ref_mreq_banks),
+      .mreq_grant     (mreq_grant[MDC_MREQ_REFRESH]),
+      .mrr_valid      (mrr_valid),
+      .mrr_mreq       (mrr_mreq),
+      .mrr_data       (mrr_data),
+      .mrr_err        (mrr_err),
+      .ref_prep_req   (seq_ref_prep),
+      .ref_prep_win   (ref_prep_win),
+      .ref_prep_done  (ref_prep_done),
+      .st_temp_code   (st_temp_code),
+      .ev_temp_high   (ev_temp_high)
+  );
 
   // ==========================================================================
   // Absent maintenance units
   // ==========================================================================
-  // Refresh, power and calibration are not in this release. The PHY update
-  // and retraining handshakes are never acknowledged, and their status is 0.
+  // Power and calibration are not in this release. The PHY update and
+  // retraining handshakes are never acknowledged, and their status is 0.
   assign phy_upd_ack     = 1'b0;
   assign phy_train_start = 1'b0;
   assign st_pstate       = 2'd0;
-  assign st_temp_code    = 3'd0;
-  assign ev_temp_high    = 1'b0;
   assign st_train_busy   = 1'b0;
   assign ev_train_done   = 1'b0;
 
   wire chan_unused = ^{
-    cfg_ref0,
-    cfg_ref1,
-    cfg_ref_rate,
     cfg_pwr0,
     cfg_pwr1,
     cfg_cal0,
     cfg_cal1,
-    cfg_maint_win,
+    cfg_maint_win[31:8],
     phy_upd_req,
     phy_train_req,
     phy_train_done,
@@ -515,10 +586,6 @@ module mdc_chan (
     slot_port,
     slot_bslot,
     slot_mreq,
-    mrr_valid,
-    mrr_mreq,
-    mrr_data,
-    mrr_err,
     txq_count,
     sched_dir_write,
     sched_turn

@@ -194,11 +194,13 @@ module mdc_refresh (
   wire [11:0] refi = cfg_ref_pb ? tset_refipb : tset_refiab;
   wire [15:0] refi_scaled = refi * rate_mult;
 
+  wire [IVAL_W-1:0] ival_next = (refi_scaled[15:2] == {IVAL_W{1'b0}}) ?
+      {{(IVAL_W - 1) {1'b0}}, 1'b1} : refi_scaled[15:2];
+
   reg [IVAL_W-1:0] ref_ival_next_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_ival_next_q <= {{(IVAL_W - 1) {1'b0}}, 1'b1};
-    else if (refi_scaled[15:2] == {IVAL_W{1'b0}}) ref_ival_next_q <= {{(IVAL_W - 1) {1'b0}}, 1'b1};
-    else ref_ival_next_q <= refi_scaled[15:2];
+    else ref_ival_next_q <= ival_next;
   end
 
   // ==========================================================================
@@ -219,7 +221,7 @@ module mdc_refresh (
       ref_due_q <= 1'b0;
     end else if (!ref_run) begin
       ref_ival_cnt_q <= {IVAL_W{1'b0}};
-      ref_ival_len_q <= ref_ival_next_q;
+      ref_ival_len_q <= ival_next;
       ref_due_q <= 1'b0;
     end else if (ref_tick_q) begin
       ref_due_q <= ival_end;
@@ -269,8 +271,9 @@ module mdc_refresh (
   reg ref_debt_pos_q;
   reg ref_above_pullin_q;
   reg ref_prep_debt_q;
-  wire signed [SUM_W-1:0] debt_win = {{(SUM_W - DEBT_W) {ref_debt_q[DEBT_W-1]}}, ref_debt_q} +
-      $signed({2'b00, ref_prep_win});
+  wire signed [SUM_W-1:0] debt_wide = {{(SUM_W - DEBT_W) {ref_debt_q[DEBT_W-1]}}, ref_debt_q};
+  wire signed [SUM_W-1:0] win_wide = {2'b00, ref_prep_win};
+  wire signed [SUM_W-1:0] debt_win = debt_wide + win_wide;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,30 +333,35 @@ module mdc_refresh (
   reg [AGE_W-1:0] age_s1[0:NUM_PAIRS-1];
   reg [NUM_PAIRS-1:0] live_s1;
 
-  integer i;
-  integer j;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_ge_s1 <= {NUM_PAIRS * NUM_PAIRS{1'b0}};
-      live_s1 <= {NUM_PAIRS{1'b0}};
-      for (i = 0; i < NUM_PAIRS; i = i + 1) age_s1[i] <= {AGE_W{1'b0}};
-    end else begin
-      live_s1 <= pair_live;
-      for (i = 0; i < NUM_PAIRS; i = i + 1) begin
-        age_s1[i] <= ref_age_q[i];
-        for (j = 0; j < NUM_PAIRS; j = j + 1) begin
-          age_ge_s1[i*NUM_PAIRS+j] <= ref_age_q[i] >= ref_age_q[j];
+    if (!rst_n) live_s1 <= {NUM_PAIRS{1'b0}};
+    else live_s1 <= pair_live;
+  end
+
+  genvar q;
+  generate
+    for (p = 0; p < NUM_PAIRS; p = p + 1) begin : g_s1
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) age_s1[p] <= {AGE_W{1'b0}};
+        else age_s1[p] <= ref_age_q[p];
+      end
+      for (q = 0; q < NUM_PAIRS; q = q + 1) begin : g_cmp
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) age_ge_s1[p*NUM_PAIRS+q] <= 1'b0;
+          else age_ge_s1[p*NUM_PAIRS+q] <= ref_age_q[p] >= ref_age_q[q];
         end
       end
     end
-  end
+  endgenerate
 
   // Stage 2: rank and oldest
+  integer i;
+  integer j;
   reg [RANK_W-1:0] rank_comb[0:NUM_PAIRS-1];
   reg [NUM_PAIRS-1:0] oldest_comb;
   always @(*) begin
     for (i = 0; i < NUM_PAIRS; i = i + 1) begin
-      rank_comb[i] = {RANK_W{1'b0}};
+      rank_comb[i]   = {RANK_W{1'b0}};
       oldest_comb[i] = live_s1[i];
       for (j = 0; j < NUM_PAIRS; j = j + 1) begin
         if (live_s1[j] && age_ge_s1[j*NUM_PAIRS+i]) rank_comb[i] = rank_comb[i] + 1'b1;
@@ -370,20 +378,28 @@ module mdc_refresh (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      zero_s2 <= {NUM_PAIRS{1'b0}};
-      live_s2 <= {NUM_PAIRS{1'b0}};
+      live_s2   <= {NUM_PAIRS{1'b0}};
       oldest_s2 <= {NUM_PAIRS{1'b0}};
-      for (i = 0; i < NUM_PAIRS; i = i + 1) age_rank_s2[i] <= {SUM_W{1'b0}};
     end else begin
-      live_s2 <= live_s1;
+      live_s2   <= live_s1;
       oldest_s2 <= oldest_comb;
-      for (i = 0; i < NUM_PAIRS; i = i + 1) begin
-        age_rank_s2[i] <= {{(SUM_W - AGE_W) {1'b0}}, age_s1[i]} +
-            {{(SUM_W - RANK_W) {1'b0}}, rank_comb[i]};
-        zero_s2[i] <= (age_s1[i] == {AGE_W{1'b0}});
-      end
     end
   end
+
+  generate
+    for (p = 0; p < NUM_PAIRS; p = p + 1) begin : g_s2
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age_rank_s2[p] <= {SUM_W{1'b0}};
+          zero_s2[p] <= 1'b0;
+        end else begin
+          age_rank_s2[p] <= {{(SUM_W - AGE_W) {1'b0}}, age_s1[p]} +
+              {{(SUM_W - RANK_W) {1'b0}}, rank_comb[p]};
+          zero_s2[p] <= (age_s1[p] == {AGE_W{1'b0}});
+        end
+      end
+    end
+  endgenerate
 
   // Stage 3: deadline compare, with the window length added during a prep
   wire [4:0] postpone_inc = {1'b0, cfg_postpone} + 5'd1;
@@ -391,6 +407,7 @@ module mdc_refresh (
   wire [SUM_W-1:0] win_add = ref_prep_req ? {2'b00, ref_prep_win} : {SUM_W{1'b0}};
 
   reg ref_age_force_q;
+  reg ref_age_pay_q;
   reg [PAIR_W-1:0] ref_oldest_q;
   reg [NUM_PAIRS-1:0] age_due;
   reg [PAIR_W-1:0] oldest_idx;
@@ -407,9 +424,11 @@ module mdc_refresh (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_age_force_q <= 1'b0;
+      ref_age_pay_q <= 1'b0;
       ref_oldest_q <= {PAIR_W{1'b0}};
     end else begin
       ref_age_force_q <= |age_due;
+      ref_age_pay_q <= |(age_due & ~zero_s2);
       ref_oldest_q <= oldest_idx;
     end
   end
@@ -461,7 +480,7 @@ module mdc_refresh (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_idle_cnt_q <= {IDLE_W{1'b0}};
-      ref_idle_ok_q <= 1'b0;
+      ref_idle_ok_q  <= 1'b0;
     end else begin
       ref_idle_ok_q <= chan_idle && (ref_idle_cnt_q >= cfg_idle);
       if (!chan_idle) ref_idle_cnt_q <= {IDLE_W{1'b0}};
@@ -475,10 +494,10 @@ module mdc_refresh (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_mr4_cnt_q <= {MR4_W{1'b0}};
+      ref_mr4_cnt_q  <= {MR4_W{1'b0}};
       ref_mr4_pend_q <= 1'b0;
     end else if (!ref_run || !cfg_mr4_en) begin
-      ref_mr4_cnt_q <= {MR4_W{1'b0}};
+      ref_mr4_cnt_q  <= {MR4_W{1'b0}};
       ref_mr4_pend_q <= 1'b0;
     end else begin
       if (ref_tick_q) begin
@@ -493,8 +512,8 @@ module mdc_refresh (
   // ==========================================================================
   // Settle time, target lock and prep state
   // ==========================================================================
-  // After a grant no request is made until the deadline pipeline and the
-  // bank table have seen the command.
+  // After a refresh or MRR grant no request is made until the deadline
+  // pipeline has seen the command.
 
   reg [SETTLE_W-1:0] ref_settle_q;
   reg ref_lock_q;
@@ -508,7 +527,7 @@ module mdc_refresh (
       ref_lock_pair_q <= {PAIR_W{1'b0}};
       ref_prep_age_q <= {PREP_W{1'b0}};
     end else begin
-      if (mreq_grant) ref_settle_q <= SETTLE_CYCLES;
+      if (mreq_grant && !grant_close) ref_settle_q <= SETTLE_CYCLES;
       else if (ref_settle_q != {SETTLE_W{1'b0}}) ref_settle_q <= ref_settle_q - 1'b1;
 
       if (!ref_run || grant_ref) ref_lock_q <= 1'b0;
@@ -527,6 +546,7 @@ module mdc_refresh (
   reg [15:0] slot_close;
   reg [15:0] slot_open;
   reg [15:0] pick_close;
+  reg [15:0] pick_open;
   integer b;
   always @(*) begin
     for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin
@@ -537,6 +557,7 @@ module mdc_refresh (
           ((slot_op == MDC_OP_REFPB) && (slot_bank[2:0] == b[2:0])) ||
           (!slot_maint && slot_ap && (slot_bank == b[3:0]) &&
            ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR))));
+      pick_open[b] = pick_valid && (pick_op == MDC_OP_ACT) && (pick_bank == b[3:0]);
       pick_close[b] = pick_valid && (
           (pick_op == MDC_OP_PREA) ||
           ((pick_op == MDC_OP_PRE) && (pick_bank == b[3:0])) ||
@@ -547,14 +568,20 @@ module mdc_refresh (
 
   wire [15:0] bank_open_view = (sched_bank_open & ~slot_close) | slot_open;
 
+  // The command picked this cycle is applied as well, which is the one late
+  // input of the request logic. It lets a refresh go on from its own PRE
+  // without a gap in the force mask, and keeps a PRE away from a bank that
+  // traffic has just closed.
+  wire [15:0] bank_open_next = (bank_open_view & ~pick_close) | pick_open;
+
   // ==========================================================================
   // Next request
   // ==========================================================================
 
   wire [PAIR_W-1:0] tgt_pair = ref_lock_q ? ref_lock_pair_q :
-      (ref_age_force_q ? ref_oldest_q : ref_pref_q);
+      (grant_close ? ref_req_pair_q : (ref_age_force_q ? ref_oldest_q : ref_pref_q));
   wire [15:0] tgt_banks = cfg_ref_pb ? ((16'h0101) << tgt_pair) : 16'hFFFF;
-  wire [15:0] tgt_open = bank_open_view & tgt_banks;
+  wire [15:0] tgt_open = bank_open_next & tgt_banks;
   wire tgt_quiet = cfg_ref_pb ? !ref_pair_work_q[tgt_pair] : !ref_any_work_q;
   wire [3:0] pre_bank = tgt_open[{1'b0, tgt_pair}] ? {1'b0, tgt_pair} : {1'b1, tgt_pair};
 
@@ -575,16 +602,16 @@ module mdc_refresh (
 
   wire step_is_ref = (tgt_open == 16'd0);
   wire prep_settled = (ref_prep_age_q == PREP_SETTLED);
-  wire prep_pay = ref_above_pullin_q && (ref_prep_debt_q || ref_age_force_q);
+  // Headroom is paid down to -PULLIN for the debt. A pair that would pass its
+  // deadline inside the window is refreshed even below -PULLIN, because the
+  // debt alone does not bound the age of a bank after pull-in.
+  wire prep_pay = (ref_above_pullin_q && ref_prep_debt_q) || ref_age_pay_q;
   wire want_force = ref_prep_req ? prep_pay : (ref_debt_force_q || ref_age_force_q);
   wire want_mrr = ref_mr4_pend_q && !ref_prep_req;
   wire want_pull = ref_idle_ok_q && ref_above_pullin_q;
   wire want_due = ref_debt_pos_q && (step_is_ref || tgt_quiet);
-  wire quiet = !ref_run || ref_prep_done || (ref_settle_q != {SETTLE_W{1'b0}}) || mreq_grant;
-
-  // A PRE is dropped when the command picked this cycle closes its bank,
-  // because the bank table shows that change only a cycle later.
-  wire pre_killed = (step_op == MDC_OP_PRE) && pick_close[step_bank];
+  wire quiet = !ref_run || ref_prep_done || (ref_settle_q != {SETTLE_W{1'b0}}) ||
+      (mreq_grant && !grant_close);
 
   reg req_valid_d;
   reg [4:0] req_op_d;
@@ -601,7 +628,7 @@ module mdc_refresh (
     if (quiet) begin
       req_valid_d = 1'b0;
     end else if (want_force) begin
-      req_valid_d = !pre_killed;
+      req_valid_d = 1'b1;
       req_force_d = 1'b1;
     end else if (ref_prep_req) begin
       req_valid_d = 1'b0;
@@ -611,7 +638,7 @@ module mdc_refresh (
       req_bank_d  = 4'd0;
       req_banks_d = 16'd0;
     end else if (want_pull || want_due) begin
-      req_valid_d = !pre_killed;
+      req_valid_d = 1'b1;
     end
   end
 

@@ -10,10 +10,11 @@ module mdc_timing #(
     input  wire              rst_n,
 
     // Timing set and configuration
-    input  wire [SET_W-1:0]  tset_active,
-    // The derived set follows tset_active every cycle, so the swap pulse is
-    // only checked in the bound checker.
+    // The data-path, refresh-interval and mode-register words belong to other
+    // units. The derived set follows tset_active every cycle, so the swap
+    // pulse is only checked in the bound checker.
     /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [SET_W-1:0]  tset_active,
     input  wire              tset_swap,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire              cfg_bank16,

@@ -322,6 +322,27 @@ module mdc_top #(
   wire [NUM_CH-1:0]         chan_tm_idle;
   wire [NUM_CH-1:0]         seq_mreq_grant;
 
+  // Sequencer
+  wire                      seq_ready;
+  wire                      seq_busy;
+  wire                      seq_swap;
+  wire [1:0]                seq_swap_fsp;
+  wire                      seq_init_done;
+  wire                      seq_switch_done;
+  wire [15:0]               seq_switch_cycles;
+  wire [3:0]                seq_mr_idx;
+  wire [NUM_CH-1:0]         seq_hold;
+  wire [NUM_CH-1:0]         seq_mreq_valid;
+  wire [NUM_CH*5-1:0]       seq_mreq_op;
+  wire [NUM_CH*4-1:0]       seq_mreq_bank;
+  wire [NUM_CH*8-1:0]       seq_mreq_mra;
+  wire [NUM_CH*8-1:0]       seq_mreq_mrop;
+  wire [NUM_CH-1:0]         seq_mreq_force;
+  wire [NUM_CH*16-1:0]      seq_mreq_banks;
+  wire [NUM_CH-1:0]         seq_ref_prep;
+  wire [NUM_CH-1:0]         ref_prep_done;
+  wire [NUM_CH-1:0]         seq_train_req;
+
   // ==========================================================================
   // Display urgency
   // ==========================================================================
@@ -336,8 +357,6 @@ module mdc_top #(
   // ==========================================================================
   // Register block
   // ==========================================================================
-  // The frequency-change sequencer is not part of this release, so its
-  // request inputs are held idle and a switch request is refused.
   mdc_regs #(
       .NUM_CH(NUM_CH)
   ) u_regs (
@@ -378,15 +397,15 @@ module mdc_top #(
       .init_req          (init_req),
       .switch_req        (switch_req),
       .switch_target     (switch_target),
-      .seq_ready         (1'b0),
-      .seq_busy          (1'b0),
-      .seq_swap          (1'b0),
-      .seq_swap_fsp      (2'd0),
-      .seq_init_done     (1'b0),
-      .seq_switch_done   (1'b0),
-      .seq_switch_cycles (16'd0),
+      .seq_ready         (seq_ready),
+      .seq_busy          (seq_busy),
+      .seq_swap          (seq_swap),
+      .seq_swap_fsp      (seq_swap_fsp),
+      .seq_init_done     (seq_init_done),
+      .seq_switch_done   (seq_switch_done),
+      .seq_switch_cycles (seq_switch_cycles),
       .tset_target       (tset_target),
-      .seq_mr_idx        (4'd0),
+      .seq_mr_idx        (seq_mr_idx),
       .seq_mr_entry      (seq_mr_entry),
       .seq_mr_count      (seq_mr_count),
       .st_pstate         (st_pstate),
@@ -403,11 +422,54 @@ module mdc_top #(
       .irq               (irq)
   );
 
-  // Sequencer handshakes held idle
-  assign phy_freq_req = {NUM_CH{1'b0}};
-  assign phy_freq_fsp = {NUM_CH * 2{1'b0}};
-  assign clkm_req     = 1'b0;
-  assign clkm_fsp     = 2'd0;
+  // ==========================================================================
+  // Frequency-change sequencer
+  // ==========================================================================
+  // The calibration manager is not in this release, so the retraining that
+  // follows a switch is acknowledged at once and the switch goes on.
+  mdc_fsp_seq #(
+      .NUM_CH(NUM_CH)
+  ) u_seq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_ctrl          (cfg_ctrl),
+      .tset_active       (tset_active),
+      .tset_target       (tset_target),
+      .init_req          (init_req),
+      .switch_req        (switch_req),
+      .switch_target     (switch_target),
+      .seq_ready         (seq_ready),
+      .seq_busy          (seq_busy),
+      .seq_swap          (seq_swap),
+      .seq_swap_fsp      (seq_swap_fsp),
+      .seq_init_done     (seq_init_done),
+      .seq_switch_done   (seq_switch_done),
+      .seq_switch_cycles (seq_switch_cycles),
+      .seq_mr_idx        (seq_mr_idx),
+      .seq_mr_entry      (seq_mr_entry),
+      .seq_mr_count      (seq_mr_count),
+      .seq_hold          (seq_hold),
+      .seq_mreq_valid    (seq_mreq_valid),
+      .seq_mreq_op       (seq_mreq_op),
+      .seq_mreq_bank     (seq_mreq_bank),
+      .seq_mreq_mra      (seq_mreq_mra),
+      .seq_mreq_mrop     (seq_mreq_mrop),
+      .seq_mreq_force    (seq_mreq_force),
+      .seq_mreq_banks    (seq_mreq_banks),
+      .seq_mreq_grant    (seq_mreq_grant),
+      .chan_idle         (chan_idle),
+      .chan_tm_idle      (chan_tm_idle),
+      .seq_ref_prep      (seq_ref_prep),
+      .ref_prep_done     (ref_prep_done),
+      .seq_train_req     (seq_train_req),
+      .seq_train_done    (seq_train_req),
+      .phy_freq_req      (phy_freq_req),
+      .phy_freq_fsp      (phy_freq_fsp),
+      .phy_freq_ack      (phy_freq_ack),
+      .clkm_req          (clkm_req),
+      .clkm_fsp          (clkm_fsp),
+      .clkm_ack          (clkm_ack)
+  );
 
   // ==========================================================================
   // Port front ends
@@ -849,17 +911,19 @@ module mdc_top #(
           .phy_train_req   (phy_train_req[ch]),
           .phy_train_start (phy_train_start[ch]),
           .phy_train_done  (phy_train_done[ch]),
-          .seq_hold        (1'b0),
-          .seq_mreq_valid  (1'b0),
-          .seq_mreq_op     (MDC_OP_NOP),
-          .seq_mreq_bank   (4'd0),
-          .seq_mreq_mra    (8'd0),
-          .seq_mreq_mrop   (8'd0),
-          .seq_mreq_force  (1'b0),
-          .seq_mreq_banks  (16'd0),
+          .seq_hold        (seq_hold[ch]),
+          .seq_mreq_valid  (seq_mreq_valid[ch]),
+          .seq_mreq_op     (seq_mreq_op[ch*5+:5]),
+          .seq_mreq_bank   (seq_mreq_bank[ch*4+:4]),
+          .seq_mreq_mra    (seq_mreq_mra[ch*8+:8]),
+          .seq_mreq_mrop   (seq_mreq_mrop[ch*8+:8]),
+          .seq_mreq_force  (seq_mreq_force[ch]),
+          .seq_mreq_banks  (seq_mreq_banks[ch*16+:16]),
           .seq_mreq_grant  (seq_mreq_grant[ch]),
           .chan_idle       (chan_idle[ch]),
           .chan_tm_idle    (chan_tm_idle[ch]),
+          .seq_ref_prep    (seq_ref_prep[ch]),
+          .ref_prep_done   (ref_prep_done[ch]),
           .ev_oos          (ev_oos[ch]),
           .st_oos          (st_oos[ch]),
           .st_pstate       (st_pstate[ch*2+:2]),

@@ -6,60 +6,67 @@ module mdc_port_fe_chk #(
     parameter int NUM_CH = 2,
     parameter int DATA_W = 128
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [5:0]            s_awid,
-    input logic                  s_awvalid,
-    input logic                  s_awready,
-    input logic                  s_wvalid,
-    input logic                  s_wready,
-    input logic [5:0]            s_bid,
-    input logic [1:0]            s_bresp,
-    input logic                  s_bvalid,
-    input logic                  s_bready,
-    input logic                  s_arvalid,
-    input logic                  s_arready,
-    input logic [5:0]            s_rid,
-    input logic [DATA_W-1:0]     s_rdata,
-    input logic [1:0]            s_rresp,
-    input logic                  s_rlast,
-    input logic                  s_rvalid,
-    input logic                  s_rready,
-    input logic [NUM_CH-1:0]     fe_rd_valid,
-    input logic [NUM_CH-1:0]     fe_rd_ready,
-    input logic [NUM_CH*7-1:0]   fe_rd_bslot,
-    input logic [NUM_CH*4-1:0]   fe_rd_bank,
-    input logic [NUM_CH*16-1:0]  fe_rd_row,
-    input logic [NUM_CH*6-1:0]   fe_rd_col,
-    input logic [NUM_CH-1:0]     fe_wr_valid,
-    input logic [NUM_CH-1:0]     fe_wr_ready,
-    input logic [NUM_CH*7-1:0]   fe_wr_bslot,
-    input logic [NUM_CH*4-1:0]   fe_wr_bank,
-    input logic [NUM_CH*16-1:0]  fe_wr_row,
-    input logic [NUM_CH*6-1:0]   fe_wr_col,
-    input logic [NUM_CH-1:0]     fe_wr_masked
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [          5:0] s_awid,
+    input logic                 s_awvalid,
+    input logic                 s_awready,
+    input logic                 s_wvalid,
+    input logic                 s_wready,
+    input logic [          5:0] s_bid,
+    input logic [          1:0] s_bresp,
+    input logic                 s_bvalid,
+    input logic                 s_bready,
+    input logic                 s_arvalid,
+    input logic                 s_arready,
+    input logic [          5:0] s_rid,
+    input logic [   DATA_W-1:0] s_rdata,
+    input logic [          1:0] s_rresp,
+    input logic                 s_rlast,
+    input logic                 s_rvalid,
+    input logic                 s_rready,
+    input logic [   NUM_CH-1:0] fe_rd_valid,
+    input logic [   NUM_CH-1:0] fe_rd_ready,
+    input logic [ NUM_CH*7-1:0] fe_rd_bslot,
+    input logic [ NUM_CH*4-1:0] fe_rd_bank,
+    input logic [NUM_CH*16-1:0] fe_rd_row,
+    input logic [ NUM_CH*6-1:0] fe_rd_col,
+    input logic [   NUM_CH-1:0] fe_wr_valid,
+    input logic [   NUM_CH-1:0] fe_wr_ready,
+    input logic [ NUM_CH*7-1:0] fe_wr_bslot,
+    input logic [ NUM_CH*4-1:0] fe_wr_bank,
+    input logic [NUM_CH*16-1:0] fe_wr_row,
+    input logic [ NUM_CH*6-1:0] fe_wr_col,
+    input logic [   NUM_CH-1:0] fe_wr_masked
 );
 
   // --------------------------------------------------------------------------
   // Nothing is accepted in reset
   // --------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      assert (!s_awready && !s_wready && !s_arready)
-      else $fatal(1, "port ready while in reset");
-    end
-  end
+  assert property (@(posedge clk) !rst_n |-> !s_awready && !s_wready && !s_arready)
+  else $fatal(1, "port ready while in reset");
 
   // --------------------------------------------------------------------------
   // Response channel stability
   // --------------------------------------------------------------------------
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_bvalid && !s_bready |=> s_bvalid && $stable(s_bid) && $stable(s_bresp))
+      s_bvalid && !s_bready |=> s_bvalid && $stable(
+      s_bid
+  ) && $stable(
+      s_bresp
+  ))
   else $fatal(1, "B changed before its handshake");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_rvalid && !s_rready |=> s_rvalid && $stable(s_rid) && $stable(s_rdata)
-                                && $stable(s_rresp) && $stable(s_rlast))
+      s_rvalid && !s_rready |=> s_rvalid && $stable(
+      s_rid
+  ) && $stable(
+      s_rdata
+  ) && $stable(
+      s_rresp
+  ) && $stable(
+      s_rlast
+  ))
   else $fatal(1, "R changed before its handshake");
 
   // --------------------------------------------------------------------------
@@ -68,15 +75,30 @@ module mdc_port_fe_chk #(
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
     assert property (@(posedge clk) disable iff (!rst_n)
         fe_rd_valid[c] && !fe_rd_ready[c] |=> fe_rd_valid[c]
-            && $stable(fe_rd_bslot[c*7+:7]) && $stable(fe_rd_bank[c*4+:4])
-            && $stable(fe_rd_row[c*16+:16]) && $stable(fe_rd_col[c*6+:6]))
+            && $stable(
+        fe_rd_bslot[c*7+:7]
+    ) && $stable(
+        fe_rd_bank[c*4+:4]
+    ) && $stable(
+        fe_rd_row[c*16+:16]
+    ) && $stable(
+        fe_rd_col[c*6+:6]
+    ))
     else $fatal(1, "read chunk offer changed on channel %0d", c);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         fe_wr_valid[c] && !fe_wr_ready[c] |=> fe_wr_valid[c]
-            && $stable(fe_wr_bslot[c*7+:7]) && $stable(fe_wr_bank[c*4+:4])
-            && $stable(fe_wr_row[c*16+:16]) && $stable(fe_wr_col[c*6+:6])
-            && $stable(fe_wr_masked[c]))
+            && $stable(
+        fe_wr_bslot[c*7+:7]
+    ) && $stable(
+        fe_wr_bank[c*4+:4]
+    ) && $stable(
+        fe_wr_row[c*16+:16]
+    ) && $stable(
+        fe_wr_col[c*6+:6]
+    ) && $stable(
+        fe_wr_masked[c]
+    ))
     else $fatal(1, "write chunk offer changed on channel %0d", c);
   end
 
@@ -96,14 +118,13 @@ module mdc_port_fe_chk #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_rvalid && r_open |-> s_rid == r_open_id)
+  assert property (@(posedge clk) disable iff (!rst_n) s_rvalid && r_open |-> s_rid == r_open_id)
   else $fatal(1, "R burst of id %0d interleaved with id %0d", r_open_id, s_rid);
 
   // --------------------------------------------------------------------------
   // Write responses in acceptance order
   // --------------------------------------------------------------------------
-  logic [5:0] aw_order[$];
+  logic [5:0] aw_order   [$];
   logic       b_order_ok;
 
   always @(posedge clk or negedge rst_n) begin
@@ -137,6 +158,4 @@ endmodule
 bind mdc_port_fe mdc_port_fe_chk #(
     .NUM_CH(NUM_CH),
     .DATA_W(DATA_W)
-) u_port_fe_chk (
-    .*
-);
+) u_port_fe_chk (.*);

@@ -57,8 +57,8 @@ module mdc_timing_chk #(
 `ifdef FORMAL
 `define MDC_TIMING_RULE(tag, event, value) \
   reg  [DIST_W-1:0] tag``_dist_q; \
-  (* keep *) wire [DIST_W:0] tag``_gap = (event) ? {1'b0, DIST_ONE} : {1'b0, tag``_dist_q} + 1'b1; \
-  (* keep *) wire   tag``_met = (tag``_gap >= (value)); \
+  wire [DIST_W:0]   tag``_gap = (event) ? {1'b0, DIST_ONE} : {1'b0, tag``_dist_q} + 1'b1; \
+  wire              tag``_met = (tag``_gap >= (value)); \
   always @(posedge clk or negedge rst_n) begin \
     if (!rst_n) tag``_dist_q <= DIST_MAX; \
     else tag``_dist_q <= (event) ? DIST_ONE : (tag``_dist_q == DIST_MAX) ? DIST_MAX : tag``_dist_q + 1'b1; \
@@ -67,9 +67,9 @@ module mdc_timing_chk #(
 `define MDC_TIMING_RULE(tag, event, value) \
   reg  [DIST_W-1:0] tag``_dist_q; \
   reg  [11:0]       tag``_spacing_q; \
-  (* keep *) wire [DIST_W:0] tag``_gap = (event) ? {1'b0, DIST_ONE} : {1'b0, tag``_dist_q} + 1'b1; \
+  wire [DIST_W:0]   tag``_gap = (event) ? {1'b0, DIST_ONE} : {1'b0, tag``_dist_q} + 1'b1; \
   wire [11:0]       tag``_spacing = (event) ? (value) : tag``_spacing_q; \
-  (* keep *) wire   tag``_met = (tag``_gap >= tag``_spacing); \
+  wire              tag``_met = (tag``_gap >= tag``_spacing); \
   always @(posedge clk or negedge rst_n) begin \
     if (!rst_n) begin \
       tag``_dist_q    <= DIST_MAX; \
@@ -115,7 +115,7 @@ module mdc_timing_chk #(
   wire [11:0] t_rdaact = {4'd0, tset_active[TS_TRDAACT_LSB+:TS_TRDAACT_W]};
   wire [11:0] t_wraact = {4'd0, tset_active[TS_TWRAACT_LSB+:TS_TWRAACT_W]};
   wire [11:0] t_mrw = {4'd0, tset_active[TS_TMRW_LSB+:TS_TMRW_W]};
-  (* keep *) wire [11:0] t_mrd = {4'd0, tset_active[TS_TMRD_LSB+:TS_TMRD_W]};
+  wire [11:0] t_mrd = {4'd0, tset_active[TS_TMRD_LSB+:TS_TMRD_W]};
   wire [11:0] t_rfcab = tset_active[TS_TRFCAB_LSB+:TS_TRFCAB_W];
   wire [11:0] t_rfcpb = tset_active[TS_TRFCPB_LSB+:TS_TRFCPB_W];
   wire [11:0] t_pbr2pbr = {4'd0, tset_active[TS_TPBR2PBR_LSB+:TS_TPBR2PBR_W]};
@@ -186,9 +186,9 @@ module mdc_timing_chk #(
   `MDC_TIMING_RULE(zql_zqlat, is_zql, t_zqlat)
 
   // Rules every command obeys, and every command except MRW and MRR
-  (* keep *) wire any_met = ca_act_met && ca_col_met && ca_pre_met && ca_ref_met && ca_mr_met &&
-                            ca_oth_met && refab_rfcab_met && pdx_xp_met && srx_xsr_met && zql_zqlat_met;
-  (* keep *) wire common_met = any_met && mr_mrd_met;
+  wire any_met = ca_act_met && ca_col_met && ca_pre_met && ca_ref_met && ca_mr_met &&
+                 ca_oth_met && refab_rfcab_met && pdx_xp_met && srx_xsr_met && zql_zqlat_met;
+  wire common_met = any_met && mr_mrd_met;
 
   // ==========================================================================
   // Four-activate window

@@ -39,8 +39,8 @@ module mdc_apb_master (
   // One transfer: setup phase, then access phases until PREADY
   // --------------------------------------------------------------------------
   // expect_err is 0 or 1 to check PSLVERR, or ERR_ANY to accept either.
-  task automatic access(input bit write, input bit [11:0] addr, input bit [31:0] wdata, input bit [3:0] strb,
-                        input bit [2:0] prot, input int expect_err, output bit [31:0] rdata, output bit err);
+  task automatic access (input bit write, input bit [11:0] addr, input bit [31:0] wdata, input bit [3:0] strb,
+                         input bit [2:0] prot, input int expect_err, output bit [31:0] rdata, output bit err);
     int waited = 0;
     @(posedge clk);
     psel    <= 1'b1;
@@ -71,14 +71,14 @@ module mdc_apb_master (
                        input bit [2:0] prot = PROT_DEFAULT, input int expect_err = 0);
     bit [31:0] read_back;
     bit        err;
-    access(1'b1, addr, data, strb, prot, expect_err, read_back, err);
+    access (1'b1, addr, data, strb, prot, expect_err, read_back, err);
     if (err && expect_err == 0) $fatal(1, "APB write of %03h failed", addr);
   endtask
 
   task automatic read(input bit [11:0] addr, output bit [31:0] data, input bit [2:0] prot = PROT_DEFAULT,
                       input int expect_err = 0);
     bit err;
-    access(1'b0, addr, 32'h0, 4'h0, prot, expect_err, data, err);
+    access (1'b0, addr, 32'h0, 4'h0, prot, expect_err, data, err);
     if (err && expect_err == 0) $fatal(1, "APB read of %03h failed", addr);
   endtask
 

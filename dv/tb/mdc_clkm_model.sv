@@ -13,19 +13,19 @@ module mdc_clkm_model (
   // --------------------------------------------------------------------------
   // Periods in ps per set point, and knobs
   // --------------------------------------------------------------------------
-  int unsigned period_ps     [4] = '{1667, 2500, 5000, 10000};
-  int unsigned current_ps;
-  int unsigned next_ps;
-  int unsigned switch_delay  = 4;
-  int unsigned lock_delay    = 6;
-  bit          fatal_on_error = 1'b1;
-  int          errors;
-  int          switches;
+  int unsigned       period_ps             [4] = '{1667, 2500, 5000, 10000};
+  int unsigned       current_ps;
+  int unsigned       next_ps;
+  int unsigned       switch_delay = 4;
+  int unsigned       lock_delay = 6;
+  bit                fatal_on_error = 1'b1;
+  int                errors;
+  int                switches;
 
-  bit          req_q;
-  bit [1:0]    fsp_q;
-  int          count;
-  bit          busy;
+  bit                req_q;
+  bit          [1:0] fsp_q;
+  int                count;
+  bit                busy;
 
   function automatic void error(string msg);
     errors++;

@@ -10,23 +10,24 @@ class mdc_dev_model;
   // --------------------------------------------------------------------------
   // Configuration, set by the test
   // --------------------------------------------------------------------------
-  string         name;
-  bit            bank16;
-  bit            refpb_faw;
-  bit            fatal_on_violation = 1'b1;
-  bit            verbose            = 1'b0;
-  bit            check_col_row      = 1'b0;
-  bit            prea_tras_check    = 1'b1;
-  mdc_timing_set tset     [MDC_NUM_FSP];
-  int unsigned   active_sp;
+  string                name;
+  bit                   bank16;
+  bit                   refpb_faw;
+  bit                   fatal_on_violation                  = 1'b1;
+  bit                   verbose                             = 1'b0;
+  bit                   check_col_row                       = 1'b0;
+  bit                   track_misses                        = 1'b1;
+  bit                   prea_tras_check                     = 1'b1;
+  mdc_timing_set        tset                 [MDC_NUM_FSP];
+  int unsigned          active_sp;
 
   // Refresh deadline settings, as programmed in CTRL, REF0, REF1 and REF_RATE
-  bit            ref_check_en;
-  string         ref_check_off_reason;
-  bit            ref_pb_mode;
-  int unsigned   ref_postpone;
-  bit            mr4_en;
-  bit [31:0]     ref_rate           = 32'h1112_4888;
+  bit                   ref_check_en;
+  string                ref_check_off_reason;
+  bit                   ref_pb_mode;
+  int unsigned          ref_postpone;
+  bit                   mr4_en;
+  bit            [31:0] ref_rate                            = 32'h1112_4888;
 
   // --------------------------------------------------------------------------
   // Device state
@@ -37,53 +38,53 @@ class mdc_dev_model;
     PS_SELF_REFRESH
   } power_state_e;
 
-  bit            bank_open     [MDC_NUM_BANKS];
-  bit [15:0]     bank_row      [MDC_NUM_BANKS];
-  power_state_e  power_state;
-  bit [7:0]      mr            [3][256];
-  bit [7:0]      mr16;
-  bit [7:0]      mr4_value;
-  bit [7:0]      mr4_seen;
+  bit                   bank_open      [MDC_NUM_BANKS];
+  bit           [ 15:0] bank_row       [MDC_NUM_BANKS];
+  power_state_e         power_state;
+  bit           [  7:0] mr             [            3]                     [256];
+  bit           [  7:0] mr16;
+  bit           [  7:0] mr4_value;
+  bit           [  7:0] mr4_seen;
 
-  bit [255:0]    mem           [bit [MDC_CADDR_W-1:0]];
-  bit [31:0]     mem_written   [bit [MDC_CADDR_W-1:0]];
+  bit           [255:0] mem[bit                         [MDC_CADDR_W-1:0]];
+  bit           [ 31:0] mem_written[bit                 [MDC_CADDR_W-1:0]];
 
   // --------------------------------------------------------------------------
   // Check state
   // --------------------------------------------------------------------------
-  mdc_dev_cmd    history       [$];
-  mdc_dev_cmd    faw_window    [$];
-  mdc_dev_cmd    last_act      [MDC_NUM_BANKS];
-  mdc_dev_cmd    last_cmd;
-  longint        last_ref_t    [MDC_NUM_BANKS];
-  bit            ref_overdue   [MDC_NUM_BANKS];
-  longint        cur_period;
-  longint        ref_due;
-  longint        ref_issued;
-  longint        debt_reported;
-  longint        next_due_t;
-  longint        prev_bank_refi;
-  longint        rate_change_t;
-  bit            mr4_read;
-  bit            swap_pending;
-  longint        swap_t;
+  mdc_dev_cmd           history        [            $];
+  mdc_dev_cmd           faw_window     [            $];
+  mdc_dev_cmd           last_act       [MDC_NUM_BANKS];
+  mdc_dev_cmd           last_cmd;
+  longint               last_ref_t     [MDC_NUM_BANKS];
+  bit                   ref_overdue    [MDC_NUM_BANKS];
+  longint               cur_period;
+  longint               ref_due;
+  longint               ref_issued;
+  longint               debt_reported;
+  longint               next_due_t;
+  longint               prev_bank_refi;
+  longint               rate_change_t;
+  bit                   mr4_read;
+  bit                   swap_pending;
+  longint               swap_t;
 
-  int            fired         [string];
-  int            violations;
-  int            commands;
-  int            on_first;
-  mdc_dev_miss   misses        [$];
+  int                   fired[string];
+  int                   violations;
+  int                   commands;
+  int                   on_first;
+  mdc_dev_miss          misses         [            $];
 
   // Values of the command being checked
-  longint        bound_t;
-  string         bound_rule;
-  longint        design_t;
-  string         design_rule;
+  longint               bound_t;
+  string                bound_rule;
+  longint               design_t;
+  string                design_rule;
 
   function new(string model_name);
     name = model_name;
     mr4_value = 8'h03;
-    mr4_seen  = 8'h03;
+    mr4_seen = 8'h03;
     reset_state();
   endfunction
 
@@ -207,12 +208,12 @@ class mdc_dev_model;
   static function int unsigned ca_cycles(bit [4:0] op, mdc_timing_set s);
     int unsigned v;
     case (op)
-      MDC_OP_ACT:                                     v = s.ca_act;
-      MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR:               v = s.ca_col;
-      MDC_OP_PRE, MDC_OP_PREA:                        v = s.ca_pre;
-      MDC_OP_REFAB, MDC_OP_REFPB:                     v = s.ca_ref;
-      MDC_OP_MRW, MDC_OP_MRR:                         v = s.ca_mr;
-      default:                                        v = s.ca_oth;
+      MDC_OP_ACT:                       v = s.ca_act;
+      MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR: v = s.ca_col;
+      MDC_OP_PRE, MDC_OP_PREA:          v = s.ca_pre;
+      MDC_OP_REFAB, MDC_OP_REFPB:       v = s.ca_ref;
+      MDC_OP_MRW, MDC_OP_MRR:           v = s.ca_mr;
+      default:                          v = s.ca_oth;
     endcase
     return (v == 0) ? 1 : v;
   endfunction
@@ -226,34 +227,23 @@ class mdc_dev_model;
     mdc_timing_set s = c.ts;
     int unsigned   v = ca_cycles(c.op, s);
     case (c.op)
-      MDC_OP_ACT:
-        v = max2(v, max2(max2(s.trcd, s.tras), max2(max2(s.trc, s.trrd), s.tfaw)));
-      MDC_OP_RD:
-        v = max2(v, max2(max2(max2(s.tccdl, s.tccds), max2(s.trtw, s.trtp)), s.rwin + 1));
+      MDC_OP_ACT: v = max2(v, max2(max2(s.trcd, s.tras), max2(max2(s.trc, s.trrd), s.tfaw)));
+      MDC_OP_RD: v = max2(v, max2(max2(max2(s.tccdl, s.tccds), max2(s.trtw, s.trtp)), s.rwin + 1));
       MDC_OP_WR, MDC_OP_MWR:
-        v = max2(v, max2(max2(max2(s.tccdl, s.tccds), max2(s.tccdmw, s.twtp)), max2(s.twtrl, s.twtrs)));
-      MDC_OP_PRE, MDC_OP_PREA:
-        v = max2(v, max2(max2(s.trppb, s.trpab), s.tppd));
-      MDC_OP_REFAB:
-        v = max2(v, s.trfcab);
+      v = max2(v, max2(max2(max2(s.tccdl, s.tccds), max2(s.tccdmw, s.twtp)), max2(s.twtrl, s.twtrs)));
+      MDC_OP_PRE, MDC_OP_PREA: v = max2(v, max2(max2(s.trppb, s.trpab), s.tppd));
+      MDC_OP_REFAB: v = max2(v, s.trfcab);
       MDC_OP_REFPB: begin
         v = max2(v, max2(max2(s.trfcpb, s.tpbr2pbr), s.tpbr2act));
         if (refpb_faw) v = max2(v, max2(s.trrd, s.tfaw));
       end
-      MDC_OP_MRW, MDC_OP_MRR:
-        v = max2(v, max2(max2(s.tmrw, s.tmrd), s.rwin + 1));
-      MDC_OP_PDE:
-        v = max2(v, s.tcke);
-      MDC_OP_PDX:
-        v = max2(v, s.txp);
-      MDC_OP_SRE:
-        v = max2(v, s.tsr);
-      MDC_OP_SRX:
-        v = max2(v, s.txsr);
-      MDC_OP_ZQS:
-        v = max2(v, s.tzqcal);
-      MDC_OP_ZQL:
-        v = max2(v, s.tzqlat);
+      MDC_OP_MRW, MDC_OP_MRR: v = max2(v, max2(max2(s.tmrw, s.tmrd), s.rwin + 1));
+      MDC_OP_PDE: v = max2(v, s.tcke);
+      MDC_OP_PDX: v = max2(v, s.txp);
+      MDC_OP_SRE: v = max2(v, s.tsr);
+      MDC_OP_SRX: v = max2(v, s.txsr);
+      MDC_OP_ZQS: v = max2(v, s.tzqcal);
+      MDC_OP_ZQL: v = max2(v, s.tzqlat);
       default: ;
     endcase
     if (is_col(c.op) && c.ap) v = max2(v, (c.op == MDC_OP_RD) ? s.trdaact : s.twraact);
@@ -299,8 +289,20 @@ class mdc_dev_model;
       bound_rule = field;
     end
     if (b.t < need)
-      violation(field, $sformatf("%s bank %0d cycle %0d after %s bank %0d cycle %0d, %0d cycles needed",
-                                 op_name(b.op), b.bank, b.cyc, op_name(a.op), a.bank, a.cyc, value));
+      violation(field, $sformatf(
+                "%s bank %0d cycle %0d after %s bank %0d cycle %0d, %0d cycles needed",
+                op_name(
+                    b.op
+                ),
+                b.bank,
+                b.cyc,
+                op_name(
+                    a.op
+                ),
+                a.bank,
+                a.cyc,
+                value
+                ));
   endfunction
 
   // A command that needs the bank-state change of the one before it is by
@@ -317,8 +319,8 @@ class mdc_dev_model;
   // Every rule between an earlier command a and the new command b
   // --------------------------------------------------------------------------
   function void check_pair(mdc_dev_cmd a, mdc_dev_cmd b);
-    mdc_timing_set s     = a.ts;
-    bit            same  = same_bank(a, b);
+    mdc_timing_set s = a.ts;
+    bit            same = same_bank(a, b);
     bit            group = same_group(a, b);
 
     // Command bus occupancy
@@ -427,25 +429,21 @@ class mdc_dev_model;
     if (c.op == MDC_OP_SRX && power_state != PS_SELF_REFRESH) violation("SRX outside self-refresh", where);
 
     case (c.op)
-      MDC_OP_ACT:
-        if (bank_open[c.bank]) violation("ACT to open bank", where);
-      MDC_OP_PRE:
-        if (!bank_open[c.bank]) violation("PRE to closed bank", where);
-      MDC_OP_MRW:
-        if (!all_closed()) violation("MRW with banks open", where);
+      MDC_OP_ACT: if (bank_open[c.bank]) violation("ACT to open bank", where);
+      MDC_OP_PRE: if (!bank_open[c.bank]) violation("PRE to closed bank", where);
+      MDC_OP_MRW: if (!all_closed()) violation("MRW with banks open", where);
       MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR: begin
         if (!bank_open[c.bank]) violation("column to closed bank", where);
         else if (check_col_row && c.row != bank_row[c.bank])
           violation("column to wrong row", $sformatf("%s row %0h open row %0h", where, c.row, bank_row[c.bank]));
       end
-      MDC_OP_REFAB:
-        if (!all_closed()) violation("REFAB with banks open", where);
-      MDC_OP_REFPB:
+      MDC_OP_REFAB: if (!all_closed()) violation("REFAB with banks open", where);
+      MDC_OP_REFPB: begin
+        if (c.bank[3]) violation("REFPB bank above 7", where);
         if (bank_open[c.bank] || bank_open[pair]) violation("REFPB with bank open", where);
-      MDC_OP_PDE:
-        if (!all_closed()) violation("PDE with banks open", where);
-      MDC_OP_SRE:
-        if (!all_closed()) violation("SRE with banks open", where);
+      end
+      MDC_OP_PDE: if (!all_closed()) violation("PDE with banks open", where);
+      MDC_OP_SRE: if (!all_closed()) violation("SRE with banks open", where);
       default: ;
     endcase
   endfunction
@@ -467,25 +465,31 @@ class mdc_dev_model;
         violation("MR16 operand", $sformatf("%s operand %02h, the device has FSP 0 and 1", where, mrop));
       mr16 = mrop;
     end else begin
-      mr[fsp_wr() % 3][mra] = mrop;
+      mr[fsp_wr()%3][mra] = mrop;
     end
   endfunction
 
   function bit [7:0] mode_read(bit [7:0] mra);
     if (mra == 16) return mr16;
     if (mra == 4) return mr4_value;
-    return mr[fsp_wr() % 3][mra];
+    return mr[fsp_wr()%3][mra];
   endfunction
 
   // The operating FSP must hold a set point's table.
   function int check_mr_table(mdc_timing_set s, string what);
     int bad = 0;
     for (int i = 0; i < s.mr_count && i < TSET_MR_ENTRIES; i++)
-      if (mr[fsp_op() % 3][s.mr_addr[i]] != s.mr_op[i]) begin
-        bad++;
-        violation("mode registers", $sformatf("%s: FSP %0d MR%0d holds %02h, table has %02h", what,
-                                              fsp_op(), s.mr_addr[i], mr[fsp_op() % 3][s.mr_addr[i]], s.mr_op[i]));
-      end
+    if (mr[fsp_op()%3][s.mr_addr[i]] != s.mr_op[i]) begin
+      bad++;
+      violation("mode registers", $sformatf(
+                "%s: FSP %0d MR%0d holds %02h, table has %02h",
+                what,
+                fsp_op(),
+                s.mr_addr[i],
+                mr[fsp_op()%3][s.mr_addr[i]],
+                s.mr_op[i]
+                ));
+    end
     return bad;
   endfunction
 
@@ -504,7 +508,7 @@ class mdc_dev_model;
 
   function bit [255:0] read_chunk(bit [MDC_CADDR_W-1:0] k);
     bit [255:0] d;
-    bit [31:0]  w = mem_written.exists(k) ? mem_written[k] : '0;
+    bit [ 31:0] w = mem_written.exists(k) ? mem_written[k] : '0;
     for (int i = 0; i < 32; i++) d[8*i+:8] = w[i] ? mem[k][8*i+:8] : fill_byte(k, i);
     return d;
   endfunction
@@ -512,12 +516,12 @@ class mdc_dev_model;
   // A mask bit of 1 keeps the stored byte.
   function void write_chunk(bit [MDC_CADDR_W-1:0] k, bit [255:0] data, bit [31:0] mask);
     bit [255:0] d = read_chunk(k);
-    bit [31:0]  w = mem_written.exists(k) ? mem_written[k] : '0;
+    bit [ 31:0] w = mem_written.exists(k) ? mem_written[k] : '0;
     for (int i = 0; i < 32; i++)
-      if (!mask[i]) begin
-        d[8*i+:8] = data[8*i+:8];
-        w[i]      = 1'b1;
-      end
+    if (!mask[i]) begin
+      d[8*i+:8] = data[8*i+:8];
+      w[i]      = 1'b1;
+    end
     mem[k]         = d;
     mem_written[k] = w;
   endfunction
@@ -536,7 +540,8 @@ class mdc_dev_model;
 
   function longint tick_ps();
     mdc_timing_set s = tset[active_sp];
-    return longint'((s.tick == 0) ? 32'd1 : s.tick) * cur_period;
+    int unsigned   cycles = (s.tick == 0) ? 1 : s.tick;
+    return longint'(cycles) * cur_period;
   endfunction
 
   // One refresh interval of the current mode, in ps
@@ -592,11 +597,11 @@ class mdc_dev_model;
 
     limit = bank_limit_ps();
     foreach (last_ref_t[b])
-      if (!ref_overdue[b] && t > last_ref_t[b] + limit) begin
-        ref_overdue[b] = 1'b1;
-        violation("refresh deadline", $sformatf("bank %0d not refreshed for %0d ps, limit %0d ps", b, t - last_ref_t[b],
-                                                limit));
-      end
+    if (!ref_overdue[b] && t > last_ref_t[b] + limit) begin
+      ref_overdue[b] = 1'b1;
+      violation("refresh deadline", $sformatf(
+                "bank %0d not refreshed for %0d ps, limit %0d ps", b, t - last_ref_t[b], limit));
+    end
   endfunction
 
   // An MR4 result changes the multiplier. The longer of the old and new
@@ -617,10 +622,10 @@ class mdc_dev_model;
   // Returns the MR value for MRR.
   function bit [7:0] command(bit [4:0] op, bit [3:0] bank, bit [15:0] row, bit [5:0] col, bit ap, bit [7:0] mra,
                              bit [7:0] mrop, longint t, longint p, longint cyc);
-    mdc_dev_cmd c = new();
-    longint     design_cyc;
-    bit [7:0]   result = 8'h00;
-    string      where;
+    mdc_dev_cmd       c = new();
+    longint           design_cyc;
+    bit         [7:0] result = 8'h00;
+    string            where;
 
     c.op   = op;
     c.bank = bank;
@@ -652,8 +657,8 @@ class mdc_dev_model;
       foreach (bank_open[b]) if (bank_open[b] && last_act[b] != null) rule(last_act[b], c, last_act[b].ts.tras, "tRAS");
 
     // Four-activate window
-    if (is_act_like(op) && faw_window.size() >= 4) rule(faw_window[faw_window.size()-4], c,
-                                                              faw_window[faw_window.size()-4].ts.tfaw, "tFAW");
+    if (is_act_like(op) && faw_window.size() >= 4)
+      rule(faw_window[faw_window.size()-4], c, faw_window[faw_window.size()-4].ts.tfaw, "tFAW");
 
     // Set-point swap
     if (swap_pending) begin
@@ -678,7 +683,7 @@ class mdc_dev_model;
     // A cycle taken by the previous command is not a cycle this one missed.
     if (last_cmd != null && design_cyc <= last_cmd.cyc) design_cyc = last_cmd.cyc + 1;
     if (design_cyc >= cyc) on_first++;
-    else begin
+    else if (track_misses) begin
       mdc_dev_miss m = new();
       m.op        = op;
       m.bank      = bank;
@@ -694,12 +699,9 @@ class mdc_dev_model;
         bank_row[bank]  = row;
         last_act[bank]  = c;
       end
-      MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR:
-        if (ap) bank_open[bank] = 1'b0;
-      MDC_OP_PRE:
-        bank_open[bank] = 1'b0;
-      MDC_OP_PREA:
-        foreach (bank_open[b]) bank_open[b] = 1'b0;
+      MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR: if (ap) bank_open[bank] = 1'b0;
+      MDC_OP_PRE: bank_open[bank] = 1'b0;
+      MDC_OP_PREA: foreach (bank_open[b]) bank_open[b] = 1'b0;
       MDC_OP_REFAB: begin
         foreach (last_ref_t[b]) refreshed(b, t);
         ref_issued += ref_pb_mode ? 8 : 1;
@@ -709,18 +711,14 @@ class mdc_dev_model;
         refreshed(int'(bank), t);
         refreshed(int'({~bank[3], bank[2:0]}), t);
       end
-      MDC_OP_MRW:
-        mode_write(mra, mrop, where);
+      MDC_OP_MRW: mode_write(mra, mrop, where);
       MDC_OP_MRR: begin
         result = mode_read(mra);
         if (mra == 8'd4) new_rate(result, t);
       end
-      MDC_OP_PDE:
-        power_state = PS_POWER_DOWN;
-      MDC_OP_PDX:
-        power_state = PS_ACTIVE;
-      MDC_OP_SRE:
-        power_state = PS_SELF_REFRESH;
+      MDC_OP_PDE: power_state = PS_POWER_DOWN;
+      MDC_OP_PDX: power_state = PS_ACTIVE;
+      MDC_OP_SRE: power_state = PS_SELF_REFRESH;
       MDC_OP_SRX: begin
         power_state = PS_ACTIVE;
         if (ref_check_en) restart_refresh(t);
@@ -753,8 +751,16 @@ class mdc_dev_model;
   function void print_misses();
     $display("%s: %0d commands, %0d on their first legal cycle, %0d misses", name, commands, on_first, misses.size());
     foreach (misses[i])
-      $display("  miss %-5s bank %2d cycle %0d first legal %0d bound by %s", op_name(misses[i].op), misses[i].bank,
-               misses[i].cyc, misses[i].first_cyc, misses[i].rule);
+    $display(
+        "  miss %-5s bank %2d cycle %0d first legal %0d bound by %s",
+        op_name(
+            misses[i].op
+        ),
+        misses[i].bank,
+        misses[i].cyc,
+        misses[i].first_cyc,
+        misses[i].rule
+    );
   endfunction
 
   function void print_status();
@@ -772,18 +778,18 @@ endclass
 // One command as seen on the PHY command slot
 // ----------------------------------------------------------------------------
 class mdc_dev_cmd;
-  bit [4:0]      op;
-  bit [3:0]      bank;
-  bit [15:0]     row;
-  bit [5:0]      col;
-  bit            ap;
-  bit [7:0]      mra;
-  bit [7:0]      mrop;
-  longint        t;
-  longint        p;
-  longint        cyc;
-  mdc_timing_set ts;
-  longint        horizon;
+  bit            [ 4:0] op;
+  bit            [ 3:0] bank;
+  bit            [15:0] row;
+  bit            [ 5:0] col;
+  bit                   ap;
+  bit            [ 7:0] mra;
+  bit            [ 7:0] mrop;
+  longint               t;
+  longint               p;
+  longint               cyc;
+  mdc_timing_set        ts;
+  longint               horizon;
 endclass
 
 // ----------------------------------------------------------------------------
@@ -794,5 +800,5 @@ class mdc_dev_miss;
   bit [3:0] bank;
   longint cyc;
   longint first_cyc;
-  string  rule;
+  string rule;
 endclass

@@ -43,79 +43,81 @@ module mdc_phy_model
     FAULT_NONE,
     FAULT_DROP,
     FAULT_LATE1,
-    FAULT_LATE2
+    FAULT_LATE2,
+    FAULT_NO_BEAT1
   } fault_e;
 
   // Read return offset within the window: random, or fixed at rd_k_fixed
-  bit           rd_k_random      = 1'b1;
-  int unsigned  rd_k_fixed       = 0;
-  int unsigned  freq_ack_delay   = 6;
-  int unsigned  upd_hold_cycles  = 20;
-  int unsigned  train_cycles     = 40;
-  bit           check_mask_on_wr = 1'b1;
-  bit           check_mr_at_switch;
-  fault_e       fault_next       = FAULT_NONE;
-  bit           spurious_next;
+  bit          rd_k_random = 1'b1;
+  int unsigned rd_k_fixed = 0;
+  int unsigned freq_ack_delay = 6;
+  int unsigned upd_hold_cycles = 20;
+  int unsigned train_cycles = 40;
+  bit          check_mask_on_wr = 1'b1;
+  bit          check_mr_at_switch;
+  fault_e      fault_next = FAULT_NONE;
+  bit          spurious_next;
 
   // Results
-  int           errors;
-  string        last_error;
-  int           fired            [string];
-  int           faults_done;
-  int           reads_returned;
-  int           writes_taken;
-  int           freq_changes;
-  int           updates;
-  int           trainings;
-  longint       cycle;
-  longint       period;
-  bit           fatal_on_error   = 1'b1;
+  int          errors;
+  string       last_error;
+  int          fired                   [string];
+  int          faults_done;
+  int          reads_returned;
+  int          writes_taken;
+  int          freq_changes;
+  int          updates;
+  int          trainings;
+  longint      cycle;
+  longint      period;
+  bit          fatal_on_error = 1'b1;
 
   // --------------------------------------------------------------------------
   // Bursts in flight
   // --------------------------------------------------------------------------
   typedef struct {
-    bit                         mrr;
-    bit [7:0]                   mr_value;
-    bit [MDC_CADDR_W-1:0]       key;
-    longint                     seq;
-    longint                     issue;
-    longint                     beat0;
-    bit                         snap_valid;
-    bit [255:0]                 snap;
+    bit                   mrr;
+    bit [7:0]             mr_value;
+    bit [MDC_CADDR_W-1:0] key;
+    longint               seq;
+    longint               issue;
+    longint               beat0;
+    bit                   no_beat1;
+    bit                   snap_valid;
+    bit [255:0]           snap;
   } read_burst_t;
 
   typedef struct {
-    bit [MDC_CADDR_W-1:0]       key;
-    bit                         masked;
-    longint                     seq;
-    longint                     beat0;
-    bit [127:0]                 data0;
-    bit [15:0]                  mask0;
+    bit [MDC_CADDR_W-1:0] key;
+    bit                   masked;
+    longint               seq;
+    longint               beat0;
+    bit [127:0]           data0;
+    bit [15:0]            mask0;
   } write_burst_t;
 
-  read_burst_t  rq[$];
-  write_burst_t wq[$];
-  longint       seq;
-  longint       last_beat0;
-  bit           beat1_due;
-  bit [127:0]   beat1_data;
-  int           spurious_left;
+  read_burst_t          rq                 [$];
+  write_burst_t         wq                 [$];
+  longint               seq;
+  longint               last_beat0;
+  bit                   beat1_due;
+  bit           [127:0] beat1_data;
+  int                   spurious_left;
 
   // Handshake state
-  longint       last_edge;
-  bit           freq_req_q;
-  int           fsp_at_last_switch;
-  bit           clkm_ack_q;
-  bit [1:0]     freq_fsp_q;
-  int           freq_count;
-  bit           upd_ack_q;
-  bit           upd_pending;
-  int           upd_count;
-  bit           train_start_q;
-  bit           train_pending;
-  int           train_count;
-  bit           train_running;
+  longint               last_edge;
+  bit                   freq_req_q;
+  int                   fsp_at_last_switch;
+  bit                   clkm_ack_q;
+  bit           [  1:0] freq_fsp_q;
+  int                   freq_count;
+  bit                   upd_ack_q;
+  bit                   upd_pending;
+  int                   upd_count;
+  bit                   train_start_q;
+  bit                   train_pending;
+  int                   train_count;
+  bit                   train_running;
 
   // --------------------------------------------------------------------------
   // Error reporting
@@ -173,10 +175,10 @@ module mdc_phy_model
   function automatic void apply_write(write_burst_t w, bit [127:0] data1, bit [15:0] mask1);
     bit [MDC_CADDR_W-1:0] k = w.key;
     foreach (rq[i])
-      if (!rq[i].mrr && rq[i].key == k && rq[i].seq < w.seq && !rq[i].snap_valid) begin
-        rq[i].snap_valid = 1'b1;
-        rq[i].snap       = dev.read_chunk(k);
-      end
+    if (!rq[i].mrr && rq[i].key == k && rq[i].seq < w.seq && !rq[i].snap_valid) begin
+      rq[i].snap_valid = 1'b1;
+      rq[i].snap       = dev.read_chunk(k);
+    end
     dev.write_chunk(k, {data1, w.data0}, {mask1, w.mask0});
     writes_taken++;
   endfunction
@@ -185,9 +187,9 @@ module mdc_phy_model
     if (r.mrr) return {248'd0, r.mr_value};
     if (r.snap_valid) return r.snap;
     foreach (wq[i])
-      if (wq[i].key == r.key && wq[i].seq < r.seq)
-        error("read before write data", $sformatf("read of cycle %0d returns before the write data of an earlier write",
-                                                  r.issue));
+    if (wq[i].key == r.key && wq[i].seq < r.seq)
+      error("read before write data", $sformatf(
+            "read of cycle %0d returns before the write data of an earlier write", r.issue));
     return dev.read_chunk(r.key);
   endfunction
 
@@ -195,12 +197,12 @@ module mdc_phy_model
   // Command slot
   // --------------------------------------------------------------------------
   function automatic void take_command();
-    mdc_timing_set s = active_set();
-    bit [4:0]      op = phy_cmd_op;
-    bit [3:0]      bank = phy_cmd_bank;
-    bit [7:0]      mr_value;
-    bit [MDC_CADDR_W-1:0] k;
-    bit [15:0]     row;
+    mdc_timing_set                   s = active_set();
+    bit            [            4:0] op = phy_cmd_op;
+    bit            [            3:0] bank = phy_cmd_bank;
+    bit            [            7:0] mr_value;
+    bit            [MDC_CADDR_W-1:0] k;
+    bit            [           15:0] row;
 
     if (phy_freq_req || phy_freq_ack) error("command in frequency change", mdc_dev_model::op_name(op));
     if (phy_upd_ack) error("command in PHY update", mdc_dev_model::op_name(op));
@@ -208,8 +210,8 @@ module mdc_phy_model
     if (clkm_req || clkm_ack) error("command in clock change", mdc_dev_model::op_name(op));
 
     row = dev.bank_row[bank];
-    mr_value = dev.command(op, bank, phy_cmd_row, phy_cmd_col, phy_cmd_ap, phy_cmd_mra, phy_cmd_mrop, last_edge,
-                           period, cycle);
+    mr_value = dev.command(op, bank, phy_cmd_row, phy_cmd_col, phy_cmd_ap, phy_cmd_mra, phy_cmd_mrop, last_edge, period,
+                           cycle);
     k = mdc_dev_model::key(bank, row, phy_cmd_col);
     seq++;
 
@@ -224,8 +226,10 @@ module mdc_phy_model
       r.seq        = seq;
       r.issue      = cycle;
       r.snap_valid = 1'b0;
+      r.no_beat1   = (fault_next == FAULT_NO_BEAT1);
       if (last_beat0 + 2 > earliest) k_min = last_beat0 + 2 - earliest;
-      if (rd_k_random) k_pick = k_min + longint'($urandom_range(0, (s.rwin > k_min) ? int'(longint'(s.rwin) - k_min) : 0));
+      if (rd_k_random)
+        k_pick = k_min + longint'($urandom_range(0, (longint'(s.rwin) > k_min) ? int'(longint'(s.rwin) - k_min) : 0));
       else k_pick = (longint'(rd_k_fixed) > k_min) ? longint'(rd_k_fixed) : k_min;
       case (fault_next)
         FAULT_LATE1: k_pick = longint'(s.rwin) + 1;
@@ -240,8 +244,13 @@ module mdc_phy_model
         $display("phy%0d cycle %0d: dropping the burst of the read of this cycle", CH, cycle);
       end else begin
         if (fault_next != FAULT_NONE)
-          $display("phy%0d cycle %0d: burst of this read starts at cycle %0d, window ends at %0d", CH, cycle, r.beat0,
-                   earliest + longint'(s.rwin));
+          $display(
+              "phy%0d cycle %0d: burst of this read starts at cycle %0d, window ends at %0d",
+              CH,
+              cycle,
+              r.beat0,
+              earliest + longint'(s.rwin)
+          );
         rq.push_back(r);
         last_beat0 = r.beat0;
       end
@@ -302,11 +311,12 @@ module mdc_phy_model
     end
     if (rq.size() > 0 && rq[0].beat0 == cycle + 1) begin
       read_burst_t r = rq.pop_front();
-      bit [255:0]  d = read_data(r);
+      bit [255:0] d = read_data(r);
       phy_rd_valid <= 1'b1;
       phy_rd_data  <= d[127:0];
       beat1_data = d[255:128];
-      beat1_due  = 1'b1;
+      beat1_due  = !r.no_beat1;
+      if (r.no_beat1) $display("phy%0d cycle %0d: beat 1 of this burst is left out", CH, cycle + 1);
       reads_returned++;
       return;
     end
@@ -329,18 +339,20 @@ module mdc_phy_model
   function automatic void freq_handshake();
     if (phy_freq_req && !freq_req_q) begin
       if (data_in_flight()) error("data in flight at frequency change", "request while data in flight");
-      if (dev.power_state != mdc_dev_model::PS_ACTIVE) error("power state at frequency change", "request in a power state");
+      if (dev.power_state != mdc_dev_model::PS_ACTIVE)
+        error("power state at frequency change", "request in a power state");
       if (!dev.all_closed()) error("banks open at frequency change", "request with a bank open");
       if (dev.constraints_pending(last_edge))
         error("constraints pending at frequency change", "request before every timing constraint expired");
       if (dev.tset[phy_freq_fsp] == null) error("frequency change", "target set point has no timing set");
       else if (check_mr_at_switch) begin
         if (dev.fsp_wr() != dev.fsp_op() || dev.fsp_op() == fsp_at_last_switch)
-          error("FSP alternation", $sformatf("MR16 %02h at the switch, previous FSP-OP %0d", dev.mr16, fsp_at_last_switch));
+          error("FSP alternation", $sformatf(
+                "MR16 %02h at the switch, previous FSP-OP %0d", dev.mr16, fsp_at_last_switch));
         if (dev.check_mr_table(dev.tset[phy_freq_fsp], $sformatf("switch to set point %0d", phy_freq_fsp)) != 0)
           error("mode registers at frequency change", "device FSP does not hold the target table");
+        fsp_at_last_switch = dev.fsp_op();
       end
-      fsp_at_last_switch = dev.fsp_op();
       freq_count = int'(freq_ack_delay);
     end
     if (phy_freq_req && freq_req_q && phy_freq_fsp != freq_fsp_q) error("frequency change", "phy_freq_fsp changed");

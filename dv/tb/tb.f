@@ -1,3 +1,4 @@
+--timescale 1ps/1ps
 +incdir+dv/tb
 -f rtl/mdc.f
 dv/tb/mdc_dv_pkg.sv

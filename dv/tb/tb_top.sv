@@ -669,7 +669,10 @@ module tb_top;
     $fatal(1, "FAIL %s: %s", test_name, msg);
   endtask
 
+  // The short high pulse makes sure the reset starts with an edge.
   task automatic reset_dut(int length = 8);
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     repeat (length) @(posedge clk);
     rst_n <= 1'b1;
@@ -704,13 +707,15 @@ module tb_top;
       dev(c).preload_mr(0, tset[sp]);
       dev(c).bank16 = bank16;
     end
-    u_clkm.set_point(sp);
+    u_clkm.set_point(2'(sp));
     u_apb.write(REG_CTRL, (32'(sp) << CTRL_BOOT_FSP_LSB) | (32'(bank16) << CTRL_BANK16) | (32'd1 << CTRL_SKIP_INIT));
     u_apb.write(REG_CTRL, (32'(sp) << CTRL_BOOT_FSP_LSB) | (32'(bank16) << CTRL_BANK16) | (32'd1 << CTRL_SKIP_INIT) |
                           (32'd1 << CTRL_INIT_START));
     u_apb.poll(REG_STATUS, 32'd1 << STATUS_INIT_DONE, 32'd1 << STATUS_INIT_DONE, 100);
     g_phy[0].u_phy.check_mr_at_switch = 1'b1;
     g_phy[1].u_phy.check_mr_at_switch = 1'b1;
+    g_phy[0].u_phy.fsp_at_last_switch = 0;
+    g_phy[1].u_phy.fsp_at_last_switch = 0;
   endtask
 
   // ==========================================================================

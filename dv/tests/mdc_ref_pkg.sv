@@ -158,15 +158,16 @@ package mdc_ref_pkg;
     longint      t_resp;
     longint      t_lost;
 
-    function new(int port, bit write, bit [5:0] id, bit [31:0] addr, int len, int size, int burst);
-      this.port       = port;
-      this.port_bytes = PORT_BYTES[port];
-      this.write      = write;
-      this.id         = id;
-      this.addr       = addr;
-      this.len        = len;
-      this.size       = size;
-      this.burst      = burst;
+    function new(int port_index, bit is_write, bit [5:0] txn_id, bit [31:0] start, int beats_minus_one,
+                 int beat_size, int burst_type);
+      port            = port_index;
+      port_bytes      = PORT_BYTES[port_index];
+      write           = is_write;
+      id              = txn_id;
+      addr            = start;
+      len             = beats_minus_one;
+      size            = beat_size;
+      burst           = burst_type;
       data            = new[len + 1];
       strb            = new[len + 1];
       beat_addr       = new[len + 1];
@@ -193,13 +194,13 @@ package mdc_ref_pkg;
     function void plan_beats();
       longint unsigned nb = longint'(1) << size;
       longint unsigned aligned = (longint'(addr) / nb) * nb;
-      longint unsigned total = nb * longint'(len + 1);
+      longint unsigned total = nb * longint'(len) + nb;
       longint unsigned wrap_lo = (longint'(addr) / total) * total;
       longint unsigned a;
       proto_err = protocol_error();
       for (int n = 0; n <= len; n++) begin
         case (burst)
-          BURST_FIXED: a = addr;
+          BURST_FIXED: a = longint'(addr);
           BURST_WRAP: begin
             a = longint'(addr) + longint'(n) * nb;
             if (a >= wrap_lo + total) a -= total;
@@ -464,10 +465,10 @@ package mdc_ref_pkg;
     int           writes_done;
     int           next_tag;
 
-    function new(int port, mdc_ref_model rm);
-      this.port       = port;
-      this.port_bytes = PORT_BYTES[port];
-      this.rm         = rm;
+    function new(int port_index, mdc_ref_model model);
+      port            = port_index;
+      port_bytes      = PORT_BYTES[port_index];
+      rm              = model;
       first_r         = -1;
     endfunction
 
@@ -558,7 +559,7 @@ package mdc_ref_pkg;
       rm.write_response(t, resp);
       rm.writes_done++;
       writes_done++;
-      wr_bytes += t.total_bytes();
+      wr_bytes += longint'(t.total_bytes());
       if (keep_finished) finished.push_back(t);
     endfunction
 
@@ -592,7 +593,7 @@ package mdc_ref_pkg;
       t.rdata[n] = data;
       t.rresp[n] = resp;
       rm.read_beat(t, n, data, resp);
-      rd_bytes += t.bytes_in_beat(n);
+      rd_bytes += longint'(t.bytes_in_beat(n));
       if (first_r < 0) first_r = cyc;
       last_r = cyc;
       t.beats_seen++;

@@ -8,22 +8,26 @@
   // Harness hooks
   // ==========================================================================
   function automatic mdc_dev_model vt_dev(int ch);
-    return (ch == 0) ? u_phy0.dev : u_phy1.dev;
+    return dev(ch);
   endfunction
 
   task automatic vt_reg_wr(bit [11:0] addr, bit [31:0] data);
-    apb_write(addr, data);
+    u_apb.write(addr, data);
   endtask
 
   task automatic vt_reg_rd(bit [11:0] addr, output bit [31:0] data);
-    apb_read(addr, data);
+    u_apb.read(addr, data);
   endtask
 
   function automatic void vt_phy_fault(int ch, int kind);
     // verilator lint_off ENUMVALUE
-    if (ch == 0) u_phy0.inject_fault(kind);
-    else u_phy1.inject_fault(kind);
+    if (ch == 0) g_phy[0].u_phy.inject_fault(kind);
+    else g_phy[1].u_phy.inject_fault(kind);
     // verilator lint_on ENUMVALUE
+  endfunction
+
+  function automatic int vt_phy_faults_done(int ch);
+    return (ch == 0) ? g_phy[0].u_phy.faults_done : g_phy[1].u_phy.faults_done;
   endfunction
 
   // Reset is asserted and released at a falling edge, away from the edge
@@ -32,10 +36,6 @@
     @(negedge clk);
     rst_n = !on;
   endtask
-
-  function automatic int vt_phy_faults_done(int ch);
-    return (ch == 0) ? u_phy0.faults_done : u_phy1.faults_done;
-  endfunction
 
   // ==========================================================================
   // State
@@ -103,6 +103,7 @@
                vt_dev(ch).violations);
     if (rm.errors != 0) vt_fail($sformatf("%0d reference model errors", rm.errors));
     if (axi_errors != 0) vt_fail($sformatf("%0d AXI protocol errors", axi_errors));
+    if (phy_errors() != 0) vt_fail($sformatf("%0d PHY model errors", phy_errors()));
     for (int ch = 0; ch < 2; ch++)
       if (vt_dev(ch).violations != 0) vt_fail($sformatf("channel %0d timing violations", ch));
     if (vt_failures == 0) $display("PASS %s", vt_name);
@@ -224,19 +225,24 @@
   // Boot set point 0 without device commands. The device models start in
   // FSP 0 with the boot table loaded and every bank closed.
   task automatic vt_bring_up();
-    for (int ch = 0; ch < 2; ch++) begin
-      mdc_dev_model dev = vt_dev(ch);
-      for (int sp = 0; sp < MDC_NUM_FSP; sp++) dev.set_tset(sp, vt_ts[sp]);
-      dev.set_active(0);
-      dev.preload_mr(0, vt_ts[0]);
-      dev.bank16    = vt_cfg.ctrl[CTRL_BANK16];
-      dev.refpb_faw = vt_cfg.ctrl[CTRL_REFPB_FAW];
-    end
+    vt_use_bfm = 1'b1;
     vt_reset_pulse(16);
-    vt_program_sets();
+    for (int sp = 0; sp < MDC_NUM_FSP; sp++) program_set(sp, vt_ts[sp]);
+    for (int ch = 0; ch < 2; ch++) begin
+      mdc_dev_model device = vt_dev(ch);
+      device.set_active(0);
+      device.preload_mr(0, vt_ts[0]);
+      device.bank16    = vt_cfg.ctrl[CTRL_BANK16];
+      device.refpb_faw = vt_cfg.ctrl[CTRL_REFPB_FAW];
+    end
+    u_clkm.set_point(0);
     vt_program_cfg();
     vt_reg_wr(REG_CTRL, vt_cfg.ctrl | (32'd1 << CTRL_SKIP_INIT) | (32'd1 << CTRL_INIT_START));
     vt_wait_init(1000);
+    g_phy[0].u_phy.check_mr_at_switch = 1'b1;
+    g_phy[1].u_phy.check_mr_at_switch = 1'b1;
+    g_phy[0].u_phy.fsp_at_last_switch = 0;
+    g_phy[1].u_phy.fsp_at_last_switch = 0;
     if (!vt_cfg.ctrl[CTRL_REF_EN])
       $display("NOTE %s runs with refresh disabled (CTRL.REF_EN 0), so refresh deadlines are not checked", vt_name);
   endtask
@@ -753,7 +759,7 @@
     vt_bring_up();
     $display("NOTE page policy closed (SCHED1.PAGE 1), BATCH_MIN 12");
     foreach (pointer[p]) pointer[p] = 32'h0100_0000 * (p + 1);
-    for (int i = 0; i < 600; i++)
+    for (int i = 0; i < 1500; i++)
       for (int p = 0; p < MDC_NUM_PORTS; p++) begin
         int        len = (128 / PORT_BYTES[p]) - 1;
         bit [31:0] addr;
@@ -999,12 +1005,13 @@
     vt_sw_on    = 1'b1;
     vt_sw_start = vt_cycle + 1;
     vt_reg_wr(REG_FSP_SWITCH, 32'd1);
-    n = 0;
-    do begin
+    for (int i = 0; i < 40; i++)
+      for (int p = 0; p < 2; p++) void'(vt_random_txn(p, pct_hit(40), 32'h0B00_0000, 16384, 15, 8));
+    for (n = 0; n < 20000; n++) begin
       vt_reg_rd(REG_STATUS, status);
-      n++;
-    end while (n < 20000 && (status[STATUS_SWITCH_BUSY] || vt_sw_first_new < 0) && !(n > 50 && !vt_sw_swapped &&
-               !status[STATUS_SWITCH_BUSY]));
+      if (!status[STATUS_SWITCH_BUSY] && vt_sw_swapped && vt_sw_first_new >= 0) break;
+      if (!status[STATUS_SWITCH_BUSY] && !vt_sw_swapped && n > 50) break;
+    end
     if (!vt_sw_swapped || vt_sw_first_new < 0) begin
       vt_fail($sformatf("the switch to set point 1 did not finish (STATUS %08h)", status));
       $fatal(1, "%s: switch did not finish", vt_name);
@@ -1060,6 +1067,7 @@
   task automatic vt_run(string name, output bit found);
     vt_name = name;
     found   = 1'b1;
+    if (!$test$plusargs("max_cycles=")) max_cycles = 3000000;
     vt_default_cfg();
     case (name)
       "axi_smoke":        vt_test_smoke();

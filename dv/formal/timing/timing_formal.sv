@@ -2,9 +2,11 @@
 // timing_formal.sv : formal harness for the bank timing engine
 // ============================================================================
 
-module timing_formal (
+module timing_formal #(
+    parameter CNT_W = 4
+) (
     input wire       clk,
-    input wire [119:0] field_in,
+    input wire [30*CNT_W-1:0] field_in,
     input wire [11:0]  ca_in,
     input wire         bank16_in,
     input wire         refpb_faw_in,
@@ -18,8 +20,7 @@ module timing_formal (
 `include "mdc_defs.vh"
 `include "mdc_tset.vh"
 
-  localparam CNT_W = 4;
-  localparam DIST_W = 5;
+  localparam DIST_W = CNT_W + 1;
   localparam NUM_FIELDS = 30;
   localparam NUM_CA = 6;
 
@@ -108,6 +109,12 @@ module timing_formal (
   always @(*) begin
     if (init_q) assume (!rst_n);
     if (!rst_n) assume (!slot_valid);
+
+    // Commands go to the checked bank, its refresh pair, a bank of its own
+    // group and a bank of another group and pair, which covers every bank
+    // relation of the rules. The other banks are symmetric and stay idle.
+    assume ((slot_bank == check_bank) || (slot_bank == (check_bank ^ 4'd8)) ||
+            (slot_bank == (check_bank ^ 4'd1)) || (slot_bank == (check_bank ^ 4'd4)));
     if (!init_q) begin
       assume (field_in == field_q);
       assume (ca_in == ca_q);

@@ -91,6 +91,8 @@ module tb_models;
     int        gap;
   } cmd_t;
 
+  typedef cmd_t cmd_t_q[$];
+
   typedef struct {
     bit         valid;
     bit [127:0] data;
@@ -109,23 +111,25 @@ module tb_models;
   localparam int WR_FAULT_LATE = 2;
   localparam int WR_FAULT_MASK_ON_WR = 3;
 
-  mdc_timing_set base;
-  longint        now_cycle;
-  beat_t         wplan          [longint];
-  exp_read_t     reads          [$];
-  bit            in_beat1;
-  bit [127:0]    beat1_expect;
-  bit            beat1_check;
-  bit [255:0]    tb_mem         [bit [MDC_CADDR_W-1:0]];
-  bit [15:0]     tb_row         [MDC_NUM_BANKS];
-  int            wr_fault;
-  int            last_k;
-  int            bursts_seen;
-  int            spurious_seen;
-  int            dropped_seen;
-  int            late_seen;
-  int            checks;
-  int            seed;
+  mdc_timing_set         base;
+  longint                now_cycle;
+  beat_t                 wplan              [longint];
+  exp_read_t             reads              [            $];
+  bit                    in_beat1;
+  bit            [127:0] beat1_expect;
+  bit                    beat1_check;
+  bit                    beat1_fault;
+  int                    beat1_missing_seen;
+  bit            [255:0] tb_mem             [bit             [MDC_CADDR_W-1:0]];
+  bit            [ 15:0] tb_row             [MDC_NUM_BANKS];
+  int                    wr_fault;
+  int                    last_k;
+  int                    bursts_seen;
+  int                    spurious_seen;
+  int                    dropped_seen;
+  int                    late_seen;
+  int                    checks;
+  int                    seed;
 
   // ==========================================================================
   // Cycle and command driving
@@ -135,6 +139,8 @@ module tb_models;
   endfunction
 
   function automatic void fail(string msg);
+    u_phy.dev.print_counts();
+    foreach (u_phy.fired[r]) $display("phy rule %s fired %0d times", r, u_phy.fired[r]);
     $fatal(1, "FAIL cycle %0d: %s", now_cycle, msg);
   endfunction
 
@@ -142,9 +148,13 @@ module tb_models;
   function automatic void sample_read();
     mdc_timing_set s = active();
     if (in_beat1) begin
+      in_beat1 = 1'b0;
+      if (!rd_valid && beat1_fault) begin
+        beat1_missing_seen++;
+        return;
+      end
       if (!rd_valid) fail("beat 1 missing after beat 0");
       else if (beat1_check && rd_data != beat1_expect) fail("beat 1 data differs");
-      in_beat1 = 1'b0;
       return;
     end
     while (reads.size() > 0 && now_cycle > reads[0].cycle + s.rdly + s.rwin + 2 && !rd_valid) begin
@@ -169,13 +179,14 @@ module tb_models;
       in_beat1     = 1'b1;
       beat1_expect = r.data[255:128];
       beat1_check  = !r.mrr;
+      beat1_fault  = (r.fault != 0);
       checks++;
     end
   endfunction
 
   // One process drives the command port and write data, and checks read data.
-  cmd_t   cmd_q    [$];
-  longint cmd_at   [$];
+  cmd_t   cmd_q   [$];
+  longint cmd_at  [$];
   longint last_at;
 
   always @(posedge clk) begin
@@ -236,10 +247,10 @@ module tb_models;
     if (c.op == MDC_OP_ACT) tb_row[c.bank] = c.row;
 
     if (c.op == MDC_OP_WR || c.op == MDC_OP_MWR) begin
-      bit [255:0] d = pattern();
-      bit [31:0]  m = (c.op == MDC_OP_MWR) ? 32'h0000_FF0F : 32'h0;
-      bit [255:0] old = tb_mem.exists(k) ? tb_mem[k] : u_phy.dev.read_chunk(k);
-      longint     at = now_cycle + longint'(s.wdly);
+      bit     [255:0] d = pattern();
+      bit     [ 31:0] m = (c.op == MDC_OP_MWR) ? 32'h0000_FF0F : 32'h0;
+      bit     [255:0] old = tb_mem.exists(k) ? tb_mem[k] : u_phy.dev.read_chunk(k);
+      longint         at = now_cycle + longint'(s.wdly);
       if (wr_fault == WR_FAULT_MASK_ON_WR) m = 32'h0000_0001;
       if (wr_fault == WR_FAULT_LATE) at++;
       wplan[at] = '{1'b1, d[127:0], m[15:0]};
@@ -323,14 +334,14 @@ module tb_models;
   // ==========================================================================
   class rule_case_t;
     string         rule;
-    cmd_t          seq     [$];
+    cmd_t          seq        [$];
     mdc_timing_set set;
     bit            bank16;
     bit            refpb_faw;
     bit            state_only;
   endclass
 
-  rule_case_t cases[$];
+  rule_case_t cases       [$];
   bit         case_bank16;
   bit         case_faw;
 
@@ -374,8 +385,13 @@ module tb_models;
     idle(40);
     if (u_phy.dev.violations != 0 || u_phy.errors != 0) begin
       u_phy.dev.print_counts();
-      fail($sformatf("legal sequence for %s reported %0d device and %0d PHY errors (%s)", rule, u_phy.dev.violations,
-                     u_phy.errors, u_phy.last_error));
+      fail($sformatf(
+           "legal sequence for %s reported %0d device and %0d PHY errors (%s)",
+           rule,
+           u_phy.dev.violations,
+           u_phy.errors,
+           u_phy.last_error
+           ));
     end
     $display("rule %-16s fires one cycle early, quiet on its gap", rule);
     checks++;
@@ -409,8 +425,14 @@ module tb_models;
     c.trc = c.tras + c.trppb + 3;
     add_rule("tRC", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, c.tras), cmd(MDC_OP_ACT, 0, c.trc - c.tras)}, c);
     add_rule("tRRD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd)});
-    add_rule("tFAW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_ACT, 2, s.trrd),
-                        cmd(MDC_OP_ACT, 3, s.trrd), cmd(MDC_OP_ACT, 4, s.tfaw - 3 * s.trrd)});
+    add_rule("tFAW",
+             '{
+                 cmd(MDC_OP_ACT, 0),
+                 cmd(MDC_OP_ACT, 1, s.trrd),
+                 cmd(MDC_OP_ACT, 2, s.trrd),
+                 cmd(MDC_OP_ACT, 3, s.trrd),
+                 cmd(MDC_OP_ACT, 4, s.tfaw - 3 * s.trrd)
+             });
 
     c = base.copy();
     c.trc = c.tras;
@@ -423,30 +445,31 @@ module tb_models;
     add_rule("tRPab", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, s.tras), cmd(MDC_OP_REFAB, 0, s.trpab)});
     add_rule("tRPab", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, s.tras), cmd(MDC_OP_REFPB, 3, s.trpab)});
     add_rule("tRPab", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PREA, 0, s.tras), cmd(MDC_OP_SRE, 0, s.trpab)});
-    add_rule("tPPD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_PRE, 4, s.tras),
-                        cmd(MDC_OP_PRE, 0, s.tppd)});
+    add_rule("tPPD",
+             '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_PRE, 4, s.tras), cmd(MDC_OP_PRE, 0, s.tppd)});
     add_rule("tPPD", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PRE, 0, s.tras), cmd(MDC_OP_PREA, 0, s.tppd)});
 
-    add_rule("tCCD_L", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_RD, 0, s.trcd),
-                          cmd(MDC_OP_RD, 1, s.tccdl)});
-    add_rule("tCCD_L", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_WR, 0, s.trcd),
-                          cmd(MDC_OP_WR, 1, s.tccdl)});
-    add_rule("tCCD_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_WR, 0, s.trcd),
-                          cmd(MDC_OP_MWR, 4, s.tccds)});
+    add_rule("tCCD_L",
+             '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_RD, 0, s.trcd), cmd(MDC_OP_RD, 1, s.tccdl)});
+    add_rule("tCCD_L",
+             '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_WR, 0, s.trcd), cmd(MDC_OP_WR, 1, s.tccdl)});
+    add_rule("tCCD_S",
+             '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_WR, 0, s.trcd), cmd(MDC_OP_MWR, 4, s.tccds)});
     c = base.copy();
-    c.rwin  = 0;
+    c.rwin = 0;
     c.tccds = 3;
-    add_rule("tCCD_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, c.trrd), cmd(MDC_OP_RD, 0, c.trcd),
-                          cmd(MDC_OP_RD, 4, c.tccds)}, c);
+    add_rule("tCCD_S",
+             '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, c.trrd), cmd(MDC_OP_RD, 0, c.trcd), cmd(MDC_OP_RD, 4, c.tccds)},
+             c);
     add_rule("tCCDMW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_WR, 0, s.trcd), cmd(MDC_OP_MWR, 0, s.tccdmw)});
     add_rule("tCCDMW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MWR, 0, s.trcd), cmd(MDC_OP_MWR, 0, s.tccdmw)});
     add_rule("tRTW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.trcd), cmd(MDC_OP_WR, 0, s.trtw)});
-    add_rule("tRTW", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_RD, 0, s.trcd),
-                        cmd(MDC_OP_MWR, 4, s.trtw)});
-    add_rule("tWTR_L", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_WR, 0, s.trcd),
-                          cmd(MDC_OP_RD, 1, s.twtrl)});
-    add_rule("tWTR_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_MWR, 0, s.trcd),
-                          cmd(MDC_OP_RD, 4, s.twtrs)});
+    add_rule("tRTW",
+             '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_RD, 0, s.trcd), cmd(MDC_OP_MWR, 4, s.trtw)});
+    add_rule("tWTR_L",
+             '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, s.trrd), cmd(MDC_OP_WR, 0, s.trcd), cmd(MDC_OP_RD, 1, s.twtrl)});
+    add_rule("tWTR_S",
+             '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_MWR, 0, s.trcd), cmd(MDC_OP_RD, 4, s.twtrs)});
     add_rule("tRTP", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.tras), cmd(MDC_OP_PRE, 0, s.trtp)});
     add_rule("tRTP", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, s.tras), cmd(MDC_OP_PREA, 0, s.trtp)});
     add_rule("tWTP", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_WR, 0, s.trcd), cmd(MDC_OP_PRE, 0, s.twtp)});
@@ -475,7 +498,7 @@ module tb_models;
     add_rule("CA occupancy", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_MRR, 0, 3, 0, 5)}, c);
     c = base.copy();
     c.ca_mr = 3;
-    c.tmrw  = 2;
+    c.tmrw = 2;
     add_rule("CA occupancy", '{cmd(MDC_OP_MRW, 0, 0, 0, 1, 8'h11), cmd(MDC_OP_MRW, 0, 3, 0, 2, 8'h22)}, c);
     c = base.copy();
     c.ca_oth = 3;
@@ -489,7 +512,7 @@ module tb_models;
     add_rule("tRFCab", '{cmd(MDC_OP_REFAB), cmd(MDC_OP_MRR, 0, s.trfcab, 0, 5)});
     add_rule("tRFCpb", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 0, s.trfcpb)});
     add_rule("tRFCpb", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 8, s.trfcpb)});
-    add_rule("tRFCpb", '{cmd(MDC_OP_REFPB, 9), cmd(MDC_OP_REFAB, 0, s.trfcpb)});
+    add_rule("tRFCpb", '{cmd(MDC_OP_REFPB, 1), cmd(MDC_OP_REFAB, 0, s.trfcpb)});
     add_rule("tpbR2pbR", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_REFPB, 1, s.tpbr2pbr)});
     add_rule("tpbR2act", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 1, s.tpbr2act)});
     add_rule("tCKE", '{cmd(MDC_OP_PDE), cmd(MDC_OP_PDX, 0, s.tcke)});
@@ -514,23 +537,40 @@ module tb_models;
 
     // 16-bank organization has no bank groups.
     case_bank16 = 1'b1;
-    add_rule("tCCD_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, base.trrd), cmd(MDC_OP_WR, 0, base.trcd),
-                          cmd(MDC_OP_WR, 1, base.tccds)});
-    add_rule("tWTR_S", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 1, base.trrd), cmd(MDC_OP_WR, 0, base.trcd),
-                          cmd(MDC_OP_RD, 1, base.twtrs)});
+    add_rule("tCCD_S",
+             '{
+                 cmd(MDC_OP_ACT, 0),
+                 cmd(MDC_OP_ACT, 1, base.trrd),
+                 cmd(MDC_OP_WR, 0, base.trcd),
+                 cmd(MDC_OP_WR, 1, base.tccds)
+             });
+    add_rule("tWTR_S",
+             '{
+                 cmd(MDC_OP_ACT, 0),
+                 cmd(MDC_OP_ACT, 1, base.trrd),
+                 cmd(MDC_OP_WR, 0, base.trcd),
+                 cmd(MDC_OP_RD, 1, base.twtrs)
+             });
     case_bank16 = 1'b0;
 
     // With REFPB_FAW a REFPB is an ACT for tRRD and tFAW.
-    c.tpbr2act = 2;
-    c.tpbr2pbr = 2;
-    c.trrd     = 4;
-    c.tfaw     = 18;
-    case_faw = 1'b1;
+    c.tpbr2act  = 2;
+    c.tpbr2pbr  = 2;
+    c.trrd      = 4;
+    c.tfaw      = 18;
+    case_faw    = 1'b1;
     add_rule("tRRD", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 1, c.trrd)}, c);
     add_rule("tRRD", '{cmd(MDC_OP_ACT, 1), cmd(MDC_OP_REFPB, 0, c.trrd)}, c);
     add_rule("tRRD", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_REFPB, 1, c.trrd)}, c);
-    add_rule("tFAW", '{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 1, c.trrd), cmd(MDC_OP_ACT, 2, c.trrd),
-                        cmd(MDC_OP_ACT, 3, c.trrd), cmd(MDC_OP_ACT, 4, c.tfaw - 3 * c.trrd)}, c);
+    add_rule("tFAW",
+             '{
+                 cmd(MDC_OP_REFPB, 0),
+                 cmd(MDC_OP_ACT, 1, c.trrd),
+                 cmd(MDC_OP_ACT, 2, c.trrd),
+                 cmd(MDC_OP_ACT, 3, c.trrd),
+                 cmd(MDC_OP_ACT, 4, c.tfaw - 3 * c.trrd)
+             },
+             c);
 
     case_faw = 1'b0;
     run_cases();
@@ -539,8 +579,15 @@ module tb_models;
     use_set(c);
     settle();
     earlier = u_phy.dev.violations;
-    run_seq('{cmd(MDC_OP_REFPB, 0), cmd(MDC_OP_ACT, 1, c.trrd), cmd(MDC_OP_ACT, 2, c.trrd), cmd(MDC_OP_ACT, 3, c.trrd),
-              cmd(MDC_OP_ACT, 4, c.tfaw - 3 * c.trrd - 1)}, 0);
+    run_seq(
+        '{
+            cmd(MDC_OP_REFPB, 0),
+            cmd(MDC_OP_ACT, 1, c.trrd),
+            cmd(MDC_OP_ACT, 2, c.trrd),
+            cmd(MDC_OP_ACT, 3, c.trrd),
+            cmd(MDC_OP_ACT, 4, c.tfaw - 3 * c.trrd - 1)
+        },
+        0);
     idle(20);
     if (u_phy.dev.violations != earlier) fail("REFPB counted in tFAW without REFPB_FAW");
     $display("REFPB outside the four-activate window without REFPB_FAW");
@@ -553,11 +600,12 @@ module tb_models;
   task automatic test_state_rules();
     add_state("ACT to open bank", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 0, base.trc)});
     add_state("column to closed bank", '{cmd(MDC_OP_RD, 3)});
-    add_state("column to closed bank", '{cmd(MDC_OP_ACT, 3), cmd(MDC_OP_WR, 3, base.trcd, 1),
-                                          cmd(MDC_OP_WR, 3, base.twraact)});
+    add_state("column to closed bank",
+              '{cmd(MDC_OP_ACT, 3), cmd(MDC_OP_WR, 3, base.trcd, 1), cmd(MDC_OP_WR, 3, base.twraact)});
     add_state("PRE to closed bank", '{cmd(MDC_OP_PRE, 3)});
     add_state("REFAB with banks open", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_REFAB, 0, base.tras)});
     add_state("REFPB with bank open", '{cmd(MDC_OP_ACT, 8), cmd(MDC_OP_REFPB, 0, 50)});
+    add_state("REFPB bank above 7", '{cmd(MDC_OP_REFPB, 9)});
     add_state("PDE with banks open", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_PDE, 0, 50)});
     add_state("SRE with banks open", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_SRE, 0, 50)});
     add_state("MRW with banks open", '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_MRW, 0, 50, 0, 2, 8'h05)});
@@ -657,11 +705,16 @@ module tb_models;
       if (last_k != int'(base.rwin) + late) fail($sformatf("late burst at offset %0d", last_k));
     end
     settle();
+    u_phy.inject_fault(u_phy.FAULT_NO_BEAT1);
+    run_seq('{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_RD, 0, base.trcd)}, 0);
+    idle(30);
+    if (beat1_missing_seen != 1) fail("burst without beat 1 not seen");
+    settle();
     spurious_seen = 0;
     u_phy.inject_spurious();
     idle(10);
     if (spurious_seen != 2) fail($sformatf("spurious burst gave %0d beats", spurious_seen));
-    $display("fault injection: dropped, late by one and two, and spurious bursts seen");
+    $display("fault injection: dropped, late by one and two, no beat 1, and spurious bursts seen");
   endtask
 
   // ==========================================================================
@@ -670,14 +723,14 @@ module tb_models;
   task automatic test_mode_registers();
     mdc_timing_set t1 = mdc_timing_set::lpddr5_like(2500, 1);
     mdc_timing_set t2 = mdc_timing_set::lpddr5_like(5000, 2);
-    cmd_t          seq[$];
+    cmd_t          seq                                       [$];
     int            bad;
 
     settle();
     // Write set 1's table into FSP 1 while FSP 0 operates, then switch FSP-OP.
     seq.push_back(cmd(MDC_OP_MRW, 0, 0, 0, 16, 8'h01));
-    for (int i = 0; i < int'(t1.mr_count); i++) seq.push_back(cmd(MDC_OP_MRW, 0, base.tmrw, 0, t1.mr_addr[i],
-                                                                   t1.mr_op[i]));
+    for (int i = 0; i < int'(t1.mr_count); i++)
+      seq.push_back(cmd(MDC_OP_MRW, 0, base.tmrw, 0, t1.mr_addr[i], t1.mr_op[i]));
     seq.push_back(cmd(MDC_OP_MRR, 0, base.tmrw, 0, t1.mr_addr[0]));
     seq.push_back(cmd(MDC_OP_MRW, 0, base.tmrw, 0, 16, 8'h05));
     run_seq(seq, 0);
@@ -713,6 +766,7 @@ module tb_models;
     c.tick   = 10;
     c.refiab = 8;
     c.refipb = 8;
+    c.trfcab = 40;
     use_set(c);
     settle();
 
@@ -733,8 +787,8 @@ module tb_models;
     if (u_phy.dev.violations != 0) fail("per-bank check fired on time");
     for (int i = 0; i < 35; i++) run_seq('{cmd(MDC_OP_REFPB, i % 7, 60)}, 0);
     if (u_phy.dev.count("refresh deadline") != 2 || u_phy.dev.violations != 2)
-      fail($sformatf("per-bank deadline fired %0d times, expected for banks 7 and 15 only",
-                     u_phy.dev.count("refresh deadline")));
+      fail($sformatf(
+           "per-bank deadline fired %0d times, expected for banks 7 and 15 only", u_phy.dev.count("refresh deadline")));
 
     // MR4 is ignored with polling off, and a hotter code shortens the interval.
     settle();
@@ -770,9 +824,29 @@ module tb_models;
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  task automatic wait_for(ref logic sig, input logic value, input int limit, input string what);
+  typedef enum int {
+    SIG_FREQ_ACK,
+    SIG_CLKM_ACK,
+    SIG_UPD_REQ,
+    SIG_TRAIN_REQ,
+    SIG_TRAIN_DONE
+  } watch_e;
+
+  function automatic logic watched(watch_e which);
+    case (which)
+      SIG_FREQ_ACK:  return freq_ack;
+      SIG_CLKM_ACK:  return clkm_ack;
+      SIG_UPD_REQ:   return upd_req;
+      SIG_TRAIN_REQ: return train_req;
+      default:       return train_done;
+    endcase
+  endfunction
+
+  task automatic wait_for(watch_e which, logic value, int limit, string what);
     int n = 0;
-    while (sig !== value) begin
+    while (watched(
+        which
+    ) !== value) begin
       @(posedge clk);
       if (++n > limit) fail($sformatf("timeout waiting for %s", what));
     end
@@ -783,19 +857,30 @@ module tb_models;
     freq_fsp <= 2'(sp);
     freq_req <= 1'b1;
     @(posedge clk);
-    wait_for(freq_ack, 1'b1, 100, "phy_freq_ack");
+    wait_for(SIG_FREQ_ACK, 1'b1, 100, "phy_freq_ack");
     freq_req <= 1'b0;
     @(posedge clk);
-    wait_for(freq_ack, 1'b0, 100, "phy_freq_ack low");
+    wait_for(SIG_FREQ_ACK, 1'b0, 100, "phy_freq_ack low");
     clkm_fsp <= 2'(sp);
     clkm_req <= 1'b1;
     @(posedge clk);
-    wait_for(clkm_ack, 1'b1, 100, "clkm_ack");
+    wait_for(SIG_CLKM_ACK, 1'b1, 100, "clkm_ack");
     clkm_req <= 1'b0;
     @(posedge clk);
-    wait_for(clkm_ack, 1'b0, 100, "clkm_ack low");
+    wait_for(SIG_CLKM_ACK, 1'b0, 100, "clkm_ack low");
     @(posedge clk);
   endtask
+
+  // MR16 to write the other FSP, the table, then MR16 to operate from it
+  function automatic cmd_t_q mr_sequence(int fsp, mdc_timing_set t);
+    cmd_t_q seq;
+    int     other = 1 - fsp;
+    seq.push_back(cmd(MDC_OP_MRW, 0, 0, 0, 16, (other << 2) | fsp));
+    for (int i = 0; i < int'(t.mr_count); i++)
+    seq.push_back(cmd(MDC_OP_MRW, 0, 8, 0, int'(t.mr_addr[i]), int'(t.mr_op[i])));
+    seq.push_back(cmd(MDC_OP_MRW, 0, 8, 0, 16, (fsp << 2) | fsp));
+    return seq;
+  endfunction
 
   task automatic test_handshakes();
     mdc_timing_set slow = mdc_timing_set::lpddr5_like(10000, 3);
@@ -810,11 +895,11 @@ module tb_models;
     // Update handshake: request, ack, release, and the checks inside it
     settle();
     u_phy.request_update(12);
-    wait_for(upd_req, 1'b1, 20, "phy_upd_req");
+    wait_for(SIG_UPD_REQ, 1'b1, 20, "phy_upd_req");
     upd_ack <= 1'b1;
     @(posedge clk);
     issue(cmd(MDC_OP_MRR, 0, 0, 0, 5));
-    wait_for(upd_req, 1'b0, 40, "phy_upd_req low");
+    wait_for(SIG_UPD_REQ, 1'b0, 40, "phy_upd_req low");
     upd_ack <= 1'b0;
     idle(30);
     if (u_phy.count("command in PHY update") != 1) fail("command in PHY update not detected");
@@ -822,11 +907,11 @@ module tb_models;
 
     settle();
     u_phy.request_update(5);
-    wait_for(upd_req, 1'b1, 20, "phy_upd_req");
+    wait_for(SIG_UPD_REQ, 1'b1, 20, "phy_upd_req");
     run_seq('{cmd(MDC_OP_MRR, 0, 0, 0, 5)}, 0);
     upd_ack <= 1'b1;
     @(posedge clk);
-    wait_for(upd_req, 1'b0, 40, "phy_upd_req low");
+    wait_for(SIG_UPD_REQ, 1'b0, 40, "phy_upd_req low");
     upd_ack <= 1'b0;
     idle(30);
     if (u_phy.count("data in flight at PHY update") == 0) fail("update ack with data in flight not detected");
@@ -834,15 +919,15 @@ module tb_models;
     // Retraining from the PHY and from the controller
     settle();
     u_phy.request_training(15);
-    wait_for(train_req, 1'b1, 20, "phy_train_req");
+    wait_for(SIG_TRAIN_REQ, 1'b1, 20, "phy_train_req");
     train_start <= 1'b1;
     @(posedge clk);
-    wait_for(train_req, 1'b0, 5, "phy_train_req low");
+    wait_for(SIG_TRAIN_REQ, 1'b0, 5, "phy_train_req low");
     issue(cmd(MDC_OP_MRR, 0, 0, 0, 5));
-    wait_for(train_done, 1'b1, 40, "phy_train_done");
+    wait_for(SIG_TRAIN_DONE, 1'b1, 40, "phy_train_done");
     train_start <= 1'b0;
     @(posedge clk);
-    wait_for(train_done, 1'b0, 5, "phy_train_done low");
+    wait_for(SIG_TRAIN_DONE, 1'b0, 5, "phy_train_done low");
     idle(30);
     if (u_phy.count("command in retraining") != 1 || u_phy.errors != 1) fail("retraining handshake checks");
     settle();
@@ -850,7 +935,7 @@ module tb_models;
     idle(100);
     train_start <= 1'b1;
     @(posedge clk);
-    wait_for(train_done, 1'b1, 40, "phy_train_done");
+    wait_for(SIG_TRAIN_DONE, 1'b1, 40, "phy_train_done");
     train_start <= 1'b0;
     @(posedge clk);
     if (u_phy.count("banks open at retraining") != 1) fail("retraining with a bank open not detected");
@@ -858,14 +943,14 @@ module tb_models;
     run_seq('{cmd(MDC_OP_REFAB)}, 0);
     train_start <= 1'b1;
     @(posedge clk);
-    wait_for(train_done, 1'b1, 40, "phy_train_done");
+    wait_for(SIG_TRAIN_DONE, 1'b1, 40, "phy_train_done");
     train_start <= 1'b0;
     @(posedge clk);
     if (u_phy.count("constraints pending at retraining") != 1) fail("retraining inside tRFCab not detected");
     settle();
     train_start <= 1'b1;
     @(posedge clk);
-    wait_for(train_done, 1'b1, 40, "phy_train_done");
+    wait_for(SIG_TRAIN_DONE, 1'b1, 40, "phy_train_done");
     train_start <= 1'b0;
     @(posedge clk);
     idle(5);
@@ -883,10 +968,10 @@ module tb_models;
     freq_req <= 1'b1;
     @(posedge clk);
     issue(cmd(MDC_OP_MRR, 0, 0, 0, 5));
-    wait_for(freq_ack, 1'b1, 100, "phy_freq_ack");
+    wait_for(SIG_FREQ_ACK, 1'b1, 100, "phy_freq_ack");
     freq_req <= 1'b0;
     @(posedge clk);
-    wait_for(freq_ack, 1'b0, 100, "phy_freq_ack low");
+    wait_for(SIG_FREQ_ACK, 1'b0, 100, "phy_freq_ack low");
     idle(30);
     if (u_phy.count("command in frequency change") != 1) fail("command in frequency change not detected");
     settle();
@@ -894,10 +979,10 @@ module tb_models;
     clkm_req <= 1'b1;
     @(posedge clk);
     issue(cmd(MDC_OP_MRR, 0, 0, 0, 5));
-    wait_for(clkm_ack, 1'b1, 100, "clkm_ack");
+    wait_for(SIG_CLKM_ACK, 1'b1, 100, "clkm_ack");
     clkm_req <= 1'b0;
     @(posedge clk);
-    wait_for(clkm_ack, 1'b0, 100, "clkm_ack low");
+    wait_for(SIG_CLKM_ACK, 1'b0, 100, "clkm_ack low");
     idle(30);
     if (u_phy.count("command in clock change") != 1) fail("command in clock change not detected");
 
@@ -906,21 +991,62 @@ module tb_models;
       settle();
       switch_to(3);
       if (u_phy.period != 10000) fail($sformatf("period %0d ps after the switch to set point 3", u_phy.period));
-      idle(20);
+      idle(int'(slow.tfc) + 2);
       run_seq('{cmd(MDC_OP_ZQS)}, 0);
-      t_zqs = $time;
+      t_zqs = u_phy.dev.last_cmd.t;
       need  = t_zqs + longint'(slow.tzqcal) * 10000;
       switch_to(0);
       fast = longint'(u_clkm.period_ps[0]);
       if (u_phy.period != fast) fail("period not restored after the switch to set point 0");
       // A command driven now is sampled one clock later.
-      while ($time + (early ? 2 * fast : fast) < need) @(posedge clk);
+      while ($time + (early ? 3 * fast : 2 * fast) < need) @(posedge clk);
       issue(cmd(MDC_OP_ZQL));
       idle(40);
       if (early && u_phy.dev.count("tZQCAL") != 1) fail("tZQCAL carried across the switch did not fire");
       if (!early && u_phy.dev.violations != 0) fail("legal ZQL after the switch reported a violation");
+      // The stream breaks the rule that a switch waits for every constraint.
+      if (u_phy.count("constraints pending at frequency change") != 1) fail("switch inside tZQCAL not detected");
     end
     $display("tZQCAL of the slow set holds %0d ps across a switch to the fast set", slow.tzqcal * 10000);
+
+    // Checks at the switch: tFC, pending constraints, open banks, and the
+    // device FSP that must hold the target table
+    settle();
+    switch_to(0);
+    issue(cmd(MDC_OP_MRR, 0, 0, 0, 5));
+    idle(20);
+    if (u_phy.dev.count("tFC") != 1) fail("command inside tFC not detected");
+    settle();
+    run_seq('{cmd(MDC_OP_REFAB)}, 0);
+    switch_to(0);
+    if (u_phy.count("constraints pending at frequency change") != 1) fail("switch inside tRFCab not detected");
+    settle();
+    run_seq('{cmd(MDC_OP_ACT, 9)}, 0);
+    idle(100);
+    switch_to(0);
+    if (u_phy.count("banks open at frequency change") != 1) fail("switch with a bank open not detected");
+    settle();
+    u_phy.check_mr_at_switch = 1'b1;
+    u_phy.fsp_at_last_switch = 0;
+    switch_to(3);
+    if (u_phy.count("FSP alternation") != 1 || u_phy.count("mode registers at frequency change") != 1)
+      fail("switch without the mode-register writes not detected");
+    idle(int'(slow.tfc) + 2);
+    switch_to(0);
+    settle();
+    u_phy.fsp_at_last_switch = 0;
+    run_seq(mr_sequence(1, slow), 0);
+    idle(60);
+    switch_to(3);
+    idle(int'(slow.tfc) + 2);
+    run_seq(mr_sequence(0, base), 0);
+    idle(60);
+    switch_to(0);
+    idle(200);
+    if (u_phy.errors != 0 || u_phy.dev.violations != 0)
+      fail("switch sequence with the right mode registers reported errors");
+    u_phy.check_mr_at_switch = 1'b0;
+    $display("switch checks: tFC, pending constraints, open banks, FSP alternation and mode-register tables");
 
     // The clock period changes mid-run without a handshake.
     settle();
@@ -937,37 +1063,52 @@ module tb_models;
   // ==========================================================================
   task automatic test_first_legal();
     mdc_timing_set s = base;
-    int            rd0 = int'(s.trcd);
-    int            rd4 = (int'(s.trrd + s.trcd) > rd0 + int'(mdc_dev_model::max2(s.tccds, s.rwin + 1))) ?
-                         int'(s.trrd + s.trcd) : rd0 + int'(mdc_dev_model::max2(s.tccds, s.rwin + 1));
-    int            pre0 = (int'(s.tras) > rd0 + int'(s.trtp)) ? int'(s.tras) : rd0 + int'(s.trtp);
-    int            pre4 = int'(mdc_dev_model::max2(mdc_dev_model::max2(s.trrd + s.tras, rd4 + s.trtp), pre0 + s.tppd));
-    cmd_t          seq[$];
+    int rd0 = int'(s.trcd);
+    int rd4 = (int'(s.trrd + s.trcd) > rd0 + int'(mdc_dev_model::max2(
+        s.tccds, s.rwin + 1
+    ))) ? int'(s.trrd + s.trcd) : rd0 + int'(mdc_dev_model::max2(
+        s.tccds, s.rwin + 1
+    ));
+    int pre0 = (int'(s.tras) > rd0 + int'(s.trtp)) ? int'(s.tras) : rd0 + int'(s.trtp);
+    int pre4 = int'(mdc_dev_model::max2(mdc_dev_model::max2(s.trrd + s.tras, rd4 + s.trtp), pre0 + s.tppd));
+    cmd_t seq[$];
 
     // Every command on its first legal cycle
     settle();
-    seq = '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_RD, 0, rd0 - s.trrd), cmd(MDC_OP_RD, 4, rd4 - rd0),
-            cmd(MDC_OP_PRE, 0, pre0 - rd4), cmd(MDC_OP_PRE, 4, pre4 - pre0)};
+    seq = '{
+        cmd(MDC_OP_ACT, 0),
+        cmd(MDC_OP_ACT, 4, s.trrd),
+        cmd(MDC_OP_RD, 0, rd0 - s.trrd),
+        cmd(MDC_OP_RD, 4, rd4 - rd0),
+        cmd(MDC_OP_PRE, 0, pre0 - rd4),
+        cmd(MDC_OP_PRE, 4, pre4 - pre0)
+    };
     run_seq(seq, 0);
     idle(40);
+    // The first ACT follows an idle stretch, so it is listed by definition.
     if (u_phy.dev.violations != 0) fail("first-legal stream reported a violation");
-    if (u_phy.dev.misses.size() != 0) begin
+    if (u_phy.dev.misses.size() != 1 || u_phy.dev.misses[0].op != MDC_OP_ACT) begin
       u_phy.dev.print_misses();
-      fail("first-legal stream listed misses");
+      fail("first-legal stream listed misses after its first command");
     end
 
     // The second RD three cycles late
     settle();
-    seq = '{cmd(MDC_OP_ACT, 0), cmd(MDC_OP_ACT, 4, s.trrd), cmd(MDC_OP_RD, 0, rd0 - s.trrd),
-            cmd(MDC_OP_RD, 4, rd4 - rd0 + 3)};
+    seq = '{
+        cmd(MDC_OP_ACT, 0),
+        cmd(MDC_OP_ACT, 4, s.trrd),
+        cmd(MDC_OP_RD, 0, rd0 - s.trrd),
+        cmd(MDC_OP_RD, 4, rd4 - rd0 + 3)
+    };
     run_seq(seq, 0);
     idle(40);
     u_phy.dev.print_misses();
-    if (u_phy.dev.misses.size() != 1) fail("late RD not listed as a miss");
-    if (u_phy.dev.misses[0].cyc - u_phy.dev.misses[0].first_cyc != 3) fail("miss distance is not 3 cycles");
-    if (u_phy.dev.misses[0].rule != "read spacing" && u_phy.dev.misses[0].rule != "tRCD")
-      fail($sformatf("miss bound by %s", u_phy.dev.misses[0].rule));
-    $display("first legal cycle: on-time stream has no misses, a late RD is listed with its binding rule");
+    if (u_phy.dev.misses.size() != 2) fail("late RD not listed as a miss");
+    if (u_phy.dev.misses[1].cyc - u_phy.dev.misses[1].first_cyc != 3) fail("miss distance is not 3 cycles");
+    if (u_phy.dev.misses[1].rule != "read spacing" && u_phy.dev.misses[1].rule != "tRCD")
+      fail($sformatf("miss bound by %s", u_phy.dev.misses[1].rule));
+    $display(
+        "first legal cycle: an on-time stream lists only its first command, a late RD is listed with its binding rule");
   endtask
 
   // ==========================================================================
@@ -977,8 +1118,8 @@ module tb_models;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     u_phy.dev.verbose = $test$plusargs("verbose");
     void'($urandom(seed));
-    base       = mdc_timing_set::lpddr5_like(1667, 0);
-    base.tfaw  = 16;
+    base      = mdc_timing_set::lpddr5_like(1667, 0);
+    base.tfaw = 16;
     u_phy.dev.set_tset(0, base);
     u_phy.dev.set_active(0);
     u_phy.dev.fatal_on_violation = 1'b0;
@@ -989,24 +1130,24 @@ module tb_models;
     for (int i = 0; i < int'(base.mr_count); i++) mr_expect[0][base.mr_addr[i]] = base.mr_op[i];
     mr16_expect = 8'h00;
 
-    rst_n     = 1'b0;
-    cmd_valid = 1'b0;
-    cmd_op    = '0;
-    cmd_bank  = '0;
-    cmd_row   = '0;
-    cmd_col   = '0;
-    cmd_ap    = 1'b0;
-    cmd_mra   = '0;
-    cmd_mrop  = '0;
-    wr_valid  = 1'b0;
-    wr_data   = '0;
-    wr_mask   = '0;
-    freq_req  = 1'b0;
-    freq_fsp  = '0;
-    upd_ack   = 1'b0;
+    rst_n       = 1'b0;
+    cmd_valid   = 1'b0;
+    cmd_op      = '0;
+    cmd_bank    = '0;
+    cmd_row     = '0;
+    cmd_col     = '0;
+    cmd_ap      = 1'b0;
+    cmd_mra     = '0;
+    cmd_mrop    = '0;
+    wr_valid    = 1'b0;
+    wr_data     = '0;
+    wr_mask     = '0;
+    freq_req    = 1'b0;
+    freq_fsp    = '0;
+    upd_ack     = 1'b0;
     train_start = 1'b0;
-    clkm_req  = 1'b0;
-    clkm_fsp  = '0;
+    clkm_req    = 1'b0;
+    clkm_fsp    = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     idle(4);

@@ -5,20 +5,20 @@
 module port_env
   import port_pkg::*;
 #(
-    parameter int          PORT      = 1,
-    parameter int          DATA_W    = 256,
-    parameter int          CH_BIT    = 8,
-    parameter int          ROW_BASE  = 15,
-    parameter int          ROW_BITS  = 4,
-    parameter int          BANK_SEL0 = 5,
-    parameter int          BANK_SEL1 = 6,
-    parameter int          BANK_SEL2 = 13,
-    parameter int          BANK_SEL3 = 14,
-    parameter bit [15:0]   XOR0      = 16'h0003,
-    parameter bit [15:0]   XOR1      = 16'h0005,
-    parameter bit [15:0]   XOR2      = 16'h000a,
-    parameter bit [15:0]   XOR3      = 16'h0000,
-    parameter int          TRAFFIC   = 600
+    parameter int        PORT      = 1,
+    parameter int        DATA_W    = 256,
+    parameter int        CH_BIT    = 2,
+    parameter int        ROW_BASE  = 10,
+    parameter int        ROW_BITS  = 13,
+    parameter int        BANK_SEL0 = 6,
+    parameter int        BANK_SEL1 = 7,
+    parameter int        BANK_SEL2 = 8,
+    parameter int        BANK_SEL3 = 9,
+    parameter bit [15:0] XOR0      = 16'h0003,
+    parameter bit [15:0] XOR1      = 16'h0005,
+    parameter bit [15:0] XOR2      = 16'h000a,
+    parameter bit [15:0] XOR3      = 16'h0000,
+    parameter int        TRAFFIC   = 600
 ) (
     input  logic clk,
     output logic done
@@ -27,13 +27,13 @@ module port_env
   // ==========================================================================
   // Sizes and configuration
   // ==========================================================================
-  localparam int          NUM_CH   = 2;
-  localparam int          NB       = DATA_W / 8;
-  localparam int          SIZE_MAX = $clog2(NB);
-  localparam bit [31:0]   CAP      = 32'(NUM_CH) << (ROW_BITS + 15);
-  localparam int          WINDOW   = 65536;
-  localparam int          MAX_OUT  = 24;
-  localparam int          STALL_LIMIT = 20000;
+  localparam int NUM_CH = 2;
+  localparam int NB = DATA_W / 8;
+  localparam int SIZE_MAX = $clog2(NB);
+  localparam bit [31:0] CAP = 32'(NUM_CH) << (ROW_BITS + 15);
+  localparam int WINDOW = 65536;
+  localparam int MAX_OUT = 24;
+  localparam int STALL_LIMIT = 20000;
 
   localparam bit [31:0] AMAP0 = 32'(CH_BIT) | (32'(ROW_BASE) << 8) | (32'(ROW_BITS) << 16);
   localparam bit [31:0] AMAP1 = 32'(BANK_SEL0) | (32'(BANK_SEL1) << 8) | (32'(BANK_SEL2) << 16)
@@ -44,59 +44,59 @@ module port_env
   // ==========================================================================
   // Device under test
   // ==========================================================================
-  logic                   rst_n;
-  logic [5:0]             awid;
-  logic [31:0]            awaddr;
-  logic [7:0]             awlen;
-  logic [2:0]             awsize;
-  logic [1:0]             awburst;
-  logic                   awvalid;
-  logic                   awready;
-  logic [DATA_W-1:0]      wdata;
-  logic [NB-1:0]          wstrb;
-  logic                   wlast;
-  logic                   wvalid;
-  logic                   wready;
-  logic [5:0]             bid;
-  logic [1:0]             bresp;
-  logic                   bvalid;
-  logic                   bready;
-  logic [5:0]             arid;
-  logic [31:0]            araddr;
-  logic [7:0]             arlen;
-  logic [2:0]             arsize;
-  logic [1:0]             arburst;
-  logic                   arvalid;
-  logic                   arready;
-  logic [5:0]             rid;
-  logic [DATA_W-1:0]      rdata;
-  logic [1:0]             rresp;
-  logic                   rlast;
-  logic                   rvalid;
-  logic                   rready;
-  logic [NUM_CH-1:0]      fe_rd_valid;
-  logic [NUM_CH-1:0]      fe_rd_ready;
-  logic [NUM_CH*7-1:0]    fe_rd_bslot;
-  logic [NUM_CH*4-1:0]    fe_rd_bank;
-  logic [NUM_CH*16-1:0]   fe_rd_row;
-  logic [NUM_CH*6-1:0]    fe_rd_col;
-  logic [NUM_CH-1:0]      fe_wr_valid;
-  logic [NUM_CH-1:0]      fe_wr_ready;
-  logic [NUM_CH*7-1:0]    fe_wr_bslot;
-  logic [NUM_CH*4-1:0]    fe_wr_bank;
-  logic [NUM_CH*16-1:0]   fe_wr_row;
-  logic [NUM_CH*6-1:0]    fe_wr_col;
-  logic [NUM_CH-1:0]      fe_wr_masked;
-  logic [NUM_CH-1:0]      wb_rd_valid;
-  logic [NUM_CH*7-1:0]    wb_rd_bslot;
-  logic [NUM_CH*256-1:0]  wb_rd_data;
-  logic [NUM_CH*32-1:0]   wb_rd_strb;
-  logic [NUM_CH-1:0]      rb_wr_valid;
-  logic [NUM_CH*7-1:0]    rb_wr_bslot;
-  logic [NUM_CH*256-1:0]  rb_wr_data;
-  logic [NUM_CH-1:0]      rb_wr_err;
-  logic                   ev_decerr;
-  logic                   ev_slverr;
+  logic                  rst_n;
+  logic [           5:0] awid;
+  logic [          31:0] awaddr;
+  logic [           7:0] awlen;
+  logic [           2:0] awsize;
+  logic [           1:0] awburst;
+  logic                  awvalid;
+  logic                  awready;
+  logic [    DATA_W-1:0] wdata;
+  logic [        NB-1:0] wstrb;
+  logic                  wlast;
+  logic                  wvalid;
+  logic                  wready;
+  logic [           5:0] bid;
+  logic [           1:0] bresp;
+  logic                  bvalid;
+  logic                  bready;
+  logic [           5:0] arid;
+  logic [          31:0] araddr;
+  logic [           7:0] arlen;
+  logic [           2:0] arsize;
+  logic [           1:0] arburst;
+  logic                  arvalid;
+  logic                  arready;
+  logic [           5:0] rid;
+  logic [    DATA_W-1:0] rdata;
+  logic [           1:0] rresp;
+  logic                  rlast;
+  logic                  rvalid;
+  logic                  rready;
+  logic [    NUM_CH-1:0] fe_rd_valid;
+  logic [    NUM_CH-1:0] fe_rd_ready;
+  logic [  NUM_CH*7-1:0] fe_rd_bslot;
+  logic [  NUM_CH*4-1:0] fe_rd_bank;
+  logic [ NUM_CH*16-1:0] fe_rd_row;
+  logic [  NUM_CH*6-1:0] fe_rd_col;
+  logic [    NUM_CH-1:0] fe_wr_valid;
+  logic [    NUM_CH-1:0] fe_wr_ready;
+  logic [  NUM_CH*7-1:0] fe_wr_bslot;
+  logic [  NUM_CH*4-1:0] fe_wr_bank;
+  logic [ NUM_CH*16-1:0] fe_wr_row;
+  logic [  NUM_CH*6-1:0] fe_wr_col;
+  logic [    NUM_CH-1:0] fe_wr_masked;
+  logic [    NUM_CH-1:0] wb_rd_valid;
+  logic [  NUM_CH*7-1:0] wb_rd_bslot;
+  logic [NUM_CH*256-1:0] wb_rd_data;
+  logic [ NUM_CH*32-1:0] wb_rd_strb;
+  logic [    NUM_CH-1:0] rb_wr_valid;
+  logic [  NUM_CH*7-1:0] rb_wr_bslot;
+  logic [NUM_CH*256-1:0] rb_wr_data;
+  logic [    NUM_CH-1:0] rb_wr_err;
+  logic                  ev_decerr;
+  logic                  ev_slverr;
 
   mdc_port_fe #(
       .PORT  (PORT),
@@ -166,35 +166,38 @@ module port_env
   // ==========================================================================
   // Reference address map
   // ==========================================================================
-  // Chunk key {channel, bank, row, column}, the responder's storage index
+  // Chunk key {channel, bank, row, column}, the responder's storage index.
+  // Field positions are chunk address bits.
   function automatic bit [26:0] ref_key(bit [31:0] a);
-    bit [31:0] ca;
+    bit [26:0] chunk;
+    bit [26:0] d;
     bit [15:0] row;
-    bit [3:0]  bank;
-    bit [5:0]  col;
-    bit [31:0] taken;
-    int        sel[4];
+    bit [ 3:0] bank;
+    bit [ 5:0] col;
+    bit [26:0] taken;
+    int        sel  [4];
     bit [15:0] xmask[4];
     int        n;
     sel   = '{BANK_SEL0, BANK_SEL1, BANK_SEL2, BANK_SEL3};
     xmask = '{XOR0, XOR1, XOR2, XOR3};
-    ca    = ((a >> (CH_BIT + 1)) << CH_BIT) | (a & ((32'd1 << CH_BIT) - 1));
-    row   = 16'((ca >> ROW_BASE) & ((32'd1 << ROW_BITS) - 1));
-    taken = 32'h1f;
+    chunk = a[31:5];
+    d     = ((chunk >> (CH_BIT + 1)) << CH_BIT) | (chunk & ((27'd1 << CH_BIT) - 1));
+    row   = 16'((d >> ROW_BASE) & ((27'd1 << ROW_BITS) - 1));
+    taken = '0;
     for (int i = 0; i < ROW_BITS; i++) taken[ROW_BASE+i] = 1'b1;
     for (int i = 0; i < 4; i++) begin
-      bank[i]         = ca[sel[i]] ^ (^(row & xmask[i]));
-      taken[sel[i]]   = 1'b1;
+      bank[i]       = d[sel[i]] ^ (^(row & xmask[i]));
+      taken[sel[i]] = 1'b1;
     end
-    n = 0;
+    n   = 0;
     col = '0;
-    for (int j = 5; j < 31; j++) begin
+    for (int j = 0; j < ROW_BITS + 10; j++) begin
       if (!taken[j] && n < 6) begin
-        col[n] = ca[j];
+        col[n] = d[j];
         n++;
       end
     end
-    return {a[CH_BIT], bank, row, col};
+    return {chunk[CH_BIT], bank, row, col};
   endfunction
 
   function automatic bit [255:0] pattern(bit [26:0] key);
@@ -214,7 +217,7 @@ module port_env
   PortState st = new();
 
   function automatic bit [7:0] model_byte(bit [31:0] a);
-    bit [26:0] key = ref_key(a & ~32'h1f);
+    bit [ 26:0] key = ref_key(a & ~32'h1f);
     bit [255:0] chunk = st.model_mem.exists(key) ? st.model_mem[key] : pattern(key);
     return chunk[(a[4:0])*8+:8];
   endfunction
@@ -228,8 +231,8 @@ module port_env
   // ==========================================================================
   // Master state
   // ==========================================================================
-  bit    release_now;
-  int    stall_cycles;
+  bit release_now;
+  int stall_cycles;
 
   function automatic bit is_illegal(AxiTxn t);
     if (t.size > SIZE_MAX) return 1;
@@ -256,8 +259,8 @@ module port_env
     nbytes = 32'd1 << t.size;
     for (int n = 0; n <= t.len; n++) begin
       bit [MAX_BYTES*8-1:0] data;
-      bit [MAX_BYTES-1:0]   lanes;
-      bit [1:0]             resp;
+      bit [  MAX_BYTES-1:0] lanes;
+      bit [            1:0] resp;
       data  = '0;
       lanes = '0;
       if (t.illegal) begin
@@ -325,8 +328,8 @@ module port_env
     t.addr  = base + $urandom_range(span - 1);
     if (kind < 60) begin
       t.burst = BURST_INCR;
-      t.len   = ($urandom_range(9) == 0) ? 8'($urandom_range(PORT == 1 ? 255 : 63))
-                                         : 8'($urandom_range(15));
+      t.len = ($urandom_range(9) == 0) ? 8'($urandom_range(PORT == 1 ? 255 : 63)) :
+          8'($urandom_range(15));
       if ($urandom_range(1)) t.addr = t.addr & ~(nbytes - 1);
       // Keep to the 4 KB page
       if (((t.addr & ~(nbytes - 1)) & 32'hfff) + (t.len + 1) * nbytes > 4096)
@@ -341,11 +344,28 @@ module port_env
     end
     // Illegal forms answered with SLVERR
     if ($urandom_range(49) == 0) begin
-      case ($urandom_range(3))
-        0: begin t.burst = BURST_WRAP; t.len = 8'd4; end
-        1: begin t.burst = BURST_WRAP; t.size = 3'd1; t.addr = t.addr | 32'd1; t.len = 8'd3; end
-        2: begin t.burst = BURST_INCR; t.size = 3'(SIZE_MAX + 1); t.len = 8'd2; end
-        default: begin t.burst = BURST_FIXED; t.len = 8'(16 + $urandom_range(8)); end
+      case ($urandom_range(
+          3
+      ))
+        0: begin
+          t.burst = BURST_WRAP;
+          t.len   = 8'd4;
+        end
+        1: begin
+          t.burst = BURST_WRAP;
+          t.size  = 3'd1;
+          t.addr  = t.addr | 32'd1;
+          t.len   = 8'd3;
+        end
+        2: begin
+          t.burst = BURST_INCR;
+          t.size  = 3'(SIZE_MAX + 1);
+          t.len   = 8'd2;
+        end
+        default: begin
+          t.burst = BURST_FIXED;
+          t.len   = 8'(16 + $urandom_range(8));
+        end
       endcase
     end
     fill_data(t);
@@ -358,7 +378,7 @@ module port_env
     if (!t.write) return;
     for (int n = 0; n <= t.len; n++) begin
       bit [MAX_BYTES*8-1:0] d;
-      bit [MAX_BYTES-1:0]   s;
+      bit [  MAX_BYTES-1:0] s;
       for (int i = 0; i < MAX_BYTES / 4; i++) d[i*32+:32] = $urandom;
       s = ($urandom_range(3) == 0) ? MAX_BYTES'($urandom) : '1;
       t.wdata.push_back(d);
@@ -398,11 +418,6 @@ module port_env
       if (conflicts(t)) return 0;
     end
     prepare(t);
-`ifdef PORT_DEBUG
-    $display("%0t issue w%0d id %0d addr %h len %0d size %0d burst %0d illegal %0d", $time, t.write,
-             t.id, t.addr, t.len, t.size, t.burst, t.illegal);
-    if (t.write) foreach (t.wstrb[n]) $display("   strb %h data %h", t.wstrb[n], t.wdata[n]);
-`endif
     mark_busy(t, 1);
     count_kinds(t);
     if (t.write) begin
@@ -446,10 +461,12 @@ module port_env
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      awvalid <= 1'b0;
-      aw_cur = null;
-      if (release_now && st.aw_prime != null) begin
-        aw_cur = st.aw_prime;
+      if (!release_now) begin
+        awvalid <= 1'b0;
+        aw_cur = null;
+      end else if (st.aw_prime != null) begin
+        aw_cur      = st.aw_prime;
+        st.aw_prime = null;
         drive_aw(aw_cur);
       end
     end else begin
@@ -467,10 +484,12 @@ module port_env
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      arvalid <= 1'b0;
-      ar_cur = null;
-      if (release_now && st.ar_prime != null) begin
-        ar_cur = st.ar_prime;
+      if (!release_now) begin
+        arvalid <= 1'b0;
+        ar_cur = null;
+      end else if (st.ar_prime != null) begin
+        ar_cur      = st.ar_prime;
+        st.ar_prime = null;
         drive_ar(ar_cur);
       end
     end else begin
@@ -489,13 +508,10 @@ module port_env
   always @(posedge clk) begin
     if (!rst_n) begin
       wvalid <= 1'b0;
-      w_cur = null;
+      w_cur  = null;
       w_beat = 0;
     end else begin
       if (wvalid && wready) begin
-`ifdef PORT_DEBUG
-        $display("%0t wdrv addr %h beat %0d strb %h", $time, w_cur.addr, w_beat, wstrb);
-`endif
         w_beat++;
         wvalid <= 1'b0;
         if (w_beat > w_cur.len) begin
@@ -535,8 +551,17 @@ module port_env
         if (st.exp_b.size() == 0) $fatal(1, "port %0d: B with no write outstanding", PORT);
         t = st.exp_b.pop_front();
         if (bid !== t.id || bresp !== t.exp_bresp)
-          $fatal(1, "port %0d: B id %0d resp %0d, expected id %0d resp %0d (addr %h len %0d)",
-                 PORT, bid, bresp, t.id, t.exp_bresp, t.addr, t.len);
+          $fatal(
+              1,
+              "port %0d: B id %0d resp %0d, expected id %0d resp %0d (addr %h len %0d)",
+              PORT,
+              bid,
+              bresp,
+              t.id,
+              t.exp_bresp,
+              t.addr,
+              t.len
+          );
         case (bresp)
           RESP_OKAY:   st.cnt_b_okay++;
           RESP_DECERR: st.cnt_b_decerr++;
@@ -558,13 +583,30 @@ module port_env
         r_cur = t;
         n = t.got;
         if (rresp !== t.exp_rresp[n])
-          $fatal(1, "port %0d: R id %0d addr %h beat %0d resp %0d, expected %0d", PORT, rid,
-                 t.addr, n, rresp, t.exp_rresp[n]);
+          $fatal(
+              1,
+              "port %0d: R id %0d addr %h beat %0d resp %0d, expected %0d",
+              PORT,
+              rid,
+              t.addr,
+              n,
+              rresp,
+              t.exp_rresp[n]
+          );
         for (int i = 0; i < NB; i++) lane_mask[i*8+:8] = {8{t.exp_lanes[n][i]}};
         if (rresp == RESP_OKAY && ((rdata ^ t.exp_rdata[n][DATA_W-1:0]) & lane_mask) != 0)
-          $fatal(1, "port %0d: R id %0d addr %h size %0d burst %0d beat %0d data %h, expected %h",
-                 PORT, rid, t.addr, t.size, t.burst, n, rdata & lane_mask,
-                 t.exp_rdata[n][DATA_W-1:0] & lane_mask);
+          $fatal(
+              1,
+              "port %0d: R id %0d addr %h size %0d burst %0d beat %0d data %h, expected %h",
+              PORT,
+              rid,
+              t.addr,
+              t.size,
+              t.burst,
+              n,
+              rdata & lane_mask,
+              t.exp_rdata[n][DATA_W-1:0] & lane_mask
+          );
         if (rlast !== (n == t.len))
           $fatal(1, "port %0d: R id %0d beat %0d last %0d", PORT, rid, n, rlast);
         case (rresp)
@@ -584,32 +626,16 @@ module port_env
       if (ev_decerr) st.cnt_ev_decerr++;
       if (ev_slverr) st.cnt_ev_slverr++;
       if (stall_cycles > STALL_LIMIT && (st.rd_out > 0 || st.wr_out > 0))
-        $fatal(1, "port %0d: no response for %0d cycles, %0d reads and %0d writes open", PORT,
-               STALL_LIMIT, st.rd_out, st.wr_out);
+        $fatal(
+            1,
+            "port %0d: no response for %0d cycles, %0d reads and %0d writes open",
+            PORT,
+            STALL_LIMIT,
+            st.rd_out,
+            st.wr_out
+        );
     end
   end
-
-`ifdef PORT_DEBUG
-  always @(posedge clk) begin
-    if (rst_n && dut.u_wbuf.complete)
-      $display("%0t wbuf complete txn %0d ch %0d bank %h row %h col %h slot %0d strb %h", $time,
-               dut.u_wbuf.desc_txn, dut.u_wbuf.desc_ch, dut.u_wbuf.desc_bank, dut.u_wbuf.desc_row,
-               dut.u_wbuf.desc_col, dut.u_wbuf.slot_cand[dut.u_wbuf.desc_ch*2+:2], dut.u_wbuf.merge_strb);
-    if (rst_n && dut.u_wbuf.beat_take)
-      $display("%0t wbeat txn %0d cnt %0d addr %h strb %h", $time, dut.u_wbuf.desc_txn,
-               dut.u_wbuf.beat_cnt, dut.u_wbuf.beat_addr, wstrb);
-    if (rst_n && dut.u_wr_split.gen)
-      $display("%0t wgen addr %h beats %0d whole %0d left %0d", $time, dut.u_wr_split.cur_addr,
-               dut.u_wr_split.beats, dut.u_wr_split.whole, dut.u_wr_split.cur_left);
-    if (rst_n && dut.u_wr_split.chunk_valid && dut.u_wr_split.chunk_ready)
-      $display("%0t wchunk txn %0d last %0d beats %0d ofs %h", $time, dut.u_wr_split.chunk_txn, dut.u_wr_split.chunk_last,
-               dut.u_wr_split.chunk_beats, dut.u_wr_split.chunk_offset);
-    if (rst_n && wb_rd_valid[0]) $display("%0t wbrd ch0 slot %0d", $time, wb_rd_bslot[6:0]);
-    if (rst_n && wb_rd_valid[1]) $display("%0t wbrd ch1 slot %0d", $time, wb_rd_bslot[13:7]);
-    if (rst_n && fe_wr_valid[0] && fe_wr_ready[0]) $display("%0t fewr ch0 slot %0d", $time, fe_wr_bslot[6:0]);
-    if (rst_n && fe_wr_valid[1] && fe_wr_ready[1]) $display("%0t fewr ch1 slot %0d", $time, fe_wr_bslot[13:7]);
-  end
-`endif
 
   // ==========================================================================
   // Responder, one per channel
@@ -624,17 +650,17 @@ module port_env
   } op_t;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_resp
-    op_t        pend[$];
-    op_t        wpipe[2];
-    bit [1:0]   wpipe_valid;
-    logic       rd_ready_c;
-    logic       wr_ready_c;
-    logic       wb_valid_c;
-    logic [6:0] wb_slot_c;
-    logic       rb_valid_c;
-    logic [6:0] rb_slot_c;
+    op_t          pend        [$];
+    op_t          wpipe       [2];
+    bit   [  1:0] wpipe_valid;
+    logic         rd_ready_c;
+    logic         wr_ready_c;
+    logic         wb_valid_c;
+    logic [  6:0] wb_slot_c;
+    logic         rb_valid_c;
+    logic [  6:0] rb_slot_c;
     logic [255:0] rb_data_c;
-    logic       rb_err_c;
+    logic         rb_err_c;
 
     assign fe_rd_ready[c]         = rd_ready_c;
     assign fe_wr_ready[c]         = wr_ready_c;
@@ -665,19 +691,15 @@ module port_env
         // Write data two cycles after the buffer read
         if (wpipe_valid[1]) begin
           bit [255:0] chunk;
-          bit [31:0]  strb;
-          chunk = st.resp_mem.exists(wpipe[1].key) ? st.resp_mem[wpipe[1].key]
-                                                   : pattern(wpipe[1].key);
-          strb  = wb_rd_strb[c*32+:32];
-          for (int b = 0; b < 32; b++)
-            if (strb[b]) chunk[b*8+:8] = wb_rd_data[c*256+b*8+:8];
+          bit [ 31:0] strb;
+          chunk = st.resp_mem.exists(wpipe[1].key) ? st.resp_mem[wpipe[1].key] :
+              pattern(wpipe[1].key);
+          strb = wb_rd_strb[c*32+:32];
+          for (int b = 0; b < 32; b++) if (strb[b]) chunk[b*8+:8] = wb_rd_data[c*256+b*8+:8];
           st.resp_mem[wpipe[1].key] = chunk;
-`ifdef PORT_DEBUG
-          $display("%0t resp write key %h strb %h chunk %h", $time, wpipe[1].key, strb, chunk);
-`endif
           found = -1;
           for (int i = 0; i < pend.size(); i++)
-            if (found < 0 && pend[i].seq == wpipe[1].seq) found = i;
+          if (found < 0 && pend[i].seq == wpipe[1].seq) found = i;
           if (found >= 0) pend.delete(found);
         end
         wpipe[1]       = wpipe[0];
@@ -686,8 +708,9 @@ module port_env
         if (wb_valid_c) begin
           found = -1;
           for (int i = 0; i < pend.size(); i++)
-            if (found < 0 && pend[i].write && pend[i].launched && !pend[i].captured
-                && pend[i].slot == wb_slot_c) found = i;
+          if (found < 0 && pend[i].write && pend[i].launched && !pend[i].captured
+                && pend[i].slot == wb_slot_c)
+            found = i;
           if (found < 0) $fatal(1, "port %0d ch %0d: write launch lost", PORT, c);
           pend[found].captured = 1'b1;
           wpipe[0]             = pend[found];
@@ -695,8 +718,6 @@ module port_env
         end
 
         // Chunk handshakes
-`ifdef PORT_DEBUG
-`endif
         if (fe_rd_valid[c] && rd_ready_c) begin
           op_t o;
           o.write    = 1'b0;
@@ -706,8 +727,8 @@ module port_env
           o.captured = 1'b0;
           o.seq      = st.op_seq++;
           foreach (pend[i])
-            if (!pend[i].write && pend[i].slot == o.slot)
-              $fatal(1, "port %0d ch %0d: read slot %0d given twice", PORT, c, o.slot);
+          if (!pend[i].write && pend[i].slot == o.slot)
+            $fatal(1, "port %0d ch %0d: read slot %0d given twice", PORT, c, o.slot);
           pend.push_back(o);
         end
         if (fe_wr_valid[c] && wr_ready_c) begin
@@ -719,8 +740,8 @@ module port_env
           o.captured = 1'b0;
           o.seq      = st.op_seq++;
           foreach (pend[i])
-            if (pend[i].write && !pend[i].launched && pend[i].slot == o.slot)
-              $fatal(1, "port %0d ch %0d: write slot %0d given twice", PORT, c, o.slot);
+          if (pend[i].write && !pend[i].launched && pend[i].slot == o.slot)
+            $fatal(1, "port %0d ch %0d: write slot %0d given twice", PORT, c, o.slot);
           pend.push_back(o);
         end
 
@@ -746,10 +767,13 @@ module port_env
           pick = int'($urandom % pend.size());
           if (!pend[pick].write && !older_conflict(pick, 0)) begin
             rb_valid_c <= 1'b1;
-            rb_slot_c  <= pend[pick].slot;
-            rb_data_c  <= st.resp_mem.exists(pend[pick].key) ? st.resp_mem[pend[pick].key]
-                                                             : pattern(pend[pick].key);
-            rb_err_c   <= poisoned(pend[pick].key);
+            rb_slot_c <= pend[pick].slot;
+            rb_data_c <= st.resp_mem.exists(
+                pend[pick].key
+            ) ? st.resp_mem[pend[pick].key] : pattern(
+                pend[pick].key
+            );
+            rb_err_c <= poisoned(pend[pick].key);
             pend.delete(pick);
           end
         end
@@ -849,15 +873,14 @@ module port_env
     rst_n <= 1'b1;
     @(posedge clk);
     release_now = 1'b0;
-    st.aw_prime = null;
-    st.ar_prime = null;
     if (awvalid && arvalid) st.cnt_first_cycle++;
   endtask
 
   initial begin
     done        = 1'b0;
-    rst_n       = 1'b0;
+    rst_n       = 1'b1;
     release_now = 1'b0;
+    #1 rst_n = 1'b0;
     clear_master();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -878,10 +901,11 @@ module port_env
     end
 
     $display("port %0d: beats okay %0d decerr %0d slverr %0d, B okay %0d decerr %0d slverr %0d",
-             PORT, st.cnt_okay_beats, st.cnt_decerr_beats, st.cnt_slverr_beats, st.cnt_b_okay, st.cnt_b_decerr,
-             st.cnt_b_slverr);
+             PORT, st.cnt_okay_beats, st.cnt_decerr_beats, st.cnt_slverr_beats, st.cnt_b_okay,
+             st.cnt_b_decerr, st.cnt_b_slverr);
     $display("port %0d: narrow %0d wrap %0d fixed %0d unaligned %0d events decerr %0d slverr %0d",
-             PORT, st.cnt_narrow, st.cnt_wrap, st.cnt_fixed, st.cnt_unaligned, st.cnt_ev_decerr, st.cnt_ev_slverr);
+             PORT, st.cnt_narrow, st.cnt_wrap, st.cnt_fixed, st.cnt_unaligned, st.cnt_ev_decerr,
+             st.cnt_ev_slverr);
     if (st.cnt_decerr_beats == 0 || st.cnt_slverr_beats == 0 || st.cnt_b_decerr == 0 || st.cnt_b_slverr == 0)
       $fatal(1, "port %0d: error responses not covered", PORT);
     if (st.cnt_narrow == 0 || st.cnt_wrap == 0 || st.cnt_fixed == 0 || st.cnt_unaligned == 0)

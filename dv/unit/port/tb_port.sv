@@ -6,28 +6,32 @@ module tb_port;
 
   localparam int MAX_CYCLES = 3_000_000;
 
-  logic clk = 1'b0;
+  logic clk;
   logic done_npu;
   logic done_audio;
   int   seed;
   int   cycles;
 
-  always #1 clk = ~clk;
+  // The clock starts after the resets have been asserted
+  initial begin
+    clk = 1'b0;
+    #4;
+    forever #1 clk = ~clk;
+  end
 
   // --------------------------------------------------------------------------
-  // NPU port, 256 bits, channel bit 8
+  // NPU port, 256 bits, channel every 256 bytes
   // --------------------------------------------------------------------------
-`ifndef PORT_AUDIO_ONLY
   port_env #(
       .PORT     (1),
       .DATA_W   (256),
-      .CH_BIT   (8),
-      .ROW_BASE (15),
-      .ROW_BITS (4),
-      .BANK_SEL0(5),
-      .BANK_SEL1(6),
-      .BANK_SEL2(13),
-      .BANK_SEL3(14),
+      .CH_BIT   (3),
+      .ROW_BASE (10),
+      .ROW_BITS (13),
+      .BANK_SEL0(0),
+      .BANK_SEL1(1),
+      .BANK_SEL2(8),
+      .BANK_SEL3(9),
       .XOR0     (16'h0003),
       .XOR1     (16'h0005),
       .XOR2     (16'h000a),
@@ -37,23 +41,20 @@ module tb_port;
       .clk (clk),
       .done(done_npu)
   );
-`else
-  assign done_npu = 1'b1;
-`endif
 
   // --------------------------------------------------------------------------
-  // Audio port, 64 bits, channel bit 5, row field low
+  // Audio port, 64 bits, channel every chunk, row field low
   // --------------------------------------------------------------------------
   port_env #(
       .PORT     (3),
       .DATA_W   (64),
-      .CH_BIT   (5),
-      .ROW_BASE (5),
-      .ROW_BITS (3),
-      .BANK_SEL0(8),
-      .BANK_SEL1(9),
-      .BANK_SEL2(16),
-      .BANK_SEL3(17),
+      .CH_BIT   (0),
+      .ROW_BASE (0),
+      .ROW_BITS (14),
+      .BANK_SEL0(14),
+      .BANK_SEL1(15),
+      .BANK_SEL2(22),
+      .BANK_SEL3(23),
       .XOR0     (16'h0005),
       .XOR1     (16'h0002),
       .XOR2     (16'h0000),
@@ -68,10 +69,11 @@ module tb_port;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycles = 0;
+    repeat (10) @(posedge clk);
     while (!(done_npu === 1'b1 && done_audio === 1'b1)) begin
       @(posedge clk);
       cycles++;
-      if (cycles % 20000 == 0 || cycles inside {1, 10, 100, 1000, 5000}) begin
+      if (cycles % 100000 == 0) begin
         $display("cycle %0d", cycles);
         $fflush();
       end

@@ -1,8 +1,8 @@
 // ============================================================================
-// mdc_axi_master.sv : AXI4 bus-functional master of one port
+// mdc_axi_bfm.sv : AXI4 bus-functional master of one port
 // ============================================================================
 
-module mdc_axi_master
+module mdc_axi_bfm
   import mdc_ref_pkg::*;
 #(
     parameter int PORT       = 0,
@@ -49,7 +49,7 @@ module mdc_axi_master
     output logic                    rready
 );
 
-  mdc_axi_agent agent;
+  mdc_axi_agent port_agent;
   mdc_axi_txn   cur_aw;
   mdc_axi_txn   cur_w;
   mdc_axi_txn   cur_ar;
@@ -71,7 +71,7 @@ module mdc_axi_master
   logic                    rlast_q;
 
   initial begin
-    agent   = get_agent(PORT);
+    port_agent = get_agent(PORT);
     awvalid = 1'b0;
     wvalid  = 1'b0;
     arvalid = 1'b0;
@@ -102,12 +102,12 @@ module mdc_axi_master
     rst_q <= rst_n;
     if (!rst_n) begin
       if (!rst_q && (awready || wready || arready || bvalid || rvalid))
-        agent.error("a ready or valid output is high during reset");
+        port_agent.error("a ready or valid output is high during reset");
     end else begin
       if (bvalid_q && !bready_q && (!bvalid || bid != bid_q || bresp != bresp_q))
-        agent.error("B changed or dropped before its handshake");
+        port_agent.error("B changed or dropped before its handshake");
       if (rvalid_q && !rready_q && (!rvalid || rid != rid_q || rdata != rdata_q || rresp != rresp_q || rlast != rlast_q))
-        agent.error("R changed or dropped before its handshake");
+        port_agent.error("R changed or dropped before its handshake");
     end
     bvalid_q <= rst_n && bvalid;
     bready_q <= bready;
@@ -126,7 +126,7 @@ module mdc_axi_master
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      if (!in_reset) agent.reset(cycle);
+      if (!in_reset) port_agent.reset(cycle);
       in_reset = 1'b1;
       cur_aw   = null;
       cur_w    = null;
@@ -142,11 +142,11 @@ module mdc_axi_master
 
       // Write address
       if (awvalid && awready) begin
-        agent.aw_accept(cur_aw, cycle);
+        port_agent.aw_accept(cur_aw, cycle);
         cur_aw = null;
       end
-      if (cur_aw == null && agent.aw_q.size() > 0 && !pct_hit(agent.aw_gap_pct)) begin
-        cur_aw = agent.aw_q.pop_front();
+      if (cur_aw == null && port_agent.aw_q.size() > 0 && !pct_hit(port_agent.aw_gap_pct)) begin
+        cur_aw = port_agent.aw_q.pop_front();
         cur_aw.presented = 1'b1;
       end
       awvalid <= (cur_aw != null);
@@ -160,19 +160,19 @@ module mdc_axi_master
 
       // Write data, in AW order
       if (wvalid && wready) begin
-        agent.w_bytes += cur_w.bytes_in_beat(w_beat);
+        port_agent.w_bytes += longint'(cur_w.bytes_in_beat(w_beat));
         w_beat++;
         cur_w.w_beats = w_beat;
         if (w_beat > cur_w.len) begin
-          agent.w_last(cur_w, cycle);
+          port_agent.w_last(cur_w, cycle);
           cur_w  = null;
           w_beat = 0;
         end
       end
       if (wvalid && !wready) wvalid <= 1'b1;
       else begin
-        if (cur_w == null && agent.w_q.size() > 0) cur_w = agent.w_q.pop_front();
-        if (cur_w != null && !pct_hit(agent.w_gap_pct)) begin
+        if (cur_w == null && port_agent.w_q.size() > 0) cur_w = port_agent.w_q.pop_front();
+        if (cur_w != null && !pct_hit(port_agent.w_gap_pct)) begin
           wvalid <= 1'b1;
           wdata  <= cur_w.data[w_beat][8*DATA_BYTES-1:0];
           wstrb  <= cur_w.strb[w_beat][DATA_BYTES-1:0];
@@ -181,16 +181,16 @@ module mdc_axi_master
       end
 
       // Write response
-      if (bvalid && bready) agent.b_resp(bid, bresp, cycle);
-      bready <= pct_hit(agent.bready_pct);
+      if (bvalid && bready) port_agent.b_resp(bid, bresp, cycle);
+      bready <= pct_hit(port_agent.bready_pct);
 
       // Read address
       if (arvalid && arready) begin
-        agent.ar_accept(cur_ar, cycle);
+        port_agent.ar_accept(cur_ar, cycle);
         cur_ar = null;
       end
-      if (cur_ar == null && agent.ar_q.size() > 0 && !pct_hit(agent.ar_gap_pct)) begin
-        cur_ar = agent.ar_q.pop_front();
+      if (cur_ar == null && port_agent.ar_q.size() > 0 && !pct_hit(port_agent.ar_gap_pct)) begin
+        cur_ar = port_agent.ar_q.pop_front();
         cur_ar.presented = 1'b1;
       end
       arvalid <= (cur_ar != null);
@@ -203,8 +203,8 @@ module mdc_axi_master
       end
 
       // Read data
-      if (rvalid && rready) agent.r_beat(rid, wide(rdata), rresp, rlast, cycle);
-      rready <= pct_hit(agent.rready_pct);
+      if (rvalid && rready) port_agent.r_beat(rid, wide(rdata), rresp, rlast, cycle);
+      rready <= pct_hit(port_agent.rready_pct);
     end
   end
 

@@ -1,0 +1,144 @@
+// ============================================================================
+// mdc_calib_chk.sv : calibration and handshake assertions
+// ============================================================================
+
+module mdc_calib_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] cal_zq_state_q,
+    input logic [ 1:0] cal_hs_state_q,
+    input logic        mreq_valid,
+    input logic [ 4:0] mreq_op,
+    input logic        mreq_grant,
+    input logic        cal_hold,
+    input logic        ref_prep_req,
+    input logic        ref_prep_done,
+    input logic        pif_idle,
+    input logic        tm_idle,
+    input logic [15:0] sched_bank_open,
+    input logic        phy_upd_req,
+    input logic        phy_upd_ack,
+    input logic        phy_train_start,
+    input logic        phy_train_done,
+    input logic        oos_train_req,
+    input logic        oos_train_done,
+    input logic        seq_train_req,
+    input logic        seq_train_done
+);
+
+  `include "mdc_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Request handshake
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n) mreq_grant |-> mreq_valid)
+  else $error("calibration grant without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid |-> (mreq_op inside {MDC_OP_ZQS, MDC_OP_ZQL, MDC_OP_PREA}))
+  else $error("calibration manager requested opcode %0d", mreq_op);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_grant |=> !mreq_valid || (mreq_op != $past(
+      mreq_op
+  )))
+  else $error("calibration request repeated after its grant");
+
+  // A ZQS is always followed by its ZQL
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_grant && (mreq_op == MDC_OP_ZQS) |=> mreq_valid && (mreq_op == MDC_OP_ZQL))
+  else $error("ZQS not followed by a ZQL request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid && (mreq_op == MDC_OP_ZQL) && !mreq_grant |=> mreq_valid &&
+      (mreq_op == MDC_OP_ZQL))
+  else $error("ZQL request dropped before its grant");
+
+  // --------------------------------------------------------------------------
+  // Windows
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n) !(phy_train_start && phy_upd_ack))
+  else $error("retraining and update windows open together");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (phy_train_start || phy_upd_ack) |-> cal_hold && !mreq_valid && ref_prep_req)
+  else $error("window open without hold and headroom, or with a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      phy_train_start
+  ) |-> $past(
+      ref_prep_done && pif_idle && tm_idle && (sched_bank_open == 16'd0)
+  ))
+  else $error("retraining window opened before the channel was prepared");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      phy_upd_ack
+  ) |-> $past(
+      ref_prep_done && pif_idle && phy_upd_req
+  ))
+  else $error("update window opened before the channel was prepared");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(phy_upd_ack) |-> !$past(phy_upd_req))
+  else $error("update acknowledge dropped while the request was high");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      phy_train_start
+  ) |-> $past(
+      phy_train_done
+  ))
+  else $error("retraining window closed before phy_train_done");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      phy_train_start
+  ) |-> !$past(
+      phy_train_done
+  ))
+  else $error("retraining started while the previous done was high");
+
+  // --------------------------------------------------------------------------
+  // Answers to other units
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n) oos_train_done |-> oos_train_req)
+  else $error("out-of-step retraining answered without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) seq_train_done |-> seq_train_req)
+  else $error("switch retraining answered without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) oos_train_done |=> !oos_train_done)
+  else $error("out-of-step answer longer than one cycle");
+
+  // --------------------------------------------------------------------------
+  // State invariants
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n) cal_zq_state_q != 2'd3)
+  else $error("ZQ state out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cal_hs_state_q == 2'd2) |-> (cal_zq_state_q == 2'd0))
+  else $error("PREA of a retraining requested during a ZQ calibration");
+
+endmodule
+
+bind mdc_calib mdc_calib_chk u_calib_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cal_zq_state_q (cal_zq_state_q),
+    .cal_hs_state_q (cal_hs_state_q),
+    .mreq_valid     (mreq_valid),
+    .mreq_op        (mreq_op),
+    .mreq_grant     (mreq_grant),
+    .cal_hold       (cal_hold),
+    .ref_prep_req   (ref_prep_req),
+    .ref_prep_done  (ref_prep_done),
+    .pif_idle       (pif_idle),
+    .tm_idle        (tm_idle),
+    .sched_bank_open(sched_bank_open),
+    .phy_upd_req    (phy_upd_req),
+    .phy_upd_ack    (phy_upd_ack),
+    .phy_train_start(phy_train_start),
+    .phy_train_done (phy_train_done),
+    .oos_train_req  (oos_train_req),
+    .oos_train_done (oos_train_done),
+    .seq_train_req  (seq_train_req),
+    .seq_train_done (seq_train_done)
+);

@@ -1,0 +1,114 @@
+// ============================================================================
+// mdc_power_chk.sv : power-state manager request and state assertions
+// ============================================================================
+
+module mdc_power_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] pwr_state_q,
+    input logic        mreq_valid,
+    input logic [ 4:0] mreq_op,
+    input logic        mreq_grant,
+    input logic [15:0] sched_bank_open,
+    input logic        txq_empty,
+    input logic        ins_valid,
+    input logic        port_chunk_pend,
+    input logic        urgent_active,
+    input logic        disp_rd_pend,
+    input logic        ref_prep_req,
+    input logic        ref_prep_done,
+    input logic        pwr_hold,
+    input logic        slot_valid,
+    input logic [ 4:0] slot_op,
+    input logic [ 1:0] st_pstate
+);
+
+  `include "mdc_defs.vh"
+
+  wire entry_op = (mreq_op == MDC_OP_PREA) || (mreq_op == MDC_OP_PDE) || (mreq_op == MDC_OP_SRE);
+
+  // --------------------------------------------------------------------------
+  // Request handshake
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n) mreq_grant |-> mreq_valid)
+  else $error("power grant without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid |-> (mreq_op inside {MDC_OP_PREA, MDC_OP_PDE, MDC_OP_PDX, MDC_OP_SRE,
+                                       MDC_OP_SRX}))
+  else $error("power manager requested opcode %0d", mreq_op);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_grant |=> !mreq_valid || (mreq_op != $past(
+      mreq_op
+  )))
+  else $error("power request repeated after its grant");
+
+  // Exit requests stay up until granted
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid && !mreq_grant && (mreq_op inside {MDC_OP_PDX, MDC_OP_SRX}) |=>
+      mreq_valid && (mreq_op == $past(
+      mreq_op
+  )))
+  else $error("power-state exit request dropped before its grant");
+
+  // --------------------------------------------------------------------------
+  // Entry conditions
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid && entry_op |-> txq_empty && !ins_valid && !port_chunk_pend &&
+      !(urgent_active && disp_rd_pend))
+  else $error("power-state entry requested with work or an urgent read pending");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid && (mreq_op == MDC_OP_SRE) |-> ref_prep_req && ref_prep_done)
+  else $error("SRE requested before the refresh debt was paid");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_grant && (mreq_op inside {MDC_OP_PDE, MDC_OP_SRE}) |-> sched_bank_open == 16'd0)
+  else $error("power-state entry granted with a bank open");
+
+  // --------------------------------------------------------------------------
+  // State invariants
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_state_q <= 4'd9)
+  else $error("power state %0d out of range", pwr_state_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) st_pstate != 2'd3)
+  else $error("PSTATE holds the reserved value");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (st_pstate != 2'd0) && !(slot_valid && (slot_op inside {MDC_OP_PDX, MDC_OP_SRX})) |->
+      pwr_hold)
+  else $error("traffic released inside a power state");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (st_pstate == 2'd2) && !(slot_valid && (slot_op == MDC_OP_SRX)) |-> ref_prep_req)
+  else $error("refresh headroom request dropped in self-refresh");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid && (slot_op inside {MDC_OP_PDE, MDC_OP_SRE}) |-> (st_pstate != 2'd0))
+  else $error("PSTATE not set in the entry cycle");
+
+endmodule
+
+bind mdc_power mdc_power_chk u_power_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pwr_state_q    (pwr_state_q),
+    .mreq_valid     (mreq_valid),
+    .mreq_op        (mreq_op),
+    .mreq_grant     (mreq_grant),
+    .sched_bank_open(sched_bank_open),
+    .txq_empty      (txq_empty),
+    .ins_valid      (ins_valid),
+    .port_chunk_pend(port_chunk_pend),
+    .urgent_active  (urgent_active),
+    .disp_rd_pend   (disp_rd_pend),
+    .ref_prep_req   (ref_prep_req),
+    .ref_prep_done  (ref_prep_done),
+    .pwr_hold       (pwr_hold),
+    .slot_valid     (slot_valid),
+    .slot_op        (slot_op),
+    .st_pstate      (st_pstate)
+);

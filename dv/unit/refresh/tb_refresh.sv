@@ -1,0 +1,864 @@
+// ============================================================================
+// tb_refresh.sv : refresh engine unit testbench
+// ============================================================================
+
+module tb_refresh;
+
+  `include "mdc_defs.vh"
+  `include "mdc_regmap.vh"
+
+  localparam longint WATCHDOG = 3000000;
+
+  // ==========================================================================
+  // Clock, reset and cycle count
+  // ==========================================================================
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cyc = 0;
+  int     seed;
+  bit     trace;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG) $fatal(1, "watchdog: run passed %0d cycles", WATCHDOG);
+  end
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic [31:0] cfg_ctrl;
+  logic [31:0] cfg_ref0;
+  logic [31:0] cfg_ref1;
+  logic [31:0] cfg_ref_rate;
+  logic [11:0] tset_tick;
+  logic [11:0] tset_refiab;
+  logic [11:0] tset_refipb;
+  logic        init_done;
+  logic        chan_idle;
+  logic [15:0] txq_bank_work;
+  logic [15:0] sched_bank_open;
+  logic        slot_valid;
+  logic [ 4:0] slot_op;
+  logic [ 3:0] slot_bank;
+  logic        slot_ap;
+  logic        slot_maint;
+  logic        pick_valid;
+  logic [ 4:0] pick_op;
+  logic [ 3:0] pick_bank;
+  logic        pick_ap;
+  wire         mreq_valid;
+  wire  [ 4:0] mreq_op;
+  wire  [ 3:0] mreq_bank;
+  wire  [ 7:0] mreq_mra;
+  wire  [ 7:0] mreq_mrop;
+  wire         mreq_force;
+  wire  [15:0] mreq_banks;
+  logic        mreq_grant;
+  logic        mrr_valid;
+  logic [ 1:0] mrr_mreq;
+  logic [ 7:0] mrr_data;
+  logic        mrr_err;
+  logic        ref_prep_req;
+  logic [ 7:0] ref_prep_win;
+  wire         ref_prep_done;
+  wire  [ 2:0] st_temp_code;
+  wire         ev_temp_high;
+
+  mdc_refresh u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_ctrl       (cfg_ctrl),
+      .cfg_ref0       (cfg_ref0),
+      .cfg_ref1       (cfg_ref1),
+      .cfg_ref_rate   (cfg_ref_rate),
+      .tset_tick      (tset_tick),
+      .tset_refiab    (tset_refiab),
+      .tset_refipb    (tset_refipb),
+      .init_done      (init_done),
+      .chan_idle      (chan_idle),
+      .txq_bank_work  (txq_bank_work),
+      .sched_bank_open(sched_bank_open),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .slot_bank      (slot_bank),
+      .slot_ap        (slot_ap),
+      .slot_maint     (slot_maint),
+      .pick_valid     (pick_valid),
+      .pick_op        (pick_op),
+      .pick_bank      (pick_bank),
+      .pick_ap        (pick_ap),
+      .mreq_valid     (mreq_valid),
+      .mreq_op        (mreq_op),
+      .mreq_bank      (mreq_bank),
+      .mreq_mra       (mreq_mra),
+      .mreq_mrop      (mreq_mrop),
+      .mreq_force     (mreq_force),
+      .mreq_banks     (mreq_banks),
+      .mreq_grant     (mreq_grant),
+      .mrr_valid      (mrr_valid),
+      .mrr_mreq       (mrr_mreq),
+      .mrr_data       (mrr_data),
+      .mrr_err        (mrr_err),
+      .ref_prep_req   (ref_prep_req),
+      .ref_prep_win   (ref_prep_win),
+      .ref_prep_done  (ref_prep_done),
+      .st_temp_code   (st_temp_code),
+      .ev_temp_high   (ev_temp_high)
+  );
+
+  // ==========================================================================
+  // Test controls
+  // ==========================================================================
+
+  // Traffic kinds
+  localparam int TRAFFIC_MIXED = 0;
+  localparam int TRAFFIC_BUSY = 1;
+  localparam int TRAFFIC_STATIC = 2;
+
+  int traffic_kind;
+  int grant_force_pct;
+  int grant_free_pct;
+  int traffic_pct;
+  int refab_gap;
+  int refpb_gap;
+  bit prep_enable;
+  bit check_pref;
+
+  // Configuration copies used by the model
+  int postpone;
+  int pullin;
+  int idle_limit;
+  bit per_bank;
+  bit mr4_enable;
+  int mr4_period;
+  int temp_code_limit;
+
+  function automatic void fail(string msg);
+    $display("FAIL cycle %0d: %s", cyc, msg);
+    $display("STATE mode %0d POSTPONE %0d PULLIN %0d model debt %0d now %f next due %f interval %f",
+             per_bank, postpone, pullin, debt_now(), now_tick, next_due, ival_run);
+    $display("STATE request %0d op %0d bank %0d force %0d open %h prep %0d done %0d", mreq_valid,
+             mreq_op, mreq_bank, mreq_force, bank_tbl, ref_prep_req, ref_prep_done);
+    $fatal(1, "%s", msg);
+  endfunction
+
+  // ==========================================================================
+  // Reference model of the refresh rules
+  // ==========================================================================
+  // Time is kept in ticks as a real number, so a change of TICK (a slower or
+  // faster clock) changes the time that one cycle lasts.
+
+  bit    model_on;
+  real   now_tick;
+  real   next_due;
+  real   ival_run;
+  real   ival_eff;
+  longint due_count;
+  longint ref_count;
+  real   bank_units [16];
+  bit    round_done [8];
+  real   over_since;
+  bit    over_active;
+  int    model_code;
+  bit    model_code_valid;
+  longint last_idle_ok_cyc;
+  int    idle_run;
+
+  // Coverage counters
+  int    n_forced;
+  int    n_pullin;
+  int    n_free;
+  int    n_pre;
+  int    n_mrr;
+  int    n_mrr_err;
+  int    n_temp_high;
+  int    n_prep;
+  int    n_prep_paid;
+  int    n_refpb;
+  int    n_refab;
+  int    n_tick_change;
+  int    n_pref_checked;
+  int    phase_mrr;
+
+  function automatic int rate_of(int code);
+    int e;
+    e = (cfg_ref_rate >> (4 * code)) & 4'hF;
+    return (e == 0) ? 1 : e;
+  endfunction
+
+  function automatic int model_mult();
+    if (!mr4_enable || !model_code_valid) return 4;
+    return rate_of(model_code);
+  endfunction
+
+  function automatic int interval_of(int mult);
+    int refi;
+    int len;
+    refi = per_bank ? tset_refipb : tset_refiab;
+    len  = (refi * mult) / 4;
+    return (len == 0) ? 1 : len;
+  endfunction
+
+  function automatic int banks_per_interval();
+    return per_bank ? 8 : 1;
+  endfunction
+
+  // The engine's tick runs from reset, and a change of TICK can cut one tick
+  // short, so its due refreshes may run up to two ticks ahead of or behind
+  // the model. Debt is counted with the next due if it falls within that
+  // distance.
+  localparam real PHASE_TOL = 2.0;
+  real last_due;
+  function automatic longint debt_lenient();
+    return due_count + ((next_due - now_tick <= PHASE_TOL) ? 1 : 0) - ref_count;
+  endfunction
+
+  function automatic longint debt_now();
+    return due_count - ref_count;
+  endfunction
+
+  task automatic model_start();
+    model_on = 1'b1;
+    now_tick = 0.0;
+    ival_run = interval_of(model_mult());
+    ival_eff = ival_run;
+    next_due = ival_run;
+    last_due = 0.0;
+    due_count = 0;
+    ref_count = 0;
+    over_active = 1'b0;
+    for (int b = 0; b < 16; b++) bank_units[b] = 0.0;
+    for (int p = 0; p < 8; p++) round_done[p] = 1'b0;
+    mrr_q.delete();
+  endtask
+
+  // One cycle of model time and the deadline checks
+  task automatic model_step();
+    real dt;
+    real limit;
+    int  len_new;
+    if (!model_on) return;
+    dt = 1.0 / ((tset_tick == 0) ? 1.0 : real'(tset_tick));
+    now_tick += dt;
+    for (int b = 0; b < 16; b++) bank_units[b] += dt / ival_eff;
+
+    while (now_tick >= next_due) begin
+      due_count++;
+      last_due = next_due;
+      len_new  = interval_of(model_mult());
+      ival_run = len_new;
+      ival_eff = len_new;
+      next_due += len_new;
+    end
+
+    // Debt limit with one tick of tolerance
+    if (debt_now() > postpone) begin
+      if (!over_active) begin
+        over_active = 1'b1;
+        over_since  = now_tick;
+      end else if (now_tick - over_since > PHASE_TOL) begin
+        fail($sformatf(
+             "debt %0d above POSTPONE %0d for %f ticks", debt_now(), postpone, now_tick - over_since
+             ));
+      end
+    end else begin
+      over_active = 1'b0;
+    end
+
+    // Bank deadline in refresh intervals with one tick of tolerance
+    limit = (postpone + 1) * banks_per_interval() + PHASE_TOL / ival_eff;
+    for (int b = 0; b < 16; b++) begin
+      if (bank_units[b] > limit)
+        fail($sformatf(
+             "bank %0d unrefreshed for %f intervals, limit %0d",
+             b,
+             bank_units[b],
+             (postpone + 1) * banks_per_interval()
+             ));
+    end
+  endtask
+
+  // A new code changes the interval in which it arrives to the longer one
+  task automatic model_code_update(int code);
+    int old_mult;
+    int len_new;
+    old_mult = model_mult();
+    model_code = code;
+    model_code_valid = 1'b1;
+    if (model_mult() != old_mult) begin
+      len_new = interval_of(model_mult());
+      if (len_new > ival_eff) ival_eff = len_new;
+    end
+  endtask
+
+  task automatic model_refresh(bit all, int pair, bit forced);
+    longint debt_after;
+    bit any_quiet;
+    ref_count++;
+    debt_after = debt_lenient();
+    if (all) begin
+      for (int b = 0; b < 16; b++) bank_units[b] = 0.0;
+      n_refab++;
+    end else begin
+      if (round_done[pair]) fail($sformatf("pair %0d refreshed twice in one round", pair));
+      if (check_pref && !forced) begin
+        any_quiet = 1'b0;
+        for (int q = 0; q < 8; q++) begin
+          if (!round_done[q] && !txq_bank_work[q] && !txq_bank_work[q+8]) any_quiet = 1'b1;
+        end
+        if ((txq_bank_work[pair] || txq_bank_work[pair+8]) && any_quiet)
+          fail($sformatf("busy pair %0d chosen while a quiet pair was owed", pair));
+        n_pref_checked++;
+      end
+      round_done[pair]   = 1'b1;
+      bank_units[pair]   = 0.0;
+      bank_units[pair+8] = 0.0;
+      if (round_done.and() == 1'b1) begin
+        for (int q = 0; q < 8; q++) round_done[q] = 1'b0;
+      end
+      n_refpb++;
+    end
+
+    if (forced) begin
+      n_forced++;
+    end else begin
+      // An unforced refresh never takes the debt below -PULLIN, and one that
+      // runs ahead of the due refreshes needs an idle channel.
+      if (debt_after < -pullin)
+        fail($sformatf("pull-in took debt to %0d, limit -%0d", debt_after, pullin));
+      if (debt_after < 0) begin
+        if (cyc - last_idle_ok_cyc > 6)
+          fail($sformatf("refresh ahead of time without %0d idle cycles", idle_limit));
+        n_pullin++;
+      end else begin
+        n_free++;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Scheduler, bank table and traffic
+  // ==========================================================================
+
+  logic [15:0] bank_tbl;
+  logic        slot_prev_valid;
+  logic [ 4:0] slot_prev_op;
+  logic [ 3:0] slot_prev_bank;
+  logic        slot_prev_ap;
+  int          ref_gap_cnt;
+  int          static_work_cnt;
+
+  function automatic logic [15:0] apply_cmd(logic [15:0] open, logic v, logic [4:0] op,
+                                            logic [3:0] bank, logic ap);
+    logic [15:0] r;
+    r = open;
+    if (v) begin
+      case (op)
+        MDC_OP_ACT: r[bank] = 1'b1;
+        MDC_OP_PRE: r[bank] = 1'b0;
+        MDC_OP_PREA, MDC_OP_REFAB, MDC_OP_SRE: r = 16'd0;
+        MDC_OP_REFPB: begin
+          r[{1'b0, bank[2:0]}] = 1'b0;
+          r[{1'b1, bank[2:0]}] = 1'b0;
+        end
+        MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR: if (ap) r[bank] = 1'b0;
+        default: ;
+      endcase
+    end
+    return r;
+  endfunction
+
+  // MR4 responses in flight
+  typedef struct {
+    longint at;
+    bit     err;
+    int     code;
+    bit     other;
+  } mrr_resp_t;
+  mrr_resp_t mrr_q           [$];
+  longint    temp_expect_cyc;
+  bit        temp_expect;
+
+  task automatic sched_cycle();
+    logic [15:0] view;
+    logic [15:0] masked;
+    bit          legal;
+    bit          grant;
+    int          b;
+    int          pct;
+
+    // Bank table from the previous slot, then this cycle's slot
+    bank_tbl = apply_cmd(bank_tbl, slot_valid, slot_op, slot_bank, slot_ap);
+    sched_bank_open = bank_tbl;
+    slot_valid = pick_valid;
+    slot_op    = pick_op;
+    slot_bank  = pick_bank;
+    slot_ap    = pick_ap;
+    slot_maint = pick_valid && mreq_grant;
+    view = apply_cmd(bank_tbl, slot_valid, slot_op, slot_bank, slot_ap);
+
+    pick_valid = 1'b0;
+    pick_op    = MDC_OP_NOP;
+    pick_bank  = 4'd0;
+    pick_ap    = 1'b0;
+    mreq_grant = 1'b0;
+    if (ref_gap_cnt > 0) ref_gap_cnt--;
+
+    // Legality of the request as the scheduler sees it
+    legal = 1'b0;
+    if (mreq_valid) begin
+      case (mreq_op)
+        MDC_OP_PRE: begin
+          if (!view[mreq_bank]) fail($sformatf("PRE requested to closed bank %0d", mreq_bank));
+          legal = mreq_force || !txq_bank_work[mreq_bank];
+        end
+        MDC_OP_PREA: legal = mreq_force || (txq_bank_work == 16'd0);
+        MDC_OP_REFAB: legal = (view == 16'd0) && (ref_gap_cnt == 0);
+        MDC_OP_REFPB: begin
+          if (mreq_bank[3]) fail($sformatf("REFPB bank field %0d", mreq_bank));
+          legal = !view[{1'b0, mreq_bank[2:0]}] && !view[{1'b1, mreq_bank[2:0]}] &&
+              (ref_gap_cnt == 0);
+        end
+        MDC_OP_MRR: legal = 1'b1;
+        default: fail($sformatf("unexpected request opcode %0d", mreq_op));
+      endcase
+    end
+
+    pct   = mreq_force ? grant_force_pct : grant_free_pct;
+    grant = mreq_valid && legal && ($urandom_range(99) < pct);
+
+    if (grant) begin
+      if (trace)
+        $display(
+            "TRACE %0d grant op %0d bank %0d force %0d model debt %0d",
+            cyc,
+            mreq_op,
+            mreq_bank,
+            mreq_force,
+            debt_now()
+        );
+      mreq_grant = 1'b1;
+      pick_valid = 1'b1;
+      pick_op    = mreq_op;
+      pick_bank  = mreq_bank;
+      case (mreq_op)
+        MDC_OP_REFAB: begin
+          ref_gap_cnt = refab_gap;
+          model_refresh(1'b1, 0, mreq_force);
+        end
+        MDC_OP_REFPB: begin
+          ref_gap_cnt = refpb_gap;
+          model_refresh(1'b0, int'(mreq_bank[2:0]), mreq_force);
+        end
+        MDC_OP_MRR: begin
+          mrr_resp_t r;
+          n_mrr++;
+          phase_mrr++;
+          r.at = cyc + $urandom_range(40, 5);
+          r.err = ($urandom_range(99) < 20);
+          r.code = $urandom_range(7);
+          r.other = 1'b0;
+          mrr_q.push_back(r);
+        end
+        default: n_pre++;
+      endcase
+    end else if (!chan_idle && $urandom_range(99) < traffic_pct) begin
+      // Traffic command, never an ACT or column command to a forced bank
+      masked = (mreq_valid && mreq_force) ? mreq_banks : 16'd0;
+      b = $urandom_range(15);
+      if (!view[b] && !masked[b] && (traffic_kind != TRAFFIC_STATIC || txq_bank_work[b])) begin
+        pick_valid = 1'b1;
+        pick_op    = MDC_OP_ACT;
+        pick_bank  = b[3:0];
+      end else if (view[b] && ($urandom_range(
+              99
+          ) < ((traffic_kind == TRAFFIC_BUSY) ? 10 : 40))) begin
+        pick_valid = 1'b1;
+        pick_bank  = b[3:0];
+        if (!masked[b] && $urandom_range(1)) begin
+          pick_op = MDC_OP_RD;
+          pick_ap = 1'b1;
+        end else begin
+          pick_op = MDC_OP_PRE;
+        end
+      end
+    end
+  endtask
+
+  // Traffic state: idle flag and queued work
+  task automatic traffic_state();
+    case (traffic_kind)
+      TRAFFIC_BUSY: begin
+        chan_idle = 1'b0;
+        txq_bank_work = 16'hFFFF;
+      end
+      TRAFFIC_STATIC: begin
+        chan_idle = 1'b0;
+      end
+      default: begin
+        if ($urandom_range(999) < 8) chan_idle = !chan_idle;
+        if (chan_idle) txq_bank_work = 16'd0;
+        else if ($urandom_range(99) < 3) txq_bank_work = 16'($urandom);
+      end
+    endcase
+    if (chan_idle) idle_run++;
+    else idle_run = 0;
+    if (chan_idle && idle_run > idle_limit) last_idle_ok_cyc = cyc;
+  endtask
+
+  // MR4 results, including results discarded by out-of-step recovery and
+  // results of other requesters
+  task automatic mrr_cycle();
+    mrr_valid = 1'b0;
+    mrr_mreq  = 2'd0;
+    mrr_data  = 8'd0;
+    mrr_err   = 1'b0;
+    if (temp_expect && cyc == temp_expect_cyc) begin
+      if (!ev_temp_high) fail("ev_temp_high missing after a hot MR4 code");
+      temp_expect = 1'b0;
+      n_temp_high++;
+    end else if (ev_temp_high) begin
+      fail("ev_temp_high without a valid hot MR4 code");
+    end
+    // A new code is delivered away from the due refreshes, so that the model
+    // and the engine agree on the interval that it starts.
+    if (mrr_q.size() > 0 && mrr_q[0].at <= cyc && model_on &&
+        (now_tick - last_due > PHASE_TOL + 0.5) && (next_due - now_tick > PHASE_TOL + 0.5)) begin
+      mrr_resp_t r;
+      r = mrr_q.pop_front();
+      mrr_valid = 1'b1;
+      mrr_data = {5'($urandom), 3'(r.code)};
+      mrr_err = r.err;
+      if (r.err) begin
+        n_mrr_err++;
+      end else begin
+        model_code_update(r.code);
+        if (trace) $display("TRACE %0d code %0d multiplier %0d", cyc, r.code, model_mult());
+        if (r.code >= temp_code_limit) begin
+          temp_expect = 1'b1;
+          temp_expect_cyc = cyc + 1;
+        end
+      end
+    end else if ($urandom_range(999) < 3) begin
+      // A result for the calibration manager must be ignored
+      mrr_valid = 1'b1;
+      mrr_mreq  = 2'(MDC_MREQ_CALIB);
+      mrr_data  = 8'($urandom);
+    end
+  endtask
+
+  // Temperature status follows the last valid code
+  always @(posedge clk) begin
+    if (rst_n && model_code_valid && !mrr_valid && st_temp_code != 3'(model_code))
+      fail($sformatf("TEMP code %0d, expected %0d", st_temp_code, model_code));
+  end
+
+  // ==========================================================================
+  // Window handshake
+  // ==========================================================================
+
+  typedef enum int {
+    PREP_IDLE,
+    PREP_WAIT,
+    PREP_WINDOW,
+    PREP_DROP
+  } prep_state_e;
+  prep_state_e prep_state;
+  longint      prep_timer;
+  longint      prep_start;
+  int          prep_win;
+  real         prep_ticks;
+
+  task automatic prep_cycle();
+    real ticks_allowed;
+    int  tick_cycles;
+    tick_cycles = (tset_tick == 0) ? 1 : tset_tick;
+    if (prep_state != PREP_IDLE) prep_ticks += 1.0 / tick_cycles;
+    case (prep_state)
+      PREP_IDLE: begin
+        if (ref_prep_done) fail("ref_prep_done without a request");
+        if (prep_enable && model_on && $urandom_range(9999) < 4) begin
+          // A window no longer than POSTPONE intervals can be covered for
+          // every bank as well as for the debt.
+          prep_win = $urandom_range((postpone < 3) ? postpone : 3, 0);
+          ref_prep_win = 8'(prep_win);
+          ref_prep_req = 1'b1;
+          prep_start = cyc;
+          prep_state = PREP_WAIT;
+          n_prep++;
+        end
+      end
+      PREP_WAIT: begin
+        if (ref_prep_done && trace)
+          $display("TRACE %0d window open, width %0d, model debt %0d", cyc, prep_win, debt_now());
+        if (ref_prep_done) begin
+          // Headroom restored: debt plus window within POSTPONE, or debt at
+          // -PULLIN
+          if (debt_now() + prep_win > postpone + 1 && debt_now() > 1 - pullin)
+            fail($sformatf(
+                 "prep done with debt %0d, window %0d, POSTPONE %0d", debt_now(), prep_win, postpone
+                 ));
+          if (cyc - prep_start > 8) n_prep_paid++;
+          // The window is held for at most its programmed length, measured
+          // in the shorter of the running and the next interval.
+          ticks_allowed = prep_win * ((ival_run < interval_of(model_mult())) ? ival_run :
+                                      real'(interval_of(model_mult()))) - 2.0;
+          prep_timer = (ticks_allowed > 0.0) ?
+              longint'($urandom_range(int'(ticks_allowed * tick_cycles))) : 0;
+          prep_state = PREP_WINDOW;
+        end else if (cyc - prep_start > 20000) begin
+          fail("ref_prep_done never came");
+        end
+      end
+      PREP_WINDOW: begin
+        if (!ref_prep_done) fail("ref_prep_done fell inside the window");
+        if (mreq_valid) fail("refresh request inside the window");
+        if (prep_timer == 0) begin
+          ref_prep_req = 1'b0;
+          prep_state   = PREP_DROP;
+        end else begin
+          prep_timer--;
+        end
+      end
+      default: begin
+        if (!ref_prep_done) prep_state = PREP_IDLE;
+      end
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Main cycle
+  // ==========================================================================
+
+  bit en_prev;
+  always @(negedge clk) begin
+    if (rst_n) begin
+      traffic_state();
+      sched_cycle();
+      mrr_cycle();
+      prep_cycle();
+      if (!en_prev && cfg_ctrl[CTRL_REF_EN] && init_done) model_start();
+      if (!(cfg_ctrl[CTRL_REF_EN] && init_done)) begin
+        model_on = 1'b0;
+        if (mreq_valid) fail("request while refresh is disabled");
+      end
+      en_prev = cfg_ctrl[CTRL_REF_EN] && init_done;
+      model_step();
+    end
+  end
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_prep_idle();
+    prep_enable = 1'b0;
+    while (prep_state != PREP_IDLE) @(posedge clk);
+  endtask
+
+  task automatic disable_engine();
+    wait_prep_idle();
+    @(negedge clk);
+    cfg_ctrl[CTRL_REF_EN] = 1'b0;
+    wait_cycles(10);
+  endtask
+
+  task automatic configure(bit pb, int pp, int pi, int idle, bit mr4, int mr4_per);
+    @(negedge clk);
+    per_bank = pb;
+    postpone = pp;
+    pullin = pi;
+    idle_limit = idle;
+    mr4_enable = mr4;
+    mr4_period = mr4_per;
+    temp_code_limit = $urandom_range(7, 3);
+    cfg_ctrl = 32'd0;
+    cfg_ctrl[CTRL_REF_PB] = pb;
+    cfg_ref0 = {16'd0, 8'(idle), 4'(pi), 4'(pp)};
+    cfg_ref1 = {12'd0, mr4, 3'(temp_code_limit), 16'(mr4_per)};
+    // Multipliers of 2 to 8 keep a quarter interval above the engine's own
+    // command latency at these short test intervals.
+    cfg_ref_rate = 32'd0;
+    for (int c = 0; c < 8; c++) cfg_ref_rate[4*c+:4] = 4'($urandom_range(8, 2));
+    tset_tick   = 12'($urandom_range(12, 6));
+    tset_refipb = 12'($urandom_range(24, 16));
+    tset_refiab = 12'(8 * tset_refipb);
+    refab_gap   = $urandom_range(40, 10);
+    refpb_gap   = $urandom_range(10, 3);
+    @(negedge clk);
+    cfg_ctrl[CTRL_REF_EN] = 1'b1;
+  endtask
+
+  // Run a number of refresh intervals of the current mode
+  task automatic run_intervals(int n);
+    int cycles;
+    cycles = n * int'(ival_run + 1) * int'((tset_tick == 0) ? 1 : tset_tick);
+    wait_cycles(cycles);
+  endtask
+
+  task automatic change_tick();
+    @(negedge clk);
+    tset_tick = 12'((tset_tick > 8) ? tset_tick / 2 : tset_tick * 2);
+    n_tick_change++;
+  endtask
+
+  // Polling pauses while headroom is restored and during a window
+  task automatic check_mr4_count(real start_tick);
+    real elapsed;
+    int  expected;
+    int  lowest;
+    elapsed  = now_tick - start_tick;
+    expected = int'(elapsed / mr4_period);
+    lowest   = int'((elapsed - prep_ticks) / mr4_period) - 2;
+    if (phase_mrr < lowest || phase_mrr > expected + 2)
+      fail($sformatf("%0d MR4 reads in %f ticks, expected about %0d", phase_mrr, elapsed, expected
+           ));
+  endtask
+
+  initial begin
+    real start;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+
+    cfg_ctrl = 32'd0;
+    cfg_ref0 = 32'h0000_2088;
+    cfg_ref1 = 32'h0006_0010;
+    cfg_ref_rate = 32'h1112_4888;
+    tset_tick = 12'd8;
+    tset_refiab = 12'd64;
+    tset_refipb = 12'd8;
+    init_done = 1'b0;
+    chan_idle = 1'b1;
+    txq_bank_work = 16'd0;
+    sched_bank_open = 16'd0;
+    slot_valid = 1'b0;
+    slot_op = MDC_OP_NOP;
+    slot_bank = 4'd0;
+    slot_ap = 1'b0;
+    slot_maint = 1'b0;
+    pick_valid = 1'b0;
+    pick_op = MDC_OP_NOP;
+    pick_bank = 4'd0;
+    pick_ap = 1'b0;
+    mreq_grant = 1'b0;
+    mrr_valid = 1'b0;
+    mrr_mreq = 2'd0;
+    mrr_data = 8'd0;
+    mrr_err = 1'b0;
+    ref_prep_req = 1'b0;
+    ref_prep_win = 8'd0;
+    bank_tbl = 16'd0;
+    prep_state = PREP_IDLE;
+    last_idle_ok_cyc = -100;
+    traffic_kind = TRAFFIC_MIXED;
+    grant_force_pct = 30;
+    grant_free_pct = 20;
+    traffic_pct = 50;
+    prep_enable = 1'b0;
+    check_pref = 1'b0;
+    postpone = 8;
+    pullin = 8;
+    idle_limit = 32;
+
+    wait_cycles(5);
+    rst_n = 1'b1;
+    wait_cycles(5);
+
+    // Disabled engine and missing INIT_DONE make no request
+    configure(1'b0, 4, 4, 8, 1'b1, 4);
+    wait_cycles(2000);
+    if (n_mrr != 0 || n_refab != 0) fail("refresh activity before INIT_DONE");
+    init_done = 1'b1;
+    cfg_ctrl[CTRL_REF_EN] = 1'b0;
+    wait_cycles(2000);
+    if (n_mrr != 0 || n_refab != 0) fail("refresh activity with REF_EN at 0");
+
+    // All-bank, mixed traffic, MR4 polling and windows
+    configure(1'b0, $urandom_range(8, 1), $urandom_range(8, 0), $urandom_range(40, 0), 1'b1,
+              $urandom_range(40, 8));
+    traffic_kind = TRAFFIC_MIXED;
+    prep_enable = 1'b1;
+    phase_mrr = 0;
+    prep_ticks = 0.0;
+    wait_cycles(2);
+    start = now_tick;
+    run_intervals(40);
+    change_tick();
+    run_intervals(40);
+    check_mr4_count(start);
+    disable_engine();
+
+    // All-bank under a load that never goes idle
+    configure(1'b0, $urandom_range(8, 1), $urandom_range(8, 0), 16, 1'b0, 16);
+    traffic_kind = TRAFFIC_BUSY;
+    traffic_pct  = 90;
+    prep_enable  = 1'b1;
+    run_intervals(30);
+    change_tick();
+    run_intervals(30);
+    disable_engine();
+
+    // Per-bank, mixed traffic, MR4 polling and windows
+    configure(1'b1, $urandom_range(8, 1), $urandom_range(8, 0), $urandom_range(40, 0), 1'b1,
+              $urandom_range(60, 20));
+    traffic_kind = TRAFFIC_MIXED;
+    traffic_pct = 50;
+    prep_enable = 1'b1;
+    phase_mrr = 0;
+    prep_ticks = 0.0;
+    wait_cycles(2);
+    start = now_tick;
+    run_intervals(120);
+    change_tick();
+    run_intervals(120);
+    check_mr4_count(start);
+    disable_engine();
+
+    // Per-bank under a load that never goes idle
+    configure(1'b1, $urandom_range(8, 1), $urandom_range(8, 0), 16, 1'b0, 16);
+    traffic_kind = TRAFFIC_BUSY;
+    traffic_pct  = 90;
+    prep_enable  = 1'b1;
+    run_intervals(100);
+    change_tick();
+    run_intervals(100);
+    disable_engine();
+
+    // Per-bank pair choice against fixed queued work
+    configure(1'b1, 8, 0, 16, 1'b0, 16);
+    traffic_kind = TRAFFIC_STATIC;
+    txq_bank_work = 16'($urandom) & 16'h00FF;
+    txq_bank_work = txq_bank_work | (txq_bank_work << 8);
+    traffic_pct = 60;
+    prep_enable = 1'b0;
+    check_pref = 1'b1;
+    run_intervals(200);
+    check_pref = 1'b0;
+    disable_engine();
+
+    // Coverage of the rules exercised
+    $display("RESULT refab %0d refpb %0d forced %0d due %0d pullin %0d pre %0d", n_refab, n_refpb,
+             n_forced, n_free, n_pullin, n_pre);
+    $display("RESULT mrr %0d mrr_err %0d temp_high %0d prep %0d prep_paid %0d pref %0d ticks %0d",
+             n_mrr, n_mrr_err, n_temp_high, n_prep, n_prep_paid, n_pref_checked, n_tick_change);
+    if (n_forced == 0) fail("no forced refresh was exercised");
+    if (n_pullin == 0) fail("no pull-in was exercised");
+    if (n_refab == 0 || n_refpb == 0) fail("a refresh mode was not exercised");
+    if (n_mrr == 0 || n_mrr_err == 0) fail("MR4 polling or discarded results not exercised");
+    if (n_prep == 0) fail("no window handshake was exercised");
+    if (n_pref_checked == 0) fail("pair choice was not checked");
+    if (n_pre == 0) fail("no refresh precharge was exercised");
+    $display("PASS tb_refresh seed %0d", seed);
+    $finish;
+  end
+
+endmodule

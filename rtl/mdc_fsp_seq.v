@@ -1,0 +1,596 @@
+// ============================================================================
+// mdc_fsp_seq.v : frequency-change and initialization sequencer
+// ============================================================================
+
+module mdc_fsp_seq #(
+    parameter NUM_CH = 2
+) (
+    clk,
+    rst_n,
+    cfg_ctrl,
+    tset_active,
+    tset_target,
+    init_req,
+    switch_req,
+    switch_target,
+    seq_ready,
+    seq_busy,
+    seq_swap,
+    seq_swap_fsp,
+    seq_init_done,
+    seq_switch_done,
+    seq_switch_cycles,
+    seq_mr_idx,
+    seq_mr_entry,
+    seq_mr_count,
+    seq_hold,
+    seq_mreq_valid,
+    seq_mreq_op,
+    seq_mreq_bank,
+    seq_mreq_mra,
+    seq_mreq_mrop,
+    seq_mreq_force,
+    seq_mreq_banks,
+    seq_mreq_grant,
+    chan_idle,
+    chan_tm_idle,
+    seq_ref_prep,
+    ref_prep_done,
+    seq_train_req,
+    seq_train_done,
+    phy_freq_req,
+    phy_freq_fsp,
+    phy_freq_ack,
+    clkm_req,
+    clkm_fsp,
+    clkm_ack
+);
+
+  `include "mdc_defs.vh"
+  `include "mdc_tset.vh"
+  `include "mdc_regmap.vh"
+
+  // ==========================================================================
+  // Sizes and constants
+  // ==========================================================================
+  localparam WORD_W = 32;
+  localparam MR_ENTRY_W = TS_MR_ADDR_LSB + TS_MR_ADDR_W;
+  localparam SW_CYC_W = 16;
+  localparam [SW_CYC_W-1:0] SW_CYC_MAX = {SW_CYC_W{1'b1}};
+  localparam FC_W = TS_TFC_W + 1;
+  localparam [MDC_MRA_W-1:0] MR16_ADDR = 8'd16;
+  localparam [TS_MRCNT_W-1:0] MR_ENTRIES_MAX = TSET_MR_ENTRIES;
+
+  // Sequence states, one-hot
+  localparam STATE_W = 10;
+  localparam ST_IDLE = 0;
+  localparam ST_DRAIN = 1;
+  localparam ST_PREP = 2;
+  localparam ST_CMD = 3;
+  localparam ST_SETTLE = 4;
+  localparam ST_PHY = 5;
+  localparam ST_CLKM = 6;
+  localparam ST_SWAP = 7;
+  localparam ST_FC = 8;
+  localparam ST_FINISH = 9;
+
+  // Command stream steps
+  localparam STEP_W = 3;
+  localparam [STEP_W-1:0] STEP_PREA = 3'd0;
+  localparam [STEP_W-1:0] STEP_MR16_WR = 3'd1;
+  localparam [STEP_W-1:0] STEP_MR_TABLE = 3'd2;
+  localparam [STEP_W-1:0] STEP_MR16_OP = 3'd3;
+  localparam [STEP_W-1:0] STEP_ZQS = 3'd4;
+  localparam [STEP_W-1:0] STEP_ZQL = 3'd5;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+
+  // Only a few fields of these buses are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [WORD_W-1:0] cfg_ctrl;
+  input wire [TSET_W-1:0] tset_active;
+  input wire [TSET_W-1:0] tset_target;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input wire init_req;
+  input wire switch_req;
+  input wire [MDC_FSP_W-1:0] switch_target;
+  output wire seq_ready;
+  output wire seq_busy;
+  output wire seq_swap;
+  output wire [MDC_FSP_W-1:0] seq_swap_fsp;
+  output wire seq_init_done;
+  output wire seq_switch_done;
+  output reg [SW_CYC_W-1:0] seq_switch_cycles;
+  output reg [TSET_MR_IDX_W-1:0] seq_mr_idx;
+  input wire [MR_ENTRY_W-1:0] seq_mr_entry;
+  input wire [TS_MRCNT_W-1:0] seq_mr_count;
+
+  output wire [NUM_CH-1:0] seq_hold;
+  output wire [NUM_CH-1:0] seq_mreq_valid;
+  output wire [NUM_CH*MDC_OP_W-1:0] seq_mreq_op;
+  output wire [NUM_CH*MDC_BANK_W-1:0] seq_mreq_bank;
+  output wire [NUM_CH*MDC_MRA_W-1:0] seq_mreq_mra;
+  output wire [NUM_CH*MDC_MROP_W-1:0] seq_mreq_mrop;
+  output wire [NUM_CH-1:0] seq_mreq_force;
+  output wire [NUM_CH*MDC_NUM_BANKS-1:0] seq_mreq_banks;
+  input wire [NUM_CH-1:0] seq_mreq_grant;
+  input wire [NUM_CH-1:0] chan_idle;
+  input wire [NUM_CH-1:0] chan_tm_idle;
+  output wire [NUM_CH-1:0] seq_ref_prep;
+  input wire [NUM_CH-1:0] ref_prep_done;
+  output reg [NUM_CH-1:0] seq_train_req;
+  input wire [NUM_CH-1:0] seq_train_done;
+
+  output reg [NUM_CH-1:0] phy_freq_req;
+  output wire [NUM_CH*MDC_FSP_W-1:0] phy_freq_fsp;
+  input wire [NUM_CH-1:0] phy_freq_ack;
+  output reg clkm_req;
+  output wire [MDC_FSP_W-1:0] clkm_fsp;
+  input wire clkm_ack;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  reg [STATE_W-1:0] seq_state_q;
+  reg [STATE_W-1:0] seq_state_d;
+  reg seq_init_q;
+  reg [MDC_FSP_W-1:0] seq_fsp_q;
+  reg seq_dev_fsp_q;
+  reg seq_hold_q;
+  reg seq_prep_q;
+  reg [NUM_CH-1:0] seq_prep_seen_q;
+  reg [STEP_W-1:0] seq_step_q;
+  reg [MDC_OP_W-1:0] seq_op_q;
+  reg [MDC_MRA_W-1:0] seq_mra_q;
+  reg [MDC_MROP_W-1:0] seq_mrop_q;
+  reg [NUM_CH-1:0] seq_pend_q;
+  reg [NUM_CH-1:0] seq_blocked_q;
+  reg [TS_MRCNT_W-1:0] seq_mr_left_q;
+  reg [TS_TRPAB_W*NUM_CH-1:0] seq_rp_cnt_q;
+  reg [FC_W-1:0] seq_fc_cnt_q;
+  reg [TS_TFC_W-1:0] seq_fc_wait_q;
+  reg seq_swapped_q;
+  reg seq_fc_first_q;
+  reg [SW_CYC_W-1:0] seq_cyc_q;
+
+  wire st_idle = seq_state_q[ST_IDLE];
+  wire st_drain = seq_state_q[ST_DRAIN];
+  wire st_prep = seq_state_q[ST_PREP];
+  wire st_cmd = seq_state_q[ST_CMD];
+  wire st_settle = seq_state_q[ST_SETTLE];
+  wire st_phy = seq_state_q[ST_PHY];
+  wire st_clkm = seq_state_q[ST_CLKM];
+  wire st_swap = seq_state_q[ST_SWAP];
+  wire st_fc = seq_state_q[ST_FC];
+  wire st_finish = seq_state_q[ST_FINISH];
+
+  // ==========================================================================
+  // Timing-set fields
+  // ==========================================================================
+  wire [TS_TRPAB_W-1:0] tset_trpab = tset_active[TS_TRPAB_LSB+:TS_TRPAB_W];
+  wire [TS_TFC_W-1:0] tset_tfc_active = tset_active[TS_TFC_LSB+:TS_TFC_W];
+  wire [TS_TFC_W-1:0] tset_tfc_target = tset_target[TS_TFC_LSB+:TS_TFC_W];
+  wire cfg_train_en = cfg_ctrl[CTRL_TRAIN_EN];
+  wire [MDC_FSP_W-1:0] cfg_boot_fsp = cfg_ctrl[CTRL_BOOT_FSP_LSB+:MDC_FSP_W];
+
+  // An MRCNT above 16 acts as 16
+  wire [TS_MRCNT_W-1:0] mr_count_eff = (seq_mr_count > MR_ENTRIES_MAX) ?
+                                       MR_ENTRIES_MAX : seq_mr_count;
+
+  // ==========================================================================
+  // Command stream
+  // ==========================================================================
+  // The same command is offered to every channel. A channel drops its request
+  // in the cycle after its grant, and the next command is loaded once every
+  // channel has taken the current one, so the slowest channel sets the pace
+  // and is never delayed by the others.
+  wire [NUM_CH-1:0] cmd_grant = seq_pend_q & seq_mreq_grant;
+  wire [NUM_CH-1:0] cmd_left = seq_pend_q & ~seq_mreq_grant;
+  wire cmd_advance = st_cmd & ~|cmd_left;
+  wire cmd_last = (seq_step_q == STEP_ZQL) | ((seq_step_q == STEP_MR16_OP) & ~seq_init_q);
+
+  // FSP-WR in OP[1:0] and FSP-OP in OP[3:2]
+  wire dev_fsp_next = ~seq_dev_fsp_q;
+  wire [MDC_MROP_W-1:0] mr16_first = seq_init_q ? {MDC_MROP_W{1'b0}} :
+                                     {4'd0, 1'b0, seq_dev_fsp_q, 1'b0, dev_fsp_next};
+  wire [MDC_MROP_W-1:0] mr16_last = seq_init_q ? {MDC_MROP_W{1'b0}} :
+                                    {4'd0, 1'b0, dev_fsp_next, 1'b0, dev_fsp_next};
+  wire [MDC_MRA_W-1:0] mr_entry_addr = seq_mr_entry[TS_MR_ADDR_LSB+:TS_MR_ADDR_W];
+  wire [MDC_MROP_W-1:0] mr_entry_op = seq_mr_entry[TS_MR_OP_LSB+:TS_MR_OP_W];
+
+  reg [STEP_W-1:0] cmd_step_next;
+  reg [MDC_OP_W-1:0] cmd_op_next;
+  reg [MDC_MRA_W-1:0] cmd_mra_next;
+  reg [MDC_MROP_W-1:0] cmd_mrop_next;
+  reg cmd_take_entry;
+
+  always @(*) begin
+    cmd_step_next  = seq_step_q;
+    cmd_op_next    = MDC_OP_MRW;
+    cmd_mra_next   = MR16_ADDR;
+    cmd_mrop_next  = mr16_last;
+    cmd_take_entry = 1'b0;
+    case (seq_step_q)
+      STEP_PREA: begin
+        cmd_step_next = STEP_MR16_WR;
+        cmd_mrop_next = mr16_first;
+      end
+      STEP_MR16_WR, STEP_MR_TABLE: begin
+        if (seq_mr_left_q != {TS_MRCNT_W{1'b0}}) begin
+          cmd_step_next  = STEP_MR_TABLE;
+          cmd_mra_next   = mr_entry_addr;
+          cmd_mrop_next  = mr_entry_op;
+          cmd_take_entry = 1'b1;
+        end else begin
+          cmd_step_next = STEP_MR16_OP;
+        end
+      end
+      STEP_MR16_OP: begin
+        cmd_step_next = STEP_ZQS;
+        cmd_op_next   = MDC_OP_ZQS;
+        cmd_mra_next  = {MDC_MRA_W{1'b0}};
+        cmd_mrop_next = {MDC_MROP_W{1'b0}};
+      end
+      default: begin
+        cmd_step_next = STEP_ZQL;
+        cmd_op_next   = MDC_OP_ZQL;
+        cmd_mra_next  = {MDC_MRA_W{1'b0}};
+        cmd_mrop_next = {MDC_MROP_W{1'b0}};
+      end
+    endcase
+  end
+
+  // ==========================================================================
+  // tRPab after PREA, per channel
+  // ==========================================================================
+  // The timing engine has no PREA to MRW rule, so the sequencer itself keeps
+  // the first MRW of each channel tRPab after that channel's PREA.
+  wire [NUM_CH-1:0] rp_zero;
+  genvar ch;
+  generate
+    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_rp
+      wire [TS_TRPAB_W-1:0] rp_cnt = seq_rp_cnt_q[ch*TS_TRPAB_W+:TS_TRPAB_W];
+      wire prea_grant = cmd_grant[ch] & (seq_step_q == STEP_PREA);
+
+      assign rp_zero[ch] = (rp_cnt == {TS_TRPAB_W{1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seq_rp_cnt_q[ch*TS_TRPAB_W+:TS_TRPAB_W] <= {TS_TRPAB_W{1'b0}};
+        end else if (prea_grant) begin
+          seq_rp_cnt_q[ch*TS_TRPAB_W+:TS_TRPAB_W] <= (tset_trpab == {TS_TRPAB_W{1'b0}}) ?
+              {TS_TRPAB_W{1'b0}} : tset_trpab - 1'b1;
+        end else if (!rp_zero[ch]) begin
+          seq_rp_cnt_q[ch*TS_TRPAB_W+:TS_TRPAB_W] <= rp_cnt - 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  wire [NUM_CH-1:0] cmd_valid = seq_pend_q & (rp_zero | {NUM_CH{seq_step_q == STEP_PREA}});
+
+  // ==========================================================================
+  // Handshakes, refresh preparation and retraining
+  // ==========================================================================
+  wire acks_low = ~|phy_freq_ack & ~clkm_ack;
+  wire phy_done = ~|phy_freq_req & ~|phy_freq_ack;
+  wire clkm_done = ~clkm_req & ~clkm_ack;
+  wire [NUM_CH-1:0] prep_ok = seq_prep_seen_q | ref_prep_done;
+  wire [NUM_CH-1:0] train_left = seq_train_req & ~seq_train_done;
+
+  // The tFC release counter holds the cycles left until the first command
+  // slot allowed under the new set. A switch loads it in the swap cycle from
+  // the committed target, and initialization one cycle later from the active
+  // copy, because the register block presents only the switch target early.
+  wire [FC_W-1:0] tfc_target_min1 = (tset_tfc_target == {TS_TFC_W{1'b0}}) ?
+                                    {{(FC_W-1){1'b0}}, 1'b1} : {1'b0, tset_tfc_target};
+  wire [FC_W-1:0] tfc_active_min1 = (tset_tfc_active == {TS_TFC_W{1'b0}}) ?
+                                    {{(FC_W-1){1'b0}}, 1'b1} : {1'b0, tset_tfc_active};
+  wire fc_load_switch = st_swap & ~seq_init_q;
+  wire fc_load_init = st_fc & seq_init_q & seq_fc_first_q;
+  wire [FC_W-1:0] fc_now = fc_load_switch ? tfc_target_min1 + 1'b1 :
+                           fc_load_init ? tfc_active_min1 : seq_fc_cnt_q;
+  wire fc_release = (fc_now <= 2) & ~|train_left & (st_fc | fc_load_switch);
+
+  // ==========================================================================
+  // Next state
+  // ==========================================================================
+  always @(*) begin
+    seq_state_d = seq_state_q;
+    case (1'b1)
+      st_idle: begin
+        if (init_req) begin
+          seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_SETTLE;
+        end else if (switch_req) begin
+          seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_DRAIN;
+        end
+      end
+      st_drain: begin
+        if (&chan_idle) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_PREP;
+      end
+      st_prep: begin
+        if (&prep_ok) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_CMD;
+      end
+      st_cmd: begin
+        if (cmd_advance & cmd_last) begin
+          seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_SETTLE;
+        end
+      end
+      st_settle: begin
+        // Initialization ends here once tZQLAT has passed, and starts here
+        // with the handshakes once no acknowledge is left from before reset.
+        if (seq_init_q & seq_swapped_q) begin
+          if (&chan_tm_idle) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_FINISH;
+        end else if ((seq_init_q | &chan_tm_idle) & acks_low) begin
+          seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_PHY;
+        end
+      end
+      st_phy: begin
+        if (phy_done) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_CLKM;
+      end
+      st_clkm: begin
+        if (clkm_done) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_SWAP;
+      end
+      st_swap: begin
+        if (fc_release) begin
+          seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_FINISH;
+        end else begin
+          seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_FC;
+        end
+      end
+      st_fc: begin
+        if (fc_release) begin
+          if (seq_init_q) begin
+            seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_CMD;
+          end else begin
+            seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_FINISH;
+          end
+        end
+      end
+      default: begin
+        seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_IDLE;
+      end
+    endcase
+  end
+
+  wire enter_cmd = seq_state_d[ST_CMD] & ~st_cmd;
+  wire enter_phy = seq_state_d[ST_PHY] & ~st_phy;
+  wire enter_clkm = seq_state_d[ST_CLKM] & ~st_clkm;
+  wire enter_swap = seq_state_d[ST_SWAP];
+  wire enter_finish = seq_state_d[ST_FINISH] & ~st_finish;
+
+  // ==========================================================================
+  // Sequence registers
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state_q    <= {{(STATE_W - 1) {1'b0}}, 1'b1};
+      seq_init_q     <= 1'b0;
+      seq_fsp_q      <= {MDC_FSP_W{1'b0}};
+      seq_dev_fsp_q  <= 1'b0;
+      seq_hold_q     <= 1'b0;
+      seq_prep_q     <= 1'b0;
+      seq_swapped_q  <= 1'b0;
+      seq_fc_first_q <= 1'b0;
+    end else begin
+      seq_fc_first_q <= st_swap;
+
+      seq_state_q <= seq_state_d;
+
+      if (st_idle & init_req) begin
+        seq_init_q <= 1'b1;
+        seq_fsp_q  <= cfg_boot_fsp;
+      end else if (st_idle & switch_req) begin
+        seq_init_q <= 1'b0;
+        seq_fsp_q  <= switch_target;
+      end
+
+      if (st_idle & (init_req | switch_req)) begin
+        seq_hold_q <= 1'b1;
+      end else if (enter_finish) begin
+        seq_hold_q <= 1'b0;
+      end
+
+      if (seq_state_d[ST_PREP]) begin
+        seq_prep_q <= 1'b1;
+      end else if (enter_finish) begin
+        seq_prep_q <= 1'b0;
+      end
+
+      if (st_swap) begin
+        seq_swapped_q <= 1'b1;
+      end else if (st_idle) begin
+        seq_swapped_q <= 1'b0;
+      end
+
+      // Initialization leaves the device in FSP 0, and each switch moves it
+      // to the other slot.
+      if (st_finish) begin
+        seq_dev_fsp_q <= seq_init_q ? 1'b0 : dev_fsp_next;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_prep_seen_q <= {NUM_CH{1'b0}};
+    end else if (st_prep) begin
+      seq_prep_seen_q <= prep_ok;
+    end else if (st_idle) begin
+      seq_prep_seen_q <= {NUM_CH{1'b0}};
+    end
+  end
+
+  // ==========================================================================
+  // Command registers
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_step_q    <= STEP_PREA;
+      seq_op_q      <= MDC_OP_NOP;
+      seq_mra_q     <= {MDC_MRA_W{1'b0}};
+      seq_mrop_q    <= {MDC_MROP_W{1'b0}};
+      seq_pend_q    <= {NUM_CH{1'b0}};
+      seq_blocked_q <= {NUM_CH{1'b0}};
+      seq_mr_left_q <= {TS_MRCNT_W{1'b0}};
+      seq_mr_idx    <= {TSET_MR_IDX_W{1'b0}};
+    end else begin
+      seq_blocked_q <= cmd_left;
+
+      if (enter_cmd) begin
+        seq_step_q    <= STEP_PREA;
+        seq_op_q      <= MDC_OP_PREA;
+        seq_mra_q     <= {MDC_MRA_W{1'b0}};
+        seq_mrop_q    <= {MDC_MROP_W{1'b0}};
+        seq_pend_q    <= {NUM_CH{1'b1}};
+        seq_mr_left_q <= mr_count_eff;
+        seq_mr_idx    <= {TSET_MR_IDX_W{1'b0}};
+      end else if (cmd_advance & cmd_last) begin
+        seq_pend_q <= {NUM_CH{1'b0}};
+      end else if (cmd_advance) begin
+        seq_step_q <= cmd_step_next;
+        seq_op_q   <= cmd_op_next;
+        seq_mra_q  <= cmd_mra_next;
+        seq_mrop_q <= cmd_mrop_next;
+        seq_pend_q <= {NUM_CH{1'b1}};
+        if (cmd_take_entry) begin
+          seq_mr_left_q <= seq_mr_left_q - 1'b1;
+          seq_mr_idx    <= seq_mr_idx + 1'b1;
+        end
+      end else begin
+        seq_pend_q <= cmd_left;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // PHY and clock-manager handshakes
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_freq_req <= {NUM_CH{1'b0}};
+      clkm_req     <= 1'b0;
+    end else begin
+      if (enter_phy) begin
+        phy_freq_req <= {NUM_CH{1'b1}};
+      end else begin
+        phy_freq_req <= phy_freq_req & ~phy_freq_ack;
+      end
+
+      if (enter_clkm) begin
+        clkm_req <= 1'b1;
+      end else if (clkm_ack) begin
+        clkm_req <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // tFC and retraining
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_fc_cnt_q  <= {FC_W{1'b0}};
+      seq_train_req <= {NUM_CH{1'b0}};
+    end else begin
+      if (fc_now != {FC_W{1'b0}}) begin
+        seq_fc_cnt_q <= fc_now - 1'b1;
+      end else begin
+        seq_fc_cnt_q <= {FC_W{1'b0}};
+      end
+
+      // Retraining is requested with the swap and runs alongside tFC
+      if (enter_swap & ~seq_init_q & cfg_train_en) begin
+        seq_train_req <= {NUM_CH{1'b1}};
+      end else begin
+        seq_train_req <= seq_train_req & ~seq_train_done;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Overhead measurement
+  // ==========================================================================
+  // A cycle is a wait when the sequence is held only by in-flight data, a
+  // refresh or timing counter, a command spacing, a PHY or clock-manager
+  // response, tFC or retraining. Every other cycle of a switch is overhead.
+  // The grant of a command that had to wait completes its spacing and counts
+  // as a wait too.
+  wire [NUM_CH-1:0] cmd_wait = cmd_left | (cmd_grant & seq_blocked_q);
+  wire fc_wait_now = st_swap ? 1'b0 : seq_fc_wait_q != {TS_TFC_W{1'b0}};
+
+  reg cyc_wait;
+
+  always @(*) begin
+    cyc_wait = 1'b0;
+    case (1'b1)
+      st_drain:  cyc_wait = ~&chan_idle;
+      st_prep:   cyc_wait = |(~prep_ok & ~chan_tm_idle);
+      st_cmd:    cyc_wait = |cmd_wait;
+      st_settle: cyc_wait = ~&chan_tm_idle;
+      st_phy:    cyc_wait = |(phy_freq_req ^ phy_freq_ack);
+      st_clkm:   cyc_wait = clkm_req ^ clkm_ack;
+      st_swap:   cyc_wait = |train_left;
+      st_fc:     cyc_wait = fc_wait_now | |train_left;
+      st_finish: cyc_wait = fc_wait_now;
+      default:   cyc_wait = 1'b0;
+    endcase
+  end
+
+  wire [SW_CYC_W-1:0] cyc_step = (seq_cyc_q == SW_CYC_MAX) ? seq_cyc_q : seq_cyc_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_fc_wait_q     <= {TS_TFC_W{1'b0}};
+      seq_cyc_q         <= {SW_CYC_W{1'b0}};
+      seq_switch_cycles <= {SW_CYC_W{1'b0}};
+    end else begin
+      // tFC counts from the cycle the new set is active
+      if (st_swap) begin
+        seq_fc_wait_q <= tset_tfc_target;
+      end else if (fc_wait_now) begin
+        seq_fc_wait_q <= seq_fc_wait_q - 1'b1;
+      end
+
+      // The acceptance cycle and the request cycle are both overhead
+      if (st_idle) begin
+        seq_cyc_q <= 16'd2;
+      end else if (!cyc_wait) begin
+        seq_cyc_q <= cyc_step;
+      end
+
+      if (st_finish & ~seq_init_q) begin
+        seq_switch_cycles <= cyc_wait ? seq_cyc_q : cyc_step;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign seq_ready = st_idle;
+  assign seq_busy = ~st_idle & ~seq_init_q;
+  assign seq_swap = st_swap;
+  assign seq_swap_fsp = seq_fsp_q;
+  assign seq_init_done = st_finish & seq_init_q;
+  assign seq_switch_done = st_finish & ~seq_init_q;
+
+  assign seq_hold = {NUM_CH{seq_hold_q}};
+  assign seq_ref_prep = {NUM_CH{seq_prep_q}};
+  assign seq_mreq_valid = cmd_valid;
+  assign seq_mreq_op = {NUM_CH{seq_op_q}};
+  assign seq_mreq_bank = {NUM_CH * MDC_BANK_W{1'b0}};
+  assign seq_mreq_mra = {NUM_CH{seq_mra_q}};
+  assign seq_mreq_mrop = {NUM_CH{seq_mrop_q}};
+  assign seq_mreq_force = {NUM_CH{1'b1}};
+  assign seq_mreq_banks = {NUM_CH * MDC_NUM_BANKS{1'b1}};
+
+  assign phy_freq_fsp = {NUM_CH{seq_fsp_q}};
+  assign clkm_fsp = seq_fsp_q;
+
+endmodule

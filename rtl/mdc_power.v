@@ -1,0 +1,344 @@
+// ============================================================================
+// mdc_power.v : idle power-down and self-refresh manager
+// ============================================================================
+
+module mdc_power (
+    input wire clk,
+    input wire rst_n,
+
+    // ------------------------------------------------------------------------
+    // Configuration
+    // ------------------------------------------------------------------------
+    input wire [31:0] cfg_ctrl,
+    input wire [31:0] cfg_pwr0,
+    input wire [31:0] cfg_pwr1,
+    input wire [31:0] cfg_ref0,
+    input wire [ 7:0] tset_txp,
+    input wire [ 7:0] tset_tcke,
+    input wire [ 7:0] tset_tsr,
+    input wire [11:0] tset_txsr,
+    input wire        init_done,
+
+    // ------------------------------------------------------------------------
+    // Channel activity
+    // ------------------------------------------------------------------------
+    input wire        txq_empty,
+    input wire        ins_valid,
+    input wire        port_chunk_pend,
+    input wire        pif_idle,
+    input wire        urgent_active,
+    input wire        disp_rd_pend,
+    input wire [ 1:0] urgency_level,
+    input wire        ref_mreq_valid,
+    input wire        cal_mreq_valid,
+    input wire        cal_wake,
+    input wire        seq_busy,
+    input wire [15:0] sched_bank_open,
+    input wire        slot_valid,
+    input wire [ 4:0] slot_op,
+
+    // ------------------------------------------------------------------------
+    // Maintenance request
+    // ------------------------------------------------------------------------
+    output wire        mreq_valid,
+    output reg  [ 4:0] mreq_op,
+    output wire [ 3:0] mreq_bank,
+    output wire [ 7:0] mreq_mra,
+    output wire [ 7:0] mreq_mrop,
+    output wire        mreq_force,
+    output wire [15:0] mreq_banks,
+    input  wire        mreq_grant,
+
+    // ------------------------------------------------------------------------
+    // Refresh headroom before SRE
+    // ------------------------------------------------------------------------
+    output wire       ref_prep_req,
+    output wire [7:0] ref_prep_win,
+    input  wire       ref_prep_done,
+
+    // ------------------------------------------------------------------------
+    // Status
+    // ------------------------------------------------------------------------
+    output wire       pwr_hold,
+    output wire       pwr_active,
+    output wire       pwr_sr,
+    output reg  [1:0] st_pstate
+);
+
+  `include "mdc_defs.vh"
+  `include "mdc_regmap.vh"
+
+  localparam IDLE_W = 16;
+  localparam STATE_W = 4;
+  localparam PD_LAT_W = 9;
+  localparam SR_LAT_W = 13;
+  localparam LIMIT_W = 13;
+  localparam NUM_LEVELS = 4;
+
+  localparam [STATE_W-1:0] ST_ACTIVE = 4'd0;
+  localparam [STATE_W-1:0] ST_PD_PREA = 4'd1;
+  localparam [STATE_W-1:0] ST_PD_ENTER = 4'd2;
+  localparam [STATE_W-1:0] ST_PD = 4'd3;
+  localparam [STATE_W-1:0] ST_PD_EXIT = 4'd4;
+  localparam [STATE_W-1:0] ST_SR_PREP = 4'd5;
+  localparam [STATE_W-1:0] ST_SR_PREA = 4'd6;
+  localparam [STATE_W-1:0] ST_SR_ENTER = 4'd7;
+  localparam [STATE_W-1:0] ST_SR = 4'd8;
+  localparam [STATE_W-1:0] ST_SR_EXIT = 4'd9;
+
+  localparam [1:0] PSTATE_ACTIVE = 2'd0;
+  localparam [1:0] PSTATE_PD = 2'd1;
+  localparam [1:0] PSTATE_SR = 2'd2;
+
+  localparam [7:0] LAT_NO_LIMIT = 8'hFF;
+
+  // ==========================================================================
+  // Configuration fields
+  // ==========================================================================
+
+  wire cfg_pd_en = cfg_ctrl[CTRL_PD_EN];
+  wire cfg_sr_en = cfg_ctrl[CTRL_SR_EN];
+  wire [IDLE_W-1:0] cfg_pd_idle = cfg_pwr0[PWR_PD_IDLE_LSB+:IDLE_W];
+  wire [IDLE_W-1:0] cfg_sr_idle = cfg_pwr0[PWR_SR_IDLE_LSB+:IDLE_W];
+  wire [3:0] cfg_postpone = cfg_ref0[REF_POSTPONE_LSB+:4];
+
+  reg [STATE_W-1:0] pwr_state_q;
+  reg pwr_to_sr_q;
+
+  // ==========================================================================
+  // Wake latency against the allowed latency per urgency level
+  // ==========================================================================
+
+  reg [PD_LAT_W-1:0] pwr_pd_lat_q;
+  reg [SR_LAT_W-1:0] pwr_sr_lat_q;
+  reg [NUM_LEVELS-1:0] pwr_pd_lat_ok_q;
+  reg [NUM_LEVELS-1:0] pwr_sr_lat_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_pd_lat_q <= {PD_LAT_W{1'b0}};
+      pwr_sr_lat_q <= {SR_LAT_W{1'b0}};
+    end else begin
+      pwr_pd_lat_q <= {1'b0, tset_tcke} + {1'b0, tset_txp};
+      pwr_sr_lat_q <= {5'd0, tset_tsr} + {1'b0, tset_txsr};
+    end
+  end
+
+  // The allowed latency is in units of 16 cycles.
+  integer lv;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_pd_lat_ok_q <= {NUM_LEVELS{1'b0}};
+      pwr_sr_lat_ok_q <= {NUM_LEVELS{1'b0}};
+    end else begin
+      for (lv = 0; lv < NUM_LEVELS; lv = lv + 1) begin
+        pwr_pd_lat_ok_q[lv] <= (cfg_pwr1[lv*PWR_LAT_ENTRY_W+:PWR_LAT_ENTRY_W] == LAT_NO_LIMIT) ||
+            ({{(LIMIT_W - PD_LAT_W) {1'b0}}, pwr_pd_lat_q} <=
+             {1'b0, cfg_pwr1[lv*PWR_LAT_ENTRY_W+:PWR_LAT_ENTRY_W], 4'd0});
+        pwr_sr_lat_ok_q[lv] <= (cfg_pwr1[lv*PWR_LAT_ENTRY_W+:PWR_LAT_ENTRY_W] == LAT_NO_LIMIT) ||
+            (pwr_sr_lat_q <= {1'b0, cfg_pwr1[lv*PWR_LAT_ENTRY_W+:PWR_LAT_ENTRY_W], 4'd0});
+      end
+    end
+  end
+
+  wire pd_lat_ok = pwr_pd_lat_ok_q[urgency_level];
+  wire sr_lat_ok = pwr_sr_lat_ok_q[urgency_level];
+
+  // ==========================================================================
+  // Activity and wake causes
+  // ==========================================================================
+
+  wire traffic_now = ins_valid || !txq_empty || port_chunk_pend;
+  wire urgent_pend = urgent_active && disp_rd_pend;
+  wire wake_any = traffic_now || cal_wake || seq_busy;
+  wire wake_pd = wake_any || ref_mreq_valid || cal_mreq_valid;
+
+  // The manager's own commands in the slot do not end the idle time, so that
+  // the PREA and PDE of an entry leave the count toward self-refresh running.
+  reg  pwr_slot_own_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pwr_slot_own_q <= 1'b0;
+    else pwr_slot_own_q <= mreq_grant;
+  end
+
+  wire busy_now = wake_pd || (!pif_idle && !pwr_slot_own_q);
+
+  // Entry is abandoned on any of these, combinationally, so that no PREA,
+  // PDE or SRE is granted in the cycle a request for the channel arrives.
+  wire entry_block = wake_any || cal_mreq_valid || urgent_pend || !init_done;
+  wire pd_abort = entry_block || ref_mreq_valid || !cfg_pd_en;
+  wire sr_abort = entry_block || !cfg_sr_en;
+  wire sr_prep_abort = sr_abort || !sr_lat_ok;
+
+  // ==========================================================================
+  // Idle time
+  // ==========================================================================
+
+  reg [IDLE_W-1:0] pwr_idle_cnt_q;
+  wire grant_exit = mreq_grant && ((pwr_state_q == ST_PD_EXIT) || (pwr_state_q == ST_SR_EXIT));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pwr_idle_cnt_q <= {IDLE_W{1'b0}};
+    else if (busy_now || grant_exit) pwr_idle_cnt_q <= {IDLE_W{1'b0}};
+    else if (pwr_idle_cnt_q != {IDLE_W{1'b1}}) pwr_idle_cnt_q <= pwr_idle_cnt_q + 1'b1;
+  end
+
+  wire idle_ok = !busy_now && !urgent_pend && init_done;
+  wire pd_go = cfg_pd_en && idle_ok && (pwr_idle_cnt_q >= cfg_pd_idle) && pd_lat_ok;
+  wire sr_go = cfg_sr_en && idle_ok && (pwr_idle_cnt_q >= cfg_sr_idle) && sr_lat_ok;
+  wire any_open = |sched_bank_open;
+
+  // ==========================================================================
+  // State machine
+  // ==========================================================================
+
+  reg [STATE_W-1:0] state_d;
+  reg to_sr_d;
+
+  always @(*) begin
+    state_d = pwr_state_q;
+    to_sr_d = pwr_to_sr_q;
+    case (pwr_state_q)
+      ST_ACTIVE: begin
+        to_sr_d = 1'b0;
+        if (sr_go) state_d = ST_SR_PREP;
+        else if (pd_go) state_d = any_open ? ST_PD_PREA : ST_PD_ENTER;
+      end
+
+      ST_PD_PREA: begin
+        if (pd_abort) state_d = ST_ACTIVE;
+        else if (mreq_grant) state_d = ST_PD_ENTER;
+      end
+
+      ST_PD_ENTER: begin
+        if (pd_abort || !pd_lat_ok) state_d = ST_ACTIVE;
+        else if (mreq_grant) state_d = ST_PD;
+      end
+
+      ST_PD: begin
+        if (wake_pd) begin
+          state_d = ST_PD_EXIT;
+          to_sr_d = 1'b0;
+        end else if (sr_go) begin
+          state_d = ST_PD_EXIT;
+          to_sr_d = 1'b1;
+        end
+      end
+
+      ST_PD_EXIT: begin
+        if (wake_pd) to_sr_d = 1'b0;
+        if (mreq_grant) state_d = (pwr_to_sr_q && !wake_pd) ? ST_SR_PREP : ST_ACTIVE;
+      end
+
+      ST_SR_PREP: begin
+        if (sr_prep_abort) state_d = ST_ACTIVE;
+        else if (ref_prep_done && !ref_mreq_valid) state_d = any_open ? ST_SR_PREA : ST_SR_ENTER;
+      end
+
+      ST_SR_PREA: begin
+        if (sr_prep_abort || ref_mreq_valid) state_d = ST_ACTIVE;
+        else if (mreq_grant) state_d = ST_SR_ENTER;
+      end
+
+      ST_SR_ENTER: begin
+        if (sr_prep_abort || ref_mreq_valid) state_d = ST_ACTIVE;
+        else if (mreq_grant) state_d = ST_SR;
+      end
+
+      ST_SR: begin
+        if (wake_any) state_d = ST_SR_EXIT;
+      end
+
+      ST_SR_EXIT: begin
+        if (mreq_grant) state_d = ST_ACTIVE;
+      end
+
+      default: state_d = ST_ACTIVE;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_state_q <= ST_ACTIVE;
+      pwr_to_sr_q <= 1'b0;
+    end else begin
+      pwr_state_q <= state_d;
+      pwr_to_sr_q <= to_sr_d;
+    end
+  end
+
+  // ==========================================================================
+  // Maintenance request
+  // ==========================================================================
+
+  reg req_on;
+  reg req_gate;
+
+  always @(*) begin
+    req_on   = 1'b1;
+    req_gate = 1'b0;
+    mreq_op  = MDC_OP_NOP;
+    case (pwr_state_q)
+      ST_PD_PREA: begin
+        mreq_op  = MDC_OP_PREA;
+        req_gate = pd_abort;
+      end
+      ST_PD_ENTER: begin
+        mreq_op  = MDC_OP_PDE;
+        req_gate = pd_abort || !pd_lat_ok;
+      end
+      ST_PD_EXIT: mreq_op = MDC_OP_PDX;
+      ST_SR_PREA: begin
+        mreq_op  = MDC_OP_PREA;
+        req_gate = sr_prep_abort || ref_mreq_valid;
+      end
+      ST_SR_ENTER: begin
+        mreq_op  = MDC_OP_SRE;
+        req_gate = sr_prep_abort || ref_mreq_valid;
+      end
+      ST_SR_EXIT: mreq_op = MDC_OP_SRX;
+      default: req_on = 1'b0;
+    endcase
+  end
+
+  wire req_exit = (pwr_state_q == ST_PD_EXIT) || (pwr_state_q == ST_SR_EXIT);
+
+  assign mreq_valid = req_on && !req_gate;
+  assign mreq_bank = 4'd0;
+  assign mreq_mra = 8'd0;
+  assign mreq_mrop = 8'd0;
+  assign mreq_force = 1'b1;
+  assign mreq_banks = req_exit ? 16'd0 : 16'hFFFF;
+
+  // ==========================================================================
+  // Refresh headroom
+  // ==========================================================================
+  // The window is set to POSTPONE+1, so the engine pays down to a debt of -1
+  // (or its pull-in limit). A refresh that falls due between the end of the
+  // headroom handshake and SRE then still leaves the debt at 0 or below.
+
+  assign ref_prep_req = (pwr_state_q == ST_SR_PREP) || (pwr_state_q == ST_SR_PREA) ||
+      (pwr_state_q == ST_SR_ENTER) || (pwr_state_q == ST_SR) || (pwr_state_q == ST_SR_EXIT);
+  assign ref_prep_win = {4'd0, cfg_postpone} + 8'd1;
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  wire slot_exit = slot_valid && ((slot_op == MDC_OP_PDX) || (slot_op == MDC_OP_SRX));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) st_pstate <= PSTATE_ACTIVE;
+    else if (mreq_grant && (pwr_state_q == ST_PD_ENTER)) st_pstate <= PSTATE_PD;
+    else if (mreq_grant && (pwr_state_q == ST_SR_ENTER)) st_pstate <= PSTATE_SR;
+    else if (slot_exit) st_pstate <= PSTATE_ACTIVE;
+  end
+
+  assign pwr_hold   = (pwr_state_q != ST_ACTIVE);
+  assign pwr_active = (pwr_state_q == ST_ACTIVE);
+  assign pwr_sr     = (pwr_state_q == ST_SR) || (pwr_state_q == ST_SR_EXIT);
+
+  wire unused_bits = &{1'b0, cfg_ref0[31:4]};
+
+endmodule

@@ -2,7 +2,8 @@
 # ============================================================================
 # mutants.sh : draw and run the one-line RTL mutants
 # ============================================================================
-# draw N FILE...  draw N new lines with shuf from FILE... and append rows
+# draw N KIND FILE...  draw N new lines of KIND (control or data) with shuf
+#                      from FILE... and append rows
 # run ci|all|ID   apply each row to a copy of the tree and run its test
 #
 # The table holds deliberate test bugs. A mutant is applied to a copy under
@@ -16,19 +17,19 @@ build=${BUILD:-build}
 
 # Fixed operator list, tried in this order on a drawn line
 operators=(
-    ' == | != '
-    ' != | == '
-    ' && | || '
-    ' || | && '
-    ' > | >= '
-    "1'b1|1'b0"
-    "1'b0|1'b1"
-    ' ~|  '
-    ' !| '
-    ' + 1| + 2'
-    ' - 1| - 2'
-    ' & | | '
-    ' | | & '
+    ' == # != '
+    ' != # == '
+    ' && # || '
+    ' || # && '
+    ' > # >= '
+    "1'b1#1'b0"
+    "1'b0#1'b1"
+    ' ~# '
+    ' !# '
+    ' + 1# + 2'
+    ' - 1# - 2'
+    ' & # | '
+    ' | # & '
 )
 
 unit_of() {
@@ -47,8 +48,8 @@ unit_of() {
 }
 
 draw() {
-    local count=$1
-    shift
+    local count=$1 want=$2
+    shift 2
     [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
     local next
     next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
@@ -63,11 +64,12 @@ draw() {
         grep -q -P "^[^\t]*\t[^\t]*\t[^\t]*\t$file\t$line\t" "$table" && continue
         local op old new
         for op in "${operators[@]}"; do
-            old=${op%%|*}
-            new=${op#*|}
+            old=${op%%#*}
+            new=${op#*#}
             if [[ "$text" == *"$old"* ]]; then
                 local kind=data
                 echo "$text" | grep -q -E '\b(if|case|state|valid|ready|grant|ok|req|ack|busy|hold|en)\b|_ok|_en\b|_valid|_ready|_state' && kind=control
+                [ "$kind" = "$want" ] || continue 2
                 local unit
                 unit=$(unit_of "$file")
                 printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$kind" "$file" "$line" \
@@ -94,7 +96,7 @@ run_one() {
     esc_old=$(printf '%s' "$old" | sed 's/[][\\/.*^$|&]/\\&/g')
     esc_new=$(printf '%s' "$new" | sed 's/[\\/&|]/\\&/g')
     sed -i "${line}s/${esc_old}/${esc_new}/" "$dir/$file"
-    (cd "$dir" && timeout 1200 make --no-print-directory "$test" BUILD=build SEEDS="1 2 3") > "$dir/run.log" 2>&1
+    (cd "$dir" && timeout 1200 make --no-print-directory "$test" BUILD=build SEEDS="1 2 3" JOBS=2) > "$dir/run.log" 2>&1
     if grep -q -E 'FAIL (unit|top)' "$dir/run.log"; then
         echo "$id KILLED by $test"
     elif grep -q -E '%Error|Exiting due to' "$dir/build/unit/"*/build.log "$dir/build/top/build.log" 2>/dev/null; then
@@ -118,7 +120,7 @@ run() {
         if [ "$which" = ci ] && ! grep -qx "$unit" "$ci_units"; then continue; fi
         if [ "$which" != ci ] && [ "$which" != all ] && [ "$which" != "$id" ]; then continue; fi
         run_one "$id" "$file" "$line" "$old" "$new" "$test" >> "$results" &
-        while [ "$(jobs -r | wc -l)" -ge 2 ]; do wait -n; done
+        while [ "$(jobs -r | wc -l)" -ge 4 ]; do wait -n; done
     done <<< "$rows"
     wait
     sort "$results"
@@ -133,5 +135,5 @@ mkdir -p "$build"
 case "${1:-}" in
     draw) shift; draw "$@" ;;
     run)  run "${2:-ci}" ;;
-    *)    echo "usage: $0 draw N FILE... | run ci|all|ID"; exit 2 ;;
+    *)    echo "usage: $0 draw N control|data FILE... | run ci|all|ID"; exit 2 ;;
 esac

@@ -296,3 +296,54 @@ next cycle.
 entries) while maintenance commands still issue. The scheduler reports
 ``sched_bank_open`` (16 bits, from its bank-state table), ``txq_empty`` and
 ``txq_count``.
+
+7. Hazard tracker to arbiter
+============================
+
+The hazard tracker of a channel offers the head waiting chunk of each port and
+direction to the QoS arbiter once its dependency is clear. Vectors are packed
+with port p at slice p, and a channel address is bank, row and column in 26
+bits (``{bank, row, col}``).
+
+.. list-table:: Hazard tracker to arbiter, per channel
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``hz_rd_valid`` / ``hz_wr_valid``
+     - 4 / 4
+     - A head chunk is offered
+   * - ``hz_rd_bslot`` / ``hz_wr_bslot``
+     - 28 / 28
+     - Buffer slot of each head
+   * - ``hz_rd_caddr`` / ``hz_wr_caddr``
+     - 104 / 104
+     - Channel address of each head
+   * - ``hz_wr_masked``
+     - 4
+     - The write head has a strobe clear
+   * - ``arb_rd_take`` / ``arb_wr_take``
+     - 4 / 4
+     - The head was granted into the queue this cycle
+
+A write granted into the queue clears, by its pool index, the dependency of
+every waiting chunk that names it. A hazard search in the same cycle ignores
+that pool entry. Waiting reads are held in ``RD_DEPTH`` (16) entries per port,
+and ``fe_rd_ready`` is low while that queue is full.
+
+8. Data-path and maintenance side ports
+=======================================
+
+The PHY interface unit returns mode-register reads to the maintenance units
+(``mrr_valid``, ``mrr_mreq``, ``mrr_data``, ``mrr_err``). A result with
+``mrr_err`` set arrived during out-of-step recovery and is discarded. The
+unit keeps consecutive RD and MRR commands RWIN+1 cycles apart through
+``pif_rd_block`` so that read windows never overlap. After an out-of-step
+recovery it holds ``oos_train_req`` until ``oos_train_done``.
+
+The sequencer asks each channel's refresh engine to restore postponement
+headroom with ``seq_ref_prep`` and waits for ``ref_prep_done``. The request is
+held until the window ends, and no refresh issues while ``ref_prep_done`` is
+high. Retraining after a switch is requested with ``seq_train_req`` and
+acknowledged with ``seq_train_done``.

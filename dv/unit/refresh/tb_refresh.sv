@@ -129,8 +129,8 @@ module tb_refresh;
   bit check_pref;
 
   // Configuration copies used by the model
-  int postpone;
-  int pullin;
+  longint postpone;
+  longint pullin;
   int idle_limit;
   bit per_bank;
   bit mr4_enable;
@@ -186,7 +186,7 @@ module tb_refresh;
 
   function automatic int rate_of(int code);
     int e;
-    e = (cfg_ref_rate >> (4 * code)) & 4'hF;
+    e = int'(cfg_ref_rate[4*code+:4]);
     return (e == 0) ? 1 : e;
   endfunction
 
@@ -198,7 +198,7 @@ module tb_refresh;
   function automatic int interval_of(int mult);
     int refi;
     int len;
-    refi = per_bank ? tset_refipb : tset_refiab;
+    refi = per_bank ? int'(tset_refipb) : int'(tset_refiab);
     len  = (refi * mult) / 4;
     return (len == 0) ? 1 : len;
   endfunction
@@ -458,7 +458,7 @@ module tb_refresh;
           mrr_resp_t r;
           n_mrr++;
           phase_mrr++;
-          r.at = cyc + $urandom_range(40, 5);
+          r.at = cyc + longint'($urandom_range(40, 5));
           r.err = ($urandom_range(99) < 20);
           r.code = $urandom_range(7);
           r.other = 1'b0;
@@ -479,7 +479,7 @@ module tb_refresh;
           ) < ((traffic_kind == TRAFFIC_BUSY) ? 10 : 40))) begin
         pick_valid = 1'b1;
         pick_bank  = b[3:0];
-        if (!masked[b] && $urandom_range(1)) begin
+        if (!masked[b] && ($urandom_range(1) == 1)) begin
           pick_op = MDC_OP_RD;
           pick_ap = 1'b1;
         end else begin
@@ -576,7 +576,7 @@ module tb_refresh;
   task automatic prep_cycle();
     real ticks_allowed;
     int  tick_cycles;
-    tick_cycles = (tset_tick == 0) ? 1 : tset_tick;
+    tick_cycles = (tset_tick == 0) ? 1 : int'(tset_tick);
     if (prep_state != PREP_IDLE) prep_ticks += 1.0 / tick_cycles;
     case (prep_state)
       PREP_IDLE: begin
@@ -700,13 +700,13 @@ module tb_refresh;
   // Run a number of refresh intervals of the current mode
   task automatic run_intervals(int n);
     int cycles;
-    cycles = n * int'(ival_run + 1) * int'((tset_tick == 0) ? 1 : tset_tick);
+    cycles = n * int'(ival_run + 1) * ((tset_tick == 0) ? 1 : int'(tset_tick));
     wait_cycles(cycles);
   endtask
 
   task automatic change_tick();
     @(negedge clk);
-    tset_tick = 12'((tset_tick > 8) ? tset_tick / 2 : tset_tick * 2);
+    tset_tick = (tset_tick > 12'd8) ? tset_tick / 12'd2 : tset_tick * 12'd2;
     n_tick_change++;
   endtask
 

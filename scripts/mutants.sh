@@ -93,8 +93,8 @@ run_one() {
         return 0
     fi
     local esc_old esc_new
-    esc_old=$(printf '%s' "$old" | sed 's/[][\\/.*^$|&]/\\&/g')
-    esc_new=$(printf '%s' "$new" | sed 's/[\\/&|]/\\&/g')
+    esc_old=$(printf '%s' "$old" | sed 's/[][\\/.*^$]/\\&/g')
+    esc_new=$(printf '%s' "$new" | sed 's/[\\/&]/\\&/g')
     sed -i "${line}s/${esc_old}/${esc_new}/" "$dir/$file"
     (cd "$dir" && timeout 1200 make --no-print-directory "$test" BUILD=build SEEDS="1 2 3" JOBS=2) > "$dir/run.log" 2>&1
     if grep -q -E 'FAIL (unit|top)' "$dir/run.log"; then

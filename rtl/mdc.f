@@ -24,6 +24,7 @@ rtl/mdc_sched_s2.v
 rtl/mdc_sched_batch.v
 rtl/mdc_sched.v
 rtl/mdc_phy_if.v
+rtl/mdc_refresh.v
 rtl/mdc_chan.v
 rtl/mdc_regs.v
 rtl/mdc_fsp_seq.v

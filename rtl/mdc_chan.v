@@ -413,6 +413,7 @@ module mdc_chan (
   // PHY interface unit
   // ==========================================================================
   wire       pif_idle;
+  wire       chan_quiet;
   wire       mrr_valid;
   wire [1:0] mrr_mreq;
   wire [7:0] mrr_data;
@@ -491,8 +492,11 @@ module mdc_chan (
       .oos_train_done(oos_train_done)
   );
 
-  assign chan_idle    = txq_empty && pif_idle;
+  // The sequencer drains only data in flight. Queued entries stay in the
+  // queue across a switch, so its idle signal ignores the queue.
+  assign chan_idle    = pif_idle;
   assign chan_tm_idle = tm_idle;
+  assign chan_quiet   = txq_empty && pif_idle;
 
   // ==========================================================================
   // Refresh engine
@@ -529,7 +533,7 @@ module mdc_chan (
       .tset_refiab    (tset_active[TS_REFIAB_LSB+:TS_REFIAB_W]),
       .tset_refipb    (tset_active[TS_REFIPB_LSB+:TS_REFIPB_W]),
       .init_done      (init_done),
-      .chan_idle      (chan_idle),
+      .chan_idle      (chan_quiet),
       .txq_bank_work  (ref_bank_work_q),
       .sched_bank_open(sched_bank_open),
       .slot_valid     (slot_valid),

@@ -325,8 +325,8 @@ module mdc_refresh (
   // A pair is forced once its age plus the number of live pairs at least as
   // old reaches the deadline in intervals. Forcing the oldest first then
   // leaves one interval for each refresh still owed ahead of a deadline. A
-  // pair of age 0 needs one more, because its refresh may have come late in
-  // the running interval.
+  // pair of age 0 is given one interval more, because it was refreshed after
+  // the last due refresh.
 
   // Stage 1: age compares
   reg [NUM_PAIRS*NUM_PAIRS-1:0] age_ge_s1;

@@ -3,26 +3,33 @@
 # ============================================================================
 
 [tasks]
-prove
+row
+col
+ref
+pwr
 bmc
-bmc3
 
 [options]
-prove: mode prove
+row: mode prove
+col: mode prove
+ref: mode prove
+pwr: mode prove
 bmc: mode bmc
-bmc: depth 24
-bmc3: mode bmc
-bmc3: depth 16
+bmc: depth 20
 
 [engines]
-prove: abc pdr
+row: abc pdr
+col: abc pdr
+ref: abc pdr
+pwr: abc pdr
 bmc: smtbmc yices
-bmc3: smtbmc boolector
 
 [script]
-prove: read_slang -DFORMAL -I. mdc_timing_cnt.v mdc_timing.v mdc_timing_chk.sv timing_formal.sv --top timing_formal
-bmc: read_slang -DFORMAL -I. mdc_timing_cnt.v mdc_timing.v mdc_timing_chk.sv timing_formal.sv --top timing_formal
-bmc3: read_slang -DFORMAL -I. -G CNT_W=3 mdc_timing_cnt.v mdc_timing.v mdc_timing_chk.sv timing_formal.sv --top timing_formal
+row: read_slang -I. -G CNT_W=3 -G GROUP=1 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
+col: read_slang -I. -G CNT_W=3 -G GROUP=2 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
+ref: read_slang -I. -G CNT_W=3 -G GROUP=3 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
+pwr: read_slang -I. -G CNT_W=3 -G GROUP=4 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
+bmc: read_slang -I. -G CNT_W=3 -G GROUP=0 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
 prep -top timing_formal
 
 [files]
@@ -30,5 +37,5 @@ prep -top timing_formal
 ../../../rtl/include/mdc_tset.vh
 ../../../rtl/mdc_timing_cnt.v
 ../../../rtl/mdc_timing.v
-../../../dv/checkers/mdc_timing_chk.sv
+timing_formal_since.sv
 timing_formal.sv

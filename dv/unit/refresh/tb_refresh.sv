@@ -584,7 +584,7 @@ module tb_refresh;
         if (prep_enable && model_on && $urandom_range(9999) < 4) begin
           // A window no longer than POSTPONE intervals can be covered for
           // every bank as well as for the debt.
-          prep_win = $urandom_range((postpone < 3) ? postpone : 3, 0);
+          prep_win = $urandom_range((postpone < 3) ? int'(postpone) : 3, 0);
           ref_prep_win = 8'(prep_win);
           ref_prep_req = 1'b1;
           prep_start = cyc;
@@ -598,7 +598,7 @@ module tb_refresh;
         if (ref_prep_done) begin
           // Headroom restored: debt plus window within POSTPONE, or debt at
           // -PULLIN
-          if (debt_now() + prep_win > postpone + 1 && debt_now() > 1 - pullin)
+          if (debt_now() + longint'(prep_win) > postpone + 1 && debt_now() > 1 - pullin)
             fail($sformatf(
                  "prep done with debt %0d, window %0d, POSTPONE %0d", debt_now(), prep_win, postpone
                  ));
@@ -674,8 +674,8 @@ module tb_refresh;
   task automatic configure(bit pb, int pp, int pi, int idle, bit mr4, int mr4_per);
     @(negedge clk);
     per_bank = pb;
-    postpone = pp;
-    pullin = pi;
+    postpone = longint'(pp);
+    pullin = longint'(pi);
     idle_limit = idle;
     mr4_enable = mr4;
     mr4_period = mr4_per;

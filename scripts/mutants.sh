@@ -39,7 +39,8 @@ unit_of() {
     case "$base" in
         txq*|sched*)   echo sched ;;
         timing*)       echo timing ;;
-        phy_if*|ram*)  echo phy_if ;;
+        phy_if*)       echo phy_if ;;
+        ram*)          echo ram ;;
         regs*)         echo regs ;;
         hazard*|qos*)  echo hazard ;;
         port*|addr*|rd_return*) echo port ;;

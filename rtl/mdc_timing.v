@@ -410,6 +410,8 @@ module mdc_timing #(
     sre_load = CNT_ZERO;
     if (slot_pre) sre_load = tm_trppb_q;
     if (slot_prea) sre_load = tm_trpab_q;
+    if (slot_rda) sre_load = tm_trdaact_q;
+    if (slot_wra) sre_load = tm_twraact_q;
   end
 
   wire all_expire;
@@ -807,7 +809,9 @@ module mdc_timing #(
                      !(slot_pde && !tm_pair_tcke_q);
   assign tm_sre_ok = base_ok && sre_expire &&
                      !(slot_pre && !tm_pair_trppb_q) &&
-                     !(slot_prea && !tm_pair_trpab_q);
+                     !(slot_prea && !tm_pair_trpab_q) &&
+                     !(slot_rda && !tm_pair_trdaact_q) &&
+                     !(slot_wra && !tm_pair_twraact_q);
   assign tm_srx_ok = sr_now && !pd_now && any_ok && nonmr_ok && srx_expire &&
                      !(slot_sre && !tm_pair_tsr_q);
   assign tm_zqs_ok = base_ok;

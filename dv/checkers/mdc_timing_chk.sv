@@ -271,6 +271,8 @@ module mdc_timing_chk #(
   `MDC_TIMING_CHECK(a_state_other, other_ok, !pd_now && !sr_now)
   `MDC_TIMING_CHECK(a_state_pdx, tm_pdx_ok, pd_now)
   `MDC_TIMING_CHECK(a_state_srx, tm_srx_ok, sr_now)
+  `MDC_TIMING_CHECK(a_state_pdx_sr, tm_pdx_ok, !sr_now)
+  `MDC_TIMING_CHECK(a_state_srx_pd, tm_srx_ok, !pd_now)
 
   // ==========================================================================
   // Per-bank rules
@@ -334,6 +336,7 @@ module mdc_timing_chk #(
 
   `MDC_TIMING_CHECK(a_refab, tm_refab_ok, common_met && pre_rppb_met && rda_any_met && wra_any_met && refpb_rfcpb_met && prea_rpab_met)
   `MDC_TIMING_CHECK(a_sre, tm_sre_ok, common_met && pre_rppb_met && prea_rpab_met)
+  `MDC_TIMING_CHECK(a_sre_ap, tm_sre_ok, rda_any_met && wra_any_met)
   `MDC_TIMING_CHECK(a_pdx, tm_pdx_ok, common_met && pde_cke_met)
   `MDC_TIMING_CHECK(a_srx, tm_srx_ok, common_met && sre_sr_met)
   `MDC_TIMING_CHECK(a_zql, tm_zql_ok, common_met && zqs_zqcal_met)

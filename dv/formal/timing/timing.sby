@@ -3,33 +3,45 @@
 # ============================================================================
 
 [tasks]
-row
+act
+pre
 col
 ref
 pwr
+pwr4
+sre
 bmc
 
 [options]
-row: mode prove
-col: mode prove
-ref: mode prove
-pwr: mode prove
-bmc: mode bmc
-bmc: depth 20
+act:  mode prove
+pre:  mode prove
+col:  mode prove
+ref:  mode prove
+pwr:  mode prove
+pwr4: mode prove
+sre:  mode prove
+bmc:  mode bmc
+bmc:  depth 20
 
 [engines]
-row: abc pdr
-col: abc pdr
-ref: abc pdr
-pwr: abc pdr
-bmc: smtbmc yices
+act:  abc pdr
+pre:  abc pdr
+col:  abc pdr
+ref:  abc pdr
+pwr:  abc pdr
+pwr4: abc pdr
+sre:  abc pdr
+bmc:  abc bmc3
 
 [script]
-row: read_slang -I. -G CNT_W=3 -G GROUP=1 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
-col: read_slang -I. -G CNT_W=3 -G GROUP=2 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
-ref: read_slang -I. -G CNT_W=3 -G GROUP=3 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
-pwr: read_slang -I. -G CNT_W=3 -G GROUP=4 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
-bmc: read_slang -I. -G CNT_W=3 -G GROUP=0 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
+act:  read_slang -I. -G CNT_W=3 -G GROUP=1 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
+pre:  read_slang -I. -G CNT_W=3 -G GROUP=5 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
+col:  read_slang -I. -G CNT_W=3 -G GROUP=2 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
+ref:  read_slang -I. -G CNT_W=3 -G GROUP=3 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
+pwr:  read_slang -I. -G CNT_W=3 -G GROUP=4 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
+pwr4: read_slang -I. -G CNT_W=4 -G GROUP=4 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
+sre:  read_slang -I. -G CNT_W=3 -G GROUP=6 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
+bmc:  read_slang -I. -G CNT_W=3 -G GROUP=0 mdc_timing_cnt.v mdc_timing.v timing_formal_since.sv timing_formal.sv --top timing_formal
 prep -top timing_formal
 
 [files]

@@ -17,15 +17,20 @@ module timing_formal #(
 `include "mdc_tset.vh"
 
   localparam GROUP_ALL = 0;
-  localparam GROUP_ROW = 1;
+  localparam GROUP_ACT = 1;
   localparam GROUP_COL = 2;
   localparam GROUP_REF = 3;
   localparam GROUP_PWR = 4;
-  localparam CHECK_ROW = (GROUP == GROUP_ALL) || (GROUP == GROUP_ROW);
+  localparam GROUP_PRE = 5;
+  localparam GROUP_SRE = 6;
+  localparam CHECK_ACT = (GROUP == GROUP_ALL) || (GROUP == GROUP_ACT);
+  localparam CHECK_PRE = (GROUP == GROUP_ALL) || (GROUP == GROUP_PRE);
   localparam CHECK_COL = (GROUP == GROUP_ALL) || (GROUP == GROUP_COL);
   localparam CHECK_REF = (GROUP == GROUP_ALL) || (GROUP == GROUP_REF);
   localparam CHECK_PWR = (GROUP == GROUP_ALL) || (GROUP == GROUP_PWR);
+  localparam CHECK_SRE = (GROUP == GROUP_ALL) || (GROUP == GROUP_SRE);
   localparam GAP_W = CNT_W + 1;
+  localparam [GAP_W-1:0] GAP_ONE = {{(GAP_W - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
   // Symbolic set, configuration and checked bank
@@ -170,7 +175,7 @@ module timing_formal #(
   function [GAP_W-1:0] ca_spacing;
     input [1:0] value;
     begin
-      ca_spacing = (value == 2'd0) ? 1 : value;
+      ca_spacing = (value == 2'd0) ? GAP_ONE : {{(GAP_W - 2) {1'b0}}, value};
     end
   endfunction
 
@@ -178,7 +183,13 @@ module timing_formal #(
   // Reset in the first cycle only
   // ==========================================================================
 
+  // The harness alone starts from an initial value, and its reset also
+  // qualifies the properties.
+  /* verilator lint_off PROCASSINIT */
+  /* verilator lint_off SYNCASYNCNET */
   reg  rst_n_q = 1'b0;
+  /* verilator lint_on SYNCASYNCNET */
+  /* verilator lint_on PROCASSINIT */
   wire rst_n = rst_n_q;
 
   always @(posedge clk) begin
@@ -209,7 +220,9 @@ module timing_formal #(
   wire        tm_srx_ok;
   wire        tm_zqs_ok;
   wire        tm_zql_ok;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire        tm_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mdc_timing #(
       .CNT_W(CNT_W)
@@ -510,7 +523,9 @@ module timing_formal #(
   wire zql_met = common_met && state_free && (gap[S_ZQS] >= spacing(field_zqcal));
   wire sre_met = common_met && state_free &&
                  (gap[S_PRE_ANY] >= spacing(field_rppb)) &&
-                 (gap[S_PREA] >= spacing(field_rpab));
+                 (gap[S_PREA] >= spacing(field_rpab)) &&
+                 (gap[S_RDA_ANY] >= spacing(field_rdaact)) &&
+                 (gap[S_WRA_ANY] >= spacing(field_wraact));
   wire pdx_met = common_met && pd_now && !sr_now && (gap[S_PDE] >= spacing(field_cke));
   wire srx_met = common_met && sr_now && !pd_now && (gap[S_SRE] >= spacing(field_sr));
 
@@ -519,8 +534,11 @@ module timing_formal #(
   // ==========================================================================
 
   generate
-    if (CHECK_ROW) begin : g_row
+    if (CHECK_ACT) begin : g_act
       a_act: assert property (@(posedge clk) !rst_n || !tm_act_ok[check_bank] || act_met);
+    end
+
+    if (CHECK_PRE) begin : g_pre
       a_pre: assert property (@(posedge clk) !rst_n || !tm_pre_ok[check_bank] || pre_met);
       a_prea: assert property (@(posedge clk) !rst_n || !tm_prea_ok || pre_met);
     end
@@ -541,10 +559,13 @@ module timing_formal #(
       a_mrr: assert property (@(posedge clk) !rst_n || !tm_mrr_ok || mr_met);
       a_pde: assert property (@(posedge clk) !rst_n || !tm_pde_ok || pde_met);
       a_pdx: assert property (@(posedge clk) !rst_n || !tm_pdx_ok || pdx_met);
-      a_sre: assert property (@(posedge clk) !rst_n || !tm_sre_ok || sre_met);
       a_srx: assert property (@(posedge clk) !rst_n || !tm_srx_ok || srx_met);
       a_zqs: assert property (@(posedge clk) !rst_n || !tm_zqs_ok || zqs_met);
       a_zql: assert property (@(posedge clk) !rst_n || !tm_zql_ok || zql_met);
+    end
+
+    if (CHECK_SRE) begin : g_sre
+      a_sre: assert property (@(posedge clk) !rst_n || !tm_sre_ok || sre_met);
     end
   endgenerate
 

@@ -261,6 +261,10 @@ package tb_timing_pkg;
           MDC_OP_SRE: begin
             r = lmax(r, chan_issue[MDC_OP_PRE][e] + t[F_TRPPB]);
             r = lmax(r, chan_issue[MDC_OP_PREA][e] + t[F_TRPAB]);
+            for (int a = 0; a < 16; a++) begin
+              r = lmax(r, last_col_rd(a, e, 1) + t[F_TRDAACT]);
+              r = lmax(r, last_col_wr(a, e, 1) + t[F_TWRAACT]);
+            end
           end
           MDC_OP_PDX: r = lmax(r, chan_issue[MDC_OP_PDE][e] + t[F_TCKE]);
           MDC_OP_SRX: r = lmax(r, chan_issue[MDC_OP_SRE][e] + t[F_TSR]);

@@ -82,8 +82,17 @@ model:
 	dv/model/run.sh
 
 formal:
-	@for f in $(wildcard dv/formal/*/*.sby) ; do \
-	    (cd $$(dirname $$f) && sby -f $$(basename $$f)) || exit 1 ; done
+	@mkdir -p $(BUILD)/formal
+	@set -e ; for f in $(wildcard dv/formal/*/*.sby) ; do \
+	    dir=$$(dirname $$f) ; base=$$(basename $$f .sby) ; \
+	    tasks=$$(awk '/^\[tasks\]/{t=1;next} /^\[/{t=0} t&&NF{print $$1}' $$f) ; \
+	    for t in $${tasks:-default} ; do \
+	        echo "sby $$base $$t" ; \
+	        (cd $$dir && sby -f -d $(abspath $(BUILD))/formal/$${base}_$$t $$base.sby $$( [ "$$t" != default ] && echo $$t )) \
+	            > $(BUILD)/formal/$${base}_$$t.log 2>&1 || { tail -5 $(BUILD)/formal/$${base}_$$t.log ; exit 1 ; } ; \
+	        tail -1 $(BUILD)/formal/$${base}_$$t.log ; \
+	    done ; \
+	done
 
 synth:
 	$(MAKE) -C syn synth

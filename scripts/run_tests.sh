@@ -3,22 +3,44 @@
 # run_tests.sh : run the listed make test targets and summarize
 # ============================================================================
 # Usage: scripts/run_tests.sh TARGET...
-# Targets named in dv/known_failures.txt still run; their failure is reported
-# as a known issue and does not fail the run.
+# Targets run PARALLEL at a time. Targets named in dv/known_failures.txt still
+# run; their failure is reported as a known issue and does not fail the run.
 
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
+parallel=${PARALLEL:-4}
 mkdir -p "$build/logs"
 known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}')
+
+run_one() {
+    local target=$1 start rc
+    start=$(date +%s)
+    make --no-print-directory "$target" BUILD="$build" JOBS=2 > "$build/logs/$target.log" 2>&1
+    rc=$?
+    echo "$rc $(( $(date +%s) - start ))" > "$build/logs/$target.rc"
+}
+
+# The top-level model is built once before its tests run in parallel
+if printf '%s\n' "$@" | grep -q '^top-'; then
+    make --no-print-directory top-build BUILD="$build" JOBS=8 > "$build/logs/top-build.log" 2>&1 \
+        || { tail -30 "$build/logs/top-build.log"; echo "top-level build failed"; }
+fi
+
+for target in "$@"; do
+    rm -f "$build/logs/$target.rc"
+    run_one "$target" &
+    while [ "$(jobs -r | wc -l)" -ge "$parallel" ]; do wait -n; done
+done
+wait
+
 pass=0
 fail=0
 xfail=0
 failed=""
 for target in "$@"; do
-    log="$build/logs/$target.log"
-    start=$(date +%s)
-    if make --no-print-directory "$target" > "$log" 2>&1; then
+    read -r rc secs < "$build/logs/$target.rc"
+    if [ "$rc" -eq 0 ]; then
         status=PASS
         pass=$((pass + 1))
     elif echo "$known" | grep -qx "$target"; then
@@ -29,9 +51,10 @@ for target in "$@"; do
         fail=$((fail + 1))
         failed="$failed $target"
     fi
-    printf '%-12s %-40s %4ss\n' "$status" "$target" "$(( $(date +%s) - start ))"
+    printf '%-12s %-32s %5ss\n' "$status" "$target" "$secs"
+    grep -E '^(MEASURE|MISS)' "$build/logs/$target.log" | head -20 | sed 's/^/    /'
     if [ "$status" != PASS ]; then
-        tail -15 "$log" | sed 's/^/    /'
+        tail -12 "$build/logs/$target.log" | sed 's/^/    /'
     fi
 done
 [ -n "$failed" ] && echo "failed:$failed"

@@ -58,9 +58,9 @@ unit-%:
 
 top-build: $(BUILD)/top/sim
 
-$(BUILD)/top/sim: $(wildcard rtl/*.v rtl/include/*.vh dv/tb/* dv/checkers/*.sv)
+$(BUILD)/top/sim: $(wildcard rtl/*.v rtl/include/*.vh dv/tb/* dv/tests/* dv/checkers/*.sv)
 	@mkdir -p $(BUILD)/top
-	@$(VERILATOR) --binary $(VFLAGS) -f dv/tb/tb.f --top-module tb_top \
+	@$(VERILATOR) --binary $(VFLAGS) -CFLAGS -O1 -f dv/tb/tb.f --top-module tb_top \
 	    -Mdir $(BUILD)/top -o sim > $(BUILD)/top/build.log 2>&1 || \
 	    { tail -30 $(BUILD)/top/build.log ; exit 1 ; }
 

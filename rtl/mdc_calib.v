@@ -243,6 +243,7 @@ module mdc_calib (
   wire prep_ready = pwr_active && ref_prep_req && ref_prep_done && pif_idle && zq_idle &&
       !other_mreq_valid;
   wire banks_closed = !(|sched_bank_open);
+
   // A switch that starts during the preparation goes first. Causes stay
   // pending and are served once it has finished.
   wire hs_yield = seq_busy && !(is_train && seq_cause);

@@ -26,6 +26,9 @@ module mdc_chan (
     input wire         tset_swap,
     input wire         init_done,
     input wire         urgent_active,
+    input wire [  1:0] urgency_level,
+    input wire         disp_rd_pend,
+    input wire         port_chunk_pend,
 
     // ------------------------------------------------------------------------
     // Queue insertion
@@ -92,6 +95,9 @@ module mdc_chan (
     output wire        seq_mreq_grant,
     input  wire        seq_ref_prep,
     output wire        ref_prep_done,
+    input  wire        seq_busy,
+    input  wire        seq_train_req,
+    output wire        seq_train_done,
     output wire        chan_idle,
     output wire        chan_tm_idle,
 
@@ -172,17 +178,34 @@ module mdc_chan (
   wire             ref_mreq_force;
   wire [     15:0] ref_mreq_banks;
 
-  assign mreq_valid = {seq_mreq_valid, 2'b00, ref_mreq_valid};
-  assign mreq_op    = {seq_mreq_op, 10'd0, ref_mreq_op};
-  assign mreq_bank  = {seq_mreq_bank, 8'd0, ref_mreq_bank};
-  assign mreq_mra   = {seq_mreq_mra, 16'd0, ref_mreq_mra};
-  assign mreq_mrop  = {seq_mreq_mrop, 16'd0, ref_mreq_mrop};
-  assign mreq_force = {seq_mreq_force, 2'b00, ref_mreq_force};
-  assign mreq_banks = {seq_mreq_banks, 32'd0, ref_mreq_banks};
+  wire             cal_mreq_valid;
+  wire [      4:0] cal_mreq_op;
+  wire [      3:0] cal_mreq_bank;
+  wire [      7:0] cal_mreq_mra;
+  wire [      7:0] cal_mreq_mrop;
+  wire             cal_mreq_force;
+  wire [     15:0] cal_mreq_banks;
+  wire             pwr_mreq_valid;
+  wire [      4:0] pwr_mreq_op;
+  wire [      3:0] pwr_mreq_bank;
+  wire [      7:0] pwr_mreq_mra;
+  wire [      7:0] pwr_mreq_mrop;
+  wire             pwr_mreq_force;
+  wire [     15:0] pwr_mreq_banks;
+  wire             pwr_hold;
+  wire             cal_hold;
+
+  assign mreq_valid = {seq_mreq_valid, pwr_mreq_valid, cal_mreq_valid, ref_mreq_valid};
+  assign mreq_op    = {seq_mreq_op, pwr_mreq_op, cal_mreq_op, ref_mreq_op};
+  assign mreq_bank  = {seq_mreq_bank, pwr_mreq_bank, cal_mreq_bank, ref_mreq_bank};
+  assign mreq_mra   = {seq_mreq_mra, pwr_mreq_mra, cal_mreq_mra, ref_mreq_mra};
+  assign mreq_mrop  = {seq_mreq_mrop, pwr_mreq_mrop, cal_mreq_mrop, ref_mreq_mrop};
+  assign mreq_force = {seq_mreq_force, pwr_mreq_force, cal_mreq_force, ref_mreq_force};
+  assign mreq_banks = {seq_mreq_banks, pwr_mreq_banks, cal_mreq_banks, ref_mreq_banks};
 
   assign seq_mreq_grant = mreq_grant[MDC_MREQ_SEQ];
 
-  wire                   sched_hold = seq_hold;
+  wire                   sched_hold = seq_hold || pwr_hold || cal_hold;
 
   // ==========================================================================
   // Transaction queue
@@ -413,7 +436,6 @@ module mdc_chan (
   // PHY interface unit
   // ==========================================================================
   wire       pif_idle;
-  wire       chan_quiet;
   wire       mrr_valid;
   wire [1:0] mrr_mreq;
   wire [7:0] mrr_data;
@@ -421,9 +443,6 @@ module mdc_chan (
   wire       oos_train_req;
   wire       oos_train_done;
 
-  // The calibration manager is not in this release, so a retraining request
-  // after out-of-step recovery is acknowledged at once and reads resume.
-  assign oos_train_done = oos_train_req;
 
   mdc_phy_if u_phy_if (
       .clk           (clk),
@@ -494,9 +513,9 @@ module mdc_chan (
 
   // The sequencer drains only data in flight. Queued entries stay in the
   // queue across a switch, so its idle signal ignores the queue.
+  wire chan_quiet = txq_empty && pif_idle;
   assign chan_idle    = pif_idle;
   assign chan_tm_idle = tm_idle;
-  assign chan_quiet   = txq_empty && pif_idle;
 
   // ==========================================================================
   // Refresh engine
@@ -518,9 +537,15 @@ module mdc_chan (
     else ref_bank_work_q <= bank_work;
   end
 
-  // Only the sequencer asks for headroom in this release, so the window is
-  // always the switch blackout.
-  wire [7:0] ref_prep_win = cfg_maint_win[WIN_SWITCH_LSB+:8];
+  // Headroom requests of the sequencer, the calibration manager and the
+  // power-state manager never overlap.
+  wire cal_ref_prep_req;
+  wire [7:0] cal_ref_prep_win;
+  wire pwr_ref_prep_req;
+  wire [7:0] pwr_ref_prep_win;
+  wire ref_prep_req = seq_ref_prep || cal_ref_prep_req || pwr_ref_prep_req;
+  wire [7:0] ref_prep_win = seq_ref_prep ? cfg_maint_win[WIN_SWITCH_LSB+:8] :
+      (cal_ref_prep_req ? cal_ref_prep_win : pwr_ref_prep_win);
 
   mdc_refresh u_refresh (
       .clk            (clk),
@@ -557,7 +582,7 @@ module mdc_chan (
       .mrr_mreq       (mrr_mreq),
       .mrr_data       (mrr_data),
       .mrr_err        (mrr_err),
-      .ref_prep_req   (seq_ref_prep),
+      .ref_prep_req   (ref_prep_req),
       .ref_prep_win   (ref_prep_win),
       .ref_prep_done  (ref_prep_done),
       .st_temp_code   (st_temp_code),
@@ -565,25 +590,101 @@ module mdc_chan (
   );
 
   // ==========================================================================
-  // Absent maintenance units
+  // Calibration and power states
   // ==========================================================================
-  // Power and calibration are not in this release. The PHY update and
-  // retraining handshakes are never acknowledged, and their status is 0.
-  assign phy_upd_ack     = 1'b0;
-  assign phy_train_start = 1'b0;
-  assign st_pstate       = 2'd0;
-  assign st_train_busy   = 1'b0;
-  assign ev_train_done   = 1'b0;
+  wire pwr_active;
+  wire pwr_sr;
+  wire cal_wake;
+
+  mdc_calib u_calib (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_ctrl        (cfg_ctrl),
+      .cfg_cal0        (cfg_cal0),
+      .cfg_cal1        (cfg_cal1),
+      .cfg_maint_win   (cfg_maint_win),
+      .tset_tick       (tset_active[TS_TICK_LSB+:TS_TICK_W]),
+      .init_done       (init_done),
+      .seq_busy        (seq_busy),
+      .chan_idle       (chan_quiet),
+      .pif_idle        (pif_idle),
+      .tm_idle         (tm_idle),
+      .sched_bank_open (sched_bank_open),
+      .slot_valid      (slot_valid),
+      .slot_op         (slot_op),
+      .other_mreq_valid(ref_mreq_valid || seq_mreq_valid),
+      .pwr_active      (pwr_active),
+      .pwr_sr          (pwr_sr),
+      .mreq_valid      (cal_mreq_valid),
+      .mreq_op         (cal_mreq_op),
+      .mreq_bank       (cal_mreq_bank),
+      .mreq_mra        (cal_mreq_mra),
+      .mreq_mrop       (cal_mreq_mrop),
+      .mreq_force      (cal_mreq_force),
+      .mreq_banks      (cal_mreq_banks),
+      .mreq_grant      (mreq_grant[MDC_MREQ_CALIB]),
+      .cal_hold        (cal_hold),
+      .cal_wake        (cal_wake),
+      .ref_prep_req    (cal_ref_prep_req),
+      .ref_prep_win    (cal_ref_prep_win),
+      .ref_prep_done   (ref_prep_done),
+      .phy_upd_req     (phy_upd_req),
+      .phy_upd_ack     (phy_upd_ack),
+      .phy_train_req   (phy_train_req),
+      .phy_train_start (phy_train_start),
+      .phy_train_done  (phy_train_done),
+      .oos_train_req   (oos_train_req),
+      .oos_train_done  (oos_train_done),
+      .seq_train_req   (seq_train_req),
+      .seq_train_done  (seq_train_done),
+      .st_train_busy   (st_train_busy),
+      .ev_train_done   (ev_train_done)
+  );
+
+  mdc_power u_power (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_ctrl       (cfg_ctrl),
+      .cfg_pwr0       (cfg_pwr0),
+      .cfg_pwr1       (cfg_pwr1),
+      .cfg_ref0       (cfg_ref0),
+      .tset_txp       (tset_active[TS_TXP_LSB+:TS_TXP_W]),
+      .tset_tcke      (tset_active[TS_TCKE_LSB+:TS_TCKE_W]),
+      .tset_tsr       (tset_active[TS_TSR_LSB+:TS_TSR_W]),
+      .tset_txsr      (tset_active[TS_TXSR_LSB+:TS_TXSR_W]),
+      .init_done      (init_done),
+      .txq_empty      (txq_empty),
+      .ins_valid      (ins_valid),
+      .port_chunk_pend(port_chunk_pend),
+      .pif_idle       (pif_idle),
+      .urgent_active  (urgent_active),
+      .disp_rd_pend   (disp_rd_pend),
+      .urgency_level  (urgency_level),
+      .ref_mreq_valid (ref_mreq_valid),
+      .cal_mreq_valid (cal_mreq_valid),
+      .cal_wake       (cal_wake),
+      .seq_busy       (seq_busy),
+      .sched_bank_open(sched_bank_open),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .mreq_valid     (pwr_mreq_valid),
+      .mreq_op        (pwr_mreq_op),
+      .mreq_bank      (pwr_mreq_bank),
+      .mreq_mra       (pwr_mreq_mra),
+      .mreq_mrop      (pwr_mreq_mrop),
+      .mreq_force     (pwr_mreq_force),
+      .mreq_banks     (pwr_mreq_banks),
+      .mreq_grant     (mreq_grant[MDC_MREQ_POWER]),
+      .ref_prep_req   (pwr_ref_prep_req),
+      .ref_prep_win   (pwr_ref_prep_win),
+      .ref_prep_done  (ref_prep_done),
+      .pwr_hold       (pwr_hold),
+      .pwr_active     (pwr_active),
+      .pwr_sr         (pwr_sr),
+      .st_pstate      (st_pstate)
+  );
 
   wire chan_unused = ^{
-    cfg_pwr0,
-    cfg_pwr1,
-    cfg_cal0,
-    cfg_cal1,
-    cfg_maint_win[31:8],
-    phy_upd_req,
-    phy_train_req,
-    phy_train_done,
     slot_col,
     slot_mra,
     slot_mrop,

@@ -274,6 +274,12 @@ module mdc_top #(
   wire [3:0]                port_ev_decerr;
   wire [3:0]                port_ev_slverr;
   reg                       urgent_active;
+  reg  [1:0]                urgency_level_q;
+  wire [NUM_CH-1:0]         seq_train_done;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) urgency_level_q <= 2'd0;
+    else urgency_level_q <= axi2_urgency;
+  end
 
   // ==========================================================================
   // Port-to-channel buses, one vector per port, channel c in slice c
@@ -462,7 +468,7 @@ module mdc_top #(
       .seq_ref_prep      (seq_ref_prep),
       .ref_prep_done     (ref_prep_done),
       .seq_train_req     (seq_train_req),
-      .seq_train_done    (seq_train_req),
+      .seq_train_done    (seq_train_done),
       .phy_freq_req      (phy_freq_req),
       .phy_freq_fsp      (phy_freq_fsp),
       .phy_freq_ack      (phy_freq_ack),
@@ -872,6 +878,9 @@ module mdc_top #(
           .tset_swap       (tset_swap),
           .init_done       (init_done),
           .urgent_active   (urgent_active),
+          .urgency_level   (urgency_level_q),
+          .disp_rd_pend    (1'b0),
+          .port_chunk_pend (1'b0),
           .ins_valid       (ins_valid[ch]),
           .ins_write       (ins_write[ch]),
           .ins_port        (ins_port[ch*2+:2]),
@@ -924,6 +933,9 @@ module mdc_top #(
           .chan_tm_idle    (chan_tm_idle[ch]),
           .seq_ref_prep    (seq_ref_prep[ch]),
           .ref_prep_done   (ref_prep_done[ch]),
+          .seq_busy        (seq_busy),
+          .seq_train_req   (seq_train_req[ch]),
+          .seq_train_done  (seq_train_done[ch]),
           .ev_oos          (ev_oos[ch]),
           .st_oos          (st_oos[ch]),
           .st_pstate       (st_pstate[ch*2+:2]),

@@ -649,7 +649,7 @@ class mdc_dev_model;
     bound_rule  = "";
     design_t    = 0;
     design_rule = "";
-    while (history.size() > 0 && history[0].horizon <= t) void'(history.pop_front());
+    while (history.size() > 0 && history[0].horizon < t) void'(history.pop_front());
     foreach (history[i]) check_pair(history[i], c);
 
     // ACT spacing that applies to PREA through each open bank

@@ -436,6 +436,689 @@ module tb_top;
   end
 
   // ==========================================================================
+  // Bus-functional masters and master selection
+  // ==========================================================================
+  // The task-based masters drive the ports by default. A test that runs on
+  // the bus-functional masters sets vt_use_bfm before its first access.
+  bit vt_use_bfm;
+
+  logic [5:0]    s_axi0_awid;
+  logic [5:0]    v_axi0_awid;
+  logic [31:0]   s_axi0_awaddr;
+  logic [31:0]   v_axi0_awaddr;
+  logic [7:0]    s_axi0_awlen;
+  logic [7:0]    v_axi0_awlen;
+  logic [2:0]    s_axi0_awsize;
+  logic [2:0]    v_axi0_awsize;
+  logic [1:0]    s_axi0_awburst;
+  logic [1:0]    v_axi0_awburst;
+  logic          s_axi0_awlock;
+  logic          v_axi0_awlock;
+  logic [3:0]    s_axi0_awcache;
+  logic [3:0]    v_axi0_awcache;
+  logic [2:0]    s_axi0_awprot;
+  logic [2:0]    v_axi0_awprot;
+  logic [3:0]    s_axi0_awqos;
+  logic [3:0]    v_axi0_awqos;
+  logic          s_axi0_awvalid;
+  logic          v_axi0_awvalid;
+  logic [127:0]  s_axi0_wdata;
+  logic [127:0]  v_axi0_wdata;
+  logic [15:0]   s_axi0_wstrb;
+  logic [15:0]   v_axi0_wstrb;
+  logic          s_axi0_wlast;
+  logic          v_axi0_wlast;
+  logic          s_axi0_wvalid;
+  logic          v_axi0_wvalid;
+  logic          s_axi0_bready;
+  logic          v_axi0_bready;
+  logic [5:0]    s_axi0_arid;
+  logic [5:0]    v_axi0_arid;
+  logic [31:0]   s_axi0_araddr;
+  logic [31:0]   v_axi0_araddr;
+  logic [7:0]    s_axi0_arlen;
+  logic [7:0]    v_axi0_arlen;
+  logic [2:0]    s_axi0_arsize;
+  logic [2:0]    v_axi0_arsize;
+  logic [1:0]    s_axi0_arburst;
+  logic [1:0]    v_axi0_arburst;
+  logic          s_axi0_arlock;
+  logic          v_axi0_arlock;
+  logic [3:0]    s_axi0_arcache;
+  logic [3:0]    v_axi0_arcache;
+  logic [2:0]    s_axi0_arprot;
+  logic [2:0]    v_axi0_arprot;
+  logic [3:0]    s_axi0_arqos;
+  logic [3:0]    v_axi0_arqos;
+  logic          s_axi0_arvalid;
+  logic          v_axi0_arvalid;
+  logic          s_axi0_rready;
+  logic          v_axi0_rready;
+  logic          s_axi0_awready;
+  logic          v_axi0_awready;
+  logic          s_axi0_wready;
+  logic          v_axi0_wready;
+  logic [5:0]    s_axi0_bid;
+  logic [5:0]    v_axi0_bid;
+  logic [1:0]    s_axi0_bresp;
+  logic [1:0]    v_axi0_bresp;
+  logic          s_axi0_bvalid;
+  logic          v_axi0_bvalid;
+  logic          s_axi0_arready;
+  logic          v_axi0_arready;
+  logic [5:0]    s_axi0_rid;
+  logic [5:0]    v_axi0_rid;
+  logic [127:0]  s_axi0_rdata;
+  logic [127:0]  v_axi0_rdata;
+  logic [1:0]    s_axi0_rresp;
+  logic [1:0]    v_axi0_rresp;
+  logic          s_axi0_rlast;
+  logic          v_axi0_rlast;
+  logic          s_axi0_rvalid;
+  logic          v_axi0_rvalid;
+
+  assign axi0_awid     = vt_use_bfm ? v_axi0_awid : s_axi0_awid;
+  assign axi0_awaddr   = vt_use_bfm ? v_axi0_awaddr : s_axi0_awaddr;
+  assign axi0_awlen    = vt_use_bfm ? v_axi0_awlen : s_axi0_awlen;
+  assign axi0_awsize   = vt_use_bfm ? v_axi0_awsize : s_axi0_awsize;
+  assign axi0_awburst  = vt_use_bfm ? v_axi0_awburst : s_axi0_awburst;
+  assign axi0_awlock   = vt_use_bfm ? v_axi0_awlock : s_axi0_awlock;
+  assign axi0_awcache  = vt_use_bfm ? v_axi0_awcache : s_axi0_awcache;
+  assign axi0_awprot   = vt_use_bfm ? v_axi0_awprot : s_axi0_awprot;
+  assign axi0_awqos    = vt_use_bfm ? v_axi0_awqos : s_axi0_awqos;
+  assign axi0_awvalid  = vt_use_bfm ? v_axi0_awvalid : s_axi0_awvalid;
+  assign axi0_wdata    = vt_use_bfm ? v_axi0_wdata : s_axi0_wdata;
+  assign axi0_wstrb    = vt_use_bfm ? v_axi0_wstrb : s_axi0_wstrb;
+  assign axi0_wlast    = vt_use_bfm ? v_axi0_wlast : s_axi0_wlast;
+  assign axi0_wvalid   = vt_use_bfm ? v_axi0_wvalid : s_axi0_wvalid;
+  assign axi0_bready   = vt_use_bfm ? v_axi0_bready : s_axi0_bready;
+  assign axi0_arid     = vt_use_bfm ? v_axi0_arid : s_axi0_arid;
+  assign axi0_araddr   = vt_use_bfm ? v_axi0_araddr : s_axi0_araddr;
+  assign axi0_arlen    = vt_use_bfm ? v_axi0_arlen : s_axi0_arlen;
+  assign axi0_arsize   = vt_use_bfm ? v_axi0_arsize : s_axi0_arsize;
+  assign axi0_arburst  = vt_use_bfm ? v_axi0_arburst : s_axi0_arburst;
+  assign axi0_arlock   = vt_use_bfm ? v_axi0_arlock : s_axi0_arlock;
+  assign axi0_arcache  = vt_use_bfm ? v_axi0_arcache : s_axi0_arcache;
+  assign axi0_arprot   = vt_use_bfm ? v_axi0_arprot : s_axi0_arprot;
+  assign axi0_arqos    = vt_use_bfm ? v_axi0_arqos : s_axi0_arqos;
+  assign axi0_arvalid  = vt_use_bfm ? v_axi0_arvalid : s_axi0_arvalid;
+  assign axi0_rready   = vt_use_bfm ? v_axi0_rready : s_axi0_rready;
+  assign s_axi0_awready  = axi0_awready;
+  assign v_axi0_awready  = vt_use_bfm & axi0_awready;
+  assign s_axi0_wready   = axi0_wready;
+  assign v_axi0_wready   = vt_use_bfm & axi0_wready;
+  assign s_axi0_bid      = axi0_bid;
+  assign v_axi0_bid      = axi0_bid;
+  assign s_axi0_bresp    = axi0_bresp;
+  assign v_axi0_bresp    = axi0_bresp;
+  assign s_axi0_bvalid   = axi0_bvalid;
+  assign v_axi0_bvalid   = vt_use_bfm & axi0_bvalid;
+  assign s_axi0_arready  = axi0_arready;
+  assign v_axi0_arready  = vt_use_bfm & axi0_arready;
+  assign s_axi0_rid      = axi0_rid;
+  assign v_axi0_rid      = axi0_rid;
+  assign s_axi0_rdata    = axi0_rdata;
+  assign v_axi0_rdata    = axi0_rdata;
+  assign s_axi0_rresp    = axi0_rresp;
+  assign v_axi0_rresp    = axi0_rresp;
+  assign s_axi0_rlast    = axi0_rlast;
+  assign v_axi0_rlast    = axi0_rlast;
+  assign s_axi0_rvalid   = axi0_rvalid;
+  assign v_axi0_rvalid   = vt_use_bfm & axi0_rvalid;
+
+  mdc_axi_bfm #(
+      .PORT      (0),
+      .DATA_BYTES(16)
+  ) u_bfm0 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .awid    (v_axi0_awid),
+      .awaddr  (v_axi0_awaddr),
+      .awlen   (v_axi0_awlen),
+      .awsize  (v_axi0_awsize),
+      .awburst (v_axi0_awburst),
+      .awlock  (v_axi0_awlock),
+      .awcache (v_axi0_awcache),
+      .awprot  (v_axi0_awprot),
+      .awqos   (v_axi0_awqos),
+      .awvalid (v_axi0_awvalid),
+      .wdata   (v_axi0_wdata),
+      .wstrb   (v_axi0_wstrb),
+      .wlast   (v_axi0_wlast),
+      .wvalid  (v_axi0_wvalid),
+      .bready  (v_axi0_bready),
+      .arid    (v_axi0_arid),
+      .araddr  (v_axi0_araddr),
+      .arlen   (v_axi0_arlen),
+      .arsize  (v_axi0_arsize),
+      .arburst (v_axi0_arburst),
+      .arlock  (v_axi0_arlock),
+      .arcache (v_axi0_arcache),
+      .arprot  (v_axi0_arprot),
+      .arqos   (v_axi0_arqos),
+      .arvalid (v_axi0_arvalid),
+      .rready  (v_axi0_rready),
+      .awready (v_axi0_awready),
+      .wready  (v_axi0_wready),
+      .bid     (v_axi0_bid),
+      .bresp   (v_axi0_bresp),
+      .bvalid  (v_axi0_bvalid),
+      .arready (v_axi0_arready),
+      .rid     (v_axi0_rid),
+      .rdata   (v_axi0_rdata),
+      .rresp   (v_axi0_rresp),
+      .rlast   (v_axi0_rlast),
+      .rvalid  (v_axi0_rvalid)
+  );
+
+  logic [5:0]    s_axi1_awid;
+  logic [5:0]    v_axi1_awid;
+  logic [31:0]   s_axi1_awaddr;
+  logic [31:0]   v_axi1_awaddr;
+  logic [7:0]    s_axi1_awlen;
+  logic [7:0]    v_axi1_awlen;
+  logic [2:0]    s_axi1_awsize;
+  logic [2:0]    v_axi1_awsize;
+  logic [1:0]    s_axi1_awburst;
+  logic [1:0]    v_axi1_awburst;
+  logic          s_axi1_awlock;
+  logic          v_axi1_awlock;
+  logic [3:0]    s_axi1_awcache;
+  logic [3:0]    v_axi1_awcache;
+  logic [2:0]    s_axi1_awprot;
+  logic [2:0]    v_axi1_awprot;
+  logic [3:0]    s_axi1_awqos;
+  logic [3:0]    v_axi1_awqos;
+  logic          s_axi1_awvalid;
+  logic          v_axi1_awvalid;
+  logic [255:0]  s_axi1_wdata;
+  logic [255:0]  v_axi1_wdata;
+  logic [31:0]   s_axi1_wstrb;
+  logic [31:0]   v_axi1_wstrb;
+  logic          s_axi1_wlast;
+  logic          v_axi1_wlast;
+  logic          s_axi1_wvalid;
+  logic          v_axi1_wvalid;
+  logic          s_axi1_bready;
+  logic          v_axi1_bready;
+  logic [5:0]    s_axi1_arid;
+  logic [5:0]    v_axi1_arid;
+  logic [31:0]   s_axi1_araddr;
+  logic [31:0]   v_axi1_araddr;
+  logic [7:0]    s_axi1_arlen;
+  logic [7:0]    v_axi1_arlen;
+  logic [2:0]    s_axi1_arsize;
+  logic [2:0]    v_axi1_arsize;
+  logic [1:0]    s_axi1_arburst;
+  logic [1:0]    v_axi1_arburst;
+  logic          s_axi1_arlock;
+  logic          v_axi1_arlock;
+  logic [3:0]    s_axi1_arcache;
+  logic [3:0]    v_axi1_arcache;
+  logic [2:0]    s_axi1_arprot;
+  logic [2:0]    v_axi1_arprot;
+  logic [3:0]    s_axi1_arqos;
+  logic [3:0]    v_axi1_arqos;
+  logic          s_axi1_arvalid;
+  logic          v_axi1_arvalid;
+  logic          s_axi1_rready;
+  logic          v_axi1_rready;
+  logic          s_axi1_awready;
+  logic          v_axi1_awready;
+  logic          s_axi1_wready;
+  logic          v_axi1_wready;
+  logic [5:0]    s_axi1_bid;
+  logic [5:0]    v_axi1_bid;
+  logic [1:0]    s_axi1_bresp;
+  logic [1:0]    v_axi1_bresp;
+  logic          s_axi1_bvalid;
+  logic          v_axi1_bvalid;
+  logic          s_axi1_arready;
+  logic          v_axi1_arready;
+  logic [5:0]    s_axi1_rid;
+  logic [5:0]    v_axi1_rid;
+  logic [255:0]  s_axi1_rdata;
+  logic [255:0]  v_axi1_rdata;
+  logic [1:0]    s_axi1_rresp;
+  logic [1:0]    v_axi1_rresp;
+  logic          s_axi1_rlast;
+  logic          v_axi1_rlast;
+  logic          s_axi1_rvalid;
+  logic          v_axi1_rvalid;
+
+  assign axi1_awid     = vt_use_bfm ? v_axi1_awid : s_axi1_awid;
+  assign axi1_awaddr   = vt_use_bfm ? v_axi1_awaddr : s_axi1_awaddr;
+  assign axi1_awlen    = vt_use_bfm ? v_axi1_awlen : s_axi1_awlen;
+  assign axi1_awsize   = vt_use_bfm ? v_axi1_awsize : s_axi1_awsize;
+  assign axi1_awburst  = vt_use_bfm ? v_axi1_awburst : s_axi1_awburst;
+  assign axi1_awlock   = vt_use_bfm ? v_axi1_awlock : s_axi1_awlock;
+  assign axi1_awcache  = vt_use_bfm ? v_axi1_awcache : s_axi1_awcache;
+  assign axi1_awprot   = vt_use_bfm ? v_axi1_awprot : s_axi1_awprot;
+  assign axi1_awqos    = vt_use_bfm ? v_axi1_awqos : s_axi1_awqos;
+  assign axi1_awvalid  = vt_use_bfm ? v_axi1_awvalid : s_axi1_awvalid;
+  assign axi1_wdata    = vt_use_bfm ? v_axi1_wdata : s_axi1_wdata;
+  assign axi1_wstrb    = vt_use_bfm ? v_axi1_wstrb : s_axi1_wstrb;
+  assign axi1_wlast    = vt_use_bfm ? v_axi1_wlast : s_axi1_wlast;
+  assign axi1_wvalid   = vt_use_bfm ? v_axi1_wvalid : s_axi1_wvalid;
+  assign axi1_bready   = vt_use_bfm ? v_axi1_bready : s_axi1_bready;
+  assign axi1_arid     = vt_use_bfm ? v_axi1_arid : s_axi1_arid;
+  assign axi1_araddr   = vt_use_bfm ? v_axi1_araddr : s_axi1_araddr;
+  assign axi1_arlen    = vt_use_bfm ? v_axi1_arlen : s_axi1_arlen;
+  assign axi1_arsize   = vt_use_bfm ? v_axi1_arsize : s_axi1_arsize;
+  assign axi1_arburst  = vt_use_bfm ? v_axi1_arburst : s_axi1_arburst;
+  assign axi1_arlock   = vt_use_bfm ? v_axi1_arlock : s_axi1_arlock;
+  assign axi1_arcache  = vt_use_bfm ? v_axi1_arcache : s_axi1_arcache;
+  assign axi1_arprot   = vt_use_bfm ? v_axi1_arprot : s_axi1_arprot;
+  assign axi1_arqos    = vt_use_bfm ? v_axi1_arqos : s_axi1_arqos;
+  assign axi1_arvalid  = vt_use_bfm ? v_axi1_arvalid : s_axi1_arvalid;
+  assign axi1_rready   = vt_use_bfm ? v_axi1_rready : s_axi1_rready;
+  assign s_axi1_awready  = axi1_awready;
+  assign v_axi1_awready  = vt_use_bfm & axi1_awready;
+  assign s_axi1_wready   = axi1_wready;
+  assign v_axi1_wready   = vt_use_bfm & axi1_wready;
+  assign s_axi1_bid      = axi1_bid;
+  assign v_axi1_bid      = axi1_bid;
+  assign s_axi1_bresp    = axi1_bresp;
+  assign v_axi1_bresp    = axi1_bresp;
+  assign s_axi1_bvalid   = axi1_bvalid;
+  assign v_axi1_bvalid   = vt_use_bfm & axi1_bvalid;
+  assign s_axi1_arready  = axi1_arready;
+  assign v_axi1_arready  = vt_use_bfm & axi1_arready;
+  assign s_axi1_rid      = axi1_rid;
+  assign v_axi1_rid      = axi1_rid;
+  assign s_axi1_rdata    = axi1_rdata;
+  assign v_axi1_rdata    = axi1_rdata;
+  assign s_axi1_rresp    = axi1_rresp;
+  assign v_axi1_rresp    = axi1_rresp;
+  assign s_axi1_rlast    = axi1_rlast;
+  assign v_axi1_rlast    = axi1_rlast;
+  assign s_axi1_rvalid   = axi1_rvalid;
+  assign v_axi1_rvalid   = vt_use_bfm & axi1_rvalid;
+
+  mdc_axi_bfm #(
+      .PORT      (1),
+      .DATA_BYTES(32)
+  ) u_bfm1 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .awid    (v_axi1_awid),
+      .awaddr  (v_axi1_awaddr),
+      .awlen   (v_axi1_awlen),
+      .awsize  (v_axi1_awsize),
+      .awburst (v_axi1_awburst),
+      .awlock  (v_axi1_awlock),
+      .awcache (v_axi1_awcache),
+      .awprot  (v_axi1_awprot),
+      .awqos   (v_axi1_awqos),
+      .awvalid (v_axi1_awvalid),
+      .wdata   (v_axi1_wdata),
+      .wstrb   (v_axi1_wstrb),
+      .wlast   (v_axi1_wlast),
+      .wvalid  (v_axi1_wvalid),
+      .bready  (v_axi1_bready),
+      .arid    (v_axi1_arid),
+      .araddr  (v_axi1_araddr),
+      .arlen   (v_axi1_arlen),
+      .arsize  (v_axi1_arsize),
+      .arburst (v_axi1_arburst),
+      .arlock  (v_axi1_arlock),
+      .arcache (v_axi1_arcache),
+      .arprot  (v_axi1_arprot),
+      .arqos   (v_axi1_arqos),
+      .arvalid (v_axi1_arvalid),
+      .rready  (v_axi1_rready),
+      .awready (v_axi1_awready),
+      .wready  (v_axi1_wready),
+      .bid     (v_axi1_bid),
+      .bresp   (v_axi1_bresp),
+      .bvalid  (v_axi1_bvalid),
+      .arready (v_axi1_arready),
+      .rid     (v_axi1_rid),
+      .rdata   (v_axi1_rdata),
+      .rresp   (v_axi1_rresp),
+      .rlast   (v_axi1_rlast),
+      .rvalid  (v_axi1_rvalid)
+  );
+
+  logic [5:0]    s_axi2_awid;
+  logic [5:0]    v_axi2_awid;
+  logic [31:0]   s_axi2_awaddr;
+  logic [31:0]   v_axi2_awaddr;
+  logic [7:0]    s_axi2_awlen;
+  logic [7:0]    v_axi2_awlen;
+  logic [2:0]    s_axi2_awsize;
+  logic [2:0]    v_axi2_awsize;
+  logic [1:0]    s_axi2_awburst;
+  logic [1:0]    v_axi2_awburst;
+  logic          s_axi2_awlock;
+  logic          v_axi2_awlock;
+  logic [3:0]    s_axi2_awcache;
+  logic [3:0]    v_axi2_awcache;
+  logic [2:0]    s_axi2_awprot;
+  logic [2:0]    v_axi2_awprot;
+  logic [3:0]    s_axi2_awqos;
+  logic [3:0]    v_axi2_awqos;
+  logic          s_axi2_awvalid;
+  logic          v_axi2_awvalid;
+  logic [127:0]  s_axi2_wdata;
+  logic [127:0]  v_axi2_wdata;
+  logic [15:0]   s_axi2_wstrb;
+  logic [15:0]   v_axi2_wstrb;
+  logic          s_axi2_wlast;
+  logic          v_axi2_wlast;
+  logic          s_axi2_wvalid;
+  logic          v_axi2_wvalid;
+  logic          s_axi2_bready;
+  logic          v_axi2_bready;
+  logic [5:0]    s_axi2_arid;
+  logic [5:0]    v_axi2_arid;
+  logic [31:0]   s_axi2_araddr;
+  logic [31:0]   v_axi2_araddr;
+  logic [7:0]    s_axi2_arlen;
+  logic [7:0]    v_axi2_arlen;
+  logic [2:0]    s_axi2_arsize;
+  logic [2:0]    v_axi2_arsize;
+  logic [1:0]    s_axi2_arburst;
+  logic [1:0]    v_axi2_arburst;
+  logic          s_axi2_arlock;
+  logic          v_axi2_arlock;
+  logic [3:0]    s_axi2_arcache;
+  logic [3:0]    v_axi2_arcache;
+  logic [2:0]    s_axi2_arprot;
+  logic [2:0]    v_axi2_arprot;
+  logic [3:0]    s_axi2_arqos;
+  logic [3:0]    v_axi2_arqos;
+  logic          s_axi2_arvalid;
+  logic          v_axi2_arvalid;
+  logic          s_axi2_rready;
+  logic          v_axi2_rready;
+  logic          s_axi2_awready;
+  logic          v_axi2_awready;
+  logic          s_axi2_wready;
+  logic          v_axi2_wready;
+  logic [5:0]    s_axi2_bid;
+  logic [5:0]    v_axi2_bid;
+  logic [1:0]    s_axi2_bresp;
+  logic [1:0]    v_axi2_bresp;
+  logic          s_axi2_bvalid;
+  logic          v_axi2_bvalid;
+  logic          s_axi2_arready;
+  logic          v_axi2_arready;
+  logic [5:0]    s_axi2_rid;
+  logic [5:0]    v_axi2_rid;
+  logic [127:0]  s_axi2_rdata;
+  logic [127:0]  v_axi2_rdata;
+  logic [1:0]    s_axi2_rresp;
+  logic [1:0]    v_axi2_rresp;
+  logic          s_axi2_rlast;
+  logic          v_axi2_rlast;
+  logic          s_axi2_rvalid;
+  logic          v_axi2_rvalid;
+
+  assign axi2_awid     = vt_use_bfm ? v_axi2_awid : s_axi2_awid;
+  assign axi2_awaddr   = vt_use_bfm ? v_axi2_awaddr : s_axi2_awaddr;
+  assign axi2_awlen    = vt_use_bfm ? v_axi2_awlen : s_axi2_awlen;
+  assign axi2_awsize   = vt_use_bfm ? v_axi2_awsize : s_axi2_awsize;
+  assign axi2_awburst  = vt_use_bfm ? v_axi2_awburst : s_axi2_awburst;
+  assign axi2_awlock   = vt_use_bfm ? v_axi2_awlock : s_axi2_awlock;
+  assign axi2_awcache  = vt_use_bfm ? v_axi2_awcache : s_axi2_awcache;
+  assign axi2_awprot   = vt_use_bfm ? v_axi2_awprot : s_axi2_awprot;
+  assign axi2_awqos    = vt_use_bfm ? v_axi2_awqos : s_axi2_awqos;
+  assign axi2_awvalid  = vt_use_bfm ? v_axi2_awvalid : s_axi2_awvalid;
+  assign axi2_wdata    = vt_use_bfm ? v_axi2_wdata : s_axi2_wdata;
+  assign axi2_wstrb    = vt_use_bfm ? v_axi2_wstrb : s_axi2_wstrb;
+  assign axi2_wlast    = vt_use_bfm ? v_axi2_wlast : s_axi2_wlast;
+  assign axi2_wvalid   = vt_use_bfm ? v_axi2_wvalid : s_axi2_wvalid;
+  assign axi2_bready   = vt_use_bfm ? v_axi2_bready : s_axi2_bready;
+  assign axi2_arid     = vt_use_bfm ? v_axi2_arid : s_axi2_arid;
+  assign axi2_araddr   = vt_use_bfm ? v_axi2_araddr : s_axi2_araddr;
+  assign axi2_arlen    = vt_use_bfm ? v_axi2_arlen : s_axi2_arlen;
+  assign axi2_arsize   = vt_use_bfm ? v_axi2_arsize : s_axi2_arsize;
+  assign axi2_arburst  = vt_use_bfm ? v_axi2_arburst : s_axi2_arburst;
+  assign axi2_arlock   = vt_use_bfm ? v_axi2_arlock : s_axi2_arlock;
+  assign axi2_arcache  = vt_use_bfm ? v_axi2_arcache : s_axi2_arcache;
+  assign axi2_arprot   = vt_use_bfm ? v_axi2_arprot : s_axi2_arprot;
+  assign axi2_arqos    = vt_use_bfm ? v_axi2_arqos : s_axi2_arqos;
+  assign axi2_arvalid  = vt_use_bfm ? v_axi2_arvalid : s_axi2_arvalid;
+  assign axi2_rready   = vt_use_bfm ? v_axi2_rready : s_axi2_rready;
+  assign s_axi2_awready  = axi2_awready;
+  assign v_axi2_awready  = vt_use_bfm & axi2_awready;
+  assign s_axi2_wready   = axi2_wready;
+  assign v_axi2_wready   = vt_use_bfm & axi2_wready;
+  assign s_axi2_bid      = axi2_bid;
+  assign v_axi2_bid      = axi2_bid;
+  assign s_axi2_bresp    = axi2_bresp;
+  assign v_axi2_bresp    = axi2_bresp;
+  assign s_axi2_bvalid   = axi2_bvalid;
+  assign v_axi2_bvalid   = vt_use_bfm & axi2_bvalid;
+  assign s_axi2_arready  = axi2_arready;
+  assign v_axi2_arready  = vt_use_bfm & axi2_arready;
+  assign s_axi2_rid      = axi2_rid;
+  assign v_axi2_rid      = axi2_rid;
+  assign s_axi2_rdata    = axi2_rdata;
+  assign v_axi2_rdata    = axi2_rdata;
+  assign s_axi2_rresp    = axi2_rresp;
+  assign v_axi2_rresp    = axi2_rresp;
+  assign s_axi2_rlast    = axi2_rlast;
+  assign v_axi2_rlast    = axi2_rlast;
+  assign s_axi2_rvalid   = axi2_rvalid;
+  assign v_axi2_rvalid   = vt_use_bfm & axi2_rvalid;
+
+  mdc_axi_bfm #(
+      .PORT      (2),
+      .DATA_BYTES(16)
+  ) u_bfm2 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .awid    (v_axi2_awid),
+      .awaddr  (v_axi2_awaddr),
+      .awlen   (v_axi2_awlen),
+      .awsize  (v_axi2_awsize),
+      .awburst (v_axi2_awburst),
+      .awlock  (v_axi2_awlock),
+      .awcache (v_axi2_awcache),
+      .awprot  (v_axi2_awprot),
+      .awqos   (v_axi2_awqos),
+      .awvalid (v_axi2_awvalid),
+      .wdata   (v_axi2_wdata),
+      .wstrb   (v_axi2_wstrb),
+      .wlast   (v_axi2_wlast),
+      .wvalid  (v_axi2_wvalid),
+      .bready  (v_axi2_bready),
+      .arid    (v_axi2_arid),
+      .araddr  (v_axi2_araddr),
+      .arlen   (v_axi2_arlen),
+      .arsize  (v_axi2_arsize),
+      .arburst (v_axi2_arburst),
+      .arlock  (v_axi2_arlock),
+      .arcache (v_axi2_arcache),
+      .arprot  (v_axi2_arprot),
+      .arqos   (v_axi2_arqos),
+      .arvalid (v_axi2_arvalid),
+      .rready  (v_axi2_rready),
+      .awready (v_axi2_awready),
+      .wready  (v_axi2_wready),
+      .bid     (v_axi2_bid),
+      .bresp   (v_axi2_bresp),
+      .bvalid  (v_axi2_bvalid),
+      .arready (v_axi2_arready),
+      .rid     (v_axi2_rid),
+      .rdata   (v_axi2_rdata),
+      .rresp   (v_axi2_rresp),
+      .rlast   (v_axi2_rlast),
+      .rvalid  (v_axi2_rvalid)
+  );
+
+  logic [5:0]    s_axi3_awid;
+  logic [5:0]    v_axi3_awid;
+  logic [31:0]   s_axi3_awaddr;
+  logic [31:0]   v_axi3_awaddr;
+  logic [7:0]    s_axi3_awlen;
+  logic [7:0]    v_axi3_awlen;
+  logic [2:0]    s_axi3_awsize;
+  logic [2:0]    v_axi3_awsize;
+  logic [1:0]    s_axi3_awburst;
+  logic [1:0]    v_axi3_awburst;
+  logic          s_axi3_awlock;
+  logic          v_axi3_awlock;
+  logic [3:0]    s_axi3_awcache;
+  logic [3:0]    v_axi3_awcache;
+  logic [2:0]    s_axi3_awprot;
+  logic [2:0]    v_axi3_awprot;
+  logic [3:0]    s_axi3_awqos;
+  logic [3:0]    v_axi3_awqos;
+  logic          s_axi3_awvalid;
+  logic          v_axi3_awvalid;
+  logic [63:0]   s_axi3_wdata;
+  logic [63:0]   v_axi3_wdata;
+  logic [7:0]    s_axi3_wstrb;
+  logic [7:0]    v_axi3_wstrb;
+  logic          s_axi3_wlast;
+  logic          v_axi3_wlast;
+  logic          s_axi3_wvalid;
+  logic          v_axi3_wvalid;
+  logic          s_axi3_bready;
+  logic          v_axi3_bready;
+  logic [5:0]    s_axi3_arid;
+  logic [5:0]    v_axi3_arid;
+  logic [31:0]   s_axi3_araddr;
+  logic [31:0]   v_axi3_araddr;
+  logic [7:0]    s_axi3_arlen;
+  logic [7:0]    v_axi3_arlen;
+  logic [2:0]    s_axi3_arsize;
+  logic [2:0]    v_axi3_arsize;
+  logic [1:0]    s_axi3_arburst;
+  logic [1:0]    v_axi3_arburst;
+  logic          s_axi3_arlock;
+  logic          v_axi3_arlock;
+  logic [3:0]    s_axi3_arcache;
+  logic [3:0]    v_axi3_arcache;
+  logic [2:0]    s_axi3_arprot;
+  logic [2:0]    v_axi3_arprot;
+  logic [3:0]    s_axi3_arqos;
+  logic [3:0]    v_axi3_arqos;
+  logic          s_axi3_arvalid;
+  logic          v_axi3_arvalid;
+  logic          s_axi3_rready;
+  logic          v_axi3_rready;
+  logic          s_axi3_awready;
+  logic          v_axi3_awready;
+  logic          s_axi3_wready;
+  logic          v_axi3_wready;
+  logic [5:0]    s_axi3_bid;
+  logic [5:0]    v_axi3_bid;
+  logic [1:0]    s_axi3_bresp;
+  logic [1:0]    v_axi3_bresp;
+  logic          s_axi3_bvalid;
+  logic          v_axi3_bvalid;
+  logic          s_axi3_arready;
+  logic          v_axi3_arready;
+  logic [5:0]    s_axi3_rid;
+  logic [5:0]    v_axi3_rid;
+  logic [63:0]   s_axi3_rdata;
+  logic [63:0]   v_axi3_rdata;
+  logic [1:0]    s_axi3_rresp;
+  logic [1:0]    v_axi3_rresp;
+  logic          s_axi3_rlast;
+  logic          v_axi3_rlast;
+  logic          s_axi3_rvalid;
+  logic          v_axi3_rvalid;
+
+  assign axi3_awid     = vt_use_bfm ? v_axi3_awid : s_axi3_awid;
+  assign axi3_awaddr   = vt_use_bfm ? v_axi3_awaddr : s_axi3_awaddr;
+  assign axi3_awlen    = vt_use_bfm ? v_axi3_awlen : s_axi3_awlen;
+  assign axi3_awsize   = vt_use_bfm ? v_axi3_awsize : s_axi3_awsize;
+  assign axi3_awburst  = vt_use_bfm ? v_axi3_awburst : s_axi3_awburst;
+  assign axi3_awlock   = vt_use_bfm ? v_axi3_awlock : s_axi3_awlock;
+  assign axi3_awcache  = vt_use_bfm ? v_axi3_awcache : s_axi3_awcache;
+  assign axi3_awprot   = vt_use_bfm ? v_axi3_awprot : s_axi3_awprot;
+  assign axi3_awqos    = vt_use_bfm ? v_axi3_awqos : s_axi3_awqos;
+  assign axi3_awvalid  = vt_use_bfm ? v_axi3_awvalid : s_axi3_awvalid;
+  assign axi3_wdata    = vt_use_bfm ? v_axi3_wdata : s_axi3_wdata;
+  assign axi3_wstrb    = vt_use_bfm ? v_axi3_wstrb : s_axi3_wstrb;
+  assign axi3_wlast    = vt_use_bfm ? v_axi3_wlast : s_axi3_wlast;
+  assign axi3_wvalid   = vt_use_bfm ? v_axi3_wvalid : s_axi3_wvalid;
+  assign axi3_bready   = vt_use_bfm ? v_axi3_bready : s_axi3_bready;
+  assign axi3_arid     = vt_use_bfm ? v_axi3_arid : s_axi3_arid;
+  assign axi3_araddr   = vt_use_bfm ? v_axi3_araddr : s_axi3_araddr;
+  assign axi3_arlen    = vt_use_bfm ? v_axi3_arlen : s_axi3_arlen;
+  assign axi3_arsize   = vt_use_bfm ? v_axi3_arsize : s_axi3_arsize;
+  assign axi3_arburst  = vt_use_bfm ? v_axi3_arburst : s_axi3_arburst;
+  assign axi3_arlock   = vt_use_bfm ? v_axi3_arlock : s_axi3_arlock;
+  assign axi3_arcache  = vt_use_bfm ? v_axi3_arcache : s_axi3_arcache;
+  assign axi3_arprot   = vt_use_bfm ? v_axi3_arprot : s_axi3_arprot;
+  assign axi3_arqos    = vt_use_bfm ? v_axi3_arqos : s_axi3_arqos;
+  assign axi3_arvalid  = vt_use_bfm ? v_axi3_arvalid : s_axi3_arvalid;
+  assign axi3_rready   = vt_use_bfm ? v_axi3_rready : s_axi3_rready;
+  assign s_axi3_awready  = axi3_awready;
+  assign v_axi3_awready  = vt_use_bfm & axi3_awready;
+  assign s_axi3_wready   = axi3_wready;
+  assign v_axi3_wready   = vt_use_bfm & axi3_wready;
+  assign s_axi3_bid      = axi3_bid;
+  assign v_axi3_bid      = axi3_bid;
+  assign s_axi3_bresp    = axi3_bresp;
+  assign v_axi3_bresp    = axi3_bresp;
+  assign s_axi3_bvalid   = axi3_bvalid;
+  assign v_axi3_bvalid   = vt_use_bfm & axi3_bvalid;
+  assign s_axi3_arready  = axi3_arready;
+  assign v_axi3_arready  = vt_use_bfm & axi3_arready;
+  assign s_axi3_rid      = axi3_rid;
+  assign v_axi3_rid      = axi3_rid;
+  assign s_axi3_rdata    = axi3_rdata;
+  assign v_axi3_rdata    = axi3_rdata;
+  assign s_axi3_rresp    = axi3_rresp;
+  assign v_axi3_rresp    = axi3_rresp;
+  assign s_axi3_rlast    = axi3_rlast;
+  assign v_axi3_rlast    = axi3_rlast;
+  assign s_axi3_rvalid   = axi3_rvalid;
+  assign v_axi3_rvalid   = vt_use_bfm & axi3_rvalid;
+
+  mdc_axi_bfm #(
+      .PORT      (3),
+      .DATA_BYTES(8)
+  ) u_bfm3 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .awid    (v_axi3_awid),
+      .awaddr  (v_axi3_awaddr),
+      .awlen   (v_axi3_awlen),
+      .awsize  (v_axi3_awsize),
+      .awburst (v_axi3_awburst),
+      .awlock  (v_axi3_awlock),
+      .awcache (v_axi3_awcache),
+      .awprot  (v_axi3_awprot),
+      .awqos   (v_axi3_awqos),
+      .awvalid (v_axi3_awvalid),
+      .wdata   (v_axi3_wdata),
+      .wstrb   (v_axi3_wstrb),
+      .wlast   (v_axi3_wlast),
+      .wvalid  (v_axi3_wvalid),
+      .bready  (v_axi3_bready),
+      .arid    (v_axi3_arid),
+      .araddr  (v_axi3_araddr),
+      .arlen   (v_axi3_arlen),
+      .arsize  (v_axi3_arsize),
+      .arburst (v_axi3_arburst),
+      .arlock  (v_axi3_arlock),
+      .arcache (v_axi3_arcache),
+      .arprot  (v_axi3_arprot),
+      .arqos   (v_axi3_arqos),
+      .arvalid (v_axi3_arvalid),
+      .rready  (v_axi3_rready),
+      .awready (v_axi3_awready),
+      .wready  (v_axi3_wready),
+      .bid     (v_axi3_bid),
+      .bresp   (v_axi3_bresp),
+      .bvalid  (v_axi3_bvalid),
+      .arready (v_axi3_arready),
+      .rid     (v_axi3_rid),
+      .rdata   (v_axi3_rdata),
+      .rresp   (v_axi3_rresp),
+      .rlast   (v_axi3_rlast),
+      .rvalid  (v_axi3_rvalid)
+  );
+
+  // ==========================================================================
   // Bus masters
   // ==========================================================================
   mdc_apb_master u_apb (
@@ -459,43 +1142,43 @@ module tb_top;
   ) u_axi0 (
       .clk     (clk),
       .rst_n   (rst_n),
-      .awid    (axi0_awid),
-      .awaddr  (axi0_awaddr),
-      .awlen   (axi0_awlen),
-      .awsize  (axi0_awsize),
-      .awburst (axi0_awburst),
-      .awlock  (axi0_awlock),
-      .awcache (axi0_awcache),
-      .awprot  (axi0_awprot),
-      .awqos   (axi0_awqos),
-      .awvalid (axi0_awvalid),
-      .awready (axi0_awready),
-      .wdata   (axi0_wdata),
-      .wstrb   (axi0_wstrb),
-      .wlast   (axi0_wlast),
-      .wvalid  (axi0_wvalid),
-      .wready  (axi0_wready),
-      .bid     (axi0_bid),
-      .bresp   (axi0_bresp),
-      .bvalid  (axi0_bvalid),
-      .bready  (axi0_bready),
-      .arid    (axi0_arid),
-      .araddr  (axi0_araddr),
-      .arlen   (axi0_arlen),
-      .arsize  (axi0_arsize),
-      .arburst (axi0_arburst),
-      .arlock  (axi0_arlock),
-      .arcache (axi0_arcache),
-      .arprot  (axi0_arprot),
-      .arqos   (axi0_arqos),
-      .arvalid (axi0_arvalid),
-      .arready (axi0_arready),
-      .rid     (axi0_rid),
-      .rdata   (axi0_rdata),
-      .rresp   (axi0_rresp),
-      .rlast   (axi0_rlast),
-      .rvalid  (axi0_rvalid),
-      .rready  (axi0_rready)
+      .awid    (s_axi0_awid),
+      .awaddr  (s_axi0_awaddr),
+      .awlen   (s_axi0_awlen),
+      .awsize  (s_axi0_awsize),
+      .awburst (s_axi0_awburst),
+      .awlock  (s_axi0_awlock),
+      .awcache (s_axi0_awcache),
+      .awprot  (s_axi0_awprot),
+      .awqos   (s_axi0_awqos),
+      .awvalid (s_axi0_awvalid),
+      .awready (s_axi0_awready),
+      .wdata   (s_axi0_wdata),
+      .wstrb   (s_axi0_wstrb),
+      .wlast   (s_axi0_wlast),
+      .wvalid  (s_axi0_wvalid),
+      .wready  (s_axi0_wready),
+      .bid     (s_axi0_bid),
+      .bresp   (s_axi0_bresp),
+      .bvalid  (s_axi0_bvalid),
+      .bready  (s_axi0_bready),
+      .arid    (s_axi0_arid),
+      .araddr  (s_axi0_araddr),
+      .arlen   (s_axi0_arlen),
+      .arsize  (s_axi0_arsize),
+      .arburst (s_axi0_arburst),
+      .arlock  (s_axi0_arlock),
+      .arcache (s_axi0_arcache),
+      .arprot  (s_axi0_arprot),
+      .arqos   (s_axi0_arqos),
+      .arvalid (s_axi0_arvalid),
+      .arready (s_axi0_arready),
+      .rid     (s_axi0_rid),
+      .rdata   (s_axi0_rdata),
+      .rresp   (s_axi0_rresp),
+      .rlast   (s_axi0_rlast),
+      .rvalid  (s_axi0_rvalid),
+      .rready  (s_axi0_rready)
   );
 
   mdc_axi_master #(
@@ -504,43 +1187,43 @@ module tb_top;
   ) u_axi1 (
       .clk     (clk),
       .rst_n   (rst_n),
-      .awid    (axi1_awid),
-      .awaddr  (axi1_awaddr),
-      .awlen   (axi1_awlen),
-      .awsize  (axi1_awsize),
-      .awburst (axi1_awburst),
-      .awlock  (axi1_awlock),
-      .awcache (axi1_awcache),
-      .awprot  (axi1_awprot),
-      .awqos   (axi1_awqos),
-      .awvalid (axi1_awvalid),
-      .awready (axi1_awready),
-      .wdata   (axi1_wdata),
-      .wstrb   (axi1_wstrb),
-      .wlast   (axi1_wlast),
-      .wvalid  (axi1_wvalid),
-      .wready  (axi1_wready),
-      .bid     (axi1_bid),
-      .bresp   (axi1_bresp),
-      .bvalid  (axi1_bvalid),
-      .bready  (axi1_bready),
-      .arid    (axi1_arid),
-      .araddr  (axi1_araddr),
-      .arlen   (axi1_arlen),
-      .arsize  (axi1_arsize),
-      .arburst (axi1_arburst),
-      .arlock  (axi1_arlock),
-      .arcache (axi1_arcache),
-      .arprot  (axi1_arprot),
-      .arqos   (axi1_arqos),
-      .arvalid (axi1_arvalid),
-      .arready (axi1_arready),
-      .rid     (axi1_rid),
-      .rdata   (axi1_rdata),
-      .rresp   (axi1_rresp),
-      .rlast   (axi1_rlast),
-      .rvalid  (axi1_rvalid),
-      .rready  (axi1_rready)
+      .awid    (s_axi1_awid),
+      .awaddr  (s_axi1_awaddr),
+      .awlen   (s_axi1_awlen),
+      .awsize  (s_axi1_awsize),
+      .awburst (s_axi1_awburst),
+      .awlock  (s_axi1_awlock),
+      .awcache (s_axi1_awcache),
+      .awprot  (s_axi1_awprot),
+      .awqos   (s_axi1_awqos),
+      .awvalid (s_axi1_awvalid),
+      .awready (s_axi1_awready),
+      .wdata   (s_axi1_wdata),
+      .wstrb   (s_axi1_wstrb),
+      .wlast   (s_axi1_wlast),
+      .wvalid  (s_axi1_wvalid),
+      .wready  (s_axi1_wready),
+      .bid     (s_axi1_bid),
+      .bresp   (s_axi1_bresp),
+      .bvalid  (s_axi1_bvalid),
+      .bready  (s_axi1_bready),
+      .arid    (s_axi1_arid),
+      .araddr  (s_axi1_araddr),
+      .arlen   (s_axi1_arlen),
+      .arsize  (s_axi1_arsize),
+      .arburst (s_axi1_arburst),
+      .arlock  (s_axi1_arlock),
+      .arcache (s_axi1_arcache),
+      .arprot  (s_axi1_arprot),
+      .arqos   (s_axi1_arqos),
+      .arvalid (s_axi1_arvalid),
+      .arready (s_axi1_arready),
+      .rid     (s_axi1_rid),
+      .rdata   (s_axi1_rdata),
+      .rresp   (s_axi1_rresp),
+      .rlast   (s_axi1_rlast),
+      .rvalid  (s_axi1_rvalid),
+      .rready  (s_axi1_rready)
   );
 
   mdc_axi_master #(
@@ -549,43 +1232,43 @@ module tb_top;
   ) u_axi2 (
       .clk     (clk),
       .rst_n   (rst_n),
-      .awid    (axi2_awid),
-      .awaddr  (axi2_awaddr),
-      .awlen   (axi2_awlen),
-      .awsize  (axi2_awsize),
-      .awburst (axi2_awburst),
-      .awlock  (axi2_awlock),
-      .awcache (axi2_awcache),
-      .awprot  (axi2_awprot),
-      .awqos   (axi2_awqos),
-      .awvalid (axi2_awvalid),
-      .awready (axi2_awready),
-      .wdata   (axi2_wdata),
-      .wstrb   (axi2_wstrb),
-      .wlast   (axi2_wlast),
-      .wvalid  (axi2_wvalid),
-      .wready  (axi2_wready),
-      .bid     (axi2_bid),
-      .bresp   (axi2_bresp),
-      .bvalid  (axi2_bvalid),
-      .bready  (axi2_bready),
-      .arid    (axi2_arid),
-      .araddr  (axi2_araddr),
-      .arlen   (axi2_arlen),
-      .arsize  (axi2_arsize),
-      .arburst (axi2_arburst),
-      .arlock  (axi2_arlock),
-      .arcache (axi2_arcache),
-      .arprot  (axi2_arprot),
-      .arqos   (axi2_arqos),
-      .arvalid (axi2_arvalid),
-      .arready (axi2_arready),
-      .rid     (axi2_rid),
-      .rdata   (axi2_rdata),
-      .rresp   (axi2_rresp),
-      .rlast   (axi2_rlast),
-      .rvalid  (axi2_rvalid),
-      .rready  (axi2_rready)
+      .awid    (s_axi2_awid),
+      .awaddr  (s_axi2_awaddr),
+      .awlen   (s_axi2_awlen),
+      .awsize  (s_axi2_awsize),
+      .awburst (s_axi2_awburst),
+      .awlock  (s_axi2_awlock),
+      .awcache (s_axi2_awcache),
+      .awprot  (s_axi2_awprot),
+      .awqos   (s_axi2_awqos),
+      .awvalid (s_axi2_awvalid),
+      .awready (s_axi2_awready),
+      .wdata   (s_axi2_wdata),
+      .wstrb   (s_axi2_wstrb),
+      .wlast   (s_axi2_wlast),
+      .wvalid  (s_axi2_wvalid),
+      .wready  (s_axi2_wready),
+      .bid     (s_axi2_bid),
+      .bresp   (s_axi2_bresp),
+      .bvalid  (s_axi2_bvalid),
+      .bready  (s_axi2_bready),
+      .arid    (s_axi2_arid),
+      .araddr  (s_axi2_araddr),
+      .arlen   (s_axi2_arlen),
+      .arsize  (s_axi2_arsize),
+      .arburst (s_axi2_arburst),
+      .arlock  (s_axi2_arlock),
+      .arcache (s_axi2_arcache),
+      .arprot  (s_axi2_arprot),
+      .arqos   (s_axi2_arqos),
+      .arvalid (s_axi2_arvalid),
+      .arready (s_axi2_arready),
+      .rid     (s_axi2_rid),
+      .rdata   (s_axi2_rdata),
+      .rresp   (s_axi2_rresp),
+      .rlast   (s_axi2_rlast),
+      .rvalid  (s_axi2_rvalid),
+      .rready  (s_axi2_rready)
   );
 
   mdc_axi_master #(
@@ -594,43 +1277,43 @@ module tb_top;
   ) u_axi3 (
       .clk     (clk),
       .rst_n   (rst_n),
-      .awid    (axi3_awid),
-      .awaddr  (axi3_awaddr),
-      .awlen   (axi3_awlen),
-      .awsize  (axi3_awsize),
-      .awburst (axi3_awburst),
-      .awlock  (axi3_awlock),
-      .awcache (axi3_awcache),
-      .awprot  (axi3_awprot),
-      .awqos   (axi3_awqos),
-      .awvalid (axi3_awvalid),
-      .awready (axi3_awready),
-      .wdata   (axi3_wdata),
-      .wstrb   (axi3_wstrb),
-      .wlast   (axi3_wlast),
-      .wvalid  (axi3_wvalid),
-      .wready  (axi3_wready),
-      .bid     (axi3_bid),
-      .bresp   (axi3_bresp),
-      .bvalid  (axi3_bvalid),
-      .bready  (axi3_bready),
-      .arid    (axi3_arid),
-      .araddr  (axi3_araddr),
-      .arlen   (axi3_arlen),
-      .arsize  (axi3_arsize),
-      .arburst (axi3_arburst),
-      .arlock  (axi3_arlock),
-      .arcache (axi3_arcache),
-      .arprot  (axi3_arprot),
-      .arqos   (axi3_arqos),
-      .arvalid (axi3_arvalid),
-      .arready (axi3_arready),
-      .rid     (axi3_rid),
-      .rdata   (axi3_rdata),
-      .rresp   (axi3_rresp),
-      .rlast   (axi3_rlast),
-      .rvalid  (axi3_rvalid),
-      .rready  (axi3_rready)
+      .awid    (s_axi3_awid),
+      .awaddr  (s_axi3_awaddr),
+      .awlen   (s_axi3_awlen),
+      .awsize  (s_axi3_awsize),
+      .awburst (s_axi3_awburst),
+      .awlock  (s_axi3_awlock),
+      .awcache (s_axi3_awcache),
+      .awprot  (s_axi3_awprot),
+      .awqos   (s_axi3_awqos),
+      .awvalid (s_axi3_awvalid),
+      .awready (s_axi3_awready),
+      .wdata   (s_axi3_wdata),
+      .wstrb   (s_axi3_wstrb),
+      .wlast   (s_axi3_wlast),
+      .wvalid  (s_axi3_wvalid),
+      .wready  (s_axi3_wready),
+      .bid     (s_axi3_bid),
+      .bresp   (s_axi3_bresp),
+      .bvalid  (s_axi3_bvalid),
+      .bready  (s_axi3_bready),
+      .arid    (s_axi3_arid),
+      .araddr  (s_axi3_araddr),
+      .arlen   (s_axi3_arlen),
+      .arsize  (s_axi3_arsize),
+      .arburst (s_axi3_arburst),
+      .arlock  (s_axi3_arlock),
+      .arcache (s_axi3_arcache),
+      .arprot  (s_axi3_arprot),
+      .arqos   (s_axi3_arqos),
+      .arvalid (s_axi3_arvalid),
+      .arready (s_axi3_arready),
+      .rid     (s_axi3_rid),
+      .rdata   (s_axi3_rdata),
+      .rresp   (s_axi3_rresp),
+      .rlast   (s_axi3_rlast),
+      .rvalid  (s_axi3_rvalid),
+      .rready  (s_axi3_rready)
   );
 
   // ==========================================================================
@@ -833,6 +1516,11 @@ module tb_top;
   endtask
 
   // ==========================================================================
+  // Bus-functional tests
+  // ==========================================================================
+  `include "mdc_tests.svh"
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   initial begin
@@ -847,7 +1535,11 @@ module tb_top;
 
     case (test_name)
       "smoke": test_smoke();
-      default: $fatal(1, "FAIL unknown test %s", test_name);
+      default: begin
+        bit found;
+        vt_run(test_name, found);
+        if (!found) $fatal(1, "FAIL unknown test %s", test_name);
+      end
     endcase
 
     repeat (100) @(posedge clk);

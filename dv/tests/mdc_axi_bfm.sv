@@ -132,6 +132,9 @@ module mdc_axi_bfm
       cur_w    = null;
       cur_ar   = null;
       w_beat   = 0;
+      port_agent.aw_busy = 1'b0;
+      port_agent.w_busy  = 1'b0;
+      port_agent.ar_busy = 1'b0;
       awvalid <= 1'b0;
       wvalid  <= 1'b0;
       arvalid <= 1'b0;
@@ -149,6 +152,7 @@ module mdc_axi_bfm
         cur_aw = port_agent.aw_q.pop_front();
         cur_aw.presented = 1'b1;
       end
+      port_agent.aw_busy = (cur_aw != null);
       awvalid <= (cur_aw != null);
       if (cur_aw != null) begin
         awid    <= cur_aw.id;
@@ -180,6 +184,8 @@ module mdc_axi_bfm
         end else wvalid <= 1'b0;
       end
 
+      port_agent.w_busy = (cur_w != null);
+
       // Write response
       if (bvalid && bready) port_agent.b_resp(bid, bresp, cycle);
       bready <= pct_hit(port_agent.bready_pct);
@@ -193,6 +199,7 @@ module mdc_axi_bfm
         cur_ar = port_agent.ar_q.pop_front();
         cur_ar.presented = 1'b1;
       end
+      port_agent.ar_busy = (cur_ar != null);
       arvalid <= (cur_ar != null);
       if (cur_ar != null) begin
         arid    <= cur_ar.id;

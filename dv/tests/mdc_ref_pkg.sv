@@ -418,6 +418,18 @@ package mdc_ref_pkg;
         end
     endfunction
 
+    // A reset loses the pending writes of the block, including writes whose
+    // early B response was already sent, so every earlier write may or may
+    // not have reached memory.
+    function void reset(longint cyc);
+      foreach (history[c])
+        foreach (history[c].writes[i])
+          if (!history[c].writes[i].txn.lost) begin
+            history[c].writes[i].txn.lost   = 1'b1;
+            history[c].writes[i].txn.t_lost = cyc;
+          end
+    endfunction
+
     function void write_response(mdc_axi_txn t, bit [1:0] resp);
       if (resp != t.exp_bresp) error($sformatf("%s: BRESP %0d, expected %0d", t.describe(), resp, t.exp_bresp));
     endfunction
@@ -449,6 +461,11 @@ package mdc_ref_pkg;
     mdc_axi_txn   rd_active;
     mdc_axi_txn   finished   [$];
     bit           keep_finished;
+
+    // Set by mdc_axi_bfm while a popped transaction is on its channel
+    bit           aw_busy;
+    bit           w_busy;
+    bit           ar_busy;
 
     int           wr_seq;
     int           rd_seq;
@@ -520,7 +537,8 @@ package mdc_ref_pkg;
     endfunction
 
     function bit idle();
-      return aw_q.size() == 0 && w_q.size() == 0 && ar_q.size() == 0 && wr_out.size() == 0 && rd_out.size() == 0;
+      return aw_q.size() == 0 && w_q.size() == 0 && ar_q.size() == 0 && wr_out.size() == 0 && rd_out.size() == 0 &&
+             !aw_busy && !w_busy && !ar_busy;
     endfunction
 
     function int outstanding();
@@ -619,6 +637,7 @@ package mdc_ref_pkg;
         wr_out[i].lost   = 1'b1;
         wr_out[i].t_lost = cyc;
       end
+      rm.reset(cyc);
       wr_out.delete();
       rd_out.delete();
       aw_q.delete();

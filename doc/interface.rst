@@ -225,7 +225,10 @@ block and are not reset by ``rst_n``.
 ``rst_n`` is asserted asynchronously and must be released synchronously to
 ``clk``. A reset clears every queue, table, buffer pointer and state machine.
 Outstanding AXI transactions are lost without a response, so every AXI master
-must be reset together with the block. Register fields return to the reset
+must be reset together with the block. Writes whose early response has been
+sent but whose write command has not yet issued are lost as well, so memory
+contents after a reset in mid-traffic are known only for writes that were
+followed by a read of the same chunk before the reset. Register fields return to the reset
 values of section 6.
 
 The outputs are held as follows while ``rst_n`` is low.

@@ -745,6 +745,25 @@ module mdc_top #(
   );
 
   // ==========================================================================
+  // Channel start
+  // ==========================================================================
+  // A skip-init load swaps the active set and sets init_done in one cycle.
+  // The timing engine needs four command-free cycles after a swap, so the
+  // channels see init_done four cycles late.
+  reg  [3:0]                init_done_pipe;
+  wire                      chan_init_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_pipe <= 4'd0;
+    end else begin
+      init_done_pipe <= {init_done_pipe[2:0], init_done};
+    end
+  end
+
+  assign chan_init_done = init_done & init_done_pipe[3];
+
+  // ==========================================================================
   // Channels
   // ==========================================================================
   genvar ch;
@@ -876,7 +895,7 @@ module mdc_top #(
           .cfg_maint_win   (cfg_maint_win),
           .tset_active     (tset_active),
           .tset_swap       (tset_swap),
-          .init_done       (init_done),
+          .init_done       (chan_init_done),
           .urgent_active   (urgent_active),
           .urgency_level   (urgency_level_q),
           .disp_rd_pend    (1'b0),

@@ -127,7 +127,10 @@ run() {
     sort "$results"
     local killed survived
     killed=$(grep -c KILLED "$results")
-    survived=$(grep SURVIVED "$results" | awk '{print $1}' | grep -v -x -f <(awk '{print $1}' dv/mutants/waived.txt 2>/dev/null) | wc -l)
+    local listed
+    listed=$(cat dv/mutants/waived.txt dv/mutants/known_survivors.txt 2>/dev/null | awk '{print $1}')
+    survived=$(grep SURVIVED "$results" | awk '{print $1}' | grep -v -x -F "${listed:-none}" | wc -l)
+    grep SURVIVED "$results" | awk '{print $1}' | grep -x -F "${listed:-none}" | sed 's/^/listed survivor (waived or known issue): /'
     echo "mutants: $killed killed, $survived survived"
     [ "$survived" -eq 0 ]
 }

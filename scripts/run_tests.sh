@@ -21,13 +21,23 @@ run_one() {
     echo "$rc $(( $(date +%s) - start ))" > "$build/logs/$target.rc"
 }
 
-# The top-level model is built once before its tests run in parallel
+# The top-level model builds once, alongside the unit tests, and its tests
+# start when it is ready.
+top_pid=""
 if printf '%s\n' "$@" | grep -q '^top-'; then
-    make --no-print-directory top-build BUILD="$build" JOBS=8 > "$build/logs/top-build.log" 2>&1 \
-        || { tail -30 "$build/logs/top-build.log"; echo "top-level build failed"; }
+    make --no-print-directory top-build BUILD="$build" JOBS=4 > "$build/logs/top-build.log" 2>&1 &
+    top_pid=$!
 fi
 
-for target in "$@"; do
+for target in $(printf '%s\n' "$@" | grep -v '^top-') ; do
+    rm -f "$build/logs/$target.rc"
+    run_one "$target" &
+    while [ "$(jobs -r | wc -l)" -ge "$parallel" ]; do wait -n; done
+done
+if [ -n "$top_pid" ]; then
+    wait "$top_pid" || { tail -30 "$build/logs/top-build.log"; echo "top-level build failed"; }
+fi
+for target in $(printf '%s\n' "$@" | grep '^top-') ; do
     rm -f "$build/logs/$target.rc"
     run_one "$target" &
     while [ "$(jobs -r | wc -l)" -ge "$parallel" ]; do wait -n; done

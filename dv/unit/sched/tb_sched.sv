@@ -1401,6 +1401,55 @@ module tb_sched;
              page, max_age, mreq_max_wait);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Other-direction ACT under a read stream
+  // --------------------------------------------------------------------------
+
+  // A write to a closed bank waits below WR_HI while a read batch streams row
+  // hits on another bank. Its ACT is of the lowest class, and the read stream
+  // leaves at least tCCD_L - 1 free cycles in every tCCD_L, so the ACT must
+  // go out long before the reads run dry and the direction turns.
+  task automatic case_other_dir_act();
+    int w;
+    int id;
+    longint turns;
+    longint bound;
+    longint waited;
+    timing_random();
+    t_ccdl = imax(t_ccdl, 3);
+    t_ccdmw = imax(t_ccdmw, t_ccdl);
+    set_config(2, 40, 0, 40, 1, 0, 0, 0);
+    do_reset();
+    init_done = 1'b1;
+    ins_rate = 100;
+    open_row(2, 10);
+
+    // Reads, the write, then a long run of reads
+    for (int k = 0; k < 8; k++) add_chunk(1'b0, 1'b0, 0, 2, 10, k, id);
+    add_chunk(1'b1, 1'b0, 1, 9, 40, 5, w);
+    for (int k = 0; k < 160; k++) add_chunk(1'b0, 1'b0, (k % 2) * 3, 2, 10, k % 64, id);
+
+    // Stale queue state, the two-stage pick and two read gaps, with margin
+    bound = 2 * t_ccdl + 24;
+
+    while (!ins_time.exists(w)) @(posedge clk);
+    turns = turn_count;
+    while (last_act[9] == NEVER) begin
+      @(posedge clk);
+      if ((turn_count != turns) || sched_dir_write)
+        $fatal(1, "write ACT to bank 9 held until the batch switch, %0d cycles after insertion",
+               cyc - ins_time[w]);
+      if (cyc - ins_time[w] > bound)
+        $fatal(1, "write ACT to bank 9 not issued %0d cycles after insertion, bound %0d",
+               cyc - ins_time[w], bound);
+    end
+    waited = last_act[9] - ins_time[w];
+
+    wait_drain(20000, "other-direction ACT");
+    $display("case other_dir_act: write ACT %0d cycles after insertion, bound %0d, tCCD_L %0d",
+             waited, bound, t_ccdl);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1433,6 +1482,7 @@ module tb_sched;
     case_reset_mid_traffic();
     case_random(3000, 1'b0);
     case_random(3000, 1'b1);
+    case_other_dir_act();
 
     if (served != inserted) $fatal(1, "served %0d of %0d chunks", served, inserted);
     $display("commands %0d, chunks %0d, maintenance grants %0d, turnarounds %0d", commands, served,

@@ -1,0 +1,814 @@
+=====================================
+Mamey-DMC Verification Plan
+=====================================
+
+1. Environment
+==============
+
+The verification environment consists of unit testbenches for the hardest
+units, a top-level testbench with behavioral models of the devices, PHYs and
+clock manager, bound assertion checkers, two formal proofs and two Murphi
+models of the ordering protocol. Expected values come from reference models
+in the testbench. Section numbers in this plan are those of the Mamey-DMC
+Interface Specification.
+
+1.1 Layout
+----------
+
+The verification sources are placed as listed below.
+
+================ ============================================================
+Folder           Contents
+================ ============================================================
+dv/unit/<unit>   Unit testbench ``tb_<unit>`` and its file list ``tb.f``
+dv/tb            Top-level harness ``tb_top``, device, PHY, clock-manager,
+                 AXI and APB models
+dv/tests         Top-level tests, AXI bus-functional master and the
+                 transaction-level reference model
+dv/checkers      Bound assertion checkers, one per unit
+dv/formal        SymbiYosys proofs of the timing engine and the sequencer
+dv/model         Murphi models of the ordering protocol and their runner
+dv/mutants       Mutant table ``mutants.tsv`` and the units that join CI
+dv/models        Behavioral register-file macros for the RAM wrapper
+================ ============================================================
+
+Unit tests run on seeds 1, 2 and 3, and top-level tests on the seeds listed
+for them in ``dv/tb/tests.txt``, always with random initial state
+(``+verilator+rand+reset+2``) and assertions on. A run passes when it exits
+with status 0 and prints a line starting with ``PASS``, and every testbench
+has a cycle watchdog.
+
+1.2 Unit testbenches
+--------------------
+
+Each unit testbench drives the unit with behavioral neighbors and checks it
+against its own model, as listed below.
+
+.. list-table:: Unit testbenches
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Test
+     - RTL under test
+     - Reference and checks
+   * - unit-timing
+     - ``mdc_timing``
+     - A rule model compares every output of the engine in every cycle, over directed pairs, random streams and random sets swapped mid-run in both bank organizations.
+   * - unit-sched
+     - ``mdc_txq``, ``mdc_sched``
+     - A rule scoreboard checks every pick for timing, bank state, masks, holds and same-chunk order, and counts ready heads left without a pick.
+   * - unit-hazard
+     - ``mdc_hazard``, ``mdc_qos_arb``
+     - A model of the pending pool and the arbiter checks per-port order, write dependencies, admission flags, class priority, work conservation and audio aging.
+   * - unit-port
+     - ``mdc_port_fe`` with address map, write buffer and read return
+     - The NPU and audio front ends run random AXI traffic against a byte-level memory model and check every R and B beat.
+   * - unit-phy_if
+     - ``mdc_phy_if``, RAM wrapper
+     - A PHY model with fault injection checks write launch, read capture, read spacing, MRR results and out-of-step recovery.
+   * - unit-regs
+     - ``mdc_regs``
+     - A register model checks every access, every configuration output, commit and hold, interrupts, counters and the active copy.
+   * - unit-fsp_seq
+     - ``mdc_regs``, ``mdc_fsp_seq``
+     - Behavioral channels, PHYs and clock manager check the step order, command list, handshakes, swap and overhead of every initialization and switch.
+   * - unit-refresh
+     - ``mdc_refresh``
+     - A tick-based model checks the debt limit, bank deadlines, pull-in, per-bank rounds, MR4 polling and the window handshake.
+   * - unit-power
+     - ``mdc_power``
+     - A power-state model checks entry conditions, wake latency, exit causes, reported state and refresh debt at self-refresh entry.
+   * - unit-calib
+     - ``mdc_calib``
+     - A model checks ZQ placement, retraining causes, the update and retraining windows and the bound within which each cause is served.
+   * - unit-models
+     - none
+     - The device, PHY and clock-manager models are checked, rule by rule, to fire when the later command is one cycle early and to stay quiet when the rule is met exactly.
+   * - unit-ram
+     - ``mdc_ram_1r1w``
+     - The RAM wrapper is checked in its macro build at every buffer shape.
+
+1.3 Top-level harness and models
+--------------------------------
+
+The top-level testbench instantiates ``mdc_top`` with the models below.
+
+.. list-table:: Top-level models
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Model
+     - Role
+   * - Device model
+     - One per channel, it keeps banks, open rows, sparse storage and per-FSP mode registers, checks every rule of section 5.3 under the active set, including spacings across a swap, and checks refresh deadlines (section 12.6).
+   * - PHY model
+     - It applies WDLY, RDLY and the read window, checks write beats and masks, injects read faults and raises update and retraining requests.
+   * - Clock-manager model
+     - It changes the clock period at its handshake, and it can change the period mid-run.
+   * - AXI masters
+     - Bus-functional masters drive each port with backpressure knobs on R and B.
+   * - Reference model
+     - A transaction-level model gives the set of values each read byte may return under the rules of section 8.1 and the expected response of every beat.
+   * - APB master
+     - It programs registers and timing sets and polls status.
+
+The device model also lists every command that misses its first legal cycle,
+with the rule that bound it, for the target of section 5.4.
+
+1.4 Bound checkers
+------------------
+
+Each checker is bound to its unit and compiled with the testbench listed
+below.
+
+================== ============= ============================================
+Checker            Testbench     Properties
+================== ============= ============================================
+mdc_timing_chk     unit-timing   No release before any rule, swap gap, idle
+mdc_txq_chk        unit-sched    Admission, occupancy, entry invariants
+mdc_sched_chk      unit-sched    One source per pick, masks, bank state,
+                                 head consistency
+mdc_hazard_chk     unit-hazard   Front-end handshakes, pool invariants
+mdc_qos_arb_chk    unit-hazard   One grant, admission, priority order
+mdc_port_fe_chk    unit-port     No accept in reset, response stability,
+                                 whole read bursts, B order
+mdc_rd_return_chk  unit-port     Transaction table, ID order, output queue
+mdc_phy_if_chk     unit-phy_if   Read spacing, WDLY minimum, launch and
+                                 capture queues, recovery
+mdc_regs_chk       unit-regs     APB4 protocol, held commit, active copy
+mdc_fsp_seq_chk    unit-fsp_seq  No command in a handshake, four-phase rules
+mdc_refresh_chk    unit-refresh  Request handshake, forced steps, window
+mdc_power_chk      unit-power    Request handshake, entry conditions
+mdc_calib_chk      unit-calib    ZQS to ZQL, windows, state invariants
+mdc_chan_chk       top level     Slot legality, hold, read block, grants
+================== ============= ============================================
+
+The top-level testbench compiles every checker. The top-level results in this
+plan were obtained before the checkers were added to it, and
+``mdc_chan_chk`` has not yet run.
+
+1.5 Formal proofs
+-----------------
+
+The two proofs below run under ``make formal``. Their assumptions and tasks
+are described in Mamey-DMC Formal Proofs.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Proof
+     - Property
+     - Setting
+   * - timing
+     - Whenever the timing engine allows a command, that command meets every rule of section 5.3 against every earlier command on the next cycle.
+     - The set, the organization and the checked bank are symbolic and held, and the slot is free. Unbounded tasks per output group (act, pre, col, ref, pwr) run with 3-bit and 4-bit counters, and one BMC task runs every output to depth 20.
+   * - fsp_seq
+     - No command is in the slot of a channel while its ``phy_freq_req`` or ``phy_freq_ack``, or ``clkm_req`` or ``clkm_ack``, is high.
+     - The sequencer drives abstract slots with small tRPab and tFC. Unbounded tasks run with NUM_CH 2 and 3, and one BMC task runs to depth 40.
+
+1.6 Ordering models
+-------------------
+
+The message model (2 ports, 2 chunk addresses) and the pipeline model (2
+banks, 2 queue entries) are described, with their findings and the test
+named for each finding, in Mamey-DMC Ordering Models. ``make model`` runs
+both.
+
+1.7 Mutants
+-----------
+
+The table in ``dv/mutants/mutants.tsv`` holds 30 one-line faults, M01 to M15
+in control logic and M16 to M30 in data logic, drawn from the units timing,
+sched, hazard, port, phy_if and regs. Each row gives the old and new text and
+the unit test that must fail on it. The mutants of the units listed in
+``dv/mutants/ci_units.txt`` run in CI.
+
+1.8 Commands
+------------
+
+The verification runs are started by the make targets below.
+
+====================== =====================================================
+Command                Runs
+====================== =====================================================
+make unit-<unit>       One unit test on seeds 1, 2 and 3
+make top-<test>        One top-level test on the seeds listed for it
+make test              Every unit test and every listed top-level test
+make model             Both Murphi models
+make formal            Every formal task
+make mutants           Every row of the mutant table
+====================== =====================================================
+
+2. Test plan
+============
+
+2.1 Status
+----------
+
+Each test carries one of the states below. The status is that of the last run
+of the test.
+
+=========== ================================================================
+Status      Meaning
+=========== ================================================================
+passing     Passed on every seed of the test
+failing     Failed on at least one seed
+not run     Written, but not yet run
+planned     Not yet written
+=========== ================================================================
+
+Every unit test is passing. Every top-level test is passing except perf_mix
+and perf_b2b, which miss their targets.
+
+2.2 Features and rules
+----------------------
+
+Every feature and rule of the specification is listed below against the tests
+that check it.
+
+.. list-table:: Features and rules
+   :header-rows: 1
+   :widths: 7 27 36 30
+
+   * - Section
+     - Feature or rule
+     - Tests
+     - Check
+   * - 1.2
+     - Port sizes, slots and buffers
+     - unit-port (passing, ports 1 and 3), axi_smoke and axi_random (passing, every port)
+     - Traffic on each port completes with the response the model expects.
+   * - 3
+     - Outputs held during reset
+     - smoke, reset_traffic and reset_skip_init (passing), unit-phy_if (passing), mdc_port_fe_chk and mdc_regs_chk in their unit tests (passing)
+     - Every AXI ready and valid, APB, irq and clkm output is low while ``rst_n`` is low.
+   * - 3
+     - Reset in mid-traffic
+     - unit-port, unit-hazard, unit-sched, unit-phy_if, unit-regs, unit-power, unit-calib, unit-fsp_seq (passing), reset_traffic and reset_skip_init (passing)
+     - Traffic after the reset completes as the model expects.
+   * - 3
+     - Access in the first cycle after reset
+     - unit-port, unit-hazard, unit-sched, unit-phy_if, unit-regs, unit-power, unit-calib (passing), reset_traffic and reset_skip_init (passing)
+     - An AR, AW, APB access or unit request made in that cycle is accepted and served.
+   * - 3, 14
+     - No command before INIT_DONE, read data ignored before it
+     - unit-sched, unit-phy_if, unit-refresh (passing)
+     - No traffic command or refresh request appears, and stray read data raises no event.
+   * - 4.1
+     - Bank-state consistency of the command slot
+     - smoke (passing), unit-sched (passing), unit-models (passing)
+     - ACT only to closed banks, column commands only to the open row, REFAB, PDE, SRE and MRW only with every bank closed.
+   * - 4.2
+     - Write data at WDLY with byte mask
+     - unit-phy_if (passing), smoke (passing)
+     - Both beats are on the port at n+WDLY and n+WDLY+1 with the right data and mask, and a WR carries no mask bit.
+   * - 4.3
+     - Read window and RWIN+1 read spacing
+     - unit-phy_if (passing), smoke (passing)
+     - Beat 0 is taken anywhere in the window and RD or MRR commands are never closer than RWIN+1.
+   * - 4.4
+     - Out-of-step recovery
+     - unit-phy_if (passing), phy_faults (passing)
+     - Every fault kind is detected, outstanding reads get SLVERR with data 0, MRR results are discarded and recovery ends on exactly the cycle set by MAX_PHY_LAT.
+   * - 4.5, 4.6
+     - Frequency-change and clock-manager handshakes
+     - unit-fsp_seq (passing), formal fsp_seq (proved), fsp_switch (passing)
+     - Four-phase order, both PHY requests together, stable FSP fields and no command in the slot during either handshake.
+   * - 4.7
+     - PHY update handshake
+     - unit-calib (passing), top level (planned)
+     - The window opens only after drain and refresh headroom, in every power state, and holds every command.
+   * - 4.8
+     - Retraining handshake and its causes
+     - unit-calib (passing), unit-phy_if (passing), top level (planned)
+     - Each cause starts a retraining, causes pending together share one, and TRAIN_BUSY and TRAIN_DONE follow the window.
+   * - 5.1
+     - Timing-set layout, reserved bits, MRCNT above 16
+     - unit-regs (passing), unit-fsp_seq (passing)
+     - Every writable bit of every word reads back, reserved bits read 0 and MRCNT above 16 writes 16 entries.
+   * - 5.2
+     - Bank groups, 16-bank mode, REFPB pairs, REFPB_FAW
+     - unit-timing (passing), unit-models (passing)
+     - Directed and random streams run in both organizations with and without REFPB_FAW.
+   * - 5.3
+     - Every timing rule
+     - unit-timing (passing), unit-sched (passing), formal timing (proved), every top-level test (passing)
+     - Each rule is met exactly in a directed pair (timing-rule table below), no release is early in random streams and the device model finds no violation at the top level.
+   * - 5.4
+     - First legal cycle
+     - unit-timing (passing), unit-sched (passing), perf_b2b (failing, 94.5 %)
+     - The engine releases on the exact cycle, the scheduler never leaves a ready head without a pick, and the top level lists every miss of the back-to-back set.
+   * - 5.4
+     - Column command two cycles after its ACT
+     - unit-sched (passing)
+     - A row-miss stream issues reads two cycles after their ACT and ACTs on consecutive cycles.
+   * - 5.5
+     - Shadow, committed and active copies
+     - unit-regs (passing), unit-fsp_seq (passing)
+     - A commit copies the shadow, a commit of the active set leaves the active copy alone and a switch loads the committed target.
+   * - 5.5
+     - Held commit and stalled shadow write
+     - unit-regs (passing), unit-fsp_seq (passing)
+     - A commit of the switch target or boot set is held, and a write to its shadow stalls until the held commit is applied.
+   * - 5.5, 13.4
+     - Refused switch
+     - unit-regs (passing), unit-fsp_seq (passing)
+     - A request before INIT_DONE or during a switch changes nothing and sets SWITCH_REFUSED.
+   * - 6.1
+     - APB access and PSLVERR cases
+     - unit-regs (passing)
+     - Zero wait states, byte strobes, ignored address bits and PSLVERR for unmapped, read-only and unprivileged accesses.
+   * - 6.2, 6.3
+     - Reset values and register fields
+     - unit-regs (passing)
+     - Every register reads its reset value and every field reaches its output.
+   * - 6.3
+     - IRQ_STATUS, IRQ_ENABLE and ``irq``
+     - unit-regs (passing)
+     - Each event sets its bit, W1C clears it, an event in the clearing cycle wins and ``irq`` follows the enabled bits.
+   * - 6.3
+     - STATUS fields
+     - unit-regs, unit-fsp_seq, unit-power, unit-phy_if, unit-calib (passing)
+     - INIT_DONE, ACTIVE_FSP, SWITCH_BUSY and COMMIT_HELD follow the register model, and PSTATE, OOS and TRAIN_BUSY are checked at the outputs of their units.
+   * - 6.3
+     - SWITCH_CYC
+     - unit-fsp_seq (passing)
+     - The register equals the overhead measured by the testbench.
+   * - 6.4
+     - Event counters and CNT_CTRL.CLEAR
+     - unit-regs (passing), refresh_ab and refresh_pb (passing)
+     - Each counter counts its commands from a command-bus model, including TURN, and a clear resets them.
+   * - 7.1
+     - INCR, WRAP and FIXED bursts, narrow and unaligned
+     - unit-port (passing), axi_bursts (passing)
+     - Every beat address and byte lane follows AXI4 and the data matches the model.
+   * - 7.1
+     - INCR burst across a 4 KB boundary
+     - axi_bursts (passing)
+     - Long bursts at full width cross 4 KB with linear addresses and no error.
+   * - 7.1
+     - AxLOCK, AxCACHE, AxPROT and AxQOS ignored
+     - planned
+     - An exclusive access is answered OKAY.
+   * - 7.2
+     - Write strobes and lanes
+     - unit-port (passing), axi_random (passing)
+     - Only strobed bytes inside the beat container change memory.
+   * - 7.2
+     - WR for a fully strobed chunk, MWR otherwise, WLAST ignored
+     - planned
+     - None yet.
+   * - 7.3
+     - ARLEN+1 beats, RLAST, no interleave, same-ID order
+     - unit-port (passing), axi_order (passing)
+     - Beats of one transaction are contiguous and same-ID reads return in acceptance order.
+   * - 7.4
+     - Protocol errors (SLVERR)
+     - unit-port (passing, four kinds), axi_slverr (passing, all five kinds)
+     - Reads return SLVERR with data 0 on every beat, writes take all beats and return SLVERR, and memory is untouched.
+   * - 7.4
+     - Decode errors (DECERR)
+     - unit-port (passing), axi_capacity (passing)
+     - Beats of chunks above capacity return DECERR with data 0, and the other chunks are served normally.
+   * - 7.4
+     - SLVERR and DECERR interrupt events
+     - unit-port (passing), unit-regs (passing), axi_slverr and axi_capacity (passing)
+     - The event is raised with each error beat and sets its IRQ_STATUS bit.
+   * - 7.5
+     - Early write response in AW order
+     - unit-port (passing), Murphi message model (passing)
+     - B responses of a port follow AW order and are counted at the pool handshake.
+   * - 7.6
+     - Flow control and backpressure isolation
+     - unit-port (passing), axi_backpressure (passing)
+     - Random R and B backpressure on one port, and at the top level ports 1 and 3 finish while ports 0 and 2 hold R and B.
+   * - 8.1
+     - Accesses to one chunk
+     - unit-hazard (passing), unit-sched (passing), Murphi message model (passing), axi_order, axi_xport and axi_random (passing)
+     - Older pooled writes reach the queue first and conflicting column commands keep their order. The reference model checks read values at the top level.
+   * - 8.2
+     - Shared resources and maintenance requester order
+     - unit-hazard (passing), maintenance order (planned)
+     - Per-port, per-direction order into the queue.
+   * - 8.3
+     - Rules settled by the ordering models
+     - Murphi models (passing), unit-hazard (passing), unit-sched (passing), formal timing (proved), every top-level test (passing), refresh at its limit against row hits (planned)
+     - The same-cycle clear race, the stale head and the back-to-back row-miss stream run as directed cases.
+   * - 9
+     - Address map with XOR hashing and capacity
+     - unit-port (passing)
+     - A reference map with XOR masks gives channel, bank, row and column of every chunk.
+   * - 10.1
+     - Arbitration classes and work conservation
+     - unit-hazard (passing)
+     - Aged heads first, then urgent reads, then ports with tokens, and never an idle cycle while a head can be admitted.
+   * - 10.1
+     - Round robin within a class
+     - planned
+     - None yet.
+   * - 10.2
+     - Urgency level against SCHED1.URG_LEVEL
+     - planned
+     - Unit tests drive the urgency flag directly.
+   * - 10.3
+     - Queue admission (URG_RSV, WR_CAP)
+     - unit-hazard (passing), unit-sched (passing), values (planned)
+     - Insertions respect the admission flags, and the flags are not yet checked against URG_RSV and WR_CAP.
+   * - 10.4
+     - Token regulators
+     - unit-hazard (passing)
+     - A bucket model decides which ports hold a token.
+   * - 10.5
+     - Aging of the audio port
+     - unit-hazard (passing), audio_starve (passing)
+     - An audio head that is admitted waits no longer than AGE_LIMIT plus 10 cycles.
+   * - 11.1
+     - Head choice order
+     - planned
+     - None yet.
+   * - 11.1
+     - Column eligibility and no double issue
+     - unit-sched (passing), Murphi pipeline model (passing)
+     - Every column command serves exactly one chunk after every older conflicting one.
+   * - 11.2
+     - Command class order
+     - unit-sched (passing, forced maintenance bound and other-direction ACT only), others (planned)
+     - Forced maintenance is granted within its bound and an ACT of the other direction goes out during a read stream. The order of the other classes is not checked.
+   * - 11.2
+     - Row-hit rule for PRE
+     - unit-sched (passing)
+     - A hit of the other direction does not keep a row open.
+   * - 11.3
+     - Batching and write starvation
+     - unit-sched (passing), causes (planned)
+     - A starved write holds every RD until it issues. The four causes of each turn are not checked.
+   * - 11.4
+     - Page policy
+     - perf_mix (failing)
+     - Performance only, under the closed policy.
+   * - 11.5
+     - Masks and holds
+     - unit-sched (passing)
+     - No ACT or column command to a bank masked by forced maintenance, and no traffic under hold or read block.
+   * - 11.6
+     - Service bound
+     - unit-sched (passing), xport_latency and audio_starve (passing)
+     - A starved entry under a row-hit stream issues within a bound built from STARVE and the row spacings, and the top-level tests use T.
+   * - 12.1, 12.6
+     - Intervals, multiplier and deadlines
+     - unit-refresh (passing), refresh_ab and refresh_pb (passing)
+     - Debt never above POSTPONE and no bank past (POSTPONE+1) intervals, with one tick of tolerance and TICK changed mid-run.
+   * - 12.2
+     - Postponement and pull-in
+     - unit-refresh (passing)
+     - A refresh at its limit is forced and pull-in never takes the debt below -PULLIN.
+   * - 12.3
+     - Per-bank rounds and pair choice
+     - unit-refresh (passing)
+     - No pair is refreshed twice in a round, and a pair without queued work is preferred.
+   * - 12.2
+     - REFAB and PREA alignment across channels
+     - none
+     - The specification leaves this performance feature unchecked.
+   * - 12.4
+     - Headroom before a window
+     - unit-refresh, unit-calib, unit-power (passing)
+     - Refreshes are paid until debt plus window is within POSTPONE, and none issues in the window.
+   * - 12.5
+     - Temperature polling
+     - unit-refresh (passing)
+     - MR4 every MR4_PERIOD ticks, the code selects the multiplier and a discarded result keeps the old code.
+   * - 12.6
+     - Debt at self-refresh entry
+     - unit-power (passing)
+     - SRE never issues with a positive debt.
+   * - 13.1
+     - Switch sequence
+     - unit-fsp_seq (passing), fsp_switch (passing)
+     - Hold, drain, headroom, PREA, MR16 and table MRWs on their earliest cycles, handshakes, one swap, tFC, retraining and done.
+   * - 13.1
+     - Queued traffic runs under the new set
+     - fsp_switch (passing)
+     - The device model checks every pair across the swap.
+   * - 13.2
+     - Device FSP alternation and MR16
+     - unit-fsp_seq (passing), unit-models (passing), fsp_switch (passing)
+     - Each switch writes the table into the other FSP and then moves to it.
+   * - 13.3
+     - Overhead budget
+     - unit-fsp_seq (passing), fsp_switch (passing)
+     - Overhead at most 64 cycles with behavioral channels and at the top level with traffic on two ports.
+   * - 13.4
+     - Switch interactions
+     - unit-fsp_seq, unit-calib, unit-regs (passing)
+     - Second request refused, target commit held, update and retraining wait for the switch, reset during the handshake.
+   * - 14
+     - Initialization
+     - unit-fsp_seq (passing), unit-regs (passing), reset_traffic (passing)
+     - Boot handshakes, swap, PREA, MR16 and table MRWs, ZQS and ZQL, INIT_DONE after tZQLAT, and a second INIT_START ignored.
+   * - 14
+     - SKIP_INIT start
+     - unit-regs (passing), smoke (passing)
+     - The boot set is loaded without device commands.
+   * - 15
+     - Power-down and self-refresh
+     - unit-power (passing), top level (planned)
+     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause.
+   * - 16
+     - ZQ calibration and periodic retraining
+     - unit-calib (passing), top level (planned)
+     - ZQ placed after a refresh, in idle time or at its deadline, ZQL on its first legal cycle, and periodic retraining.
+   * - 17
+     - PHY or clock manager that never acknowledges
+     - planned
+     - None yet.
+
+2.3 Timing rules met exactly
+----------------------------
+
+The table below gives, for each rule of section 5.3, the directed pair of
+unit-timing in which the later command must issue on exactly the programmed
+spacing. A rule marked random only is checked in the random streams but has no
+directed pair. The read spacing is a controller rule and unit-phy_if checks it
+as a minimum. The top-level test perf_b2b (failing) has a pattern for each
+rule named in its column.
+
+=================================== ========================== ==============
+Rule                                unit-timing case           perf_b2b
+=================================== ========================== ==============
+ACT to RD, WR, MWR (tRCD)           ACT-RD                     tRCD
+ACT to PRE, PREA (tRAS)             ACT-PRE, ACT-PREA          tRAS_tRP_tRC
+ACT to ACT same bank (tRC)          ACT-ACT same bank          tRAS_tRP_tRC
+ACT to ACT other bank (tRRD)        ACT-ACT other bank         tRRD_tFAW
+Four-activate window (tFAW)         Fifth ACT, with and        tRRD_tFAW
+                                    without REFPB
+PRE to ACT (tRPpb)                  PRE-ACT                    tRAS_tRP_tRC
+PREA to ACT (tRPab)                 PREA-ACT                   none
+PRE to REFPB, REFAB (tRPpb)         PRE-REFPB pair, PRE-REFAB  none
+PREA to REFAB, REFPB (tRPab)        random only                none
+PRE to PRE (tPPD)                   PRE-PRE                    tPPD
+RD to RD (tCCD_L, tCCD_S)           RD-RD same and other       tCCD
+                                    group, bank16
+WR to WR (tCCD_L, tCCD_S)           WR-WR same group,          none
+                                    WR-MWR other group
+WR to MWR same bank (tCCDMW)        WR-MWR same bank           tCCDMW
+RD to WR (tRTW)                     RD-WR                      tRTW
+WR to RD (tWTR_L, tWTR_S)           WR-RD same and other group tWTR
+RD to PRE (tRTP)                    RD-PRE                     tRTP
+WR to PRE (tWTP)                    WR-PRE                     tWTP
+RD with AP to ACT, PRE (tRDA_ACT)   RDA-ACT, RDA-PRE           tRDA_ACT
+WR with AP to ACT, REFAB (tWRA_ACT) WRA-ACT, WRA-REFAB         tWRA_ACT
+Column with AP to REFPB, SRE        random only                none
+CA occupancy                        ACT and MR classes         none
+MRW, MRR to MRW, MRR (tMRW)         MRW-MRR                    none
+MRW to other (tMRD)                 MRW-ACT                    none
+REFAB to any (tRFCab)               REFAB-ACT                  none
+REFPB to ACT pair, REFAB (tRFCpb)   REFPB-ACT pair,            none
+                                    REFPB-REFAB
+REFPB to REFPB (tpbR2pbR)           REFPB-REFPB                none
+REFPB to ACT other (tpbR2act)       REFPB-ACT other            none
+REFPB as ACT for tRRD               REFPB-ACT and ACT-REFPB    none
+PDE to PDX (tCKE), PDX to any (tXP) PDE-PDX, PDX-ACT           none
+SRE to SRX (tSR), SRX to any (tXSR) SRE-SRX, SRX-ACT           none
+PRE to SRE (tRPpb)                  random only                none
+PREA to SRE (tRPab)                 PREA-SRE                   none
+ZQS to ZQL (tZQCAL)                 ZQS-ZQL                    none
+ZQL to any (tZQLAT)                 ZQL-ACT                    none
+RD, MRR to RD, MRR (RWIN+1)         unit-phy_if read spacing   none
+=================================== ========================== ==============
+
+2.4 Targets
+-----------
+
+The targets of the requirements are measured by the top-level tests below,
+with the results of their last run.
+
+=========================== ============= =============== =============== ========
+Target                      Test          Limit           Measured        Status
+=========================== ============= =============== =============== ========
+Sequential read, NPU port   perf_seq_npu  >= 85 % of peak 99.2 % (31.75   passing
+                                                          B per cycle)
+Sequential read, CPU port   perf_seq_cpu  >= 85 % of peak 99.3 % (15.88   passing
+                                                          B per cycle)
+Four-port random mix        perf_mix      >= 65 % of peak 48.3 % (15.45   failing
+                                                          B per cycle)
+Switch overhead             fsp_switch    <= 64 cycles    5 cycles        passing
+First legal cycle           perf_b2b      >= 98 %         94.5 % (86 of   failing
+                                                          91 commands)
+=========================== ============= =============== =============== ========
+
+The CPU port reads one channel, so its peak is 16 bytes per cycle, and the
+other targets count both channels (32 bytes per cycle). In the same switch
+SWITCH_CYC read 10 cycles against the 5 cycles measured by the testbench, and
+the test does not compare the two.
+
+3. Cover points
+===============
+
+A cover point is a named event that a run must hit. The table below gives
+where each one is observed and how. "Enforced" means the run fails when the
+event is not hit, "directed" means a directed case fails unless the event
+occurs, "counted" means the count is printed only, and "not observed" means
+no test records it yet.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 38 32 30
+
+   * - Cover point
+     - Observed in
+     - How
+   * - INCR, WRAP and FIXED burst
+     - unit-port
+     - Enforced for WRAP and FIXED
+   * - Narrow transfer, unaligned start
+     - unit-port
+     - Enforced
+   * - INCR across 4 KB
+     - axi_bursts
+     - Directed, not counted
+   * - Exclusive access
+     - none
+     - Not observed
+   * - SLVERR R beat, SLVERR B, DECERR R beat, DECERR B
+     - unit-port
+     - Enforced
+   * - SLVERR and DECERR interrupt event
+     - unit-port
+     - Enforced
+   * - AxBURST 3
+     - axi_slverr
+     - Directed
+   * - Access in the first cycle after reset
+     - unit-port, reset_traffic, reset_skip_init
+     - Enforced
+   * - Each timing rule met exactly
+     - unit-timing (timing-rule table)
+     - Directed
+   * - Each opcode issued
+     - unit-timing
+     - Counted
+   * - REFPB inside a four-activate window
+     - unit-timing
+     - Directed
+   * - Maintenance command at its deadline
+     - unit-sched
+     - Checked in random runs, not counted
+   * - Starvation override, also passed through a dependency
+     - unit-sched
+     - Directed
+   * - Starved write holding urgent reads
+     - unit-sched
+     - Directed
+   * - ACT of the other direction during a read batch
+     - unit-sched
+     - Directed
+   * - Each other command class picked (section 11.2)
+     - none
+     - Not observed
+   * - Batch switch
+     - unit-sched
+     - Counted (all causes together)
+   * - Batch switch by each cause
+     - none
+     - Not observed
+   * - Aged, urgent and untokened grant
+     - unit-hazard
+     - Enforced
+   * - Same-cycle clear race
+     - unit-hazard
+     - Directed and counted
+   * - Out-of-step by dropped burst, late by one and two, early data, missing beat 1, stray data
+     - unit-phy_if
+     - Enforced
+   * - Out-of-step by dropped burst, late by one and two, on each channel
+     - phy_faults
+     - Enforced
+   * - Read and MRR answered in recovery
+     - unit-phy_if
+     - Enforced
+   * - Capture queue full
+     - unit-phy_if
+     - Enforced
+   * - MR4 result discarded in recovery
+     - unit-refresh
+     - Enforced
+   * - Frequency-change and clock-manager handshake
+     - unit-fsp_seq
+     - Directed (every switch)
+   * - Update handshake
+     - unit-calib
+     - Enforced (at least 7)
+   * - Retraining by the PHY, periodic, after recovery and after a switch
+     - unit-calib
+     - Directed, switch case enforced
+   * - Two retraining causes served together
+     - unit-calib
+     - Directed
+   * - Retraining request during drain
+     - unit-calib
+     - Random, not counted
+   * - Switch with a held commit
+     - unit-fsp_seq, unit-regs
+     - Directed
+   * - Refused switch
+     - unit-fsp_seq
+     - Enforced
+   * - Switch to a set rewritten but not committed
+     - unit-fsp_seq
+     - Directed
+   * - Reset during a switch handshake
+     - unit-fsp_seq
+     - Directed
+   * - Switch while refresh is postponed to its limit
+     - none
+     - Not observed
+   * - MRCNT of 0, 16 and above 16
+     - unit-fsp_seq
+     - Random, not counted
+   * - All-bank and per-bank refresh
+     - unit-refresh
+     - Enforced
+   * - Per-bank refresh round with pair choice
+     - unit-refresh
+     - Enforced
+   * - Refresh forced at the postponement limit
+     - unit-refresh
+     - Enforced
+   * - Pull-in, refresh PRE
+     - unit-refresh
+     - Enforced
+   * - Headroom paid before a window
+     - unit-refresh
+     - Enforced
+   * - Hot MR4 code, TICK change
+     - unit-refresh
+     - Counted
+   * - Power-down entry, self-refresh through power-down
+     - unit-power
+     - Directed
+   * - Urgent display read pending at self-refresh entry
+     - unit-power
+     - Directed
+   * - Wake latency exactly at and one over its limit
+     - unit-power
+     - Directed
+   * - Entry cause racing a stalled PDE or SRE
+     - unit-power
+     - Directed
+   * - ZQ after a refresh, in idle time and at its deadline
+     - unit-calib
+     - Directed and counted
+   * - Retraining PREA
+     - unit-calib
+     - Enforced
+
+The ``cover property`` statements of the checkers are not collected, because
+no coverage run exists yet.
+
+4. Sign-off runs
+================
+
+The runs outside the unit tests have the results below.
+
+=================== ========================================================
+Run                 Result
+=================== ========================================================
+Murphi models       Both pass, message model in 27 s, pipeline model in
+                    111 s
+Formal fsp_seq      Proved with NUM_CH 2 and 3, BMC to depth 40 passes
+Formal timing       Groups act, pre, col, ref and pwr proved with 3-bit
+                    counters, pwr also with 4-bit counters, BMC to depth
+                    20 passes, the other 4-bit tasks have no result
+Mutants             27 of 30 killed in the last run. M19 is waived as
+                    equivalent, and M06 and M26 survive
+Top-level tests     20 of 22 pass, perf_mix and perf_b2b miss their targets
+Coverage            Not run, no target exists
+=================== ========================================================
+
+5. Features without a test
+==========================
+
+The features below have no test that checks them:
+
+- an exclusive access answered OKAY and the ignored AxCACHE, AxPROT and
+  AxQOS (section 7.1),
+- WR chosen for a fully strobed chunk, MWR for an empty one, and WLAST on the
+  wrong beat (section 7.2),
+- round robin within an arbiter class and the URG_LEVEL comparison (sections
+  10.1 and 10.2),
+- the admission flags against URG_RSV and WR_CAP (section 10.3),
+- the head choice order, the command class order and the causes of a batch
+  switch (sections 11.1 to 11.3),
+- the order of the maintenance requesters (section 8.2),
+- a switch requested while refresh is postponed to its limit (section 13.4),
+- a PHY or clock manager that never acknowledges (section 17).
+
+PHY updates, retraining, power states and calibration are checked only in
+their unit tests, with behavioral neighbors, and no top-level test enables
+them. The first-legal-cycle count of unit-sched takes the intended head from
+the scheduler itself, so it does not check the policy. In reset_traffic the
+PHY model rules on open banks and FSP alternation are relaxed during
+initialization, because initialization runs its frequency handshake before
+the PREA that closes the banks left open by the reset (section 14).

@@ -36,119 +36,119 @@ or timing closure.
      - Performance
      - An entry that a current-direction entry depends on counts as the current direction, and a batch ends when its direction has nothing eligible.
      - tb_sched directed case (read waiting on a write of the other direction); top-level write-then-read under a read stream
-     - @@O1@@
+     - Passing
    * - O2
      - Masked writes to one bank ignore the masked-write spacing.
      - Device timing violation
      - Per-bank tCCDMW counter, a field in every timing set, checked by the device model.
      - tb_timing tCCDMW pattern; tb_sched masked-write stream; tb_models tCCDMW check fired on a deliberate violation
-     - @@O2@@
+     - Passing
    * - O3
      - With registered legality the two-stage pick lagged two commands, so an ACT could break tRRD or a RD tRCD.
      - Device timing violation
      - The timing engine output covers every issued command, with a registered pairwise table for the command in the slot register. S1 only chooses heads.
      - tb_timing (every output bit compared with a rule scoreboard each cycle); tb_sched row-miss stream; sched.m pipeline model; formal proof of the timing engine (see status)
-     - @@O3@@
+     - Passing; proof unbounded at 3-bit counters
    * - O4
      - Queued hits that cannot issue hold rows open and block misses.
      - Performance
      - Only eligible hits of the current direction bar a traffic PRE.
      - tb_sched read-miss behind a write hit; random-mix target run
-     - @@O4@@
+     - Directed case passing; random-mix target missed (48.3%)
    * - O5
      - A refresh at its limit or a starved entry never gets its PRE under a row-hit stream.
      - Refresh deadline miss, starvation
      - Deadline masking of column commands and ACTs to the target banks, the forced PRE ignores the hit rule, and a starved entry masks other column commands to its bank.
      - tb_sched starved entry under a hit stream and forced maintenance; tb_refresh force under load
-     - @@O5@@
+     - Passing
    * - L1
      - Retraining or a PHY update at the refresh limit misses a refresh.
      - Refresh deadline miss
      - The refresh engine restores headroom for the programmed window before a training or update window is acknowledged.
      - tb_refresh headroom handshake; tb_calib debt at the limit with a long training window
-     - @@L1@@
+     - Passing at unit level
    * - L2
      - A switch reads the target set twice when a commit or a second request lands mid-switch.
      - Data corruption
      - The sequencer latches the target, commits to the target are held until the switch ends, and a second request is refused.
      - tb_regs held commit and refused switch; tb_fsp_seq commit to the target mid-switch and second request
-     - @@L2@@
+     - Passing
    * - L3
      - A decode-error chunk never enters a pool and hangs its port, leaking its slot.
      - Hang
      - Error chunks retire at split: write beats are dropped without a slot, read slots are marked arrived with an error.
      - tb_port capacity-boundary bursts repeated past the audio port's buffer depth; top-level capacity test
-     - @@L3@@
+     - Passing
    * - L4
      - A dropped or late read burst shifts data onto the next read with OKAY.
      - Data corruption
      - Window check, out-of-step recovery with SLVERR for every captured read, read windows kept apart by RWIN+1.
      - tb_phy_if fault injection (dropped, late by one and two, early, missing beat, unexpected data); top-level PHY fault test
-     - @@L4@@
+     - Passing
    * - B1
      - S2 held about 27 logic levels.
      - Timing closure
      - S2 chooses among sixteen registered heads with exact legality from the timing engine.
      - make synth
-     - @@B1@@
+     - Open: make synth did not finish
    * - B2
      - A full dependency matrix in the hazard tracker does not fit.
      - Area and timing
      - One index to the youngest pending write per chunk, one read and one write search per channel per cycle.
      - msg.m message model; tb_hazard; make synth
-     - @@B2@@
+     - Model and tests passing; make synth did not finish
    * - B3
      - A switch at the refresh limit overran the 64-cycle budget about twenty times.
      - Target missed
      - Refreshes are paid only to restore headroom for the blackout, and each MRW is presented while the previous spacing runs.
      - tb_fsp_seq overhead measurement with late refresh preparation; top-level switch measurement
-     - @@B3@@
+     - Passing (33 cycles worst in the unit test, 5 at the top level)
    * - B4
      - S1 held two 48-way reductions in series.
      - Timing closure
      - S1 takes two cycles and registers its per-bank summaries.
      - make synth
-     - @@B4@@
+     - Open: make synth did not finish
    * - B5
      - One channel's refresh stalls the NPU stream on both channels.
      - Target at risk
      - NPU read buffer of 128 chunks per channel, aligned all-bank refreshes, per-bank refresh of idle pairs.
      - Sequential-read target run with refresh enabled
-     - @@B5@@
+     - Target met with refresh disabled; not yet run with refresh
    * - B6
      - The random mix is bounded by the command bus.
      - Target margin
      - None in the structure. The test uses adaptive auto-precharge and write batches of at least twelve chunks, and a miss is listed with its figure.
      - Random-mix target run
-     - @@B6@@
+     - Target missed (48.3%)
    * - R1
      - A stale S1 head sends a read to a bank that a maintenance PRE has just closed.
      - Data corruption
      - Every command that changes a bank's row state, maintenance PRE and PREA included, invalidates the heads of the affected banks at once.
      - tb_sched stale-head case; sched.m with maintenance invalidation
-     - @@R1@@
+     - Passing
    * - R2
      - Two starved entries on one bank mask each other, and a starved or urgent read waits on a write that cannot be picked.
      - Hang
      - Only the oldest starved entry of a bank masks, and an override passes to the entry it depends on.
      - tb_sched two starved entries with a dependency
-     - @@R2@@
+     - Passing
    * - R3
      - A commit held during a switch copies a half-rewritten shadow.
      - Data corruption
      - APB writes to a set whose commit is held wait until the commit has been applied.
      - tb_regs held commit with a stalled shadow write
-     - @@R3@@
+     - Passing
    * - R4
      - After a reset at a high set point, initialization runs boot timings on the fast clock.
      - Device timing violation
      - Initialization first requests the boot set point from the clock manager and both PHYs and waits for their acknowledgements.
      - tb_fsp_seq initialization after reset
-     - @@R4@@
+     - Passing at unit level
    * - R5
      - Urgent display reads starve an audio write already in the queue.
      - Starvation
      - Heads past their starvation limit rank above urgent display columns, and reads are held while a write is past its limit.
      - tb_sched urgent reads every 8 cycles against a starved write
-     - @@R5@@
+     - Passing
 

@@ -108,7 +108,7 @@ which run outside CI.
 | Timing engine never releases a command early (SymbiYosys, abc pdr) | ACT, PRE and PREA, column commands, REFPB and REFAB, MR, ZQ, power-down and self-refresh commands proved unbounded at 3-bit counters; the MR, ZQ and power group also at 4-bit counters; the 4-bit runs of the other groups were undecided after 15 minutes and are not in the task list |
 | No command while the sequencer holds a PHY in a frequency change | proved unbounded (abc pdr) for 2 and 3 channels |
 | Ordering message model and scheduler pipeline model (rumur) | no error, no deadlock (824,304 and 76,720 states) |
-| Mutants (30 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 28 killed in the last full run, M19 waived as equivalent, M26 caught by a directed scheduler case added after that run |
+| Mutants (30 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`, `make mutants`) | 28 killed (M26 by a directed scheduler case added after the first run), M06 and M19 survive and are waived with reasons in `dv/mutants/waived.txt` |
 
 
 ## Known issues

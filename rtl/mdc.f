@@ -19,6 +19,7 @@ rtl/mdc_timing.v
 rtl/mdc_txq.v
 rtl/mdc_sched_head.v
 rtl/mdc_sched_bank.v
+rtl/mdc_sched_s1_bank.v
 rtl/mdc_sched_s1.v
 rtl/mdc_sched_s2.v
 rtl/mdc_sched_batch.v
@@ -29,5 +30,6 @@ rtl/mdc_power.v
 rtl/mdc_calib.v
 rtl/mdc_chan.v
 rtl/mdc_regs.v
+rtl/mdc_fsp_meter.v
 rtl/mdc_fsp_seq.v
 rtl/mdc_top.v

@@ -31,6 +31,19 @@ module mdc_chan (
     input wire         port_chunk_pend,
 
     // ------------------------------------------------------------------------
+    // Refresh tick and all-bank refresh with the other channels
+    // ------------------------------------------------------------------------
+    input  wire ref_tick,
+    output wire ref_ab_want,
+    output wire ref_ab_force,
+    output wire ref_ab_ready,
+    output wire ref_ab_join_ok,
+    input  wire ref_pair_on,
+    input  wire ref_pair_want,
+    input  wire ref_pair_force,
+    input  wire ref_pair_ready,
+
+    // ------------------------------------------------------------------------
     // Queue insertion
     // ------------------------------------------------------------------------
     input  wire        ins_valid,
@@ -158,9 +171,7 @@ module mdc_chan (
   // ==========================================================================
   // Maintenance requests
   // ==========================================================================
-  // Requester order is refresh, calibration, power, sequencer. The
-  // calibration manager and the power-state manager are not in this release,
-  // so their requests are tied inactive.
+  // Requester order is refresh, calibration, power, sequencer
   wire [      3:0] mreq_valid;
   wire [     19:0] mreq_op;
   wire [     15:0] mreq_bank;
@@ -171,6 +182,7 @@ module mdc_chan (
   wire [      3:0] mreq_grant;
 
   wire             ref_mreq_valid;
+  wire             ref_mreq_want;
   wire [      4:0] ref_mreq_op;
   wire [      3:0] ref_mreq_bank;
   wire [      7:0] ref_mreq_mra;
@@ -193,6 +205,7 @@ module mdc_chan (
   wire             pwr_mreq_force;
   wire [     15:0] pwr_mreq_banks;
   wire             pwr_hold;
+  wire             pwr_active;
   wire             cal_hold;
 
   assign mreq_valid = {seq_mreq_valid, pwr_mreq_valid, cal_mreq_valid, ref_mreq_valid};
@@ -514,7 +527,9 @@ module mdc_chan (
   // The sequencer drains only data in flight. Queued entries stay in the
   // queue across a switch, so its idle signal ignores the queue.
   wire chan_quiet = txq_empty && pif_idle;
-  assign chan_idle    = pif_idle;
+  // A switch also waits for an update or retraining window that is already
+  // open, because no command may go out while one is.
+  assign chan_idle    = pif_idle && !phy_upd_ack && !phy_train_start;
   assign chan_tm_idle = tm_idle;
 
   // ==========================================================================
@@ -554,7 +569,7 @@ module mdc_chan (
       .cfg_ref0       (cfg_ref0),
       .cfg_ref1       (cfg_ref1),
       .cfg_ref_rate   (cfg_ref_rate),
-      .tset_tick      (tset_active[TS_TICK_LSB+:TS_TICK_W]),
+      .ref_tick       (ref_tick),
       .tset_refiab    (tset_active[TS_REFIAB_LSB+:TS_REFIAB_W]),
       .tset_refipb    (tset_active[TS_REFIPB_LSB+:TS_REFIPB_W]),
       .init_done      (init_done),
@@ -570,6 +585,8 @@ module mdc_chan (
       .pick_op        (pick_op),
       .pick_bank      (pick_bank),
       .pick_ap        (pick_ap),
+      .tm_refab_ok    (tm_refab_ok),
+      .pwr_active     (pwr_active),
       .mreq_valid     (ref_mreq_valid),
       .mreq_op        (ref_mreq_op),
       .mreq_bank      (ref_mreq_bank),
@@ -578,6 +595,15 @@ module mdc_chan (
       .mreq_force     (ref_mreq_force),
       .mreq_banks     (ref_mreq_banks),
       .mreq_grant     (mreq_grant[MDC_MREQ_REFRESH]),
+      .mreq_want      (ref_mreq_want),
+      .ab_want        (ref_ab_want),
+      .ab_force       (ref_ab_force),
+      .ab_ready       (ref_ab_ready),
+      .ab_join_ok     (ref_ab_join_ok),
+      .pair_on        (ref_pair_on),
+      .pair_want      (ref_pair_want),
+      .pair_force     (ref_pair_force),
+      .pair_ready     (ref_pair_ready),
       .mrr_valid      (mrr_valid),
       .mrr_mreq       (mrr_mreq),
       .mrr_data       (mrr_data),
@@ -592,7 +618,6 @@ module mdc_chan (
   // ==========================================================================
   // Calibration and power states
   // ==========================================================================
-  wire pwr_active;
   wire pwr_sr;
   wire cal_wake;
 
@@ -612,7 +637,7 @@ module mdc_chan (
       .sched_bank_open (sched_bank_open),
       .slot_valid      (slot_valid),
       .slot_op         (slot_op),
-      .other_mreq_valid(ref_mreq_valid || seq_mreq_valid),
+      .other_mreq_valid(ref_mreq_want || seq_mreq_valid),
       .pwr_active      (pwr_active),
       .pwr_sr          (pwr_sr),
       .mreq_valid      (cal_mreq_valid),
@@ -660,7 +685,7 @@ module mdc_chan (
       .urgent_active  (urgent_active),
       .disp_rd_pend   (disp_rd_pend),
       .urgency_level  (urgency_level),
-      .ref_mreq_valid (ref_mreq_valid),
+      .ref_mreq_valid (ref_mreq_want),
       .cal_mreq_valid (cal_mreq_valid),
       .cal_wake       (cal_wake),
       .seq_busy       (seq_busy),

@@ -19,7 +19,6 @@ module mdc_fsp_seq #(
     seq_swap_fsp,
     seq_init_done,
     seq_switch_done,
-    seq_switch_cycles,
     seq_mr_idx,
     seq_mr_entry,
     seq_mr_count,
@@ -38,6 +37,8 @@ module mdc_fsp_seq #(
     ref_prep_done,
     seq_train_req,
     seq_train_done,
+    phy_init_req,
+    phy_init_ack,
     phy_freq_req,
     phy_freq_fsp,
     phy_freq_ack,
@@ -55,14 +56,12 @@ module mdc_fsp_seq #(
   // ==========================================================================
   localparam WORD_W = 32;
   localparam MR_ENTRY_W = TS_MR_ADDR_LSB + TS_MR_ADDR_W;
-  localparam SW_CYC_W = 16;
-  localparam [SW_CYC_W-1:0] SW_CYC_MAX = {SW_CYC_W{1'b1}};
   localparam FC_W = TS_TFC_W + 1;
   localparam [MDC_MRA_W-1:0] MR16_ADDR = 8'd16;
   localparam [TS_MRCNT_W-1:0] MR_ENTRIES_MAX = TSET_MR_ENTRIES;
 
   // Sequence states, one-hot
-  localparam STATE_W = 10;
+  localparam STATE_W = 11;
   localparam ST_IDLE = 0;
   localparam ST_DRAIN = 1;
   localparam ST_PREP = 2;
@@ -73,6 +72,7 @@ module mdc_fsp_seq #(
   localparam ST_SWAP = 7;
   localparam ST_FC = 8;
   localparam ST_FINISH = 9;
+  localparam ST_RECOVER = 10;
 
   // Command stream steps
   localparam STEP_W = 3;
@@ -105,7 +105,6 @@ module mdc_fsp_seq #(
   output wire [MDC_FSP_W-1:0] seq_swap_fsp;
   output wire seq_init_done;
   output wire seq_switch_done;
-  output reg [SW_CYC_W-1:0] seq_switch_cycles;
   output reg [TSET_MR_IDX_W-1:0] seq_mr_idx;
   input wire [MR_ENTRY_W-1:0] seq_mr_entry;
   input wire [TS_MRCNT_W-1:0] seq_mr_count;
@@ -126,6 +125,8 @@ module mdc_fsp_seq #(
   output reg [NUM_CH-1:0] seq_train_req;
   input wire [NUM_CH-1:0] seq_train_done;
 
+  output reg [NUM_CH-1:0] phy_init_req;
+  input wire [NUM_CH-1:0] phy_init_ack;
   output reg [NUM_CH-1:0] phy_freq_req;
   output wire [NUM_CH*MDC_FSP_W-1:0] phy_freq_fsp;
   input wire [NUM_CH-1:0] phy_freq_ack;
@@ -149,14 +150,11 @@ module mdc_fsp_seq #(
   reg [MDC_MRA_W-1:0] seq_mra_q;
   reg [MDC_MROP_W-1:0] seq_mrop_q;
   reg [NUM_CH-1:0] seq_pend_q;
-  reg [NUM_CH-1:0] seq_blocked_q;
   reg [TS_MRCNT_W-1:0] seq_mr_left_q;
   reg [TS_TRPAB_W*NUM_CH-1:0] seq_rp_cnt_q;
   reg [FC_W-1:0] seq_fc_cnt_q;
-  reg [TS_TFC_W-1:0] seq_fc_wait_q;
-  reg seq_swapped_q;
   reg seq_fc_first_q;
-  reg [SW_CYC_W-1:0] seq_cyc_q;
+  reg seq_rec_sent_q;
 
   wire st_idle = seq_state_q[ST_IDLE];
   wire st_drain = seq_state_q[ST_DRAIN];
@@ -168,6 +166,7 @@ module mdc_fsp_seq #(
   wire st_swap = seq_state_q[ST_SWAP];
   wire st_fc = seq_state_q[ST_FC];
   wire st_finish = seq_state_q[ST_FINISH];
+  wire st_recover = seq_state_q[ST_RECOVER];
 
   // ==========================================================================
   // Timing-set fields
@@ -277,7 +276,8 @@ module mdc_fsp_seq #(
   // ==========================================================================
   // Handshakes, refresh preparation and retraining
   // ==========================================================================
-  wire acks_low = ~|phy_freq_ack & ~clkm_ack;
+  wire acks_low = ~|phy_freq_ack & ~clkm_ack & ~|phy_init_ack;
+  wire recover_done = seq_rec_sent_q & ~|phy_init_req & ~|phy_init_ack;
   wire phy_done = ~|phy_freq_req & ~|phy_freq_ack;
   wire clkm_done = ~clkm_req & ~clkm_ack;
   wire [NUM_CH-1:0] prep_ok = seq_prep_seen_q | ref_prep_done;
@@ -305,10 +305,13 @@ module mdc_fsp_seq #(
     case (1'b1)
       st_idle: begin
         if (init_req) begin
-          seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_SETTLE;
+          seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_RECOVER;
         end else if (switch_req) begin
           seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_DRAIN;
         end
+      end
+      st_recover: begin
+        if (recover_done & acks_low) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_PHY;
       end
       st_drain: begin
         if (&chan_idle) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_PREP;
@@ -322,11 +325,10 @@ module mdc_fsp_seq #(
         end
       end
       st_settle: begin
-        // Initialization ends here once tZQLAT has passed, and starts here
-        // with the handshakes once no acknowledge is left from before reset.
-        if (seq_init_q & seq_swapped_q) begin
+        // Initialization ends here once tZQLAT has passed
+        if (seq_init_q) begin
           if (&chan_tm_idle) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_FINISH;
-        end else if ((seq_init_q | &chan_tm_idle) & acks_low) begin
+        end else if (&chan_tm_idle & acks_low) begin
           seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_PHY;
         end
       end
@@ -375,7 +377,6 @@ module mdc_fsp_seq #(
       seq_dev_fsp_q  <= 1'b0;
       seq_hold_q     <= 1'b0;
       seq_prep_q     <= 1'b0;
-      seq_swapped_q  <= 1'b0;
       seq_fc_first_q <= 1'b0;
     end else begin
       seq_fc_first_q <= st_swap;
@@ -400,12 +401,6 @@ module mdc_fsp_seq #(
         seq_prep_q <= 1'b1;
       end else if (enter_finish) begin
         seq_prep_q <= 1'b0;
-      end
-
-      if (st_swap) begin
-        seq_swapped_q <= 1'b1;
-      end else if (st_idle) begin
-        seq_swapped_q <= 1'b0;
       end
 
       // Initialization leaves the device in FSP 0, and each switch moves it
@@ -436,12 +431,9 @@ module mdc_fsp_seq #(
       seq_mra_q     <= {MDC_MRA_W{1'b0}};
       seq_mrop_q    <= {MDC_MROP_W{1'b0}};
       seq_pend_q    <= {NUM_CH{1'b0}};
-      seq_blocked_q <= {NUM_CH{1'b0}};
       seq_mr_left_q <= {TS_MRCNT_W{1'b0}};
       seq_mr_idx    <= {TSET_MR_IDX_W{1'b0}};
     end else begin
-      seq_blocked_q <= cmd_left;
-
       if (enter_cmd) begin
         seq_step_q    <= STEP_PREA;
         seq_op_q      <= MDC_OP_PREA;
@@ -471,6 +463,23 @@ module mdc_fsp_seq #(
   // ==========================================================================
   // PHY and clock-manager handshakes
   // ==========================================================================
+  // The recovery request rises once no acknowledge is left from before the
+  // reset, and each channel drops it on its own acknowledge.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_init_req   <= {NUM_CH{1'b0}};
+      seq_rec_sent_q <= 1'b0;
+    end else begin
+      if (st_recover & ~seq_rec_sent_q & acks_low) begin
+        phy_init_req   <= {NUM_CH{1'b1}};
+        seq_rec_sent_q <= 1'b1;
+      end else begin
+        phy_init_req <= phy_init_req & ~phy_init_ack;
+        if (st_idle) seq_rec_sent_q <= 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phy_freq_req <= {NUM_CH{1'b0}};
@@ -509,63 +518,6 @@ module mdc_fsp_seq #(
         seq_train_req <= {NUM_CH{1'b1}};
       end else begin
         seq_train_req <= seq_train_req & ~seq_train_done;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Overhead measurement
-  // ==========================================================================
-  // A cycle is a wait when the sequence is held only by in-flight data, a
-  // refresh or timing counter, a command spacing, a PHY or clock-manager
-  // response, tFC or retraining. Every other cycle of a switch is overhead.
-  // The grant of a command that had to wait completes its spacing and counts
-  // as a wait too.
-  wire [NUM_CH-1:0] cmd_wait = cmd_left | (cmd_grant & seq_blocked_q);
-  wire fc_wait_now = st_swap ? 1'b0 : seq_fc_wait_q != {TS_TFC_W{1'b0}};
-
-  reg cyc_wait;
-
-  always @(*) begin
-    cyc_wait = 1'b0;
-    case (1'b1)
-      st_drain:  cyc_wait = ~&chan_idle;
-      st_prep:   cyc_wait = |(~prep_ok & ~chan_tm_idle);
-      st_cmd:    cyc_wait = |cmd_wait;
-      st_settle: cyc_wait = ~&chan_tm_idle;
-      st_phy:    cyc_wait = |(phy_freq_req ^ phy_freq_ack);
-      st_clkm:   cyc_wait = clkm_req ^ clkm_ack;
-      st_swap:   cyc_wait = |train_left;
-      st_fc:     cyc_wait = fc_wait_now | |train_left;
-      st_finish: cyc_wait = fc_wait_now;
-      default:   cyc_wait = 1'b0;
-    endcase
-  end
-
-  wire [SW_CYC_W-1:0] cyc_step = (seq_cyc_q == SW_CYC_MAX) ? seq_cyc_q : seq_cyc_q + 1'b1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_fc_wait_q     <= {TS_TFC_W{1'b0}};
-      seq_cyc_q         <= {SW_CYC_W{1'b0}};
-      seq_switch_cycles <= {SW_CYC_W{1'b0}};
-    end else begin
-      // tFC counts from the cycle the new set is active
-      if (st_swap) begin
-        seq_fc_wait_q <= tset_tfc_target;
-      end else if (fc_wait_now) begin
-        seq_fc_wait_q <= seq_fc_wait_q - 1'b1;
-      end
-
-      // The acceptance cycle and the request cycle are both overhead
-      if (st_idle) begin
-        seq_cyc_q <= 16'd2;
-      end else if (!cyc_wait) begin
-        seq_cyc_q <= cyc_step;
-      end
-
-      if (st_finish & ~seq_init_q) begin
-        seq_switch_cycles <= cyc_wait ? seq_cyc_q : cyc_step;
       end
     end
   end

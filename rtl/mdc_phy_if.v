@@ -113,6 +113,9 @@ module mdc_phy_if #(
   localparam WINDOW_W = 8;
   localparam PHY_LAT_W = 8;
   localparam LAUNCH_CNT_W = $clog2(LAUNCH_DEPTH + 1);
+
+  // Cycles from the PHY pins to the capture logic
+  localparam [STAMP_W-1:0] INPUT_LAT = 1;
   localparam CAPTURE_CNT_W = $clog2(CAPTURE_DEPTH + 1);
 
   // Write-buffer request leads beat 0 by the buffer latency plus the output flop
@@ -306,6 +309,27 @@ module mdc_phy_if #(
   end
 
   // ==========================================================================
+  // Read input register
+  // ==========================================================================
+  // Read data before initialization has finished is dropped at the pins
+  reg                      phy_rd_valid_q;
+  reg [MDC_PHY_DATA_W-1:0] phy_rd_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_rd_valid_q <= 1'b0;
+    end else begin
+      phy_rd_valid_q <= phy_rd_valid && init_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phy_rd_valid) begin
+      phy_rd_data_q <= phy_rd_data;
+    end
+  end
+
+  // ==========================================================================
   // Read capture queue
   // ==========================================================================
   wire [CQ_W-1:0] capture_head;
@@ -314,7 +338,8 @@ module mdc_phy_if #(
   wire [CAPTURE_CNT_W-1:0] capture_count;
   wire capture_pop;
 
-  wire [STAMP_W-1:0] capture_open = pif_now_q + {{(STAMP_W - TS_RDLY_W) {1'b0}}, cfg_rdly};
+  wire [STAMP_W-1:0] capture_open = pif_now_q + {{(STAMP_W - TS_RDLY_W) {1'b0}}, cfg_rdly}
+      + INPUT_LAT;
   wire [STAMP_W-1:0] capture_close = capture_open + {{(STAMP_W - TS_RWIN_W) {1'b0}}, cfg_rwin};
   wire [CQ_W-1:0] capture_entry = {
     slot_mrr, slot_mreq, slot_port, slot_bslot, capture_close, capture_open
@@ -360,8 +385,7 @@ module mdc_phy_if #(
   wire head_in_window = !before_open && !after_close;
   wire capture_normal = !oos_q;
 
-  // Read data is ignored before initialization has finished
-  wire read_beat = phy_rd_valid && init_done;
+  wire read_beat = phy_rd_valid_q;
 
   wire beat1_done = capture_normal && capture_burst_q && read_beat;
   wire beat1_missing = capture_normal && capture_burst_q && !read_beat;
@@ -384,7 +408,7 @@ module mdc_phy_if #(
 
   always @(posedge clk) begin
     if (beat0_take) begin
-      capture_beat0_q <= phy_rd_data;
+      capture_beat0_q <= phy_rd_data_q;
     end
   end
 
@@ -399,7 +423,7 @@ module mdc_phy_if #(
 
   // Time to the end of the last window pushed
   wire [WINDOW_W-1:0] window_span = {{(WINDOW_W - TS_RDLY_W) {1'b0}}, cfg_rdly}
-      + {{(WINDOW_W - TS_RWIN_W) {1'b0}}, cfg_rwin};
+      + {{(WINDOW_W - TS_RWIN_W) {1'b0}}, cfg_rwin} + INPUT_LAT[WINDOW_W-1:0];
   wire [WINDOW_W-1:0] window_dec = (window_left_q == {WINDOW_W{1'b0}}) ? window_left_q
       : window_left_q - 1'b1;
 
@@ -492,7 +516,7 @@ module mdc_phy_if #(
 
   always @(posedge clk) begin
     if (result_port) begin
-      rb_wr_data <= capture_drain ? {MDC_CHUNK_W{1'b0}} : {phy_rd_data, capture_beat0_q};
+      rb_wr_data <= capture_drain ? {MDC_CHUNK_W{1'b0}} : {phy_rd_data_q, capture_beat0_q};
     end
   end
 
@@ -525,7 +549,8 @@ module mdc_phy_if #(
   // Idle
   // ==========================================================================
   assign pif_idle = !slot_valid && launch_empty && !launch_req_d1 && !launch_req_d2
-      && !launch_beat1_pend_q && !phy_wr_valid && capture_empty && !capture_burst_q && !oos_q
+      && !launch_beat1_pend_q && !phy_wr_valid && !phy_rd_valid_q && capture_empty
+      && !capture_burst_q && !oos_q
       && !rb_wr_valid && !mrr_valid;
 
 endmodule

@@ -87,7 +87,13 @@ module mdc_port_fe #(
     // Events
     // ------------------------------------------------------------------------
     output reg ev_decerr,
-    output reg ev_slverr
+    output reg ev_slverr,
+
+    // ------------------------------------------------------------------------
+    // Pending work for the power-state managers
+    // ------------------------------------------------------------------------
+    output wire [NUM_CH-1:0] fe_chunk_pend,
+    output wire              fe_rd_unsplit
 );
 
   `include "mdc_defs.vh"
@@ -456,6 +462,44 @@ module mdc_port_fe #(
       .s_bvalid     (s_bvalid),
       .s_bready     (s_bready)
   );
+
+  // ------------------------------------------------------------------------
+  // Pending work
+  // ------------------------------------------------------------------------
+  // A chunk waits for its channel from its first cycle at the splitter output
+  // until the hazard tracker takes it. The completed-write register is the
+  // one cycle between the last beat and the write offer queue.
+  localparam UNSPLIT_W = 4;
+
+  reg  [   NUM_CH-1:0] wr_done_q;
+  reg  [UNSPLIT_W-1:0] rd_unsplit_q;
+  wire                 rc_last_take = rc_take & rc_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_unsplit_q <= {UNSPLIT_W{1'b0}};
+    end else begin
+      if (ar_take & ~rc_last_take) rd_unsplit_q <= rd_unsplit_q + 1'b1;
+      else if (~ar_take & rc_last_take) rd_unsplit_q <= rd_unsplit_q - 1'b1;
+    end
+  end
+
+  generate
+    for (c = 0; c < NUM_CH; c = c + 1) begin : g_pend
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) wr_done_q[c] <= 1'b0;
+        else wr_done_q[c] <= wc_take & ~wc_illegal & ~wc_decerr & (wc_ch == c);
+      end
+
+      assign fe_chunk_pend[c] = fe_rd_valid[c] | fe_wr_valid[c] | wr_done_q[c] |
+          (rc_valid & ~rc_illegal & ~rc_decerr & (rc_ch == c)) |
+          (wc_valid & ~wc_illegal & ~wc_decerr & (wc_ch == c));
+    end
+  endgenerate
+
+  // A read is split once the splitter presents its last chunk
+  assign fe_rd_unsplit = (rd_unsplit_q > {{(UNSPLIT_W - 1) {1'b0}}, 1'b1}) |
+      ((rd_unsplit_q != {UNSPLIT_W{1'b0}}) & ~(rc_valid & rc_last));
 
   // ------------------------------------------------------------------------
   // Error events, one per B or R beat sent with the response

@@ -13,7 +13,7 @@ module mdc_refresh (
     input wire [31:0] cfg_ref0,
     input wire [31:0] cfg_ref1,
     input wire [31:0] cfg_ref_rate,
-    input wire [11:0] tset_tick,
+    input wire        ref_tick,
     input wire [11:0] tset_refiab,
     input wire [11:0] tset_refipb,
     input wire        init_done,
@@ -33,6 +33,8 @@ module mdc_refresh (
     input wire [ 4:0] pick_op,
     input wire [ 3:0] pick_bank,
     input wire        pick_ap,
+    input wire        tm_refab_ok,
+    input wire        pwr_active,
 
     // ------------------------------------------------------------------------
     // Maintenance request
@@ -45,6 +47,19 @@ module mdc_refresh (
     output wire        mreq_force,
     output wire [15:0] mreq_banks,
     input  wire        mreq_grant,
+    output wire        mreq_want,
+
+    // ------------------------------------------------------------------------
+    // All-bank refresh together with the other channels
+    // ------------------------------------------------------------------------
+    output wire ab_want,
+    output wire ab_force,
+    output wire ab_ready,
+    output wire ab_join_ok,
+    input  wire pair_on,
+    input  wire pair_want,
+    input  wire pair_force,
+    input  wire pair_ready,
 
     // ------------------------------------------------------------------------
     // MR4 results
@@ -59,7 +74,7 @@ module mdc_refresh (
     // ------------------------------------------------------------------------
     input  wire       ref_prep_req,
     input  wire [7:0] ref_prep_win,
-    output reg        ref_prep_done,
+    output wire       ref_prep_done,
 
     // ------------------------------------------------------------------------
     // Status
@@ -74,7 +89,6 @@ module mdc_refresh (
   localparam DEBT_W = 8;
   localparam AGE_W = 8;
   localparam IVAL_W = 14;
-  localparam TICK_W = 12;
   localparam MR4_W = 16;
   localparam IDLE_W = 8;
   localparam RANK_W = 4;
@@ -126,29 +140,6 @@ module mdc_refresh (
   // Every deadline restarts while the engine is stopped, so enable and SRX
   // both count every bank as refreshed.
   wire ref_run = cfg_ref_en && init_done && !ref_sr_q;
-
-  // ==========================================================================
-  // Tick prescaler
-  // ==========================================================================
-
-  reg [TICK_W-1:0] ref_tick_cnt_q;
-  reg ref_tick_q;
-  wire [TICK_W-1:0] tick_last = (tset_tick == {TICK_W{1'b0}}) ? {TICK_W{1'b0}} : tset_tick - 1'b1;
-
-  // The compare is >= so that a shorter period after a set-point swap ends
-  // the running tick at once instead of wrapping.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_tick_cnt_q <= {TICK_W{1'b0}};
-      ref_tick_q <= 1'b0;
-    end else if (ref_tick_cnt_q >= tick_last) begin
-      ref_tick_cnt_q <= {TICK_W{1'b0}};
-      ref_tick_q <= 1'b1;
-    end else begin
-      ref_tick_cnt_q <= ref_tick_cnt_q + 1'b1;
-      ref_tick_q <= 1'b0;
-    end
-  end
 
   // ==========================================================================
   // Refresh-rate code and interval length
@@ -223,7 +214,7 @@ module mdc_refresh (
       ref_ival_cnt_q <= {IVAL_W{1'b0}};
       ref_ival_len_q <= ival_next;
       ref_due_q <= 1'b0;
-    end else if (ref_tick_q) begin
+    end else if (ref_tick) begin
       ref_due_q <= ival_end;
       if (ival_end) begin
         ref_ival_cnt_q <= {IVAL_W{1'b0}};
@@ -241,6 +232,8 @@ module mdc_refresh (
   // ==========================================================================
 
   reg ref_req_valid_q;
+  reg ref_req_own_q;
+  reg ref_prep_done_q;
   reg [4:0] ref_req_op_q;
   reg [3:0] ref_req_bank_q;
   reg [PAIR_W-1:0] ref_req_pair_q;
@@ -500,11 +493,11 @@ module mdc_refresh (
       ref_mr4_cnt_q  <= {MR4_W{1'b0}};
       ref_mr4_pend_q <= 1'b0;
     end else begin
-      if (ref_tick_q) begin
+      if (ref_tick) begin
         if (mr4_cnt_inc >= cfg_mr4_period) ref_mr4_cnt_q <= {MR4_W{1'b0}};
         else ref_mr4_cnt_q <= mr4_cnt_inc;
       end
-      if (ref_tick_q && (mr4_cnt_inc >= cfg_mr4_period)) ref_mr4_pend_q <= 1'b1;
+      if (ref_tick && (mr4_cnt_inc >= cfg_mr4_period)) ref_mr4_pend_q <= 1'b1;
       else if (grant_mrr) ref_mr4_pend_q <= 1'b0;
     end
   end
@@ -610,10 +603,26 @@ module mdc_refresh (
   wire want_mrr = ref_mr4_pend_q && !ref_prep_req;
   wire want_pull = ref_idle_ok_q && ref_above_pullin_q;
   wire want_due = ref_debt_pos_q && (step_is_ref || tgt_quiet);
-  wire quiet = !ref_run || ref_prep_done || (ref_settle_q != {SETTLE_W{1'b0}}) ||
+  wire quiet = !ref_run || ref_prep_done_q || (ref_settle_q != {SETTLE_W{1'b0}}) ||
       (mreq_grant && !grant_close);
 
+  // In all-bank mode the engine joins a refresh of another channel as long as
+  // it can still take a pull-in, and then takes over its deadline.
+  wire join_ok = ref_run && !cfg_ref_pb && !ref_prep_done_q && ref_above_pullin_q;
+  wire join_now = join_ok && pair_want;
+
+  // A forced precharge step is followed by its REFAB, forced too, even when
+  // the deadline came from another channel whose request has since changed.
+  reg ref_force_lock_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_force_lock_q <= 1'b0;
+    else if (!ref_run || grant_ref || cfg_ref_pb) ref_force_lock_q <= 1'b0;
+    else if (grant_close && ref_req_force_q) ref_force_lock_q <= 1'b1;
+  end
+
   reg req_valid_d;
+  reg req_own_d;
   reg [4:0] req_op_d;
   reg [3:0] req_bank_d;
   reg req_force_d;
@@ -621,14 +630,16 @@ module mdc_refresh (
 
   always @(*) begin
     req_valid_d = 1'b0;
+    req_own_d   = 1'b0;
     req_op_d    = step_op;
     req_bank_d  = step_bank;
     req_force_d = 1'b0;
     req_banks_d = tgt_banks;
     if (quiet) begin
       req_valid_d = 1'b0;
-    end else if (want_force) begin
+    end else if (want_force || (join_now && pair_force) || ref_force_lock_q) begin
       req_valid_d = 1'b1;
+      req_own_d   = want_force;
       req_force_d = 1'b1;
     end else if (ref_prep_req) begin
       req_valid_d = 1'b0;
@@ -637,14 +648,16 @@ module mdc_refresh (
       req_op_d    = MDC_OP_MRR;
       req_bank_d  = 4'd0;
       req_banks_d = 16'd0;
-    end else if (want_pull || want_due) begin
+    end else if (want_pull || want_due || join_now) begin
       req_valid_d = 1'b1;
+      req_own_d   = want_pull || want_due;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_req_valid_q <= 1'b0;
+      ref_req_own_q   <= 1'b0;
       ref_req_op_q    <= MDC_OP_NOP;
       ref_req_bank_q  <= 4'd0;
       ref_req_pair_q  <= {PAIR_W{1'b0}};
@@ -652,6 +665,7 @@ module mdc_refresh (
       ref_req_banks_q <= 16'd0;
     end else begin
       ref_req_valid_q <= req_valid_d;
+      ref_req_own_q   <= req_own_d;
       ref_req_op_q    <= req_op_d;
       ref_req_bank_q  <= req_bank_d;
       ref_req_pair_q  <= tgt_pair;
@@ -660,25 +674,50 @@ module mdc_refresh (
     end
   end
 
-  assign mreq_valid = ref_req_valid_q && ref_run;
-  assign mreq_op    = ref_req_op_q;
+  // ==========================================================================
+  // All-bank refresh together with the other channels
+  // ==========================================================================
+  // A REFAB that waits for another channel is offered only in the cycle in
+  // which every channel that can join is ready, forced so that the scheduler
+  // of each channel takes it at once. A forced REFAB that still waits is
+  // offered as a hold (NOP), which the scheduler never grants, so that its
+  // force mask keeps traffic out of the closed banks meanwhile.
+  wire step_refab = ref_req_valid_q && (ref_req_op_q == MDC_OP_REFAB);
+  wire all_closed = ~|sched_bank_open && !(slot_valid && (slot_op == MDC_OP_ACT));
+  wire paired = !cfg_ref_pb && pair_on && step_refab;
+  wire pair_go = ab_ready && pair_ready;
+  wire pair_hold = paired && !pair_go && ref_req_force_q;
+
+  assign ab_want    = ref_req_valid_q && ref_req_own_q && (ref_req_op_q != MDC_OP_MRR) && ref_run &&
+      !cfg_ref_pb;
+  assign ab_force   = ab_want && ref_req_force_q;
+  assign ab_ready   = step_refab && ref_run && pwr_active && tm_refab_ok && all_closed;
+  assign ab_join_ok = join_ok;
+
+  assign mreq_want  = ref_req_valid_q && ref_run;
+  assign mreq_valid = mreq_want && (!paired || pair_go || pair_hold);
+  assign mreq_op    = pair_hold ? MDC_OP_NOP : ref_req_op_q;
   assign mreq_bank  = ref_req_bank_q;
   assign mreq_mra   = (ref_req_op_q == MDC_OP_MRR) ? MR4_ADDR : 8'd0;
   assign mreq_mrop  = 8'd0;
-  assign mreq_force = ref_req_force_q;
+  assign mreq_force = ref_req_force_q || paired;
   assign mreq_banks = ref_req_banks_q;
 
   // ==========================================================================
   // Window handshake
   // ==========================================================================
 
+  // The done flag is shown only while the request is still high, because a
+  // requester can drop its request in the cycle the flag rises.
+  assign ref_prep_done = ref_prep_done_q && ref_prep_req;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ref_prep_done <= 1'b0;
-    else if (!ref_prep_req) ref_prep_done <= 1'b0;
-    else if (!ref_run) ref_prep_done <= 1'b1;
+    if (!rst_n) ref_prep_done_q <= 1'b0;
+    else if (!ref_prep_req) ref_prep_done_q <= 1'b0;
+    else if (!ref_run) ref_prep_done_q <= 1'b1;
     else if (prep_settled && !prep_pay && !ref_req_valid_q && !mreq_grant &&
              (ref_settle_q == {SETTLE_W{1'b0}}))
-      ref_prep_done <= 1'b1;
+      ref_prep_done_q <= 1'b1;
   end
 
   wire unused_bits = &{1'b0, cfg_ref0[31:16], mrr_data[7:TEMP_CODE_W], refi_scaled[1:0]};

@@ -210,54 +210,58 @@ module mdc_sched_s1 #(
       assign cand[e] = s1_live_a[e] && !slot_entry[e] && |(s1_level_a[e] & s1_best_a[entry_bank]);
       assign win[e]  = cand[e] && &(~cand | txq_older[e*DEPTH+:DEPTH]);
     end
+  endgenerate
+
+  // ==========================================================================
+  // Field select per bank
+  // ==========================================================================
+
+  wire [DEPTH*5-1:0] entry_op;
+
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_entry_op
+      assign entry_op[e*5+:5] = s1_op_a[e];
+    end
 
     for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_bank_b
       wire [DEPTH-1:0] pick = win & in_bank[b];
-      reg [IDX_W-1:0] idx;
-      reg [4:0] op;
-      reg [15:0] row;
-      reg [5:0] col;
-      reg [1:0] port;
-      reg [6:0] bslot;
-      reg [15:0] age;
-      integer k;
 
-      // One-hot field select
-      always @(*) begin
-        idx = {IDX_W{1'b0}};
-        op = 5'd0;
-        row = 16'd0;
-        col = 6'd0;
-        port = 2'd0;
-        bslot = 7'd0;
-        age = 16'd0;
-        for (k = 0; k < DEPTH; k = k + 1) begin
-          idx = idx | ({IDX_W{pick[k]}} & k[IDX_W-1:0]);
-          op = op | ({5{pick[k]}} & s1_op_a[k]);
-          row = row | ({16{pick[k]}} & txq_row[k*16+:16]);
-          col = col | ({6{pick[k]}} & txq_col[k*6+:6]);
-          port = port | ({2{pick[k]}} & txq_port[k*2+:2]);
-          bslot = bslot | ({7{pick[k]}} & txq_bslot[k*7+:7]);
-          age = age | ({16{pick[k]}} & txq_age[k*16+:16]);
-        end
-      end
-
-      assign s1_valid_b[b] = |pick;
-      assign s1_idx_b[b*IDX_W+:IDX_W] = idx;
-      assign s1_op_b[b*5+:5] = op;
-      assign s1_ap_b[b] = |(pick & s1_ap_a);
-      assign s1_row_b[b*16+:16] = row;
-      assign s1_col_b[b*6+:6] = col;
-      assign s1_port_b[b*2+:2] = port;
-      assign s1_bslot_b[b*7+:7] = bslot;
-      assign s1_write_b[b] = |(pick & txq_write);
-      assign s1_masked_b[b] = |(pick & txq_masked);
-      assign s1_starve_b[b] = |(pick & txq_starve_eff);
-      assign s1_urg_b[b] = |(pick & txq_urg_eff);
-      assign s1_rd_eff_b[b] = |(pick & txq_rd_eff);
-      assign s1_wr_eff_b[b] = |(pick & txq_wr_eff);
-      assign s1_depblk_b[b] = |(pick & txq_depblk);
-      assign s1_age_b[b*16+:16] = age;
+      mdc_sched_s1_bank #(
+          .DEPTH(DEPTH),
+          .IDX_W(IDX_W)
+      ) u_bank (
+          .pick          (pick),
+          .entry_op      (entry_op),
+          .entry_ap      (s1_ap_a),
+          .txq_write     (txq_write),
+          .txq_masked    (txq_masked),
+          .txq_starve_eff(txq_starve_eff),
+          .txq_urg_eff   (txq_urg_eff),
+          .txq_rd_eff    (txq_rd_eff),
+          .txq_wr_eff    (txq_wr_eff),
+          .txq_depblk    (txq_depblk),
+          .txq_row       (txq_row),
+          .txq_col       (txq_col),
+          .txq_port      (txq_port),
+          .txq_bslot     (txq_bslot),
+          .txq_age       (txq_age),
+          .s1_valid_b    (s1_valid_b[b]),
+          .s1_idx_b      (s1_idx_b[b*IDX_W+:IDX_W]),
+          .s1_op_b       (s1_op_b[b*5+:5]),
+          .s1_ap_b       (s1_ap_b[b]),
+          .s1_row_b      (s1_row_b[b*16+:16]),
+          .s1_col_b      (s1_col_b[b*6+:6]),
+          .s1_port_b     (s1_port_b[b*2+:2]),
+          .s1_bslot_b    (s1_bslot_b[b*7+:7]),
+          .s1_write_b    (s1_write_b[b]),
+          .s1_masked_b   (s1_masked_b[b]),
+          .s1_starve_b   (s1_starve_b[b]),
+          .s1_urg_b      (s1_urg_b[b]),
+          .s1_rd_eff_b   (s1_rd_eff_b[b]),
+          .s1_wr_eff_b   (s1_wr_eff_b[b]),
+          .s1_depblk_b   (s1_depblk_b[b]),
+          .s1_age_b      (s1_age_b[b*16+:16])
+      );
     end
   endgenerate
 

@@ -219,6 +219,8 @@ module mdc_top #(
     input  wire [NUM_CH-1:0]        phy_train_req,
     output wire [NUM_CH-1:0]        phy_train_start,
     input  wire [NUM_CH-1:0]        phy_train_done,
+    output wire [NUM_CH-1:0]        phy_init_req,
+    input  wire [NUM_CH-1:0]        phy_init_ack,
 
     // ------------------------------------------------------------------------
     // Clock manager handshake and interrupt
@@ -273,6 +275,13 @@ module mdc_top #(
   wire [NUM_CH-1:0]         ev_train_done;
   wire [3:0]                port_ev_decerr;
   wire [3:0]                port_ev_slverr;
+  wire [NUM_CH-1:0]         fe_chunk_pend [0:3];
+  // Only the display port carries urgency, so the other ports' bits go unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0]                fe_rd_unsplit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_CH-1:0]         port_chunk_pend;
+  reg  [NUM_CH*8-1:0]       port_hz_held_q;
   reg                       urgent_active;
   reg  [1:0]                urgency_level_q;
   wire [NUM_CH-1:0]         seq_train_done;
@@ -350,13 +359,44 @@ module mdc_top #(
   wire [NUM_CH-1:0]         seq_train_req;
 
   // ==========================================================================
+  // Handshake inputs
+  // ==========================================================================
+  // Every handshake input from the PHYs and the clock manager is registered
+  // once at the pins. They all move by the same cycle, so their order is kept.
+  reg  [NUM_CH-1:0]         phy_init_ack_q;
+  reg  [NUM_CH-1:0]         phy_freq_ack_q;
+  reg  [NUM_CH-1:0]         phy_upd_req_q;
+  reg  [NUM_CH-1:0]         phy_train_req_q;
+  reg  [NUM_CH-1:0]         phy_train_done_q;
+  reg                       clkm_ack_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_init_ack_q   <= {NUM_CH{1'b0}};
+      phy_freq_ack_q   <= {NUM_CH{1'b0}};
+      phy_upd_req_q    <= {NUM_CH{1'b0}};
+      phy_train_req_q  <= {NUM_CH{1'b0}};
+      phy_train_done_q <= {NUM_CH{1'b0}};
+      clkm_ack_q       <= 1'b0;
+    end else begin
+      phy_init_ack_q   <= phy_init_ack;
+      phy_freq_ack_q   <= phy_freq_ack;
+      phy_upd_req_q    <= phy_upd_req;
+      phy_train_req_q  <= phy_train_req;
+      phy_train_done_q <= phy_train_done;
+      clkm_ack_q       <= clkm_ack;
+    end
+  end
+
+  // ==========================================================================
   // Display urgency
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       urgent_active <= 1'b0;
     end else begin
-      urgent_active <= (axi2_urgency >= cfg_sched1[SCHED_URG_LEVEL_LSB+:2]);
+      urgent_active <= (axi2_urgency != 2'd0) &&
+          (axi2_urgency >= cfg_sched1[SCHED_URG_LEVEL_LSB+:2]);
     end
   end
 
@@ -431,8 +471,6 @@ module mdc_top #(
   // ==========================================================================
   // Frequency-change sequencer
   // ==========================================================================
-  // The calibration manager is not in this release, so the retraining that
-  // follows a switch is acknowledged at once and the switch goes on.
   mdc_fsp_seq #(
       .NUM_CH(NUM_CH)
   ) u_seq (
@@ -450,7 +488,6 @@ module mdc_top #(
       .seq_swap_fsp      (seq_swap_fsp),
       .seq_init_done     (seq_init_done),
       .seq_switch_done   (seq_switch_done),
-      .seq_switch_cycles (seq_switch_cycles),
       .seq_mr_idx        (seq_mr_idx),
       .seq_mr_entry      (seq_mr_entry),
       .seq_mr_count      (seq_mr_count),
@@ -469,12 +506,39 @@ module mdc_top #(
       .ref_prep_done     (ref_prep_done),
       .seq_train_req     (seq_train_req),
       .seq_train_done    (seq_train_done),
+      .phy_init_req      (phy_init_req),
+      .phy_init_ack      (phy_init_ack_q),
       .phy_freq_req      (phy_freq_req),
       .phy_freq_fsp      (phy_freq_fsp),
-      .phy_freq_ack      (phy_freq_ack),
+      .phy_freq_ack      (phy_freq_ack_q),
       .clkm_req          (clkm_req),
       .clkm_fsp          (clkm_fsp),
-      .clkm_ack          (clkm_ack)
+      .clkm_ack          (clkm_ack_q)
+  );
+
+  // The overhead counter watches the pins, because the overhead is defined
+  // by what a testbench sees there.
+  mdc_fsp_meter #(
+      .NUM_CH(NUM_CH)
+  ) u_meter (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_ctrl       (cfg_ctrl),
+      .tset_active    (tset_active),
+      .tset_target    (tset_target),
+      .switch_start   (seq_ready & ~init_req & switch_req),
+      .swap           (seq_swap),
+      .phy_cmd_valid  (phy_cmd_valid),
+      .phy_cmd_op     (phy_cmd_op),
+      .phy_cmd_ap     (phy_cmd_ap),
+      .phy_freq_req   (phy_freq_req),
+      .phy_freq_ack   (phy_freq_ack),
+      .phy_train_start(phy_train_start),
+      .phy_train_done (phy_train_done),
+      .phy_upd_ack    (phy_upd_ack),
+      .clkm_req       (clkm_req),
+      .clkm_ack       (clkm_ack),
+      .switch_cycles  (seq_switch_cycles)
   );
 
   // ==========================================================================
@@ -543,7 +607,9 @@ module mdc_top #(
       .rb_wr_data     (rb_wr_data),
       .rb_wr_err      (rb_wr_err),
       .ev_decerr      (port_ev_decerr[0]),
-      .ev_slverr      (port_ev_slverr[0])
+      .ev_slverr      (port_ev_slverr[0]),
+      .fe_chunk_pend  (fe_chunk_pend[0]),
+      .fe_rd_unsplit  (fe_rd_unsplit[0])
   );
 
   // Port 1, NPU
@@ -609,7 +675,9 @@ module mdc_top #(
       .rb_wr_data     (rb_wr_data),
       .rb_wr_err      (rb_wr_err),
       .ev_decerr      (port_ev_decerr[1]),
-      .ev_slverr      (port_ev_slverr[1])
+      .ev_slverr      (port_ev_slverr[1]),
+      .fe_chunk_pend  (fe_chunk_pend[1]),
+      .fe_rd_unsplit  (fe_rd_unsplit[1])
   );
 
   // Port 2, camera and display
@@ -675,7 +743,9 @@ module mdc_top #(
       .rb_wr_data     (rb_wr_data),
       .rb_wr_err      (rb_wr_err),
       .ev_decerr      (port_ev_decerr[2]),
-      .ev_slverr      (port_ev_slverr[2])
+      .ev_slverr      (port_ev_slverr[2]),
+      .fe_chunk_pend  (fe_chunk_pend[2]),
+      .fe_rd_unsplit  (fe_rd_unsplit[2])
   );
 
   // Port 3, audio island
@@ -741,7 +811,9 @@ module mdc_top #(
       .rb_wr_data     (rb_wr_data),
       .rb_wr_err      (rb_wr_err),
       .ev_decerr      (port_ev_decerr[3]),
-      .ev_slverr      (port_ev_slverr[3])
+      .ev_slverr      (port_ev_slverr[3]),
+      .fe_chunk_pend  (fe_chunk_pend[3]),
+      .fe_rd_unsplit  (fe_rd_unsplit[3])
   );
 
   // ==========================================================================
@@ -762,6 +834,65 @@ module mdc_top #(
   end
 
   assign chan_init_done = init_done & init_done_pipe[3];
+
+  // ==========================================================================
+  // Refresh tick, shared by every channel
+  // ==========================================================================
+  // The compare is >= so that a shorter period after a set-point swap ends
+  // the running tick at once instead of wrapping.
+  reg  [11:0]               ref_tick_cnt_q;
+  reg                       ref_tick_q;
+  wire [11:0]               tset_tick = tset_active[TS_TICK_LSB+:TS_TICK_W];
+  wire [11:0]               tick_last = (tset_tick == 12'd0) ? 12'd0 : tset_tick - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_tick_cnt_q <= 12'd0;
+      ref_tick_q     <= 1'b0;
+    end else if (ref_tick_cnt_q >= tick_last) begin
+      ref_tick_cnt_q <= 12'd0;
+      ref_tick_q     <= 1'b1;
+    end else begin
+      ref_tick_cnt_q <= ref_tick_cnt_q + 1'b1;
+      ref_tick_q     <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // All-bank refresh across the channels
+  // ==========================================================================
+  // Each channel sees the wants of the others, and whether every other
+  // channel that can join is ready for its REFAB. A want is passed on only
+  // once it is forced or ready, so that a refresh that another channel
+  // postpones under traffic does not keep this channel awake.
+  wire [NUM_CH-1:0]         ref_ab_want;
+  wire [NUM_CH-1:0]         ref_ab_force;
+  wire [NUM_CH-1:0]         ref_ab_ready;
+  wire [NUM_CH-1:0]         ref_join_ok;
+  reg  [NUM_CH-1:0]         ref_pair_on;
+  reg  [NUM_CH-1:0]         ref_pair_want;
+  reg  [NUM_CH-1:0]         ref_pair_force;
+  reg  [NUM_CH-1:0]         ref_pair_ready;
+  integer                   rc;
+  integer                   ro;
+
+  always @(*) begin
+    for (rc = 0; rc < NUM_CH; rc = rc + 1) begin
+      ref_pair_on[rc]    = 1'b0;
+      ref_pair_want[rc]  = 1'b0;
+      ref_pair_force[rc] = 1'b0;
+      ref_pair_ready[rc] = 1'b1;
+      for (ro = 0; ro < NUM_CH; ro = ro + 1) begin
+        if (ro != rc) begin
+          ref_pair_on[rc]    = ref_pair_on[rc] | ref_join_ok[ro];
+          ref_pair_want[rc]  = ref_pair_want[rc] |
+              (ref_ab_want[ro] & (ref_ab_force[ro] | ref_ab_ready[ro]));
+          ref_pair_force[rc] = ref_pair_force[rc] | ref_ab_force[ro];
+          ref_pair_ready[rc] = ref_pair_ready[rc] & (~ref_join_ok[ro] | ref_ab_ready[ro]);
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Channels
@@ -822,6 +953,24 @@ module mdc_top #(
         assign fe_rd_ready[pt][ch] = ch_rd_ready[pt];
         assign fe_wr_ready[pt][ch] = ch_wr_ready[pt];
       end
+
+      // Chunks held by the hazard tracker and the arbiter of the channel
+      wire [3:0] hz_rd_take = ch_rd_ready & {fe_rd_valid[3][ch], fe_rd_valid[2][ch],
+                                             fe_rd_valid[1][ch], fe_rd_valid[0][ch]};
+      wire [3:0] hz_wr_take = ch_wr_ready & {fe_wr_valid[3][ch], fe_wr_valid[2][ch],
+                                             fe_wr_valid[1][ch], fe_wr_valid[0][ch]};
+      wire [3:0] hz_enter = {3'd0, hz_rd_take[0]} + {3'd0, hz_rd_take[1]} +
+          {3'd0, hz_rd_take[2]} + {3'd0, hz_rd_take[3]} + {3'd0, hz_wr_take[0]} +
+          {3'd0, hz_wr_take[1]} + {3'd0, hz_wr_take[2]} + {3'd0, hz_wr_take[3]};
+      wire [7:0] hz_held = port_hz_held_q[ch*8+:8];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) port_hz_held_q[ch*8+:8] <= 8'd0;
+        else port_hz_held_q[ch*8+:8] <= hz_held + {4'd0, hz_enter} - {7'd0, ins_valid[ch]};
+      end
+
+      assign port_chunk_pend[ch] = fe_chunk_pend[0][ch] | fe_chunk_pend[1][ch] |
+          fe_chunk_pend[2][ch] | fe_chunk_pend[3][ch] | (hz_held != 8'd0);
 
       mdc_hazard u_hazard (
           .clk          (clk),
@@ -898,8 +1047,17 @@ module mdc_top #(
           .init_done       (chan_init_done),
           .urgent_active   (urgent_active),
           .urgency_level   (urgency_level_q),
-          .disp_rd_pend    (1'b0),
-          .port_chunk_pend (1'b0),
+          .disp_rd_pend    (fe_rd_unsplit[2]),
+          .port_chunk_pend (port_chunk_pend[ch]),
+          .ref_tick        (ref_tick_q),
+          .ref_ab_want     (ref_ab_want[ch]),
+          .ref_ab_force    (ref_ab_force[ch]),
+          .ref_ab_ready    (ref_ab_ready[ch]),
+          .ref_ab_join_ok  (ref_join_ok[ch]),
+          .ref_pair_on     (ref_pair_on[ch]),
+          .ref_pair_want   (ref_pair_want[ch]),
+          .ref_pair_force  (ref_pair_force[ch]),
+          .ref_pair_ready  (ref_pair_ready[ch]),
           .ins_valid       (ins_valid[ch]),
           .ins_write       (ins_write[ch]),
           .ins_port        (ins_port[ch*2+:2]),
@@ -934,11 +1092,11 @@ module mdc_top #(
           .phy_wr_mask     (phy_wr_mask[ch*16+:16]),
           .phy_rd_valid    (phy_rd_valid[ch]),
           .phy_rd_data     (phy_rd_data[ch*128+:128]),
-          .phy_upd_req     (phy_upd_req[ch]),
+          .phy_upd_req     (phy_upd_req_q[ch]),
           .phy_upd_ack     (phy_upd_ack[ch]),
-          .phy_train_req   (phy_train_req[ch]),
+          .phy_train_req   (phy_train_req_q[ch]),
           .phy_train_start (phy_train_start[ch]),
-          .phy_train_done  (phy_train_done[ch]),
+          .phy_train_done  (phy_train_done_q[ch]),
           .seq_hold        (seq_hold[ch]),
           .seq_mreq_valid  (seq_mreq_valid[ch]),
           .seq_mreq_op     (seq_mreq_op[ch*5+:5]),

@@ -8,6 +8,8 @@ module mdc_fsp_seq_chk #(
     input logic                clk,
     input logic                rst_n,
     input logic [  NUM_CH-1:0] phy_cmd_valid,
+    input logic [  NUM_CH-1:0] phy_init_req,
+    input logic [  NUM_CH-1:0] phy_init_ack,
     input logic [  NUM_CH-1:0] phy_freq_req,
     input logic [NUM_CH*2-1:0] phy_freq_fsp,
     input logic [  NUM_CH-1:0] phy_freq_ack,
@@ -20,7 +22,11 @@ module mdc_fsp_seq_chk #(
     input logic [NUM_CH*5-1:0] seq_mreq_op,
     input logic [NUM_CH*8-1:0] seq_mreq_mra,
     input logic [NUM_CH*8-1:0] seq_mreq_mrop,
-    input logic [  NUM_CH-1:0] seq_mreq_grant
+    input logic [  NUM_CH-1:0] seq_mreq_grant,
+    input logic [NUM_CH*5-1:0] phy_cmd_op,
+    input logic                cfg_ref_pb,
+    input logic [  NUM_CH-1:0] ref_join_ok,
+    input logic [NUM_CH*8-1:0] port_hz_held_q
 );
 
   // ==========================================================================
@@ -51,6 +57,23 @@ module mdc_fsp_seq_chk #(
   ) |-> (phy_freq_req == '0) && (phy_freq_ack == '0))
   else $error("clkm_req raised before both PHY handshakes finished");
 
+  a_no_cmd_in_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (phy_cmd_valid & (phy_init_req | phy_init_ack)) == '0)
+  else $error("command on a slot while phy_init_req or phy_init_ack is high");
+
+  a_init_req_together :
+  assert property (@(posedge clk) disable iff (!rst_n) (phy_init_req != '0) && ($past(
+      phy_init_req
+  ) == '0) |-> (phy_init_req == '1) && (phy_init_ack == '0) && (phy_freq_ack == '0) && !clkm_ack)
+  else $error("phy_init_req not raised together, or raised with an acknowledge high");
+
+  a_freq_after_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      phy_freq_req[0]
+  ) |-> (phy_init_req == '0) && (phy_init_ack == '0))
+  else $error("frequency handshake during the recovery handshake");
+
   a_clkm_rise_ack_low :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(clkm_req) |-> !clkm_ack)
   else $error("clkm_req raised while clkm_ack is still high");
@@ -77,9 +100,31 @@ module mdc_fsp_seq_chk #(
   else $error("swap during a handshake");
 
   // ==========================================================================
+  // All-bank refresh in step (Interface Specification, section 12.7)
+  // ==========================================================================
+  // A REFAB granted while every channel could join is on every slot in the
+  // same cycle. The join state is sampled in the cycle of the grant.
+  logic [NUM_CH-1:0] slot_refab;
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_refab
+    assign slot_refab[ch] = phy_cmd_valid[ch] && (phy_cmd_op[ch*5+:5] == 5'd7);
+  end
+
+  if (NUM_CH > 1) begin : g_step
+    a_refab_in_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(!cfg_ref_pb && (ref_join_ok == '1)) && (slot_refab != '0) |-> (slot_refab == '1))
+    else $error("REFAB on one channel alone while every channel could join (slots %b)", slot_refab);
+  end
+
+  // ==========================================================================
   // Per channel
   // ==========================================================================
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
+    a_init_req_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phy_init_req[ch] && !phy_init_ack[ch] |=> phy_init_req[ch])
+    else $error("phy_init_req dropped before phy_init_ack");
+
     a_freq_rise_ack_low :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         phy_freq_req[ch]
@@ -124,6 +169,12 @@ module mdc_fsp_seq_chk #(
     a_grant_with_request :
     assert property (@(posedge clk) disable iff (!rst_n) seq_mreq_grant[ch] |-> seq_mreq_valid[ch])
     else $error("sequencer grant without a request");
+
+    // The count of chunks in the hazard tracker and arbiter never wraps
+    a_port_held_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(($past(port_hz_held_q[ch*8+:8]) < 8'd4) && (port_hz_held_q[ch*8+:8] > 8'd250)))
+    else $error("chunk count of the port side wrapped below zero");
   end
 
 endmodule
@@ -136,6 +187,8 @@ bind mdc_top mdc_fsp_seq_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .phy_cmd_valid (phy_cmd_valid),
+    .phy_init_req  (phy_init_req),
+    .phy_init_ack  (phy_init_ack),
     .phy_freq_req  (phy_freq_req),
     .phy_freq_fsp  (phy_freq_fsp),
     .phy_freq_ack  (phy_freq_ack),
@@ -148,6 +201,10 @@ bind mdc_top mdc_fsp_seq_chk #(
     .seq_mreq_op   (seq_mreq_op),
     .seq_mreq_mra  (seq_mreq_mra),
     .seq_mreq_mrop (seq_mreq_mrop),
-    .seq_mreq_grant(seq_mreq_grant)
+    .seq_mreq_grant(seq_mreq_grant),
+    .phy_cmd_op    (phy_cmd_op),
+    .cfg_ref_pb    (cfg_ctrl[6]),
+    .ref_join_ok   (ref_join_ok),
+    .port_hz_held_q(port_hz_held_q)
 );
 `endif

@@ -18,7 +18,10 @@ module mdc_refresh_chk (
     input logic        ref_prep_req,
     input logic        ref_prep_done,
     input logic [ 7:0] ref_round_q,
-    input logic [ 2:0] ref_settle_q
+    input logic [ 2:0] ref_settle_q,
+    input logic        pair_on,
+    input logic        pair_ready,
+    input logic        ab_ready
 );
 
   `include "mdc_defs.vh"
@@ -48,8 +51,19 @@ module mdc_refresh_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n)
       mreq_valid |-> (mreq_op inside {MDC_OP_PRE, MDC_OP_PREA, MDC_OP_REFAB, MDC_OP_REFPB,
-                                       MDC_OP_MRR}))
+                                       MDC_OP_MRR, MDC_OP_NOP}))
   else $error("refresh engine requested opcode %0d", mreq_op);
+
+  // A hold keeps the force mask of an all-bank refresh that waits for the
+  // other channel, and is never granted.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid && (mreq_op == MDC_OP_NOP) |-> mreq_force && !cfg_ref_pb &&
+      (mreq_banks == 16'hFFFF) && !mreq_grant)
+  else $error("refresh hold request malformed or granted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_grant && (mreq_op == MDC_OP_REFAB) && pair_on |-> pair_ready && ab_ready)
+  else $error("paired REFAB granted before every channel was ready");
 
   // --------------------------------------------------------------------------
   // Command fields
@@ -128,5 +142,8 @@ bind mdc_refresh mdc_refresh_chk u_refresh_chk (
     .ref_prep_req  (ref_prep_req),
     .ref_prep_done (ref_prep_done),
     .ref_round_q   (ref_round_q),
-    .ref_settle_q  (ref_settle_q)
+    .ref_settle_q  (ref_settle_q),
+    .pair_on       (pair_on),
+    .pair_ready    (pair_ready),
+    .ab_ready      (ab_ready)
 );

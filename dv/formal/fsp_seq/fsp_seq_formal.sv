@@ -24,6 +24,7 @@ module fsp_seq_formal #(
     input wire [NUM_CH-1:0] chan_tm_idle,
     input wire [NUM_CH-1:0] ref_prep_done,
     input wire [NUM_CH-1:0] seq_train_done,
+    input wire [NUM_CH-1:0] phy_init_ack,
     input wire [NUM_CH-1:0] phy_freq_ack,
     input wire              clkm_ack,
     input wire [NUM_CH-1:0] other_pick
@@ -68,7 +69,6 @@ module fsp_seq_formal #(
   wire [          1:0] seq_swap_fsp;
   wire                 seq_init_done;
   wire                 seq_switch_done;
-  wire [         15:0] seq_switch_cycles;
   wire [          3:0] seq_mr_idx;
   wire [   NUM_CH-1:0] seq_hold;
   wire [   NUM_CH-1:0] seq_mreq_valid;
@@ -80,6 +80,7 @@ module fsp_seq_formal #(
   wire [NUM_CH*16-1:0] seq_mreq_banks;
   wire [   NUM_CH-1:0] seq_ref_prep;
   wire [   NUM_CH-1:0] seq_train_req;
+  wire [   NUM_CH-1:0] phy_init_req;
   wire [   NUM_CH-1:0] phy_freq_req;
   wire [ NUM_CH*2-1:0] phy_freq_fsp;
   wire                 clkm_req;
@@ -102,7 +103,6 @@ module fsp_seq_formal #(
       .seq_swap_fsp     (seq_swap_fsp),
       .seq_init_done    (seq_init_done),
       .seq_switch_done  (seq_switch_done),
-      .seq_switch_cycles(seq_switch_cycles),
       .seq_mr_idx       (seq_mr_idx),
       .seq_mr_entry     (seq_mr_entry),
       .seq_mr_count     (seq_mr_count),
@@ -121,6 +121,8 @@ module fsp_seq_formal #(
       .ref_prep_done    (ref_prep_done),
       .seq_train_req    (seq_train_req),
       .seq_train_done   (seq_train_done),
+      .phy_init_req     (phy_init_req),
+      .phy_init_ack     (phy_init_ack),
       .phy_freq_req     (phy_freq_req),
       .phy_freq_fsp     (phy_freq_fsp),
       .phy_freq_ack     (phy_freq_ack),
@@ -150,6 +152,8 @@ module fsp_seq_formal #(
   reg              seq_ready_q;
   reg [NUM_CH-1:0] phy_freq_req_q;
   reg [NUM_CH-1:0] phy_freq_ack_q;
+  reg [NUM_CH-1:0] phy_init_req_q;
+  reg [NUM_CH-1:0] phy_init_ack_q;
   reg              clkm_req_q;
   reg              clkm_ack_q;
   reg [NUM_CH-1:0] prep_held_q;
@@ -159,6 +163,8 @@ module fsp_seq_formal #(
     seq_ready_q    <= seq_ready;
     phy_freq_req_q <= phy_freq_req;
     phy_freq_ack_q <= phy_freq_ack;
+    phy_init_req_q <= phy_init_req;
+    phy_init_ack_q <= phy_init_ack;
     clkm_req_q     <= clkm_req;
     clkm_ack_q     <= clkm_ack;
     prep_held_q    <= seq_ref_prep & ref_prep_done;
@@ -187,6 +193,7 @@ module fsp_seq_formal #(
       // An acknowledge rises only while its request is high. Its value after
       // reset is free, because the PHY is not reset with the block.
       if (past_valid_q && phy_freq_ack[ch] && !phy_freq_ack_q[ch]) assume (phy_freq_req_q[ch]);
+      if (past_valid_q && phy_init_ack[ch] && !phy_init_ack_q[ch]) assume (phy_init_req_q[ch]);
 
       // The refresh engine keeps ref_prep_done high until the window ends
       if (prep_held_q[ch] && seq_ref_prep[ch]) assume (ref_prep_done[ch]);
@@ -209,6 +216,9 @@ module fsp_seq_formal #(
   // ==========================================================================
   a_no_cmd_in_freq_change :
   assert property (@(posedge clk) !rst_n || ((slot_q & (phy_freq_req | phy_freq_ack)) == 0));
+
+  a_no_cmd_in_recovery :
+  assert property (@(posedge clk) !rst_n || ((slot_q & (phy_init_req | phy_init_ack)) == 0));
 
   a_no_cmd_in_clock_change :
   assert property (@(posedge clk) !rst_n || !((clkm_req || clkm_ack) && (slot_q != 0)));

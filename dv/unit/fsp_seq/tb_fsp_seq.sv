@@ -28,6 +28,9 @@ module tb_fsp_seq;
     int          tzqlat;
     int          tzqcal;
     int          tfc;
+    int          wdly;
+    int          rdly;
+    int          rwin;
     int          mrcnt;
     logic [15:0] mr[16];
   } tset_t;
@@ -112,6 +115,11 @@ module tb_fsp_seq;
   logic                 clkm_ack;
   logic [   NUM_CH-1:0] phy_cmd_valid;
   logic [ NUM_CH*5-1:0] phy_cmd_op;
+  logic [   NUM_CH-1:0] phy_cmd_ap;
+  logic [   NUM_CH-1:0] phy_init_req;
+  logic [   NUM_CH-1:0] phy_init_ack;
+  logic [   NUM_CH-1:0] phy_train_start;
+  logic [   NUM_CH-1:0] phy_train_done;
 
   // ==========================================================================
   // Clock, cycle count and watchdog
@@ -215,7 +223,6 @@ module tb_fsp_seq;
       .seq_swap_fsp     (seq_swap_fsp),
       .seq_init_done    (seq_init_done),
       .seq_switch_done  (seq_switch_done),
-      .seq_switch_cycles(seq_switch_cycles),
       .seq_mr_idx       (seq_mr_idx),
       .seq_mr_entry     (seq_mr_entry),
       .seq_mr_count     (seq_mr_count),
@@ -234,6 +241,8 @@ module tb_fsp_seq;
       .ref_prep_done    (ref_prep_done),
       .seq_train_req    (seq_train_req),
       .seq_train_done   (seq_train_done),
+      .phy_init_req     (phy_init_req),
+      .phy_init_ack     (phy_init_ack),
       .phy_freq_req     (phy_freq_req),
       .phy_freq_fsp     (phy_freq_fsp),
       .phy_freq_ack     (phy_freq_ack),
@@ -242,12 +251,37 @@ module tb_fsp_seq;
       .clkm_ack         (clkm_ack)
   );
 
+  mdc_fsp_meter #(
+      .NUM_CH(NUM_CH)
+  ) u_meter (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_ctrl       (cfg_ctrl),
+      .tset_active    (tset_active),
+      .tset_target    (tset_target),
+      .switch_start   (seq_ready & ~init_req & switch_req),
+      .swap           (seq_swap),
+      .phy_cmd_valid  (phy_cmd_valid),
+      .phy_cmd_op     (phy_cmd_op),
+      .phy_cmd_ap     (phy_cmd_ap),
+      .phy_freq_req   (phy_freq_req),
+      .phy_freq_ack   (phy_freq_ack),
+      .phy_train_start(phy_train_start),
+      .phy_train_done (phy_train_done),
+      .phy_upd_ack    ('0),
+      .clkm_req       (clkm_req),
+      .clkm_ack       (clkm_ack),
+      .switch_cycles  (seq_switch_cycles)
+  );
+
   mdc_fsp_seq_chk #(
       .NUM_CH(NUM_CH)
   ) u_chk (
       .clk           (clk),
       .rst_n         (rst_n),
       .phy_cmd_valid (phy_cmd_valid),
+      .phy_init_req  (phy_init_req),
+      .phy_init_ack  (phy_init_ack),
       .phy_freq_req  (phy_freq_req),
       .phy_freq_fsp  (phy_freq_fsp),
       .phy_freq_ack  (phy_freq_ack),
@@ -260,7 +294,11 @@ module tb_fsp_seq;
       .seq_mreq_op   (seq_mreq_op),
       .seq_mreq_mra  (seq_mreq_mra),
       .seq_mreq_mrop (seq_mreq_mrop),
-      .seq_mreq_grant(seq_mreq_grant)
+      .seq_mreq_grant(seq_mreq_grant),
+      .phy_cmd_op    (phy_cmd_op),
+      .cfg_ref_pb    (1'b1),
+      .ref_join_ok   ('0),
+      .port_hz_held_q('0)
   );
 
   // ==========================================================================
@@ -292,6 +330,8 @@ module tb_fsp_seq;
   logic               ref_done        [NUM_CH];
   int                 train_wait      [NUM_CH];
   int                 phy_wait        [NUM_CH];
+  int                 init_wait       [NUM_CH];
+  int                 hold_end        [NUM_CH];
   int                 clkm_wait;
   int                 phy_delay_max;
   int                 clkm_delay_max;
@@ -315,6 +355,23 @@ module tb_fsp_seq;
     return e;
   endfunction
 
+  // Hold of a command (Interface Specification, section 13.3), for sets in
+  // which only the fields of tset_t are programmed and every other one is 0
+  function automatic int hold_of(logic [4:0] op, tset_t set);
+    case (op)
+      MDC_OP_RD, MDC_OP_MRR: return at_least1(max2(set.tmrw * int'(op == MDC_OP_MRR),
+                                                   max2(set.tmrd * int'(op == MDC_OP_MRR),
+                                                        set.rdly + set.rwin + 2)));
+      MDC_OP_WR, MDC_OP_MWR: return set.wdly + 2;
+      MDC_OP_PREA: return at_least1(set.trpab);
+      MDC_OP_REFAB: return at_least1(set.trfcab);
+      MDC_OP_MRW: return at_least1(max2(set.tmrw, set.tmrd));
+      MDC_OP_ZQS: return at_least1(set.tzqcal);
+      MDC_OP_ZQL: return at_least1(set.tzqlat);
+      default: return 1;
+    endcase
+  endfunction
+
   function automatic logic model_tm_idle(int c);
     int e;
     e = max2(max2(rdy_any[c], rdy_oth[c]), max2(rdy_mr[c], max2(rdy_ref[c], rdy_zql[c])));
@@ -334,6 +391,9 @@ module tb_fsp_seq;
       ref_prep_done[c] = ref_done[c];
       phy_cmd_valid[c] = (slot_v[c]);
       phy_cmd_op[c*5+:5] = slot_op[c];
+      phy_cmd_ap[c] = 1'b0;
+      phy_train_start[c] = seq_train_req[c] && !seq_train_done[c];
+      phy_train_done[c] = seq_train_done[c];
     end
   end
 
@@ -386,10 +446,13 @@ module tb_fsp_seq;
           default: ;
         endcase
       end else if (traf_pick[c]) begin
-        slot_op[c]    <= ($urandom_range(0, 1) != 0) ? MDC_OP_RD : MDC_OP_WR;
+        // Spacing and data of a traffic command end within its hold
+        logic [4:0] top;
+        top = ($urandom_range(0, 1) != 0) ? MDC_OP_RD : MDC_OP_WR;
+        slot_op[c]    <= top;
         last_slot[c]  <= t;
-        rdy_any[c]    <= max2(rdy_any[c], t + $urandom_range(1, 8));
-        flight_end[c] <= max2(flight_end[c], t + $urandom_range(4, 24));
+        rdy_any[c]    <= max2(rdy_any[c], t + $urandom_range(1, hold_of(top, act)));
+        flight_end[c] <= max2(flight_end[c], t + $urandom_range(1, hold_of(top, act)));
         traf_pend[c]  <= traf_pend[c] - 1;
       end else begin
         slot_op[c] <= MDC_OP_NOP;
@@ -422,6 +485,17 @@ module tb_fsp_seq;
       end else begin
         seq_train_done[c] <= 1'b0;
         train_wait[c] <= $urandom_range(0, train_delay_max);
+      end
+
+      // PHY recovery responder
+      if (phy_clear) begin
+        phy_init_ack[c] <= 1'b0;
+        init_wait[c] <= 0;
+      end else if (phy_init_req[c] != phy_init_ack[c]) begin
+        if (init_wait[c] > 0) init_wait[c] <= init_wait[c] - 1;
+        else phy_init_ack[c] <= phy_init_req[c];
+      end else begin
+        init_wait[c] <= $urandom_range(0, phy_delay_max);
       end
 
       // PHY: four-phase responder with random delays, not reset with the block
@@ -478,6 +552,8 @@ module tb_fsp_seq;
   int    swap_count;
   int    first_new;
   int    done_cycle;
+  int    rec_rise;
+  int    rec_end;
   int    phy_done_count[NUM_CH];
   int    ov_total;
   int    ov_wait;
@@ -526,6 +602,8 @@ module tb_fsp_seq;
     swap_count = 0;
     first_new = -1;
     done_cycle = -1;
+    rec_rise = -1;
+    rec_end = -1;
     ov_total = 0;
     ov_wait = 0;
     ov_result = -1;
@@ -547,35 +625,14 @@ module tb_fsp_seq;
     return e;
   endfunction
 
-  // One cycle of the switch: is the sequence held only by a listed wait?
+  // One cycle of the switch: is it a wait cycle of the overhead definition
+  // (Interface Specification, section 13.3)?
   function automatic logic cycle_is_wait(int n);
     logic w;
-    w = 1'b0;
-    if (swap_cycle >= 0 && n > swap_cycle) begin
-      w = (n < swap_cycle + 1 + run_set.tfc) || ((seq_train_req & ~seq_train_done) != '0);
-    end else if (swap_cycle >= 0 && n == swap_cycle) begin
-      w = ((seq_train_req & ~seq_train_done) != '0);
-    end else if (clkm_rise >= 0) begin
-      w = (clkm_req != clkm_ack);
-    end else if (req_rise >= 0) begin
-      w = ((phy_freq_req ^ phy_freq_ack) != '0);
-    end else if (settle_start >= 0 && n >= settle_start) begin
-      for (int c = 0; c < NUM_CH; c++) if (!model_tm_idle(c)) w = 1'b1;
-    end else if (cmd_first >= 0) begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        if (seq_seen[c] < exp_total) begin
-          int start;
-          int e;
-          start = (seq_seen[c] == 0) ? cmd_first : prev_seq_slot[c];
-          e = next_earliest(c);
-          if (n >= start && n <= e - 1 && e - 1 > start) w = 1'b1;
-        end
-      end
-    end else if (prep_rise >= 0) begin
-      for (int c = 0; c < NUM_CH; c++) if (!ref_done[c] && !model_tm_idle(c)) w = 1'b1;
-    end else if (hold_rise >= 0) begin
-      for (int c = 0; c < NUM_CH; c++) if (!chan_idle[c]) w = 1'b1;
-    end
+    w = ((phy_freq_req ^ phy_freq_ack) != '0) || (clkm_req != clkm_ack) ||
+        ((phy_train_start | phy_train_done) != '0);
+    for (int c = 0; c < NUM_CH; c++) if (n < hold_end[c]) w = 1'b1;
+    if (swap_cycle >= 0 && n >= swap_cycle && n < swap_cycle + at_least1(run_set.tfc)) w = 1'b1;
     return w;
   endfunction
 
@@ -583,6 +640,26 @@ module tb_fsp_seq;
     if (!rst_n || !monitor_on) begin
       // nothing
     end else begin
+      // Holds of the commands in the slots, from the set active at each one
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (model_clear) hold_end[c] = 0;
+        else if (slot_v[c]) hold_end[c] = max2(hold_end[c], cyc + hold_of(slot_op[c], act));
+      end
+
+      // Recovery handshake of initialization
+      if (run_kind == KIND_INIT) begin
+        if (phy_init_req != '0 && rec_rise < 0) begin
+          rec_rise = cyc;
+          if (phy_init_req != '1) $fatal(1, "cycle %0d: phy_init_req not raised together", cyc);
+          if (phy_freq_ack != '0 || clkm_ack)
+            $fatal(1, "cycle %0d: recovery requested with an acknowledge high", cyc);
+        end
+        if (rec_rise >= 0 && rec_end < 0 && phy_init_req == '0 && phy_init_ack == '0) rec_end = cyc;
+        for (int c = 0; c < NUM_CH; c++)
+        if (slot_v[c] && (phy_init_req[c] || phy_init_ack[c]))
+          $fatal(1, "cycle %0d ch%0d: command during the recovery handshake", cyc, c);
+      end
+
       // Acceptance is the access phase of the request write
       if (run_kind != KIND_NONE && accept_cycle < 0 && apb_psel && apb_penable && apb_pready &&
           apb_pwrite && apb_pstrb[0] &&
@@ -693,6 +770,8 @@ module tb_fsp_seq;
         end
         if (run_kind == KIND_INIT && (seq_seen[0] != 0 || seq_seen[NUM_CH-1] != 0))
           $fatal(1, "cycle %0d: boot handshake after device commands", cyc);
+        if (run_kind == KIND_INIT && rec_end < 0)
+          $fatal(1, "cycle %0d: boot handshake before the recovery handshake finished", cyc);
       end
       for (int c = 0; c < NUM_CH; c++) begin
         if (phy_freq_req[c] && phy_freq_fsp[c*2+:2] != 2'(run_target))
@@ -718,6 +797,7 @@ module tb_fsp_seq;
       if (seq_swap) begin
         swap_count++;
         swap_cycle = cyc;
+        act = run_set;
         if (run_kind == KIND_NONE) $fatal(1, "cycle %0d: swap outside a sequence", cyc);
         if (seq_swap_fsp != 2'(run_target))
           $fatal(1, "cycle %0d: swap to set %0d, expected %0d", cyc, seq_swap_fsp, run_target);
@@ -728,7 +808,10 @@ module tb_fsp_seq;
       if (swap_cycle >= 0 && cyc == swap_cycle + 1) begin
         if (tset_active[TS_TFC_LSB+:TS_TFC_W] != 12'(run_set.tfc) ||
             tset_active[TS_TRPAB_LSB+:TS_TRPAB_W] != 8'(run_set.trpab) ||
-            tset_active[TS_MRCNT_LSB+:TS_MRCNT_W] != 5'(run_set.mrcnt))
+            tset_active[TS_MRCNT_LSB+:TS_MRCNT_W] != 5'(run_set.mrcnt) ||
+            tset_active[TS_WDLY_LSB+:TS_WDLY_W] != 6'(run_set.wdly) ||
+            tset_active[TS_RDLY_LSB+:TS_RDLY_W] != 6'(run_set.rdly) ||
+            tset_active[TS_RWIN_LSB+:TS_RWIN_W] != 4'(run_set.rwin))
           $fatal(1, "cycle %0d: active copy after the swap differs from the committed target", cyc);
       end
       if (run_kind == KIND_SWITCH && first_new < 0 && swap_cycle >= 0 && phy_cmd_valid != '0)
@@ -832,6 +915,9 @@ module tb_fsp_seq;
     set.trfcab = $urandom_range(20, 140);
     set.tzqlat = $urandom_range(1, 30);
     set.tzqcal = $urandom_range(1, 60);
+    set.wdly   = $urandom_range(4, 20);
+    set.rdly   = $urandom_range(2, 30);
+    set.rwin   = $urandom_range(0, 3);
     case ($urandom_range(
         0, 3
     ))
@@ -858,6 +944,7 @@ module tb_fsp_seq;
     wr(base + 12'd4 * 5, 32'(set.trfcab));
     wr(base + 12'd4 * 8, 32'(set.tzqlat) << 16);
     wr(base + 12'd4 * 9, (32'(set.tfc) << 16) | 32'(set.tzqcal));
+    wr(base + 12'd4 * 10, (32'(set.rwin) << 16) | (32'(set.rdly) << 8) | 32'(set.wdly));
     wr(base + 12'd4 * 15, 32'(set.mrcnt));
     for (int i = 0; i < 16; i++) wr(base + 12'(4 * (16 + i)), 32'(set.mr[i]));
     shadow[s] = set;

@@ -73,6 +73,8 @@ module tb_models;
       .phy_train_req  (train_req),
       .phy_train_start(train_start),
       .phy_train_done (train_done),
+      .phy_init_req   (1'b0),
+      .phy_init_ack   (),
       .clkm_req       (clkm_req),
       .clkm_ack       (clkm_ack)
   );

@@ -14,6 +14,8 @@ module tb_phy_if;
   localparam int LAUNCH_DEPTH = 32;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int ANSWER_SLACK = 64;
+  // Read input register between the PHY pins and the capture logic
+  localparam int INPUT_LAT = 1;
 
   // Fault kinds injected by the PHY model
   localparam int FAULT_NONE = 0;
@@ -678,7 +680,7 @@ module tb_phy_if;
     end
     if (st_oos_prev && !st_oos) begin
       int expect_end;
-      expect_end = ((last_close > last_data) ? last_close : last_data) + cfg_max_lat + 1;
+      expect_end = ((last_close > last_data) ? last_close : last_data) + cfg_max_lat + INPUT_LAT + 1;
       if (cyc != expect_end)
         fail($sformatf(
              "recovery ended at %0d, expected %0d (close %0d data %0d lat %0d)",

@@ -68,6 +68,25 @@ module tb_refresh;
   wire  [ 2:0] st_temp_code;
   wire         ev_temp_high;
 
+  // Refresh tick as the top level makes it: TICK cycles from reset, and a
+  // shorter period ends the running tick at once
+  logic [11:0] tick_cnt;
+  logic        ref_tick;
+  wire  [11:0] tick_last = (tset_tick == 12'd0) ? 12'd0 : tset_tick - 12'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_cnt <= 12'd0;
+      ref_tick <= 1'b0;
+    end else if (tick_cnt >= tick_last) begin
+      tick_cnt <= 12'd0;
+      ref_tick <= 1'b1;
+    end else begin
+      tick_cnt <= tick_cnt + 12'd1;
+      ref_tick <= 1'b0;
+    end
+  end
+
   mdc_refresh u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -75,7 +94,7 @@ module tb_refresh;
       .cfg_ref0       (cfg_ref0),
       .cfg_ref1       (cfg_ref1),
       .cfg_ref_rate   (cfg_ref_rate),
-      .tset_tick      (tset_tick),
+      .ref_tick       (ref_tick),
       .tset_refiab    (tset_refiab),
       .tset_refipb    (tset_refipb),
       .init_done      (init_done),
@@ -91,6 +110,8 @@ module tb_refresh;
       .pick_op        (pick_op),
       .pick_bank      (pick_bank),
       .pick_ap        (pick_ap),
+      .tm_refab_ok    (1'b1),
+      .pwr_active     (1'b1),
       .mreq_valid     (mreq_valid),
       .mreq_op        (mreq_op),
       .mreq_bank      (mreq_bank),
@@ -99,6 +120,15 @@ module tb_refresh;
       .mreq_force     (mreq_force),
       .mreq_banks     (mreq_banks),
       .mreq_grant     (mreq_grant),
+      .mreq_want      (),
+      .ab_want        (),
+      .ab_force       (),
+      .ab_ready       (),
+      .ab_join_ok     (),
+      .pair_on        (1'b0),
+      .pair_want      (1'b0),
+      .pair_force     (1'b0),
+      .pair_ready     (1'b1),
       .mrr_valid      (mrr_valid),
       .mrr_mreq       (mrr_mreq),
       .mrr_data       (mrr_data),

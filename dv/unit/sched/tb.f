@@ -1,6 +1,7 @@
 rtl/mdc_txq.v
 rtl/mdc_sched_bank.v
 rtl/mdc_sched_batch.v
+rtl/mdc_sched_s1_bank.v
 rtl/mdc_sched_s1.v
 rtl/mdc_sched_head.v
 rtl/mdc_sched_s2.v

@@ -18,9 +18,13 @@ module mdc_clkm_model (
   int unsigned       next_ps;
   int unsigned       switch_delay = 4;
   int unsigned       lock_delay = 6;
+  bit                random_delays;
   bit                fatal_on_error = 1'b1;
   int                errors;
   int                switches;
+  int                pairs                 [4] [4];
+  bit          [1:0] clock_sp;
+  longint            last_change_t;
 
   bit                req_q;
   bit          [1:0] fsp_q;
@@ -41,6 +45,7 @@ module mdc_clkm_model (
   function automatic void set_point(bit [1:0] sp);
     current_ps = period_ps[sp];
     next_ps    = period_ps[sp];
+    clock_sp   = sp;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -73,6 +78,10 @@ module mdc_clkm_model (
     end else begin
       if (clkm_req && !req_q) begin
         if (clkm_ack) error("request while ack still high");
+        if (random_delays) begin
+          switch_delay = $urandom_range(8, 1);
+          lock_delay   = $urandom_range(12, 1);
+        end
         busy  = 1'b1;
         count = int'(switch_delay + lock_delay);
       end
@@ -81,10 +90,14 @@ module mdc_clkm_model (
       if (busy) begin
         if (count == int'(lock_delay)) begin
           set_period(period_ps[clkm_fsp]);
+          pairs[clock_sp][clkm_fsp]++;
+          clock_sp      = clkm_fsp;
+          last_change_t = $time;
           switches++;
         end
         if (count > 0) count--;
         else begin
+          if (current_ps != period_ps[clkm_fsp]) error("period not reached at the acknowledge");
           busy = 1'b0;
           clkm_ack <= 1'b1;
         end

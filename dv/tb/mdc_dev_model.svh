@@ -81,6 +81,10 @@ class mdc_dev_model;
   longint               design_t;
   string                design_rule;
 
+  // First legal cycle and binding rule of the last command, for loss accounting
+  longint               last_first_cyc;
+  string                last_rule;
+
   function new(string model_name);
     name = model_name;
     mr4_value = 8'h03;
@@ -538,10 +542,13 @@ class mdc_dev_model;
     return (e == 0) ? 1 : e;
   endfunction
 
+  // The set's own period is used where known. The active set changes at the
+  // PHY acknowledge, some cycles before the clock does, and the product of
+  // the new TICK and the old period would misplace deadlines in between.
   function longint tick_ps();
     mdc_timing_set s = tset[active_sp];
     int unsigned   cycles = (s.tick == 0) ? 1 : s.tick;
-    return longint'(cycles) * cur_period;
+    return longint'(cycles) * ((s.period_ps != 0) ? longint'(s.period_ps) : cur_period);
   endfunction
 
   // One refresh interval of the current mode, in ps
@@ -604,6 +611,12 @@ class mdc_dev_model;
     end
   endfunction
 
+  // Device temperature, as the refresh-rate code in MR4 OP[2:0]
+  function void set_temperature(bit [2:0] code);
+    if (verbose || code != mr4_value[2:0]) $display("%s: MR4 refresh-rate code %0d", name, code);
+    mr4_value[2:0] = code;
+  endfunction
+
   // An MR4 result changes the multiplier. The longer of the old and new
   // bank intervals applies while the change settles.
   function void new_rate(bit [7:0] value, longint t);
@@ -662,7 +675,9 @@ class mdc_dev_model;
 
     // Set-point swap
     if (swap_pending) begin
-      longint need = swap_t + longint'(c.ts.tfc) * p;
+      // The swap is in the cycle after the one that first sees clkm_ack low
+      // (section 13.3), and tFC counts from the swap.
+      longint need = swap_t + longint'(c.ts.tfc + 1) * p;
       if (need > bound_t) begin
         bound_t    = need;
         bound_rule = "tFC";
@@ -680,6 +695,8 @@ class mdc_dev_model;
       design_rule = bound_rule;
     end
     design_cyc = first_cycle(design_t, c);
+    last_first_cyc = design_cyc;
+    last_rule      = (design_rule == "") ? "none" : design_rule;
     // A cycle taken by the previous command is not a cycle this one missed.
     if (last_cmd != null && design_cyc <= last_cmd.cyc) design_cyc = last_cmd.cyc + 1;
     if (design_cyc >= cyc) on_first++;

@@ -30,6 +30,8 @@ module mdc_phy_model
     output logic         phy_train_req,
     input  logic         phy_train_start,
     output logic         phy_train_done,
+    input  logic         phy_init_req,
+    output logic         phy_init_ack,
     input  logic         clkm_req,
     input  logic         clkm_ack
 );
@@ -55,8 +57,18 @@ module mdc_phy_model
   int unsigned train_cycles = 40;
   bit          check_mask_on_wr = 1'b1;
   bit          check_mr_at_switch;
+  bit          init_expected;
   fault_e      fault_next = FAULT_NONE;
   bit          spurious_next;
+
+  // Update and retraining requests at random times
+  bit          random_maint_en;
+  int unsigned random_gap_min = 400;
+  int unsigned random_gap_max = 4000;
+  int unsigned random_hold_max = 80;
+  int          random_countdown;
+  int          random_updates;
+  int          random_trainings;
 
   // Results
   int          errors;
@@ -68,6 +80,7 @@ module mdc_phy_model
   int          freq_changes;
   int          updates;
   int          trainings;
+  int          recoveries;
   longint      cycle;
   longint      period;
   bit          fatal_on_error = 1'b1;
@@ -111,6 +124,10 @@ module mdc_phy_model
   bit                   clkm_ack_q;
   bit           [  1:0] freq_fsp_q;
   int                   freq_count;
+  bit                   freq_busy;
+  bit           [  1:0] freq_target;
+  bit                   init_req_q;
+  int                   init_step;
   bit                   upd_ack_q;
   bit                   upd_pending;
   int                   upd_count;
@@ -168,6 +185,25 @@ module mdc_phy_model
     train_pending = 1'b1;
   endfunction
 
+  // A request is placed only while the previous one of its kind has ended.
+  function automatic void random_requests();
+    if (!random_maint_en) return;
+    if (random_countdown > 0) begin
+      random_countdown--;
+      return;
+    end
+    random_countdown = int'($urandom_range(random_gap_max, random_gap_min));
+    if ($urandom_range(1) == 0) begin
+      if (!upd_pending && !phy_upd_req && !phy_upd_ack) begin
+        request_update($urandom_range(random_hold_max, 1));
+        random_updates++;
+      end
+    end else if (!train_pending && !phy_train_req && !phy_train_start && !phy_train_done) begin
+      request_training($urandom_range(random_hold_max, 1));
+      random_trainings++;
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Write data into the device
   // --------------------------------------------------------------------------
@@ -207,6 +243,7 @@ module mdc_phy_model
     if (phy_freq_req || phy_freq_ack) error("command in frequency change", mdc_dev_model::op_name(op));
     if (phy_upd_ack) error("command in PHY update", mdc_dev_model::op_name(op));
     if (phy_train_start) error("command in retraining", mdc_dev_model::op_name(op));
+    if (phy_init_req || phy_init_ack) error("command in recovery", mdc_dev_model::op_name(op));
     if (clkm_req || clkm_ack) error("command in clock change", mdc_dev_model::op_name(op));
 
     row = dev.bank_row[bank];
@@ -336,8 +373,11 @@ module mdc_phy_model
   // --------------------------------------------------------------------------
   // Handshakes
   // --------------------------------------------------------------------------
+  // A change that has started completes even when a reset of the block
+  // drops the request, because the PHY is not reset with the block.
   function automatic void freq_handshake();
     if (phy_freq_req && !freq_req_q) begin
+      if (phy_freq_ack || freq_busy) error("frequency change", "request while the previous one is not over");
       if (data_in_flight()) error("data in flight at frequency change", "request while data in flight");
       if (dev.power_state != mdc_dev_model::PS_ACTIVE)
         error("power state at frequency change", "request in a power state");
@@ -345,7 +385,13 @@ module mdc_phy_model
       if (dev.constraints_pending(last_edge))
         error("constraints pending at frequency change", "request before every timing constraint expired");
       if (dev.tset[phy_freq_fsp] == null) error("frequency change", "target set point has no timing set");
-      else if (check_mr_at_switch) begin
+      else if (init_expected) begin
+        // The handshake of an initialization is not a switch. The device
+        // FSP is checked once initialization is done, and alternation
+        // starts from FSP 0.
+        init_expected      = 1'b0;
+        fsp_at_last_switch = 0;
+      end else if (check_mr_at_switch) begin
         if (dev.fsp_wr() != dev.fsp_op() || dev.fsp_op() == fsp_at_last_switch)
           error("FSP alternation", $sformatf(
                 "MR16 %02h at the switch, previous FSP-OP %0d", dev.mr16, fsp_at_last_switch));
@@ -353,21 +399,65 @@ module mdc_phy_model
           error("mode registers at frequency change", "device FSP does not hold the target table");
         fsp_at_last_switch = dev.fsp_op();
       end
-      freq_count = int'(freq_ack_delay);
+      freq_count  = int'(freq_ack_delay);
+      freq_busy   = 1'b1;
+      freq_target = phy_freq_fsp;
     end
     if (phy_freq_req && freq_req_q && phy_freq_fsp != freq_fsp_q) error("frequency change", "phy_freq_fsp changed");
-    if (!phy_freq_req && freq_req_q && !phy_freq_ack) error("frequency change", "request dropped before ack");
-    if (phy_freq_req && !phy_freq_ack) begin
+    if (!phy_freq_req && freq_req_q && !phy_freq_ack && rst_n) error("frequency change", "request dropped before ack");
+    if (freq_busy) begin
       if (freq_count > 0) freq_count--;
       else begin
-        if (dev.tset[phy_freq_fsp] != null) dev.set_active(int'(phy_freq_fsp));
+        if (dev.tset[freq_target] != null) dev.set_active(int'(freq_target));
         freq_changes++;
+        freq_busy = 1'b0;
         phy_freq_ack <= 1'b1;
       end
     end
     if (!phy_freq_req && phy_freq_ack) phy_freq_ack <= 1'b0;
     freq_req_q = phy_freq_req;
     freq_fsp_q = phy_freq_fsp;
+  endfunction
+
+  // The PHY brings its device to idle with commands of its own, which the
+  // device model checks like any other.
+  function automatic void recovery_command(bit [4:0] op);
+    $display("phy%0d cycle %0d: %s of the recovery handshake", CH, cycle, mdc_dev_model::op_name(op));
+    void'(dev.command(op, 4'd0, 16'd0, 6'd0, 1'b0, 8'd0, 8'd0, last_edge, period, cycle));
+  endfunction
+
+  function automatic void init_handshake();
+    if (phy_init_req && !init_req_q) begin
+      if (phy_init_ack || phy_freq_ack || freq_busy || clkm_ack)
+        error("recovery", "request while an acknowledge is high");
+      rq.delete();
+      wq.delete();
+      beat1_due     = 1'b0;
+      spurious_left = 0;
+      init_step     = 1;
+      recoveries++;
+    end
+    if (!phy_init_req && init_req_q && !phy_init_ack && rst_n) error("recovery", "request dropped before ack");
+    if (init_step != 0 && !dev.constraints_pending(last_edge)) begin
+      case (init_step)
+        1: begin
+          if (dev.power_state == mdc_dev_model::PS_POWER_DOWN) recovery_command(MDC_OP_PDX);
+          else if (dev.power_state == mdc_dev_model::PS_SELF_REFRESH) recovery_command(MDC_OP_SRX);
+          init_step = 2;
+        end
+        2: begin
+          if (!dev.all_closed()) recovery_command(MDC_OP_PREA);
+          init_step = 3;
+        end
+        default: begin
+          init_step     = 0;
+          init_expected = 1'b1;
+          phy_init_ack <= 1'b1;
+        end
+      endcase
+    end
+    if (!phy_init_req && phy_init_ack) phy_init_ack <= 1'b0;
+    init_req_q = phy_init_req;
   endfunction
 
   function automatic void upd_handshake();
@@ -429,6 +519,7 @@ module mdc_phy_model
     phy_upd_req    = 1'b0;
     phy_train_req  = 1'b0;
     phy_train_done = 1'b0;
+    phy_init_ack   = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -440,18 +531,18 @@ module mdc_phy_model
     if (!rst_n) begin
       if (phy_cmd_valid) error("reset", "phy_cmd_valid high in reset");
       if (phy_wr_valid) error("reset", "phy_wr_valid high in reset");
-      if (phy_freq_req || phy_upd_ack || phy_train_start) error("reset", "handshake output high in reset");
-      rq.delete();
+      if (phy_freq_req || phy_upd_ack || phy_train_start || phy_init_req)
+        error("reset", "handshake output high in reset");
+      // The PHY is not reset with the block. Read bursts in flight still
+      // return, and writes whose data can no longer come are dropped.
       wq.delete();
-      beat1_due     = 1'b0;
       spurious_left = 0;
-      last_beat0    = 0;
-      freq_req_q    = 1'b0;
       upd_ack_q     = 1'b0;
       train_start_q = 1'b0;
       train_running = 1'b0;
-      phy_rd_valid   <= 1'b0;
-      phy_freq_ack   <= 1'b0;
+      drive_read_data();
+      freq_handshake();
+      init_handshake();
       phy_upd_req    <= 1'b0;
       phy_train_req  <= 1'b0;
       phy_train_done <= 1'b0;
@@ -461,7 +552,9 @@ module mdc_phy_model
       clkm_ack_q = clkm_ack;
       if (phy_cmd_valid) take_command();
       take_write_data();
+      random_requests();
       freq_handshake();
+      init_handshake();
       upd_handshake();
       train_handshake();
       drive_read_data();

@@ -193,6 +193,8 @@ module tb_top;
   logic [NUM_CH-1:0]           phy_train_req;
   logic [NUM_CH-1:0]           phy_train_start;
   logic [NUM_CH-1:0]           phy_train_done;
+  logic [NUM_CH-1:0]           phy_init_req;
+  logic [NUM_CH-1:0]           phy_init_ack;
   logic                        clkm_req;
   logic [1:0]                  clkm_fsp;
   logic                        clkm_ack;
@@ -386,6 +388,8 @@ module tb_top;
       .phy_train_req   (phy_train_req),
       .phy_train_start (phy_train_start),
       .phy_train_done  (phy_train_done),
+      .phy_init_req    (phy_init_req),
+      .phy_init_ack    (phy_init_ack),
       .clkm_req        (clkm_req),
       .clkm_fsp        (clkm_fsp),
       .clkm_ack        (clkm_ack),
@@ -430,6 +434,8 @@ module tb_top;
         .phy_train_req  (phy_train_req[c]),
         .phy_train_start(phy_train_start[c]),
         .phy_train_done (phy_train_done[c]),
+        .phy_init_req   (phy_init_req[c]),
+        .phy_init_ack   (phy_init_ack[c]),
         .clkm_req       (clkm_req),
         .clkm_ack       (clkm_ack)
     );

@@ -594,80 +594,6 @@
   endtask
 
   // ==========================================================================
-  // Reset in mid-traffic and an access in the first cycle after it
-  // ==========================================================================
-  function automatic void vt_init_phy_check(int ch, int open_banks, int errors, string last_error);
-    if (errors != open_banks) vt_fail($sformatf("PHY model %0d error during initialization: %s", ch, last_error));
-    $display("NOTE channel %0d: frequency handshake of initialization with banks open %0d times", ch, open_banks);
-  endfunction
-
-  task automatic vt_test_reset(bit skip_init);
-    mdc_axi_txn first[$];
-    vt_bring_up();
-    for (int round = 0; round < 3; round++) begin
-      for (int i = 0; i < 30; i++)
-        for (int p = 0; p < MDC_NUM_PORTS; p++) void'(vt_random_txn(p, pct_hit(50), 32'h0800_0000, 8192, 31, 8));
-      vt_cycles(300 + 97 * round);
-      $display("NOTE reset asserted at cycle %0d with traffic in flight", vt_cycle);
-      vt_set_reset(1'b1);
-      vt_cycles(8);
-
-      // The device keeps its state across the reset of the block. SKIP_INIT
-      // needs every bank closed, so that variant closes the device banks as
-      // an external device reset would, once the PHY has no data in flight.
-      if (skip_init)
-        for (int ch = 0; ch < 2; ch++) vt_dev(ch).reset_state();
-      vt_cycles(8);
-
-      // First cycle after reset: an address on every port
-      first.delete();
-      for (int p = 0; p < MDC_NUM_PORTS; p++) begin
-        first.push_back(get_agent(p).write(6'(1), 32'h0810_0000 + 32'h1000 * p, 0));
-        first.push_back(get_agent(p).read(6'(2), 32'h0810_0000 + 32'h1000 * p + 64, 0));
-      end
-      vt_set_reset(1'b0);
-      @(negedge clk);
-      @(negedge clk);
-      foreach (first[i])
-        if (!first[i].accepted)
-          vt_fail($sformatf("%s not accepted in the first cycle after reset", first[i].describe()));
-      vt_program_sets();
-      vt_program_cfg();
-      if (skip_init) begin
-        vt_reg_wr(REG_CTRL, (32'd1 << CTRL_SKIP_INIT) | (32'd1 << CTRL_INIT_START));
-        vt_wait_init(20000);
-      end else begin
-        // Initialization runs its frequency handshake before the PREA that
-        // closes the banks a reset left open, so the PHY model's open-bank
-        // rule at a frequency change is expected to fire here and only here.
-        // The handshake is not a switch, so FSP alternation is not checked.
-        g_phy[0].u_phy.fatal_on_error = 1'b0;
-        g_phy[1].u_phy.fatal_on_error = 1'b0;
-        g_phy[0].u_phy.check_mr_at_switch = 1'b0;
-        g_phy[1].u_phy.check_mr_at_switch = 1'b0;
-        vt_reg_wr(REG_CTRL, 32'd1 << CTRL_INIT_START);
-        vt_wait_init(20000);
-        vt_init_phy_check(0, g_phy[0].u_phy.count("banks open at frequency change"), g_phy[0].u_phy.errors,
-                          g_phy[0].u_phy.last_error);
-        vt_init_phy_check(1, g_phy[1].u_phy.count("banks open at frequency change"), g_phy[1].u_phy.errors,
-                          g_phy[1].u_phy.last_error);
-        g_phy[0].u_phy.clear_counts();
-        g_phy[1].u_phy.clear_counts();
-        g_phy[0].u_phy.fatal_on_error = 1'b1;
-        g_phy[1].u_phy.fatal_on_error = 1'b1;
-        g_phy[0].u_phy.check_mr_at_switch = 1'b1;
-        g_phy[1].u_phy.check_mr_at_switch = 1'b1;
-        g_phy[0].u_phy.fsp_at_last_switch = 0;
-        g_phy[1].u_phy.fsp_at_last_switch = 0;
-      end
-      vt_wait_idle(200000, "traffic after reset");
-    end
-    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0800_0000 + 2048 * p, 2048);
-    vt_wait_idle(100000, "read back");
-    vt_finish();
-  endtask
-
-  // ==========================================================================
   // PHY read faults: no read returns another read's data with OKAY
   // ==========================================================================
   task automatic vt_test_phy_faults();
@@ -722,13 +648,20 @@
     return t;
   endfunction
 
+  // Column command to the read-buffer write of its chunk, at the latest.
+  // Beat 1 is on the pins by RDLY+RWIN+1 and is written two cycles later,
+  // behind the read-data input register (Interface Specification, 4.3).
+  function automatic int vt_read_latency();
+    return int'(vt_ts[0].rdly + vt_ts[0].rwin) + 3;
+  endfunction
+
   // Cross-port write-then-read under a read stream
   task automatic vt_test_xport_latency();
     int bound;
     int worst = 0;
     vt_cfg.txq_cfg = 32'h0200_2004;
     vt_bring_up();
-    bound = vt_service_bound() + int'(vt_ts[0].rdly + vt_ts[0].rwin) + 2;
+    bound = vt_service_bound() + vt_read_latency();
     $display("NOTE bound from AR acceptance to the last R beat: T %0d plus read latency, %0d cycles",
              vt_service_bound(), bound);
     for (int i = 0; i < 400; i++) void'(get_agent(1).read(6'(i % 16), 32'h0A00_0000 + 32'(512 * (i % 64)), 15));
@@ -759,7 +692,7 @@
     vt_cfg.txq_cfg = 32'h0200_2004;
     vt_bring_up();
     map   = get_ref().map;
-    bound = vt_service_bound() + int'(vt_ts[0].rdly + vt_ts[0].rwin) + 2;
+    bound = vt_service_bound() + vt_read_latency();
     $display("NOTE bound from AR acceptance to the last R beat: T %0d plus read latency, %0d cycles",
              vt_service_bound(), bound);
     for (int k = 0; k < 4; k++) begin
@@ -780,372 +713,54 @@
   endtask
 
   // ==========================================================================
-  // Throughput measurements
+  // Test registration
   // ==========================================================================
-  // Bank groups rotate with every chunk: bank bits 2 and 3 come from D[1:0].
-  localparam bit [31:0] VT_PERF_AMAP1 = 32'h0100_0302;
+  // Every test runs from its own initial block, so that Verilator builds each
+  // one as its own coroutine instead of inlining the whole suite into one.
+  bit vt_go;
+  bit vt_claimed;
+  bit vt_done;
 
-  task automatic vt_test_perf_seq(int p, bit two_channels, int bytes, real target, string name);
-    mdc_axi_agent a = get_agent(p);
-    int           beats = 16;
-    int           step = PORT_BYTES[p] * beats;
-    real          rate;
-    vt_perf_set();
-    vt_cfg.amap0 = two_channels ? 32'h0010_0A00 : 32'h0010_0A1A;
-    vt_cfg.amap1 = VT_PERF_AMAP1;
-    vt_bring_up();
-    for (int off = 0; off < bytes; off += step) void'(a.read(6'((off / step) % 32), 32'h0000_0000 + off, beats - 1));
-    a.clear_stats();
-    vt_wait_idle(400000, "sequential read stream");
-    rate = real'(a.rd_bytes) / real'(a.last_r - a.first_r + 1);
-    $display("RESULT %s: %0d bytes in %0d cycles from the first to the last R beat", name, a.rd_bytes,
-             a.last_r - a.first_r + 1);
-    vt_measure(name, rate, target);
-    vt_finish();
-  endtask
-
-  // Four-port mix, two reads per write, half row hits, auto-precharge policy
-  task automatic vt_test_perf_mix();
-    longint       start_bytes;
-    longint       end_bytes;
-    int           window = 8000;
-    bit [31:0]    pointer [MDC_NUM_PORTS];
-    real          rate;
-    vt_perf_set();
-    vt_cfg.amap1  = VT_PERF_AMAP1;
-    vt_cfg.amap0  = 32'h0010_0A00;
-    vt_cfg.sched1 = 32'h0000_0201;
-    vt_cfg.sched0 = 32'h200C_0818;
-    vt_bring_up();
-    $display("NOTE page policy closed (SCHED1.PAGE 1), BATCH_MIN 12");
-    foreach (pointer[p]) pointer[p] = 32'h0100_0000 * (p + 1);
-    for (int i = 0; i < 1500; i++)
-      for (int p = 0; p < MDC_NUM_PORTS; p++) begin
-        int        len = (128 / PORT_BYTES[p]) - 1;
-        bit [31:0] addr;
-        if (pct_hit(50)) addr = pointer[p];
-        else addr = 32'h0100_0000 * (p + 1) + (32'($urandom_range(32'h3F_FFFF)) & ~32'd127);
-        pointer[p] = addr + 128;
-        if (i % 3 == 2) void'(get_agent(p).write(6'(i % 8), addr, len));
-        else void'(get_agent(p).read(6'(i % 8), addr, len));
-      end
-    vt_cycles(2000);
-    start_bytes = 0;
-    for (int p = 0; p < MDC_NUM_PORTS; p++) start_bytes += get_agent(p).rd_bytes + get_agent(p).w_bytes;
-    vt_cycles(window);
-    end_bytes = 0;
-    for (int p = 0; p < MDC_NUM_PORTS; p++) end_bytes += get_agent(p).rd_bytes + get_agent(p).w_bytes;
-    for (int p = 0; p < MDC_NUM_PORTS; p++)
-      if (get_agent(p).ar_q.size() == 0 && get_agent(p).aw_q.size() == 0)
-        vt_fail($sformatf("port %0d ran out of traffic inside the window", p));
-    rate = real'(end_bytes - start_bytes) / real'(window);
-    $display("RESULT mix: %0d bytes of R and W data in %0d cycles", end_bytes - start_bytes, window);
-    vt_measure("mix_bytes_per_cycle", rate, 0.65 * 32.0);
-    for (int p = 0; p < MDC_NUM_PORTS; p++) get_agent(p).cut();
-    vt_wait_idle(400000, "mix drain");
-    vt_finish();
-  endtask
-
-  // ==========================================================================
-  // Directed back-to-back patterns and the first-legal-cycle fraction
-  // ==========================================================================
-  int     vt_b2b_cmds;
-  int     vt_b2b_first;
-  int     vt_b2b_miss_count;
-
-  task automatic vt_b2b_settle();
-    vt_wait_idle(20000, "pattern");
-    vt_cycles(200);
-  endtask
-
-  // Every command of a pattern counts except the first of each channel,
-  // whose cycle is set by the arrival of the request, not by a rule.
-  task automatic vt_b2b_run(string name, int port, bit [31:0] addr[$], bit write[$], int strb_pct = 100);
-    mdc_axi_agent a = get_agent(port);
-    int           cmds;
-    int           on_first;
-    vt_b2b_settle();
-    for (int ch = 0; ch < 2; ch++) begin
-      vt_dev(ch).clear_counts();
-      vt_pat_first[ch] = -1;
+  `define VT_TEST(NAME, CALL) \
+    initial begin \
+      wait (vt_go); \
+      if (vt_name == NAME) begin \
+        vt_claimed = 1'b1; \
+        CALL; \
+        vt_done = 1'b1; \
+      end \
     end
-    foreach (addr[i])
-      if (write[i]) void'(a.write(6'(i % 16), addr[i], (32 / PORT_BYTES[port]) - 1, -1, BURST_INCR, strb_pct));
-      else void'(a.read(6'(i % 16), addr[i], (32 / PORT_BYTES[port]) - 1));
-    vt_wait_idle(20000, name);
-    vt_cycles(100);
-    for (int ch = 0; ch < 2; ch++) begin
-      mdc_dev_model device = vt_dev(ch);
-      if (device.commands == 0) continue;
-      cmds     = device.commands - 1;
-      on_first = device.on_first;
-      foreach (device.misses[i]) begin
-        mdc_dev_miss m = device.misses[i];
-        if (m.cyc == vt_pat_first[ch]) begin
-          on_first++;
-          continue;
-        end
-        vt_b2b_miss_count++;
-        $display("MISS %s ch%0d %s bank %0d cycle %0d first legal %0d bound by %s", name, ch,
-                 mdc_dev_model::op_name(m.op), m.bank, m.cyc, m.first_cyc, m.rule);
-      end
-      on_first--;
-      vt_b2b_cmds  += cmds;
-      vt_b2b_first += on_first;
-      $display("RESULT pattern %s ch%0d: %0d commands measured, %0d on their first legal cycle, cycle %0d not counted",
-               name, ch, cmds, on_first, vt_pat_first[ch]);
-    end
-  endtask
 
-  task automatic vt_test_perf_b2b();
-    mdc_addr_map map;
-    bit [31:0]   addr[$];
-    bit          write[$];
-    real         fraction;
-    vt_perf_set();
-    vt_bring_up();
-    map = get_ref().map;
-
-    // tRCD
-    addr = '{32'(map.encode(0, 0, 1, 0))};
-    write = '{0};
-    vt_b2b_run("tRCD", 1, addr, write);
-
-    // tRRD and tFAW: eight closed banks at once
-    addr.delete();
-    write.delete();
-    for (int b = 0; b < 8; b++) begin
-      addr.push_back(32'(map.encode(0, 4'(b * 2 + b / 8), 2, 0)));
-      write.push_back(0);
-    end
-    vt_b2b_run("tRRD_tFAW", 1, addr, write);
-
-    // tCCD_L, tCCD_S and read spacing on open rows
-    addr.delete();
-    write.delete();
-    for (int i = 0; i < 8; i++) begin
-      addr.push_back(32'(map.encode(0, 0, 1, 6'(8 + i))));
-      addr.push_back(32'(map.encode(0, 2, 2, 6'(8 + i))));
-      addr.push_back(32'(map.encode(0, 4, 2, 6'(8 + i))));
-      write.push_back(0);
-      write.push_back(0);
-      write.push_back(0);
-    end
-    vt_b2b_run("tCCD", 1, addr, write);
-
-    // tRAS, tRPpb and tRC: two rows of one bank
-    addr = '{32'(map.encode(0, 5, 1, 0)), 32'(map.encode(0, 5, 7, 0))};
-    write = '{0, 0};
-    vt_b2b_run("tRAS_tRP_tRC", 1, addr, write);
-
-    // tRTP: a hit on an open row, then a miss
-    addr = '{32'(map.encode(0, 5, 7, 1)), 32'(map.encode(0, 5, 9, 0))};
-    write = '{0, 0};
-    vt_b2b_run("tRTP", 1, addr, write);
-
-    // tWTP: a write hit, then a write miss
-    addr = '{32'(map.encode(0, 5, 9, 2)), 32'(map.encode(0, 5, 11, 0))};
-    write = '{1, 1};
-    vt_b2b_run("tWTP", 1, addr, write);
-
-    // tRTW and tWTR: reads and writes to open rows of two bank groups
-    addr.delete();
-    write.delete();
-    for (int i = 0; i < 4; i++) begin
-      addr.push_back(32'(map.encode(0, 0, 1, 6'(20 + i))));
-      write.push_back(0);
-    end
-    for (int i = 0; i < 4; i++) begin
-      addr.push_back(32'(map.encode(0, 0, 1, 6'(30 + i))));
-      write.push_back(1);
-    end
-    vt_b2b_run("tRTW", 1, addr, write);
-    addr.delete();
-    write.delete();
-    for (int i = 0; i < 14; i++) begin
-      addr.push_back(32'(map.encode(0, 0, 1, 6'(40 + i))));
-      write.push_back(1);
-    end
-    for (int i = 0; i < 2; i++) begin
-      addr.push_back(32'(map.encode(0, 0, 1, 6'(60 + i))));
-      addr.push_back(32'(map.encode(0, 4, 2, 6'(60 + i))));
-      write.push_back(0);
-      write.push_back(0);
-    end
-    vt_b2b_run("tWTR", 1, addr, write);
-
-    // tCCDMW: masked writes to one bank
-    addr.delete();
-    write.delete();
-    for (int i = 0; i < 4; i++) begin
-      addr.push_back(32'(map.encode(0, 2, 2, 6'(30 + i))));
-      write.push_back(1);
-    end
-    vt_b2b_run("tCCDMW", 1, addr, write, 50);
-
-    // tPPD: two row misses at once
-    addr = '{32'(map.encode(0, 0, 5, 0)), 32'(map.encode(0, 4, 5, 0))};
-    write = '{0, 0};
-    vt_b2b_run("tPPD", 1, addr, write);
-
-    // tRDA_ACT and tWRA_ACT under the closed page policy
-    vt_reg_wr(REG_SCHED1, 32'h0000_0201);
-    addr = '{32'(map.encode(0, 6, 1, 0)), 32'(map.encode(0, 6, 3, 0))};
-    write = '{0, 0};
-    vt_b2b_run("tRDA_ACT", 1, addr, write);
-    addr = '{32'(map.encode(0, 7, 1, 0)), 32'(map.encode(0, 7, 3, 0))};
-    write = '{1, 1};
-    vt_b2b_run("tWRA_ACT", 1, addr, write);
-    vt_reg_wr(REG_SCHED1, vt_cfg.sched1);
-
-    fraction = (vt_b2b_cmds == 0) ? 0.0 : 100.0 * real'(vt_b2b_first) / real'(vt_b2b_cmds);
-    $display("RESULT back-to-back set: %0d commands measured, %0d on their first legal cycle, %0d misses",
-             vt_b2b_cmds, vt_b2b_first, vt_b2b_miss_count);
-    vt_measure("first_legal_cycle_pct", fraction, 98.0);
-    vt_finish();
-  endtask
-
-  // ==========================================================================
-  // Set-point switch overhead
-  // ==========================================================================
-  // Cycles of the switch in which the sequence waits only on a programmed
-  // device or PHY time are marked; the rest is controller overhead.
-  bit     vt_sw_on;
-  longint vt_sw_start;
-  bit     vt_sw_wait [longint];
-  longint vt_sw_first_new;
-  bit     vt_sw_swapped;
-  bit     vt_sw_clkm_ack_q;
-
-  function automatic void vt_sw_mark(longint from, longint upto);
-    for (longint c = from; c < upto; c++) vt_sw_wait[c] = 1'b1;
-  endfunction
-
-  function automatic void vt_sw_sample();
-    for (int ch = 0; ch < 2; ch++) begin
-      mdc_dev_model device = vt_dev(ch);
-      if (phy_rd_valid[ch] || phy_wr_valid[ch]) vt_sw_mark(vt_sw_start, vt_cycle + 1);
-      if (phy_cmd_valid[ch]) begin
-        mdc_dev_cmd c = new();
-        c.op = phy_cmd_op[5*ch+:5];
-        c.ap = phy_cmd_ap[ch];
-        c.ts = device.tset[device.active_sp];
-        if (vt_sw_swapped && vt_sw_first_new < 0) vt_sw_first_new = vt_cycle;
-        else if (!vt_sw_swapped) vt_sw_mark(vt_cycle, vt_cycle + longint'(device.reach(c)));
-      end
-      if (phy_freq_req[ch] != phy_freq_ack[ch]) vt_sw_wait[vt_cycle] = 1'b1;
-      if (phy_train_start[ch]) vt_sw_wait[vt_cycle] = 1'b1;
-    end
-    if (clkm_req != clkm_ack) vt_sw_wait[vt_cycle] = 1'b1;
-    if (vt_sw_clkm_ack_q && !clkm_ack) begin
-      vt_sw_swapped = 1'b1;
-      vt_sw_mark(vt_cycle, vt_cycle + longint'(vt_ts[1].tfc) + 1);
-    end
-    vt_sw_clkm_ack_q = clkm_ack;
-  endfunction
-
-  always @(posedge clk) if (vt_sw_on) vt_sw_sample();
-
-  task automatic vt_test_fsp_switch();
-    bit [31:0] status;
-    bit [31:0] reported;
-    int        total;
-    int        overhead;
-    int        n;
-    vt_bring_up();
-    vt_sw_first_new = -1;
-    for (int i = 0; i < 100; i++)
-      for (int p = 0; p < 2; p++) void'(vt_random_txn(p, pct_hit(40), 32'h0B00_0000, 16384, 15, 8));
-    vt_cycles(400);
-    vt_sw_on    = 1'b1;
-    vt_sw_start = vt_cycle + 1;
-    vt_reg_wr(REG_FSP_SWITCH, 32'd1);
-    for (int i = 0; i < 40; i++)
-      for (int p = 0; p < 2; p++) void'(vt_random_txn(p, pct_hit(40), 32'h0B00_0000, 16384, 15, 8));
-    for (n = 0; n < 20000; n++) begin
-      vt_reg_rd(REG_STATUS, status);
-      if (!status[STATUS_SWITCH_BUSY] && vt_sw_swapped && vt_sw_first_new >= 0) break;
-      if (!status[STATUS_SWITCH_BUSY] && !vt_sw_swapped && n > 50) break;
-    end
-    if (!vt_sw_swapped || vt_sw_first_new < 0) begin
-      vt_fail($sformatf("the switch to set point 1 did not finish (STATUS %08h)", status));
-      $fatal(1, "%s: switch did not finish", vt_name);
-    end
-    if (status[STATUS_ACTIVE_FSP_LSB+:2] != 2'd1) vt_fail("STATUS.ACTIVE_FSP is not 1 after the switch");
-    for (int ch = 0; ch < 2; ch++) void'(vt_dev(ch).check_mr_table(vt_ts[1], "after the switch"));
-    total    = int'(vt_sw_first_new - vt_sw_start);
-    overhead = total;
-    foreach (vt_sw_wait[c]) if (c >= vt_sw_start && c < vt_sw_first_new) overhead--;
-    vt_reg_rd(REG_SWITCH_CYC, reported);
-    $display("RESULT switch: %0d cycles to the first command under the new set, SWITCH_CYC reads %0d", total,
-             reported[15:0]);
-    vt_measure("switch_overhead_cycles", real'(overhead), 64.0, 1'b0);
-    vt_wait_idle(400000, "traffic after the switch");
-    vt_finish();
-  endtask
-
-  // ==========================================================================
-  // Refresh deadlines under traffic
-  // ==========================================================================
-  task automatic vt_test_refresh(bit per_bank);
-    bit [31:0] count;
-    int        total = 0;
-    int        expected;
-    longint    start;
-    mdc_timing_set s = vt_ts[0];
-    int        interval;
-    vt_cfg.ctrl = (32'd1 << CTRL_REF_EN) | (per_bank ? (32'd1 << CTRL_REF_PB) : 32'd0);
-    vt_bring_up();
-    for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, per_bank, 8);
-    start    = vt_cycle;
-    interval = int'((per_bank ? s.refipb : s.refiab) * ((s.tick == 0) ? 1 : s.tick));
-    while (vt_cycle < start + 12 * interval * (per_bank ? 8 : 1)) begin
-      for (int p = 0; p < MDC_NUM_PORTS; p++)
-        if (get_agent(p).outstanding() < 8) void'(vt_random_txn(p, pct_hit(40), 32'h0C00_0000, 65536, 15, 8));
-      vt_cycles(50);
-    end
-    vt_wait_idle(200000, "traffic under refresh");
-    expected = int'((vt_cycle - start) / longint'(interval)) - 9;
-    for (int ch = 0; ch < 2; ch++) begin
-      vt_reg_rd(REG_CNT_BASE + REG_CNT_STRIDE * 12'(ch) + CNT_REF, count);
-      $display("RESULT channel %0d issued %0d refreshes in %0d cycles, interval %0d", ch, count, vt_cycle - start,
-               interval);
-      if (int'(count) < expected) vt_fail($sformatf("channel %0d issued %0d refreshes, at least %0d due", ch, count,
-                                                    expected));
-    end
-    vt_finish();
-  endtask
+  `include "mdc_tests_reset.svh"
+  `include "mdc_tests_perf.svh"
+  `include "mdc_tests_fsp.svh"
+  `include "mdc_tests_maint.svh"
 
   // ==========================================================================
   // Dispatch
   // ==========================================================================
   task automatic vt_run(string name, output bit found);
     vt_name = name;
-    found   = 1'b1;
     if (!$test$plusargs("max_cycles=")) max_cycles = 3000000;
     vt_default_cfg();
-    case (name)
-      "axi_smoke":        vt_test_smoke();
-      "rand_init":        vt_test_smoke();
-      "axi_random":       vt_test_random(120, 20, 70, 70);
-      "axi_order":        vt_test_order();
-      "axi_xport":        vt_test_xport();
-      "axi_bursts":       vt_test_bursts();
-      "axi_slverr":       vt_test_slverr();
-      "axi_capacity":     vt_test_capacity();
-      "axi_backpressure": vt_test_backpressure();
-      "reset_traffic":    vt_test_reset(1'b0);
-      "reset_skip_init":  vt_test_reset(1'b1);
-      "phy_faults":       vt_test_phy_faults();
-      "xport_latency":    vt_test_xport_latency();
-      "audio_starve":     vt_test_audio_starve();
-      "perf_seq_npu":     vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_bytes_per_cycle");
-      "perf_seq_cpu":     vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_bytes_per_cycle");
-      "perf_mix":         vt_test_perf_mix();
-      "perf_b2b":         vt_test_perf_b2b();
-      "fsp_switch":       vt_test_fsp_switch();
-      "refresh_ab":       vt_test_refresh(1'b0);
-      "refresh_pb":       vt_test_refresh(1'b1);
-      default:            found = 1'b0;
-    endcase
+    vt_go = 1'b1;
+    @(posedge clk);
+    found = vt_claimed;
+    if (found) wait (vt_done);
   endtask
+
+  // ==========================================================================
+  // Test list
+  // ==========================================================================
+  `VT_TEST("axi_smoke",        vt_test_smoke())
+  `VT_TEST("rand_init",        vt_test_smoke())
+  `VT_TEST("axi_random",       vt_test_random(120, 20, 70, 70))
+  `VT_TEST("axi_order",        vt_test_order())
+  `VT_TEST("axi_xport",        vt_test_xport())
+  `VT_TEST("axi_bursts",       vt_test_bursts())
+  `VT_TEST("axi_slverr",       vt_test_slverr())
+  `VT_TEST("axi_capacity",     vt_test_capacity())
+  `VT_TEST("axi_backpressure", vt_test_backpressure())
+  `VT_TEST("phy_faults",       vt_test_phy_faults())
+  `VT_TEST("xport_latency",    vt_test_xport_latency())
+  `VT_TEST("audio_starve",     vt_test_audio_starve())

@@ -1,0 +1,800 @@
+// ============================================================================
+// mdc_tests_maint.svh : refresh, power, calibration and QoS tests
+// ============================================================================
+
+  // ==========================================================================
+  // Refresh deadlines under traffic
+  // ==========================================================================
+  task automatic vt_test_refresh(bit per_bank);
+    bit [31:0] count;
+    int        total = 0;
+    int        expected;
+    longint    start;
+    mdc_timing_set s = vt_ts[0];
+    int        interval;
+    vt_cfg.ctrl = (32'd1 << CTRL_REF_EN) | (per_bank ? (32'd1 << CTRL_REF_PB) : 32'd0);
+    vt_bring_up();
+    for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, per_bank, 8);
+    start    = vt_cycle;
+    interval = int'((per_bank ? s.refipb : s.refiab) * ((s.tick == 0) ? 1 : s.tick));
+    while (vt_cycle < start + 12 * interval * (per_bank ? 8 : 1)) begin
+      for (int p = 0; p < MDC_NUM_PORTS; p++)
+        if (get_agent(p).outstanding() < 8) void'(vt_random_txn(p, pct_hit(40), 32'h0C00_0000, 65536, 15, 8));
+      vt_cycles(50);
+    end
+    vt_wait_idle(200000, "traffic under refresh");
+    expected = int'((vt_cycle - start) / longint'(interval)) - 9;
+    for (int ch = 0; ch < 2; ch++) begin
+      vt_reg_rd(REG_CNT_BASE + REG_CNT_STRIDE * 12'(ch) + CNT_REF, count);
+      $display("RESULT channel %0d issued %0d refreshes in %0d cycles, interval %0d", ch, count, vt_cycle - start,
+               interval);
+      if (int'(count) < expected) vt_fail($sformatf("channel %0d issued %0d refreshes, at least %0d due", ch, count,
+                                                    expected));
+    end
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Maintenance monitor
+  // ==========================================================================
+  // Sampled at the falling edge, where the slot already shows the command of
+  // the next rising edge and the device models still hold the state before it.
+  bit     vt_mt_on;
+  int     vt_mt_pd_idle;
+  int     vt_mt_sr_idle;
+  bit     vt_mt_no_entry     [2];
+  bit     vt_mt_no_sr        [2];
+  longint vt_mt_last_traffic [2];
+  int     vt_mt_ops          [2][32];
+  longint vt_mt_last_op      [2][32];
+  int     vt_mt_debt_max     [2];
+  int     vt_mt_debt_min     [2];
+  int     vt_mt_sre_debt     [2];
+  longint vt_mt_pd_gap       [2];
+  longint vt_mt_sr_gap       [2];
+  longint vt_mt_zq_last      [2];
+  longint vt_mt_zq_gap       [2];
+  bit     vt_mt_zq_open      [2];
+  bit     vt_mt_zq_busy      [2];
+  int     vt_mt_zq_traffic   [2];
+  int     vt_mt_upd_acks     [2];
+  int     vt_mt_train_starts [2];
+  bit     vt_mt_upd_q        [2];
+  bit     vt_mt_train_q      [2];
+  longint vt_mt_mark;
+  longint vt_mt_srx_after    [2];
+  longint vt_mt_zqs_after    [2];
+
+  // Refresh debt against the due times of the device model. The model counts
+  // a refresh as due one tick late, so the tick in progress is added here.
+  function automatic int vt_mt_debt(int ch);
+    mdc_dev_model d = vt_dev(ch);
+    longint       due = d.ref_due + ((longint'($time) >= d.next_due_t) ? 1 : 0);
+    return int'(due - d.ref_issued);
+  endfunction
+
+  function automatic void vt_mt_clear_debt();
+    for (int ch = 0; ch < 2; ch++) begin
+      vt_mt_debt_max[ch] = -1000;
+      vt_mt_debt_min[ch] = 1000;
+    end
+  endfunction
+
+  function automatic void vt_mt_reset();
+    for (int ch = 0; ch < 2; ch++) begin
+      vt_mt_no_entry[ch]     = 1'b0;
+      vt_mt_no_sr[ch]        = 1'b0;
+      vt_mt_last_traffic[ch] = vt_cycle;
+      for (int op = 0; op < 32; op++) begin
+        vt_mt_ops[ch][op]     = 0;
+        vt_mt_last_op[ch][op] = -1;
+      end
+      vt_mt_sre_debt[ch]     = -1000;
+      vt_mt_pd_gap[ch]       = 64'sh7FFF_FFFF;
+      vt_mt_sr_gap[ch]       = 64'sh7FFF_FFFF;
+      vt_mt_zq_last[ch]      = vt_cycle;
+      vt_mt_zq_gap[ch]       = 0;
+      vt_mt_zq_open[ch]      = 1'b0;
+      vt_mt_zq_busy[ch]      = 1'b0;
+      vt_mt_zq_traffic[ch]   = 0;
+      vt_mt_upd_acks[ch]     = 0;
+      vt_mt_train_starts[ch] = 0;
+      vt_mt_srx_after[ch]    = -1;
+      vt_mt_zqs_after[ch]    = -1;
+    end
+    vt_mt_mark = vt_cycle;
+    vt_mt_clear_debt();
+  endfunction
+
+  function automatic void vt_mt_command(int ch, bit [4:0] op);
+    longint gap = vt_cycle - vt_mt_last_traffic[ch];
+    int     debt;
+    vt_mt_ops[ch][op]++;
+    vt_mt_last_op[ch][op] = vt_cycle;
+    case (op)
+      MDC_OP_ACT, MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR, MDC_OP_PRE: begin
+        vt_mt_last_traffic[ch] = vt_cycle;
+        if (vt_mt_zq_open[ch]) vt_mt_zq_busy[ch] = 1'b1;
+      end
+      MDC_OP_PDE: begin
+        if (gap < vt_mt_pd_gap[ch]) vt_mt_pd_gap[ch] = gap;
+        if (gap < longint'(vt_mt_pd_idle))
+          vt_fail($sformatf("channel %0d PDE at cycle %0d, %0d cycles after traffic, PD_IDLE %0d", ch, vt_cycle, gap,
+                            vt_mt_pd_idle));
+        if (vt_mt_no_entry[ch]) vt_fail($sformatf("channel %0d PDE at cycle %0d where no entry is allowed", ch, vt_cycle));
+      end
+      MDC_OP_SRE: begin
+        if (gap < vt_mt_sr_gap[ch]) vt_mt_sr_gap[ch] = gap;
+        if (gap < longint'(vt_mt_sr_idle))
+          vt_fail($sformatf("channel %0d SRE at cycle %0d, %0d cycles after traffic, SR_IDLE %0d", ch, vt_cycle, gap,
+                            vt_mt_sr_idle));
+        if (vt_mt_no_entry[ch] || vt_mt_no_sr[ch])
+          vt_fail($sformatf("channel %0d SRE at cycle %0d where self-refresh is not allowed", ch, vt_cycle));
+        if (vt_dev(ch).ref_check_en) begin
+          debt = vt_mt_debt(ch);
+          if (debt > vt_mt_sre_debt[ch]) vt_mt_sre_debt[ch] = debt;
+          if (debt > 0) vt_fail($sformatf("channel %0d SRE at cycle %0d with a refresh debt of %0d", ch, vt_cycle, debt));
+        end
+      end
+      MDC_OP_SRX: if (vt_mt_srx_after[ch] < 0 && vt_cycle > vt_mt_mark) vt_mt_srx_after[ch] = vt_cycle;
+      MDC_OP_ZQS: begin
+        if (vt_mt_zq_open[ch]) vt_fail($sformatf("channel %0d ZQS at cycle %0d before the ZQL of the last one", ch, vt_cycle));
+        if (vt_cycle - vt_mt_zq_last[ch] > vt_mt_zq_gap[ch]) vt_mt_zq_gap[ch] = vt_cycle - vt_mt_zq_last[ch];
+        if (vt_mt_srx_after[ch] >= 0 && vt_mt_zqs_after[ch] < 0) vt_mt_zqs_after[ch] = vt_cycle;
+        vt_mt_zq_last[ch] = vt_cycle;
+        vt_mt_zq_open[ch] = 1'b1;
+        vt_mt_zq_busy[ch] = 1'b0;
+      end
+      MDC_OP_ZQL: begin
+        if (!vt_mt_zq_open[ch]) vt_fail($sformatf("channel %0d ZQL at cycle %0d without a ZQS", ch, vt_cycle));
+        if (vt_mt_zq_busy[ch]) vt_mt_zq_traffic[ch]++;
+        vt_mt_zq_open[ch] = 1'b0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void vt_mt_sample();
+    for (int ch = 0; ch < 2; ch++) begin
+      mdc_dev_model d = vt_dev(ch);
+      if (d.ref_check_en && d.power_state != mdc_dev_model::PS_SELF_REFRESH) begin
+        int debt = vt_mt_debt(ch);
+        if (debt > vt_mt_debt_max[ch]) vt_mt_debt_max[ch] = debt;
+        if (debt < vt_mt_debt_min[ch]) vt_mt_debt_min[ch] = debt;
+      end
+      if (phy_rd_valid[ch] || phy_wr_valid[ch]) vt_mt_last_traffic[ch] = vt_cycle;
+      if (phy_upd_ack[ch] && !vt_mt_upd_q[ch]) vt_mt_upd_acks[ch]++;
+      if (phy_train_start[ch] && !vt_mt_train_q[ch]) vt_mt_train_starts[ch]++;
+      vt_mt_upd_q[ch]   = phy_upd_ack[ch];
+      vt_mt_train_q[ch] = phy_train_start[ch];
+      if (phy_cmd_valid[ch]) vt_mt_command(ch, phy_cmd_op[5*ch+:5]);
+    end
+  endfunction
+
+  always @(negedge clk) if (vt_mt_on && rst_n) vt_mt_sample();
+
+  // ==========================================================================
+  // Maintenance helpers
+  // ==========================================================================
+  localparam bit [31:0] VT_MT_BASE = 32'h0E00_0000;
+  localparam bit [31:0] VT_MT_PWR1_FREE = 32'hFFFF_FFFF;
+  localparam bit [31:0] VT_MT_CAL_RESET = 32'h0100_0400;
+  localparam bit [31:0] VT_MT_REF1_RESET = 32'h0006_0010;
+
+  function automatic bit [31:0] vt_mt_bit(int n);
+    return 32'd1 << n;
+  endfunction
+
+  // Registers first, then the enables, so that every feature starts from its
+  // programmed values
+  task automatic vt_mt_start(bit [31:0] ctrl_on, bit [31:0] pwr0, bit [31:0] pwr1, bit [31:0] cal0, bit [31:0] cal1,
+                             bit [31:0] ref1);
+    vt_reg_wr(REG_PWR0, pwr0);
+    vt_reg_wr(REG_PWR1, pwr1);
+    vt_reg_wr(REG_CAL0, cal0);
+    vt_reg_wr(REG_CAL1, cal1);
+    vt_reg_wr(REG_REF1, ref1);
+    vt_mt_pd_idle = int'(pwr0[15:0]);
+    vt_mt_sr_idle = int'(pwr0[31:16]);
+    for (int ch = 0; ch < 2; ch++) begin
+      vt_dev(ch).mr4_en   = ref1[19];
+      vt_dev(ch).ref_rate = 32'h1112_4888;
+      if (vt_cfg.ctrl[CTRL_REF_EN])
+        vt_dev(ch).start_refresh_check($time, vt_cfg.ctrl[CTRL_REF_PB], int'(vt_cfg.ref0[3:0]));
+    end
+    vt_mt_reset();
+    vt_mt_on = 1'b1;
+    vt_reg_wr(REG_CTRL, vt_cfg.ctrl | vt_mt_bit(CTRL_SKIP_INIT) | ctrl_on);
+  endtask
+
+  function automatic int vt_mt_tick();
+    return (vt_ts[0].tick == 0) ? 1 : int'(vt_ts[0].tick);
+  endfunction
+
+  function automatic void vt_mt_burst(int per_port, int span);
+    for (int i = 0; i < per_port; i++)
+      for (int p = 0; p < MDC_NUM_PORTS; p++) void'(vt_random_txn(p, pct_hit(40), VT_MT_BASE, span, 15, 8));
+  endfunction
+
+  function automatic void vt_mt_top_up(int depth, int span);
+    for (int p = 0; p < MDC_NUM_PORTS; p++)
+      while (get_agent(p).outstanding() < depth) void'(vt_random_txn(p, pct_hit(40), VT_MT_BASE, span, 15, 8));
+  endfunction
+
+  function automatic void vt_mt_random_maint(bit on);
+    g_phy[0].u_phy.random_maint_en = on;
+    g_phy[1].u_phy.random_maint_en = on;
+  endfunction
+
+  // PHY model counts: 0 updates, 1 trainings, 2 random updates, 3 random trainings
+  function automatic int vt_mt_phy_count(int ch, int what);
+    if (ch == 0)
+      case (what)
+        0: return g_phy[0].u_phy.updates;
+        1: return g_phy[0].u_phy.trainings;
+        2: return g_phy[0].u_phy.random_updates;
+        default: return g_phy[0].u_phy.random_trainings;
+      endcase
+    case (what)
+      0: return g_phy[1].u_phy.updates;
+      1: return g_phy[1].u_phy.trainings;
+      2: return g_phy[1].u_phy.random_updates;
+      default: return g_phy[1].u_phy.random_trainings;
+    endcase
+  endfunction
+
+  function automatic int vt_mt_count(int ch, bit [4:0] op);
+    return vt_mt_ops[ch][op];
+  endfunction
+
+  function automatic void vt_mt_report(string what);
+    for (int ch = 0; ch < 2; ch++)
+      $display("RESULT %s channel %0d: PDE %0d PDX %0d SRE %0d SRX %0d REF %0d ZQS %0d ZQL %0d MRR %0d", what, ch,
+               vt_mt_ops[ch][MDC_OP_PDE], vt_mt_ops[ch][MDC_OP_PDX], vt_mt_ops[ch][MDC_OP_SRE],
+               vt_mt_ops[ch][MDC_OP_SRX], vt_mt_ops[ch][MDC_OP_REFAB] + vt_mt_ops[ch][MDC_OP_REFPB],
+               vt_mt_ops[ch][MDC_OP_ZQS], vt_mt_ops[ch][MDC_OP_ZQL], vt_mt_ops[ch][MDC_OP_MRR]);
+  endfunction
+
+  // One-chunk read of port 2 on each channel, timed from AR to the last R beat
+  task automatic vt_mt_probe(string what, int level);
+    mdc_axi_txn r     [2];
+    string      state [2];
+    for (int ch = 0; ch < 2; ch++) begin
+      mdc_dev_model d = vt_dev(ch);
+      state[ch] = (d.power_state == mdc_dev_model::PS_SELF_REFRESH) ? "self-refresh" :
+                  (d.power_state == mdc_dev_model::PS_POWER_DOWN) ? "power-down" : "active";
+      r[ch] = get_agent(2).read(6'(40 + ch), VT_MT_BASE + 32'h0040_0000 + 32'(128 * ch) + 32'(1024 * $urandom_range(511)), 1);
+    end
+    for (int ch = 0; ch < 2; ch++) vt_wait_txn(r[ch], 20000);
+    for (int ch = 0; ch < 2; ch++)
+      $display("RESULT %s urgency %0d channel %0d from %s: read latency %0d cycles", what, level, ch, state[ch],
+               r[ch].t_resp - r[ch].t_addr);
+  endtask
+
+  // One-chunk read of port 0 on a channel, which leaves any power state
+  task automatic vt_mt_touch(int ch);
+    mdc_axi_txn r = get_agent(0).read(6'(50), VT_MT_BASE + 32'h0060_0000 + 32'(128 * ch) + 32'(1024 * $urandom_range(511)), 1);
+    vt_wait_txn(r, 20000);
+  endtask
+
+  // ==========================================================================
+  // Power states under bursty traffic
+  // ==========================================================================
+  task automatic vt_test_pwr_idle();
+    bit [31:0] pwr0 = {16'd1200, 16'd64};
+    int        rd_before;
+    int        pde_other;
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN);
+    vt_bring_up();
+    vt_mt_start(vt_mt_bit(CTRL_PD_EN) | vt_mt_bit(CTRL_SR_EN), pwr0, VT_MT_PWR1_FREE, VT_MT_CAL_RESET, VT_MT_CAL_RESET,
+                VT_MT_REF1_RESET);
+    for (int b = 0; b < 24; b++) begin
+      int gap;
+      vt_mt_burst(1 + int'($urandom_range(7)), 65536);
+      if (pct_hit(50)) vt_wait_idle(100000, "burst");
+      else vt_cycles(int'($urandom_range(300, 20)));
+      case (b % 4)
+        0:       gap = int'($urandom_range(60, 5));
+        1:       gap = int'($urandom_range(900, 100));
+        2:       gap = int'($urandom_range(4000, 1500));
+        default: gap = int'($urandom_range(3000, 5));
+      endcase
+      vt_cycles(gap);
+    end
+    vt_wait_idle(100000, "bursty traffic");
+
+    // Reads held at the port side by R backpressure on port 3, all on
+    // channel 0, must keep that channel out of the power states.
+    vt_knobs(3, 0, 0, 100);
+    rd_before = vt_mt_count(0, MDC_OP_RD);
+    for (int i = 0; i < 8; i++) void'(get_agent(3).read(6'(i), VT_MT_BASE + 32'h0010_0000 + 32'(256 * i), 15));
+    vt_cycles(600);
+    rd_before = vt_mt_count(0, MDC_OP_RD) - rd_before;
+    pde_other = vt_mt_count(1, MDC_OP_PDE);
+    vt_mt_touch(0);
+    vt_mt_no_entry[0] = 1'b1;
+    vt_cycles(3 * vt_mt_sr_idle);
+    vt_mt_no_entry[0] = 1'b0;
+    $display("RESULT pwr_idle: %0d chunks held at port 3 for channel 0, %0d RD issued before the hold window",
+             32 - rd_before, rd_before);
+    if (get_agent(3).rd_out.size() == 0 || rd_before >= 32)
+      vt_fail("no chunk of port 3 was held at the port side in the hold window");
+    if (vt_mt_count(1, MDC_OP_PDE) == pde_other && vt_dev(1).power_state == mdc_dev_model::PS_ACTIVE)
+      vt_fail("channel 1 stayed active in the hold window");
+    vt_knobs(3, 0, 100, 100);
+    vt_wait_idle(100000, "held reads");
+
+    vt_mt_burst(2, 65536);
+    vt_wait_idle(100000, "last burst");
+    vt_mt_report("pwr_idle");
+    for (int ch = 0; ch < 2; ch++) begin
+      int pde = vt_mt_count(ch, MDC_OP_PDE);
+      int sre = vt_mt_count(ch, MDC_OP_SRE);
+      $display("RESULT pwr_idle channel %0d: shortest idle before PDE %0d cycles (PD_IDLE %0d), before SRE %0d (SR_IDLE %0d), highest debt at SRE %0d",
+               ch, vt_mt_pd_gap[ch], vt_mt_pd_idle, vt_mt_sr_gap[ch], vt_mt_sr_idle, vt_mt_sre_debt[ch]);
+      if (pde == 0) vt_fail($sformatf("channel %0d never entered power-down", ch));
+      if (sre == 0) vt_fail($sformatf("channel %0d never entered self-refresh", ch));
+      if (pde - vt_mt_count(ch, MDC_OP_PDX) > 1 || pde < vt_mt_count(ch, MDC_OP_PDX))
+        vt_fail($sformatf("channel %0d PDE and PDX counts do not pair", ch));
+      if (sre - vt_mt_count(ch, MDC_OP_SRX) > 1 || sre < vt_mt_count(ch, MDC_OP_SRX))
+        vt_fail($sformatf("channel %0d SRE and SRX counts do not pair", ch));
+    end
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Wake latency allowed at every urgency level
+  // ==========================================================================
+  task automatic vt_mt_lat(int level, int lat);
+    bit [31:0] pwr1 = VT_MT_PWR1_FREE;
+    pwr1[8*level+:8] = 8'(lat);
+    vt_reg_wr(REG_PWR1, pwr1);
+  endtask
+
+  task automatic vt_test_pwr_wake_urgent();
+    mdc_timing_set s = vt_ts[0];
+    int            wake_pd = int'(s.tcke + s.txp);
+    int            wake_sr = int'(s.tsr + s.txsr);
+    int            lat_pd = (wake_pd + 15) / 16;
+    int            pde    [2];
+    int            sre    [2];
+    int            rd_before;
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN);
+    vt_bring_up();
+    vt_mt_start(vt_mt_bit(CTRL_PD_EN) | vt_mt_bit(CTRL_SR_EN), {16'd1200, 16'd64}, VT_MT_PWR1_FREE, VT_MT_CAL_RESET,
+                VT_MT_CAL_RESET, VT_MT_REF1_RESET);
+    $display("NOTE wake latency %0d cycles for power-down, %0d for self-refresh, LAT %0d allows power-down only",
+             wake_pd, wake_sr, lat_pd);
+    if (16 * lat_pd >= wake_sr) vt_fail("the timing set leaves no PWR1 value between the two wake latencies");
+
+    for (int u = 0; u < 4; u++) begin
+      axi2_urgency = 2'(u);
+      vt_mt_burst(4, 16384);
+      vt_wait_idle(100000, "traffic");
+
+      // Power-down only
+      vt_mt_lat(u, lat_pd);
+      for (int ch = 0; ch < 2; ch++) begin
+        pde[ch] = vt_mt_count(ch, MDC_OP_PDE);
+        vt_mt_no_sr[ch] = 1'b1;
+      end
+      vt_cycles(2 * vt_mt_sr_idle);
+      for (int ch = 0; ch < 2; ch++)
+        if (vt_mt_count(ch, MDC_OP_PDE) == pde[ch])
+          vt_fail($sformatf("urgency %0d, LAT %0d: channel %0d never entered power-down", u, lat_pd, ch));
+      vt_mt_probe("pwr_wake_urgent power-down only", u);
+
+      // No power state
+      vt_mt_lat(u, 0);
+      vt_cycles(4);
+      vt_mt_no_entry = '{1'b1, 1'b1};
+      vt_mt_probe("pwr_wake_urgent no power state", u);
+      vt_cycles(2 * vt_mt_sr_idle);
+      vt_mt_no_entry = '{1'b0, 1'b0};
+      vt_mt_no_sr    = '{1'b0, 1'b0};
+
+      // Self-refresh allowed
+      vt_mt_lat(u, 8'hFF);
+      for (int ch = 0; ch < 2; ch++) sre[ch] = vt_mt_count(ch, MDC_OP_SRE);
+      vt_cycles(3 * vt_mt_sr_idle);
+      for (int ch = 0; ch < 2; ch++)
+        if (vt_mt_count(ch, MDC_OP_SRE) == sre[ch])
+          vt_fail($sformatf("urgency %0d, no limit: channel %0d never entered self-refresh", u, ch));
+      vt_mt_probe("pwr_wake_urgent self-refresh", u);
+    end
+
+    // Urgent display reads held at port 2 for channel 1 keep both channels
+    // out of the power states, and stop doing so once they are not urgent.
+    axi2_urgency = 2'd3;
+    rd_before = vt_mt_count(1, MDC_OP_RD);
+    vt_knobs(2, 0, 0, 100);
+    for (int i = 0; i < 24; i++) void'(get_agent(2).read(6'(i), VT_MT_BASE + 32'h0050_0080 + 32'(256 * i), 7));
+    vt_cycles(800);
+    vt_mt_touch(0);
+    vt_mt_no_entry = '{1'b1, 1'b1};
+    vt_cycles(3 * vt_mt_sr_idle);
+    if (get_agent(2).rd_out.size() == 0 || vt_mt_count(1, MDC_OP_RD) - rd_before >= 96)
+      vt_fail("no chunk of port 2 was held at the port side in the hold window");
+    $display("RESULT pwr_wake_urgent: %0d of 96 chunks read on channel 1 while port 2 was held",
+             vt_mt_count(1, MDC_OP_RD) - rd_before);
+    axi2_urgency = 2'd1;
+    vt_mt_no_entry[0] = 1'b0;
+    pde[0] = vt_mt_count(0, MDC_OP_PDE);
+    vt_cycles(2 * vt_mt_sr_idle);
+    if (vt_mt_count(0, MDC_OP_PDE) == pde[0] && vt_dev(0).power_state == mdc_dev_model::PS_ACTIVE)
+      vt_fail("channel 0 stayed out of power-down after the held reads stopped being urgent");
+    vt_mt_no_entry[1] = 1'b0;
+    vt_knobs(2, 0, 100, 100);
+    vt_wait_idle(100000, "held display reads");
+    axi2_urgency = 2'd0;
+    vt_mt_report("pwr_wake_urgent");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Refreshes and ZQ owed across a self-refresh
+  // ==========================================================================
+  task automatic vt_test_pwr_sr_owed();
+    mdc_timing_set s = vt_ts[0];
+    int            tick = vt_mt_tick();
+    int            zq_period = 200;
+    int            zq_limit = 20;
+    int            srx    [2];
+    bit [31:0]     status;
+    longint        bound;
+    int            n;
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN);
+    vt_bring_up();
+    vt_mt_start(vt_mt_bit(CTRL_PD_EN) | vt_mt_bit(CTRL_SR_EN) | vt_mt_bit(CTRL_ZQ_EN), {16'd1000, 16'd64},
+                VT_MT_PWR1_FREE, {16'(zq_limit), 16'(zq_period)}, VT_MT_CAL_RESET, VT_MT_REF1_RESET);
+    vt_mt_burst(6, 65536);
+    vt_wait_idle(100000, "traffic");
+    for (n = 0; n < 20000; n++) begin
+      if (vt_dev(0).power_state == mdc_dev_model::PS_SELF_REFRESH &&
+          vt_dev(1).power_state == mdc_dev_model::PS_SELF_REFRESH)
+        break;
+      @(posedge clk);
+    end
+    if (n == 20000) begin
+      vt_fail("the channels did not both reach self-refresh");
+      vt_finish();
+    end
+
+    // Several ZQ periods and refresh intervals pass in self-refresh
+    for (int ch = 0; ch < 2; ch++) srx[ch] = vt_mt_count(ch, MDC_OP_SRX);
+    vt_cycles(int'((zq_period + zq_limit) * tick * 4));
+    vt_reg_rd(REG_STATUS, status);
+    $display("RESULT pwr_sr_owed: STATUS.PSTATE %0d and %0d after %0d cycles idle", status[STATUS_PSTATE_LSB+:2],
+             status[STATUS_PSTATE_LSB+2+:2], (zq_period + zq_limit) * tick * 4);
+    for (int ch = 0; ch < 2; ch++) begin
+      if (vt_mt_count(ch, MDC_OP_SRX) != srx[ch])
+        vt_fail($sformatf("channel %0d left self-refresh with no traffic", ch));
+      if (status[STATUS_PSTATE_LSB+2*ch+:2] != 2'd2)
+        vt_fail($sformatf("STATUS.PSTATE of channel %0d is %0d in self-refresh", ch, status[STATUS_PSTATE_LSB+2*ch+:2]));
+    end
+
+    // The ZQ calibration that fell due in self-refresh runs after the exit
+    vt_mt_mark = vt_cycle;
+    vt_mt_srx_after = '{-1, -1};
+    vt_mt_zqs_after = '{-1, -1};
+    vt_mt_burst(4, 65536);
+    vt_wait_idle(100000, "wake traffic");
+    bound = longint'(s.txsr) + longint'((zq_limit + 1) * tick) + longint'(s.trfcab);
+    vt_cycles(int'(bound));
+    for (int ch = 0; ch < 2; ch++) begin
+      $display("RESULT pwr_sr_owed channel %0d: SRX at cycle %0d, first ZQS %0d cycles later (bound %0d), debt at SRE %0d",
+               ch, vt_mt_srx_after[ch], vt_mt_zqs_after[ch] - vt_mt_srx_after[ch], bound, vt_mt_sre_debt[ch]);
+      if (vt_mt_srx_after[ch] < 0) vt_fail($sformatf("channel %0d never left self-refresh", ch));
+      else if (vt_mt_zqs_after[ch] < 0 || vt_mt_zqs_after[ch] - vt_mt_srx_after[ch] > bound)
+        vt_fail($sformatf("channel %0d did not run the owed ZQ calibration within %0d cycles of SRX", ch, bound));
+    end
+    vt_cycles(4 * int'(s.refiab) * tick);
+    vt_mt_burst(2, 65536);
+    vt_wait_idle(100000, "last traffic");
+    vt_mt_report("pwr_sr_owed");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Periodic ZQ calibration under traffic
+  // ==========================================================================
+  task automatic vt_test_cal_zq();
+    mdc_timing_set s = vt_ts[0];
+    int            tick = vt_mt_tick();
+    int            period = 40;
+    int            limit = 10;
+    longint        start;
+    longint        bound;
+    longint        run = 30000;
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN);
+    vt_bring_up();
+    vt_mt_start(vt_mt_bit(CTRL_ZQ_EN), {16'd4096, 16'd64}, VT_MT_PWR1_FREE, {16'(limit), 16'(period)}, VT_MT_CAL_RESET,
+                VT_MT_REF1_RESET);
+    start = vt_cycle;
+    while (vt_cycle < start + run) begin
+      if (pct_hit(15)) vt_cycles(int'($urandom_range(2000, 200)));
+      else begin
+        vt_mt_top_up(6, 65536);
+        vt_cycles(100);
+      end
+    end
+    vt_wait_idle(100000, "traffic");
+    vt_cycles(int'(s.tzqcal + s.tzqlat) + 100);
+
+    // Due PERIOD ticks after the last one and forced LIMIT ticks later. The
+    // allowance covers closing the banks and one refresh at its deadline.
+    bound = longint'((period + limit + 1) * tick) + longint'(s.tzqcal + s.tzqlat) +
+            longint'(s.trfcab + s.tras + s.twtp + s.trpab);
+    vt_mt_report("cal_zq");
+    for (int ch = 0; ch < 2; ch++) begin
+      longint runs = (vt_cycle - start) / bound;
+      if (vt_cycle - vt_mt_zq_last[ch] > vt_mt_zq_gap[ch]) vt_mt_zq_gap[ch] = vt_cycle - vt_mt_zq_last[ch];
+      $display("RESULT cal_zq channel %0d: %0d ZQS in %0d cycles, longest gap %0d cycles (bound %0d), %0d with traffic between ZQS and ZQL",
+               ch, vt_mt_count(ch, MDC_OP_ZQS), vt_cycle - start, vt_mt_zq_gap[ch], bound, vt_mt_zq_traffic[ch]);
+      if (vt_mt_zq_gap[ch] > bound) vt_fail($sformatf("channel %0d went %0d cycles without ZQ calibration", ch,
+                                                      vt_mt_zq_gap[ch]));
+      if (longint'(vt_mt_count(ch, MDC_OP_ZQS)) < runs) vt_fail($sformatf("channel %0d ran too few calibrations", ch));
+      if (vt_mt_count(ch, MDC_OP_ZQS) != vt_mt_count(ch, MDC_OP_ZQL) + int'(vt_mt_zq_open[ch]))
+        vt_fail($sformatf("channel %0d ZQS and ZQL counts do not pair", ch));
+      if (vt_mt_zq_traffic[ch] == 0) vt_fail($sformatf("channel %0d never carried traffic between ZQS and ZQL", ch));
+    end
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Retraining and PHY updates at random times under traffic
+  // ==========================================================================
+  task automatic vt_test_cal_train_update();
+    bit [31:0] status;
+    bit [31:0] irq_bits;
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN);
+    vt_bring_up();
+    vt_mt_start(vt_mt_bit(CTRL_ZQ_EN) | vt_mt_bit(CTRL_TRAIN_EN) | vt_mt_bit(CTRL_PD_EN), {16'd1200, 16'd64},
+                VT_MT_PWR1_FREE, {16'd10, 16'd40}, {16'd20, 16'd100}, VT_MT_REF1_RESET);
+    vt_reg_wr(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    vt_mt_random_maint(1'b1);
+    for (int b = 0; b < 40; b++) begin
+      vt_mt_burst(2 + int'($urandom_range(8)), 32768);
+      if (pct_hit(30)) vt_wait_idle(100000, "burst");
+      vt_cycles(int'($urandom_range(1500, 10)));
+    end
+    vt_mt_random_maint(1'b0);
+    vt_wait_idle(200000, "traffic");
+    vt_cycles(2000);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, VT_MT_BASE, 32768);
+    vt_wait_idle(200000, "read back");
+    vt_reg_rd(REG_STATUS, status);
+    vt_reg_rd(REG_IRQ_STATUS, irq_bits);
+    vt_mt_report("cal_train_update");
+    for (int ch = 0; ch < 2; ch++) begin
+      $display("RESULT cal_train_update channel %0d: %0d updates requested (%0d at random), %0d acknowledged, %0d retrainings (%0d requested by the PHY at random)",
+               ch, vt_mt_phy_count(ch, 0), vt_mt_phy_count(ch, 2), vt_mt_upd_acks[ch], vt_mt_phy_count(ch, 1),
+               vt_mt_phy_count(ch, 3));
+      if (vt_mt_phy_count(ch, 2) == 0 || vt_mt_phy_count(ch, 3) == 0)
+        vt_fail($sformatf("channel %0d: the PHY model injected no update or no retraining", ch));
+      if (vt_mt_upd_acks[ch] != vt_mt_phy_count(ch, 0))
+        vt_fail($sformatf("channel %0d acknowledged %0d of %0d updates", ch, vt_mt_upd_acks[ch], vt_mt_phy_count(ch, 0)));
+      if (vt_mt_phy_count(ch, 1) < vt_mt_phy_count(ch, 3))
+        vt_fail($sformatf("channel %0d ran fewer retrainings than were requested", ch));
+      if (status[STATUS_TRAIN_BUSY_LSB+ch]) vt_fail($sformatf("STATUS.TRAIN_BUSY[%0d] set at the end", ch));
+    end
+    if (!irq_bits[IRQ_TRAIN_DONE]) vt_fail("IRQ_STATUS.TRAIN_DONE not set");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Refresh rate that follows the device temperature
+  // ==========================================================================
+  task automatic vt_test_ref_temp();
+    int        tick;
+    int        postpone = 3;
+    int        pullin = 2;
+    bit [31:0] rate = 32'h1112_4888;
+    bit [31:0] temp;
+    bit [31:0] irq_bits;
+    // A short interval and tRFCab keep all eight rate steps within one run.
+    vt_ts[0].refiab = 24;
+    vt_ts[0].trfcab = 60;
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN);
+    vt_cfg.ref0 = {16'd0, 8'd32, 4'(pullin), 4'(postpone)};
+    tick = vt_mt_tick();
+    vt_bring_up();
+    vt_mt_start('0, {16'd4096, 16'd64}, VT_MT_PWR1_FREE, VT_MT_CAL_RESET, VT_MT_CAL_RESET,
+                vt_mt_bit(19) | (32'd6 << 16) | 32'd4);
+    vt_reg_wr(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    for (int code = 0; code < 8; code++) begin
+      int     e = (rate[4*code+:4] == 0) ? 1 : int'(rate[4*code+:4]);
+      int     interval = ((int'(vt_ts[0].refiab) * e) / 4) * tick;
+      int     refs     [2];
+      longint start;
+      longint due;
+      int     n;
+      for (int ch = 0; ch < 2; ch++) vt_dev(ch).set_temperature(3'(code));
+      for (n = 0; n < 4000; n++) begin
+        vt_reg_rd(REG_TEMP_STATUS, temp);
+        if (temp[2:0] == 3'(code) && temp[5:3] == 3'(code)) break;
+        vt_mt_top_up(4, 65536);
+      end
+      if (n == 4000) vt_fail($sformatf("TEMP_STATUS %02h never showed code %0d", temp[5:0], code));
+      vt_cycles(interval);
+      vt_mt_clear_debt();
+      for (int ch = 0; ch < 2; ch++) refs[ch] = vt_mt_count(ch, MDC_OP_REFAB);
+      start = vt_cycle;
+
+      // Postponement to its limit under saturating traffic
+      while (vt_cycle < start + longint'((postpone + 2) * interval)) begin
+        vt_mt_top_up(8, 65536);
+        vt_cycles(40);
+      end
+      vt_wait_idle(200000, "traffic");
+
+      // Pull-in to its limit in idle time
+      vt_cycles((pullin + 2) * interval);
+      due = (vt_cycle - start) / longint'(interval);
+      for (int ch = 0; ch < 2; ch++) begin
+        int issued = vt_mt_count(ch, MDC_OP_REFAB) - refs[ch];
+        $display("RESULT ref_temp code %0d channel %0d: interval %0d cycles, %0d refreshes for %0d due, debt from %0d to %0d (POSTPONE %0d, PULLIN %0d)",
+                 code, ch, interval, issued, due, vt_mt_debt_min[ch], vt_mt_debt_max[ch], postpone, pullin);
+        // The model starts counting a few cycles after the block, so its
+        // debt can trail by one near a due time. That allowance applies to
+        // the postponement limit and to a pull-in past its limit only.
+        if (vt_mt_debt_max[ch] < postpone - 1)
+          vt_fail($sformatf("code %0d channel %0d: debt reached only %0d under traffic", code, ch, vt_mt_debt_max[ch]));
+        if (vt_mt_debt_min[ch] > -pullin)
+          vt_fail($sformatf("code %0d channel %0d: pull-in reached only %0d", code, ch, -vt_mt_debt_min[ch]));
+        if (vt_mt_debt_min[ch] < -pullin - 1)
+          vt_fail($sformatf("code %0d channel %0d: %0d refreshes pulled in", code, ch, -vt_mt_debt_min[ch]));
+        if (longint'(issued) > due + longint'(pullin + postpone + 2) || longint'(issued) + longint'(pullin + postpone + 2) < due)
+          vt_fail($sformatf("code %0d channel %0d: %0d refreshes for %0d due", code, ch, issued, due));
+      end
+      vt_reg_rd(REG_IRQ_STATUS, irq_bits);
+      if ((irq_bits[IRQ_TEMP_CH0] || irq_bits[IRQ_TEMP_CH1]) != (code >= 6))
+        vt_fail($sformatf("code %0d: IRQ_STATUS.TEMP bits %0d%0d", code, irq_bits[IRQ_TEMP_CH1], irq_bits[IRQ_TEMP_CH0]));
+      if (code == 6 && !(irq_bits[IRQ_TEMP_CH0] && irq_bits[IRQ_TEMP_CH1]))
+        vt_fail("code 6 did not set IRQ_STATUS.TEMP of both channels");
+    end
+    vt_mt_report("ref_temp");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Regulator shares and audio latency under saturation
+  // ==========================================================================
+  // Reads of four chunks, spread over both channels
+  function automatic void vt_mt_saturate(int p, int depth, int region);
+    mdc_axi_agent a = get_agent(p);
+    int           len = (128 / PORT_BYTES[p]) - 1;
+    while (a.outstanding() < depth) begin
+      bit [31:0] addr = VT_MT_BASE + 32'h0100_0000 * 32'(region) + (32'($urandom_range(32'h3_FFFF)) & ~32'd127);
+      if (pct_hit(25)) void'(a.write(6'($urandom_range(7)), addr, len));
+      else void'(a.read(6'($urandom_range(7)), addr, len));
+    end
+  endfunction
+
+  function automatic int vt_mt_audio_bound();
+    return int'(vt_cfg.qos[3][31:16]) + 8 + 2 * vt_service_bound() + int'(vt_ts[0].rdly + vt_ts[0].rwin) + 2;
+  endfunction
+
+  task automatic vt_test_qos_share();
+    int         rates [MDC_NUM_PORTS] = '{32, 0, 12, 8};
+    int         window = 20000;
+    longint     bytes0 [MDC_NUM_PORTS];
+    longint     start;
+    int         worst = 0;
+    int         probes = 0;
+    int         bound;
+    mdc_axi_txn audio [$];
+    vt_cfg.txq_cfg = 32'h0200_2004;
+    foreach (rates[p]) vt_cfg.qos[p] = {16'd512, 8'd16, 8'(rates[p])};
+    vt_bring_up();
+    bound = vt_mt_audio_bound();
+    for (int i = 0; i < 40; i++)
+      for (int p = 0; p < 3; p++) vt_mt_saturate(p, 24, p);
+    vt_cycles(2000);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) bytes0[p] = get_agent(p).rd_bytes + get_agent(p).w_bytes;
+    start = vt_cycle;
+    while (vt_cycle < start + window) begin
+      for (int p = 0; p < 3; p++) vt_mt_saturate(p, 24, p);
+      if (audio.size() == 0 || audio[$].done) begin
+        audio.push_back(get_agent(3).read(6'(probes % 8), VT_MT_BASE + 32'h0300_0000 + 32'(32 * $urandom_range(65535)), 3));
+        probes++;
+      end
+      vt_cycles(20);
+    end
+    for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+      real chunks = real'(get_agent(p).rd_bytes + get_agent(p).w_bytes - bytes0[p]) / 32.0;
+      real floor_share = 2.0 * real'(rates[p]) * real'(vt_cycle - start) / 256.0 - 2.0 * 16.0;
+      $display("RESULT qos_share port %0d: RATE %0d, %0.1f chunks in %0d cycles (%0.4f per cycle and channel), guaranteed at least %0.1f",
+               p, rates[p], chunks, vt_cycle - start, chunks / 2.0 / real'(vt_cycle - start), floor_share);
+      if (p < 3 && chunks < floor_share)
+        vt_fail($sformatf("port %0d moved %0.1f chunks, below its share of %0.1f", p, chunks, floor_share));
+    end
+    for (int p = 0; p < 3; p++) get_agent(p).cut();
+    vt_wait_idle(400000, "saturating traffic");
+    foreach (audio[i]) if (audio[i].t_resp - audio[i].t_addr > longint'(worst)) worst = int'(audio[i].t_resp - audio[i].t_addr);
+    $display("RESULT qos_share: %0d audio reads, worst latency %0d cycles, bound %0d", probes, worst, bound);
+    if (worst > bound) vt_fail($sformatf("audio read latency %0d cycles over the bound %0d", worst, bound));
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Display urgency levels under saturation
+  // ==========================================================================
+  task automatic vt_test_qos_urgency();
+    int  levels [4] = '{0, 1, 2, 3};
+    real mean     [2][4];
+    int  worst_audio = 0;
+    int  bound;
+    vt_cfg.txq_cfg = 32'h0200_2004;
+    vt_cfg.qos[0]  = {16'd512, 8'd16, 8'd32};
+    vt_cfg.qos[1]  = {16'd512, 8'd16, 8'd32};
+    vt_cfg.qos[2]  = {16'd512, 8'd16, 8'd0};
+    vt_cfg.qos[3]  = {16'd512, 8'd16, 8'd8};
+    vt_bring_up();
+    bound = vt_mt_audio_bound();
+    for (int pass = 0; pass < 2; pass++) begin
+      int urg_level = (pass == 0) ? 2 : 0;
+      vt_reg_wr(REG_SCHED1, {22'd0, 2'(urg_level), 8'd0});
+      foreach (levels[i]) begin
+        longint total = 0;
+        int     count = 0;
+        int     level = levels[i];
+        longint start;
+        if (pass == 1 && level > 1) continue;
+        axi2_urgency = 2'(level);
+        for (int j = 0; j < 40; j++)
+          for (int p = 0; p < 2; p++) vt_mt_saturate(p, 24, p);
+        vt_cycles(1000);
+        start = vt_cycle;
+        while (vt_cycle < start + 5000) begin
+          mdc_axi_txn r;
+          mdc_axi_txn a;
+          for (int p = 0; p < 2; p++) vt_mt_saturate(p, 24, p);
+          r = get_agent(2).read(6'(count % 8), VT_MT_BASE + 32'h0200_0000 + 32'(32 * $urandom_range(65535)), 1);
+          a = get_agent(3).read(6'(count % 8), VT_MT_BASE + 32'h0300_0000 + 32'(32 * $urandom_range(65535)), 3);
+          while (!r.done || !a.done) begin
+            vt_cycles(10);
+            for (int p = 0; p < 2; p++) vt_mt_saturate(p, 24, p);
+            if (vt_cycle > start + 60000) begin
+              vt_fail($sformatf("urgency %0d: a probe read did not complete", level));
+              vt_finish();
+            end
+          end
+          total += r.t_resp - r.t_addr;
+          count++;
+          if (a.t_resp - a.t_addr > longint'(worst_audio)) worst_audio = int'(a.t_resp - a.t_addr);
+        end
+        mean[pass][level] = real'(total) / real'(count);
+        $display("RESULT qos_urgency URG_LEVEL %0d urgency %0d: %0d display reads, mean latency %0.1f cycles (%s)",
+                 urg_level, level, count, mean[pass][level],
+                 (level != 0 && level >= urg_level) ? "urgent" : "not urgent");
+      end
+    end
+    axi2_urgency = 2'd0;
+    for (int p = 0; p < 2; p++) get_agent(p).cut();
+    vt_wait_idle(400000, "saturating traffic");
+
+    // Urgent reads pass the saturating ports; non-urgent ones of a port
+    // without tokens wait behind them.
+    if (!(mean[0][2] < mean[0][0] && mean[0][2] < mean[0][1] && mean[0][3] < mean[0][0] && mean[0][3] < mean[0][1]))
+      vt_fail("with URG_LEVEL 2, levels 2 and 3 were not served ahead of levels 0 and 1");
+    if (!(mean[1][1] < mean[1][0]))
+      vt_fail("with URG_LEVEL 0, level 1 was not served ahead of level 0, which is never urgent");
+    $display("RESULT qos_urgency: worst audio latency %0d cycles, bound %0d", worst_audio, bound);
+    if (worst_audio > bound) vt_fail($sformatf("audio read latency %0d cycles over the bound %0d", worst_audio, bound));
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Test list
+  // ==========================================================================
+  `VT_TEST("refresh_ab", vt_test_refresh(1'b0))
+  `VT_TEST("refresh_pb", vt_test_refresh(1'b1))
+  `VT_TEST("pwr_idle", vt_test_pwr_idle())
+  `VT_TEST("pwr_wake_urgent", vt_test_pwr_wake_urgent())
+  `VT_TEST("pwr_sr_owed", vt_test_pwr_sr_owed())
+  `VT_TEST("cal_zq", vt_test_cal_zq())
+  `VT_TEST("cal_train_update", vt_test_cal_train_update())
+  `VT_TEST("ref_temp", vt_test_ref_temp())
+  `VT_TEST("qos_share", vt_test_qos_share())
+  `VT_TEST("qos_urgency", vt_test_qos_urgency())

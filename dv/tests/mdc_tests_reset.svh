@@ -1,0 +1,565 @@
+// ============================================================================
+// mdc_tests_reset.svh : reset and soak tests
+// ============================================================================
+
+  // ==========================================================================
+  // Device states at a reset and phases of a switch
+  // ==========================================================================
+  localparam int VT_RS_BANKS_OPEN   = 0;
+  localparam int VT_RS_POWER_DOWN   = 1;
+  localparam int VT_RS_SELF_REFRESH = 2;
+  localparam int VT_RS_SWITCH       = 3;
+  localparam int VT_RS_REFRESH      = 4;
+
+  localparam int VT_PH_MR16  = 0;
+  localparam int VT_PH_TABLE = 1;
+  localparam int VT_PH_PHY   = 2;
+  localparam int VT_PH_CLKM  = 3;
+  localparam int VT_PH_TFC   = 4;
+  localparam int VT_PH_TRAIN = 5;
+  localparam int VT_PH_COUNT = 6;
+
+  bit [31:0]  vt_rst_pwr0;
+  mdc_axi_txn vt_rst_first[$];
+
+  function automatic string vt_phase_name(int phase);
+    case (phase)
+      VT_PH_MR16:  return "after the first MR16 write";
+      VT_PH_TABLE: return "inside the mode-register table";
+      VT_PH_PHY:   return "in the PHY frequency handshake";
+      VT_PH_CLKM:  return "in the clock change, new period running";
+      VT_PH_TFC:   return "inside tFC after the swap";
+      default:     return "in the retraining after the swap";
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Model hooks
+  // ==========================================================================
+  function automatic int vt_recoveries(int ch);
+    return (ch == 0) ? g_phy[0].u_phy.recoveries : g_phy[1].u_phy.recoveries;
+  endfunction
+
+  function automatic bit vt_init_handshake_left(int ch);
+    return (ch == 0) ? g_phy[0].u_phy.init_expected : g_phy[1].u_phy.init_expected;
+  endfunction
+
+  function automatic void vt_phy_fsp_zero();
+    g_phy[0].u_phy.fsp_at_last_switch = 0;
+    g_phy[1].u_phy.fsp_at_last_switch = 0;
+  endfunction
+
+  function automatic int vt_open_banks(int ch);
+    mdc_dev_model device = vt_dev(ch);
+    int           n = 0;
+    foreach (device.bank_open[b]) if (device.bank_open[b]) n++;
+    return n;
+  endfunction
+
+  function automatic bit vt_in_state(int ch, mdc_dev_model::power_state_e state);
+    return vt_dev(ch).power_state == state;
+  endfunction
+
+  // Refresh deadlines restart at the first cycle with REF_EN and INIT_DONE
+  function automatic void vt_refresh_check(bit on, string reason);
+    for (int ch = 0; ch < 2; ch++)
+      if (on && vt_cfg.ctrl[CTRL_REF_EN])
+        vt_dev(ch).start_refresh_check($time, vt_cfg.ctrl[CTRL_REF_PB], int'(vt_cfg.ref0[REF_POSTPONE_LSB+:4]));
+      else vt_dev(ch).stop_refresh_check(reason);
+  endfunction
+
+  // ==========================================================================
+  // Register steps
+  // ==========================================================================
+  task automatic vt_switch(int target, int limit = 40000);
+    bit [31:0] status;
+    int        n;
+    vt_reg_wr(REG_FSP_SWITCH, 32'(target));
+    for (n = 0; n < limit; n++) begin
+      vt_reg_rd(REG_STATUS, status);
+      if (!status[STATUS_SWITCH_BUSY]) break;
+    end
+    if (status[STATUS_SWITCH_BUSY]) begin
+      vt_fail($sformatf("the switch to set point %0d did not finish (STATUS %08h)", target, status));
+      $fatal(1, "%s: switch did not finish", vt_name);
+    end
+    if (int'(status[STATUS_ACTIVE_FSP_LSB+:2]) != target)
+      vt_fail($sformatf("STATUS.ACTIVE_FSP %0d after a switch to %0d", status[STATUS_ACTIVE_FSP_LSB+:2], target));
+    for (int ch = 0; ch < 2; ch++)
+      if (int'(vt_dev(ch).active_sp) != target)
+        vt_fail($sformatf("PHY %0d runs set point %0d after a switch to %0d", ch, vt_dev(ch).active_sp, target));
+  endtask
+
+  // Boot set point after an initialization: STATUS, clock, PHY latencies and
+  // the boot table in device FSP 0 with MR16 at 0
+  task automatic vt_check_boot_state(int boot, string what);
+    bit [31:0] status;
+    bit [31:0] irq_bits;
+    vt_reg_rd(REG_STATUS, status);
+    vt_reg_rd(REG_IRQ_STATUS, irq_bits);
+    if (int'(status[STATUS_ACTIVE_FSP_LSB+:2]) != boot)
+      vt_fail($sformatf("%s: STATUS.ACTIVE_FSP %0d, boot set point %0d", what, status[STATUS_ACTIVE_FSP_LSB+:2], boot));
+    if (status[STATUS_INIT_BUSY]) vt_fail($sformatf("%s: STATUS.INIT_BUSY still set with INIT_DONE", what));
+    if (!irq_bits[IRQ_INIT_DONE]) vt_fail($sformatf("%s: IRQ_STATUS.INIT_DONE not set", what));
+    if (u_clkm.current_ps != u_clkm.period_ps[boot])
+      vt_fail($sformatf("%s: clock period %0d ps, boot set point period %0d ps", what, u_clkm.current_ps,
+                        u_clkm.period_ps[boot]));
+    for (int ch = 0; ch < 2; ch++) begin
+      mdc_dev_model device = vt_dev(ch);
+      if (int'(device.active_sp) != boot)
+        vt_fail($sformatf("%s: PHY %0d runs the latencies of set point %0d", what, ch, device.active_sp));
+      if (device.mr16 != 8'h00) vt_fail($sformatf("%s: device %0d MR16 %02h, expected 00", what, ch, device.mr16));
+      if (device.check_mr_table(vt_ts[boot], what) != 0)
+        vt_fail($sformatf("%s: device %0d FSP 0 does not hold the boot table", what, ch));
+    end
+    vt_reg_wr(REG_IRQ_STATUS, irq_bits);
+  endtask
+
+  // Full initialization right after a reset. Only the boot set is loaded
+  // first, so the first device command comes as early as software allows.
+  task automatic vt_init_after_reset(int boot, string what);
+    mdc_timing_set s = vt_ts[boot];
+    int            recovered[2];
+    for (int ch = 0; ch < 2; ch++) recovered[ch] = vt_recoveries(ch);
+    s.pack();
+    for (int w = 0; w < TSET_WORDS; w++)
+      vt_reg_wr(REG_TSET_SHADOW + REG_TSET_STRIDE * 12'(boot) + 12'(4 * w), s.words[w]);
+    vt_reg_wr(REG_COMMIT, 32'd1 << boot);
+    vt_reg_wr(REG_CTRL, vt_cfg.ctrl | (32'(boot) << CTRL_BOOT_FSP_LSB) | (32'd1 << CTRL_INIT_START));
+    vt_program_cfg();
+    vt_reg_wr(REG_PWR0, vt_rst_pwr0);
+    vt_wait_init(20000);
+    vt_refresh_check(1'b1, "");
+    for (int ch = 0; ch < 2; ch++) begin
+      if (vt_recoveries(ch) == recovered[ch])
+        vt_fail($sformatf("%s: no recovery handshake on channel %0d", what, ch));
+      if (vt_init_handshake_left(ch))
+        vt_fail($sformatf("%s: no frequency handshake after the recovery on channel %0d", what, ch));
+    end
+    vt_check_boot_state(boot, what);
+    vt_phy_fsp_zero();
+    vt_program_sets();
+  endtask
+
+  // ==========================================================================
+  // Reset with an access on every port in the first cycle after it
+  // ==========================================================================
+  // The masters present AW, W and AR from the first rising edge with rst_n
+  // high, so the handshake of the first cycle completes on the next edge.
+  task automatic vt_reset_now(int hold, bit device_reset, output longint released);
+    bit [31:0] value;
+    $display("NOTE reset asserted at cycle %0d for %0d cycles", vt_cycle + 1, hold);
+    vt_set_reset(1'b1);
+    vt_refresh_check(1'b0, "the block is in reset");
+    @(posedge clk);
+
+    // SKIP_INIT needs the device idle in FSP 0 with every bank closed, so
+    // that variant closes the device banks as an external device reset
+    // would, once the PHY has no data in flight.
+    if (device_reset) begin
+      vt_cycles(hold / 2);
+      for (int ch = 0; ch < 2; ch++) vt_dev(ch).reset_state();
+    end
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, 0, 100, 100);
+    vt_rst_first.delete();
+    for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+      bit [31:0] at = 32'h0810_0000 + 32'h1000 * p + 32'(64 * $urandom_range(15));
+      vt_rst_first.push_back(get_agent(p).write(6'(1), at, 0));
+      vt_rst_first.push_back(get_agent(p).read(6'(2), at + 32'h800, 0));
+    end
+    if (hold > 1) vt_cycles(device_reset ? hold - 1 - hold / 2 : hold - 1);
+    vt_set_reset(1'b0);
+    released = vt_cycle;
+
+    // APB in the first cycle reads the reset values
+    vt_reg_rd(REG_ID, value);
+    if (value != MDC_ID_VALUE) vt_fail($sformatf("ID %08h in the first cycle after reset", value));
+    vt_reg_rd(REG_STATUS, value);
+    if (value != 32'h0) vt_fail($sformatf("STATUS %08h right after reset, expected 0", value));
+    vt_reg_rd(REG_CTRL, value);
+    if (value != 32'h0) vt_fail($sformatf("CTRL %08h right after reset, expected 0", value));
+
+    foreach (vt_rst_first[i])
+      if (!vt_rst_first[i].accepted || vt_rst_first[i].t_addr != released + 1)
+        vt_fail($sformatf("%s not accepted in the first cycle after reset (released at %0d, accepted %0d at %0d)",
+                          vt_rst_first[i].describe(), released, vt_rst_first[i].accepted, vt_rst_first[i].t_addr));
+  endtask
+
+  // ==========================================================================
+  // Reaching a state
+  // ==========================================================================
+  // Conditions are sampled at the falling edge. The reset follows at the
+  // next falling edge, after the command of the current cycle has reached
+  // the device.
+  task automatic vt_reach(int kind, int phase, int target, string what);
+    int  mrw_seen = 0;
+    bit  ack_seen = 1'b0;
+    bit  found = 1'b0;
+    int  n;
+    for (n = 0; n < 200000 && !found; n++) begin
+      @(negedge clk);
+      case (kind)
+        VT_RS_BANKS_OPEN:
+        found = vt_open_banks(0) > 0 && vt_open_banks(1) > 0 && g_phy[0].u_phy.data_in_flight();
+        VT_RS_POWER_DOWN:
+        found = vt_in_state(0, mdc_dev_model::PS_POWER_DOWN) && vt_in_state(1, mdc_dev_model::PS_POWER_DOWN);
+        VT_RS_SELF_REFRESH:
+        found = vt_in_state(0, mdc_dev_model::PS_SELF_REFRESH) && vt_in_state(1, mdc_dev_model::PS_SELF_REFRESH);
+        VT_RS_REFRESH:
+        found = phy_cmd_valid[0] && (phy_cmd_op[4:0] == MDC_OP_REFAB || phy_cmd_op[4:0] == MDC_OP_REFPB);
+        default: begin
+          if (phy_cmd_valid[0] && phy_cmd_op[4:0] == MDC_OP_MRW) mrw_seen++;
+          if (clkm_ack) ack_seen = 1'b1;
+          case (phase)
+            VT_PH_MR16:  found = mrw_seen == 1;
+            VT_PH_TABLE: found = mrw_seen == 3;
+            VT_PH_PHY:   found = phy_freq_req[0] && !phy_freq_ack[0];
+            VT_PH_CLKM:  found = clkm_req && !clkm_ack && u_clkm.current_ps == u_clkm.period_ps[target];
+            VT_PH_TFC:   found = ack_seen && !clkm_ack;
+            default:     found = phy_train_start[0];
+          endcase
+        end
+      endcase
+    end
+    if (!found) begin
+      vt_fail($sformatf("%s was not reached within %0d cycles", what, n));
+      $fatal(1, "%s: state not reached", vt_name);
+    end
+    $display("NOTE %s reached at cycle %0d: device 0 %0d and device 1 %0d banks open, MR16 %02h, set point %0d", what,
+             vt_cycle, vt_open_banks(0), vt_open_banks(1), vt_dev(0).mr16, vt_dev(0).active_sp);
+  endtask
+
+  // ==========================================================================
+  // Reset in each device state, then an access in the first cycle after it
+  // ==========================================================================
+  function automatic void vt_reset_cfg(int kind, int round);
+    vt_cfg.ctrl = 32'd1 << CTRL_REF_EN;
+    vt_rst_pwr0 = 32'h1000_0040;
+    case (kind)
+      VT_RS_POWER_DOWN: begin
+        vt_cfg.ctrl |= 32'd1 << CTRL_PD_EN;
+        vt_rst_pwr0 = 32'h1000_0010;
+      end
+      VT_RS_SELF_REFRESH: begin
+        vt_cfg.ctrl |= (32'd1 << CTRL_PD_EN) | (32'd1 << CTRL_SR_EN);
+        vt_rst_pwr0 = 32'h0120_0010;
+      end
+      VT_RS_SWITCH: vt_cfg.ctrl |= 32'd1 << CTRL_TRAIN_EN;
+      VT_RS_REFRESH: if (round % 2 == 1) vt_cfg.ctrl |= 32'd1 << CTRL_REF_PB;
+      default: ;
+    endcase
+  endfunction
+
+  task automatic vt_reset_traffic(int count);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, 10, 80, 80);
+    for (int i = 0; i < count; i++)
+      for (int p = 0; p < MDC_NUM_PORTS; p++) void'(vt_random_txn(p, pct_hit(50), 32'h0800_0000, 8192, 31, 8));
+  endtask
+
+  function automatic int vt_other_set(int current);
+    int s = int'($urandom_range(MDC_NUM_FSP - 2)) + 1;
+    return (current + s) % MDC_NUM_FSP;
+  endfunction
+
+  task automatic vt_test_reset_state(int kind, bit from_fsp1);
+    int     rounds = (kind == VT_RS_SWITCH) ? VT_PH_COUNT : 2;
+    longint released;
+    vt_reset_cfg(kind, 0);
+    vt_bring_up();
+    vt_reg_wr(REG_PWR0, vt_rst_pwr0);
+    vt_refresh_check(1'b1, "");
+    for (int round = 0; round < rounds; round++) begin
+      string what;
+      int    target = 0;
+      vt_reset_traffic(20);
+      vt_cycles(200 + int'($urandom_range(300)));
+      case (kind)
+        VT_RS_BANKS_OPEN: what = "banks open with data in flight";
+        VT_RS_POWER_DOWN: begin
+          vt_wait_idle(200000, "traffic before power-down");
+          what = "power-down on both channels";
+        end
+        VT_RS_SELF_REFRESH: begin
+          vt_wait_idle(200000, "traffic before self-refresh");
+          what = "self-refresh on both channels";
+        end
+        VT_RS_REFRESH: what = vt_cfg.ctrl[CTRL_REF_PB] ? "REFPB on channel 0" : "REFAB on channel 0";
+        default: begin
+          int from = 0;
+          if (from_fsp1) begin
+            from = vt_other_set(0);
+            vt_switch(from);
+            vt_reset_traffic(10);
+            vt_cycles(150);
+          end
+          target = vt_other_set(from);
+          what   = $sformatf("switch from %0d to %0d at device FSP %0d, %s", from, target, vt_dev(0).fsp_op(), vt_phase_name(round));
+          vt_reg_wr(REG_FSP_SWITCH, 32'(target));
+        end
+      endcase
+      vt_reach(kind, round, target, what);
+      vt_reset_cfg(kind, round + 1);
+      vt_reset_now(1 + int'($urandom_range(11)), 1'b0, released);
+      vt_init_after_reset(0, $sformatf("initialization after a reset %s", what));
+
+      // Traffic and two switches from the state initialization left
+      vt_reset_traffic(15);
+      vt_switch(vt_other_set(0));
+      vt_reset_traffic(15);
+      vt_switch(0);
+      vt_wait_idle(400000, "traffic after reset");
+      foreach (vt_rst_first[i])
+        if (!vt_rst_first[i].done) vt_fail($sformatf("%s of the first cycle never completed", vt_rst_first[i].describe()));
+    end
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, 0, 100, 100);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0800_0000 + 2048 * p, 2048);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0810_0000 + 32'h1000 * p, 4096);
+    vt_wait_idle(100000, "read back");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Reset in mid-traffic, with and without device initialization
+  // ==========================================================================
+  task automatic vt_test_reset(bit skip_init);
+    longint released;
+    vt_cfg.ctrl = '0;
+    vt_rst_pwr0 = 32'h1000_0040;
+    vt_bring_up();
+    for (int round = 0; round < 3; round++) begin
+      vt_reset_traffic(30);
+      vt_cycles(300 + 97 * round);
+      $display("NOTE reset with traffic in flight, %0d and %0d banks open", vt_open_banks(0), vt_open_banks(1));
+      if (!skip_init) begin
+        vt_reset_now(8 + round, 1'b0, released);
+        vt_init_after_reset(0, "initialization after a reset in mid-traffic");
+      end else begin
+        vt_reset_now(16, 1'b1, released);
+        vt_program_sets();
+        vt_program_cfg();
+        vt_reg_wr(REG_CTRL, (32'd1 << CTRL_SKIP_INIT) | (32'd1 << CTRL_INIT_START));
+        vt_wait_init(20000);
+        vt_phy_fsp_zero();
+      end
+      vt_wait_idle(200000, "traffic after reset");
+      foreach (vt_rst_first[i])
+        if (!vt_rst_first[i].done) vt_fail($sformatf("%s of the first cycle never completed", vt_rst_first[i].describe()));
+    end
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0800_0000 + 2048 * p, 2048);
+    vt_wait_idle(100000, "read back");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Soak: every feature at once
+  // ==========================================================================
+  int vt_soak_ops [2][32];
+
+  always @(posedge clk)
+    for (int ch = 0; ch < 2; ch++)
+      if (rst_n && phy_cmd_valid[ch]) vt_soak_ops[ch][phy_cmd_op[5*ch+:5]]++;
+
+  function automatic void vt_soak_maint(bit on);
+    g_phy[0].u_phy.random_maint_en = on;
+    g_phy[1].u_phy.random_maint_en = on;
+  endfunction
+
+  function automatic int vt_soak_handshakes(string kind);
+    if (kind == "update") return g_phy[0].u_phy.updates + g_phy[1].u_phy.updates;
+    if (kind == "train") return g_phy[0].u_phy.trainings + g_phy[1].u_phy.trainings;
+    return g_phy[0].u_phy.freq_changes + g_phy[1].u_phy.freq_changes;
+  endfunction
+
+  // A set for the clock of set point sp with longer timings and another
+  // mode-register table. Every value stays legal for that clock.
+  function automatic mdc_timing_set vt_soak_variant(int sp);
+    mdc_timing_set s = mdc_timing_set::lpddr5_like(u_clkm.period_ps[sp], sp);
+    bit [7:0]      addrs[] = '{8'd1, 8'd2, 8'd3, 8'd10, 8'd11, 8'd12, 8'd13, 8'd17, 8'd18, 8'd22};
+    s.trcd  += $urandom_range(2);
+    s.tras  += $urandom_range(3);
+    s.trppb += $urandom_range(2);
+    s.trpab += $urandom_range(2);
+    s.trrd  += $urandom_range(2);
+    s.tfaw  += $urandom_range(4);
+    s.trtp  += $urandom_range(2);
+    s.twtp  += $urandom_range(2);
+    s.tmrw  += $urandom_range(2);
+    s.tmrd  += $urandom_range(2);
+    s.trc     = s.tras + s.trppb;
+    s.trdaact = s.trtp + s.trppb;
+    s.twraact = s.twtp + s.trppb;
+    // Distinct addresses, so that every entry can be checked in the device
+    for (int i = addrs.size() - 1; i > 0; i--) begin
+      int       j = int'($urandom_range(i));
+      bit [7:0] a = addrs[i];
+      addrs[i] = addrs[j];
+      addrs[j] = a;
+    end
+    s.mr_count = 1 + $urandom_range(5);
+    for (int i = 0; i < TSET_MR_ENTRIES; i++) begin
+      s.mr_addr[i] = addrs[i%addrs.size()];
+      s.mr_op[i]   = 8'($urandom);
+    end
+    return s;
+  endfunction
+
+  task automatic vt_soak_write_shadow(int sp, mdc_timing_set s);
+    s.pack();
+    for (int w = 0; w < TSET_WORDS; w++)
+      vt_reg_wr(REG_TSET_SHADOW + REG_TSET_STRIDE * 12'(sp) + 12'(4 * w), s.words[w]);
+  endtask
+
+  // Rewrite the shadow of a set other than the active one. A committed
+  // rewrite reaches the device models at once, because no switch runs. An
+  // uncommitted one has timings for a clock twice as slow and another
+  // table, so a switch that took the shadow would break a device rule.
+  task automatic vt_soak_rewrite(int active, bit commit);
+    int            sp = vt_other_set(active);
+    mdc_timing_set s;
+    if (commit) begin
+      s = vt_soak_variant(sp);
+      vt_soak_write_shadow(sp, s);
+      vt_reg_wr(REG_COMMIT, 32'd1 << sp);
+      vt_ts[sp] = s.copy();
+      for (int ch = 0; ch < 2; ch++) vt_dev(ch).set_tset(sp, s);
+    end else begin
+      s = mdc_timing_set::lpddr5_like(u_clkm.period_ps[sp] * 2, sp);
+      for (int i = 0; i < TSET_MR_ENTRIES; i++) s.mr_op[i] = ~s.mr_op[i];
+      vt_soak_write_shadow(sp, s);
+    end
+    $display("NOTE soak: shadow of set %0d rewritten%s at cycle %0d", sp, commit ? " and committed" : "", vt_cycle);
+  endtask
+
+  // Configuration of one segment, each segment in one refresh mode
+  task automatic vt_soak_segment_start(bit per_bank);
+    bit [31:0] pwr1;
+    vt_cfg.ctrl = (32'd1 << CTRL_REF_EN) | (32'(per_bank) << CTRL_REF_PB) | (32'd1 << CTRL_PD_EN) |
+                  (32'd1 << CTRL_SR_EN) | (32'd1 << CTRL_ZQ_EN) | (32'd1 << CTRL_TRAIN_EN) |
+                  (32'($urandom_range(1)) << CTRL_REFPB_FAW);
+    // The devices restart as after an external device reset, while the
+    // block is held in reset.
+    vt_refresh_check(1'b0, "the block and the devices are reset between soak segments");
+    vt_set_reset(1'b1);
+    vt_cycles(4);
+    for (int ch = 0; ch < 2; ch++) begin
+      vt_dev(ch).reset_state();
+      vt_dev(ch).mr16     = 8'h00;
+      vt_dev(ch).mr4_en   = 1'b1;
+      vt_dev(ch).mr4_read = 1'b0;
+    end
+    vt_bring_up();
+    pwr1 = {8'd2, 8'd12, 8'd64, 8'hFF};
+    vt_reg_wr(REG_PWR0, {16'd400, 16'd24});
+    vt_reg_wr(REG_PWR1, pwr1);
+    vt_reg_wr(REG_REF1, (32'd1 << REF_MR4_EN) | (32'd6 << REF_TEMP_CODE_LSB) | 32'd60);
+    vt_reg_wr(REG_CAL0, (32'd40 << CAL_LIMIT_LSB) | 32'd60);
+    vt_reg_wr(REG_CAL1, (32'd60 << CAL_LIMIT_LSB) | 32'd150);
+    vt_refresh_check(1'b1, "");
+    vt_phy_fsp_zero();
+    vt_soak_maint(1'b1);
+    $display("NOTE soak: segment with %s refresh, REFPB_FAW %0d, from cycle %0d", per_bank ? "per-bank" : "all-bank",
+             vt_cfg.ctrl[CTRL_REFPB_FAW], vt_cycle);
+  endtask
+
+  // Stop the random maintenance requests and let every handshake end
+  task automatic vt_soak_quiesce();
+    vt_soak_maint(1'b0);
+    vt_wait_idle(400000, "soak traffic");
+    for (int n = 0; n < 20000; n++) begin
+      if (phy_upd_req == '0 && phy_upd_ack == '0 && phy_train_req == '0 && phy_train_start == '0 &&
+          phy_train_done == '0 &&
+          !g_phy[0].u_phy.upd_pending && !g_phy[1].u_phy.upd_pending && !g_phy[0].u_phy.train_pending &&
+          !g_phy[1].u_phy.train_pending)
+        break;
+      @(posedge clk);
+    end
+    vt_cycles(200);
+  endtask
+
+  task automatic vt_test_soak(longint budget);
+    longint plus;
+    int     active = 0;
+    int     switches = 0;
+    int     rewrites = 0;
+    int     quiet_spells = 0;
+    if ($value$plusargs("soak_cycles=%d", plus)) budget = plus;
+    $display("NOTE soak: %0d cycles in two segments", budget);
+    for (int segment = 0; segment < 2; segment++) begin
+      longint stop;
+      bit     per_bank = (segment == 1);
+      vt_soak_segment_start(per_bank);
+      active = 0;
+      stop   = vt_cycle + budget / 2;
+      while (vt_cycle < stop) begin
+        int action = int'($urandom_range(99));
+
+        // Traffic, kept at a random depth on every port
+        for (int p = 0; p < MDC_NUM_PORTS; p++)
+          vt_knobs(p, int'($urandom_range(30)), 40 + int'($urandom_range(60)), 40 + int'($urandom_range(60)));
+        for (int k = 0; k < 10; k++)
+          for (int p = 0; p < MDC_NUM_PORTS; p++)
+            if (get_agent(p).outstanding() < 6)
+              void'(vt_random_txn(p, pct_hit(45), 32'h0D00_0000, 32768, 31, 8));
+
+        // Display urgency and device temperature
+        if (pct_hit(30)) axi2_urgency = 2'($urandom_range(3));
+        if (pct_hit(10))
+          for (int ch = 0; ch < 2; ch++) vt_dev(ch).set_temperature(3'($urandom_range(pct_hit(70) ? 3 : 7)));
+
+        // One control action
+        if (action < 20) begin
+          int target = int'($urandom_range(MDC_NUM_FSP - 1));
+          $display("NOTE soak: switch from %0d to %0d at cycle %0d", active, target, vt_cycle);
+          vt_switch(target);
+          active = target;
+          switches++;
+        end else if (action < 35) begin
+          vt_soak_rewrite(active, pct_hit(50));
+          rewrites++;
+        end else if (action < 50) begin
+          vt_wait_idle(400000, "soak traffic before a quiet spell");
+          vt_cycles(300 + int'($urandom_range(2200)));
+          quiet_spells++;
+        end else vt_cycles(200 + int'($urandom_range(800)));
+      end
+      vt_soak_quiesce();
+      if (segment == 0) vt_switch(0);
+    end
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, 0, 100, 100);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0D00_0000 + 8192 * p, 8192);
+    vt_wait_idle(200000, "read back");
+
+    // Every feature must have run
+    $display("RESULT soak: %0d switches, %0d shadow rewrites, %0d quiet spells, %0d PHY updates, %0d retrainings",
+             switches, rewrites, quiet_spells, vt_soak_handshakes("update"), vt_soak_handshakes("train"));
+    for (int ch = 0; ch < 2; ch++) begin
+      string missing = "";
+      int    ops[] = '{int'(MDC_OP_REFAB), int'(MDC_OP_REFPB), int'(MDC_OP_PDE), int'(MDC_OP_SRE), int'(MDC_OP_ZQS),
+                       int'(MDC_OP_MRR), int'(MDC_OP_MRW), int'(MDC_OP_MWR)};
+      $display("RESULT soak channel %0d: %0d REFAB, %0d REFPB, %0d PDE, %0d SRE, %0d ZQS, %0d MRR, %0d MRW, %0d MWR", ch,
+               vt_soak_ops[ch][MDC_OP_REFAB], vt_soak_ops[ch][MDC_OP_REFPB], vt_soak_ops[ch][MDC_OP_PDE],
+               vt_soak_ops[ch][MDC_OP_SRE], vt_soak_ops[ch][MDC_OP_ZQS], vt_soak_ops[ch][MDC_OP_MRR],
+               vt_soak_ops[ch][MDC_OP_MRW], vt_soak_ops[ch][MDC_OP_MWR]);
+      foreach (ops[i])
+        if (vt_soak_ops[ch][ops[i]] == 0) missing = {missing, " ", mdc_dev_model::op_name(5'(ops[i]))};
+      if (missing != "") vt_fail($sformatf("channel %0d never issued:%s", ch, missing));
+    end
+    if (switches < 4) vt_fail($sformatf("only %0d switches ran", switches));
+    if (vt_soak_handshakes("update") == 0) vt_fail("no PHY update ran");
+    if (vt_soak_handshakes("train") == 0) vt_fail("no retraining ran");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Test list
+  // ==========================================================================
+  `VT_TEST("reset_traffic",         vt_test_reset(1'b0))
+  `VT_TEST("reset_skip_init",       vt_test_reset(1'b1))
+  `VT_TEST("reset_banks_open",      vt_test_reset_state(VT_RS_BANKS_OPEN, 1'b0))
+  `VT_TEST("reset_powerdown",       vt_test_reset_state(VT_RS_POWER_DOWN, 1'b0))
+  `VT_TEST("reset_selfrefresh",     vt_test_reset_state(VT_RS_SELF_REFRESH, 1'b0))
+  `VT_TEST("reset_mid_switch_fsp0", vt_test_reset_state(VT_RS_SWITCH, 1'b0))
+  `VT_TEST("reset_mid_switch_fsp1", vt_test_reset_state(VT_RS_SWITCH, 1'b1))
+  `VT_TEST("reset_mid_refresh",     vt_test_reset_state(VT_RS_REFRESH, 1'b0))
+  `VT_TEST("soak",                  vt_test_soak(100000))
+  `VT_TEST("soak_long",             vt_test_soak(4000000))

@@ -7,20 +7,31 @@ TOP          := mdc_top
 BUILD        ?= build
 VERILATOR    ?= verilator
 JOBS         ?= 4
+COVERAGE     ?= 0
+CCACHE       := $(shell command -v ccache 2> /dev/null)
 VFLAGS       := --timing --assert -Wno-fatal -Irtl/include \
-                --x-assign unique --x-initial unique -j $(JOBS)
+                --x-assign unique --x-initial unique -j $(JOBS) \
+                -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(CCACHE)"
+ifeq ($(COVERAGE),1)
+VFLAGS       += --coverage-line --coverage-user dv/coverage/coverage.vlt
+endif
 UNITS        := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS    := $(shell grep -v '^\#' dv/tb/tests.txt 2>/dev/null | awk '{print $$1}')
 SEEDS        ?= 1 2 3
 
 export TMPDIR := /tmp
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: ci lint test elab model formal synth pnr mutants mutants-ci clean top-build
+.PHONY: ci lint test elab model formal coverage synth pnr mutants mutants-ci clean top-build
 
 # ----------------------------------------------------------------------------
 # CI entry
 # ----------------------------------------------------------------------------
-ci: lint elab test mutants-ci
+# Every target below runs as one job of scripts/run_tests.sh, so that the
+# top-level build overlaps lint, elaboration, unit tests and mutants.
+ci:
+	BUILD=$(BUILD) scripts/run_tests.sh lint elab $(addprefix unit-,$(UNITS)) \
+	    $(addprefix top-,$(TOP_TESTS)) $(addprefix mutant-,$(shell BUILD=$(BUILD) scripts/mutants.sh list ci))
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
@@ -50,7 +61,7 @@ unit-%:
 	@for s in $(SEEDS) ; do \
 	    log=$(BUILD)/unit/$*/run_$$s.log ; \
 	    timeout 600 $(BUILD)/unit/$*/sim +verilator+rand+reset+2 +verilator+seed+$$s +seed=$$s \
-	        > $$log 2>&1 ; rc=$$? ; \
+	        +verilator+coverage+file+$(BUILD)/unit/$*/cov_$$s.dat > $$log 2>&1 ; rc=$$? ; \
 	    grep -E '^(PASS|FAIL|RESULT|MEASURE)' $$log | tail -5 ; \
 	    if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log ; then \
 	        tail -20 $$log ; echo "FAIL unit $* seed $$s (rc $$rc)" ; exit 1 ; fi ; \
@@ -60,20 +71,30 @@ top-build: $(BUILD)/top/sim
 
 $(BUILD)/top/sim: $(wildcard rtl/*.v rtl/include/*.vh dv/tb/* dv/tests/* dv/checkers/*.sv)
 	@mkdir -p $(BUILD)/top
-	@$(VERILATOR) --binary $(VFLAGS) -CFLAGS -O1 -f dv/tb/tb.f --top-module tb_top \
+	@$(VERILATOR) --binary $(VFLAGS) -f dv/tb/tb.f --top-module tb_top \
 	    -Mdir $(BUILD)/top -o sim > $(BUILD)/top/build.log 2>&1 || \
 	    { tail -30 $(BUILD)/top/build.log ; exit 1 ; }
 
 top-%: $(BUILD)/top/sim
-	@seeds="$$(awk '$$1=="$*" {for (i=2;i<=NF;i++) print $$i}' dv/tb/tests.txt)" ; \
+	@seeds="$(SEED)" ; [ -n "$$seeds" ] || seeds="$$(awk '$$1=="$*" {for (i=2;i<=NF;i++) print $$i}' dv/tb/tests.txt)" ; \
 	for s in $${seeds:-1} ; do \
 	    log=$(BUILD)/top/$*_$$s.log ; \
 	    timeout 900 $(BUILD)/top/sim +test=$* +seed=$$s +verilator+rand+reset+2 \
-	        +verilator+seed+$$s > $$log 2>&1 ; rc=$$? ; \
+	        +verilator+seed+$$s +verilator+coverage+file+$(BUILD)/top/cov_$*_$$s.dat \
+	        > $$log 2>&1 ; rc=$$? ; \
 	    grep -E '^(PASS|FAIL|RESULT|MEASURE|MISS)' $$log | tail -20 ; \
 	    if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log ; then \
 	        tail -20 $$log ; echo "FAIL top $* seed $$s (rc $$rc)" ; exit 1 ; fi ; \
 	done
+
+# ----------------------------------------------------------------------------
+# Coverage: every unit and top-level test on instrumented models
+# ----------------------------------------------------------------------------
+coverage:
+	@rm -f $(BUILD)/cov/unit/*/cov_*.dat $(BUILD)/cov/top/cov_*.dat
+	@COVERAGE=1 BUILD=$(BUILD)/cov scripts/run_tests.sh $(addprefix unit-,$(UNITS)) \
+	    $(addprefix top-,$(TOP_TESTS)) ; tests=$$? ; \
+	python3 scripts/coverage.py $(BUILD)/cov && [ $$tests -eq 0 ]
 
 # ----------------------------------------------------------------------------
 # Sign-off steps outside the per-landing CI
@@ -81,18 +102,23 @@ top-%: $(BUILD)/top/sim
 model:
 	dv/model/run.sh
 
+FORMAL_TASKS := $(foreach f,$(wildcard dv/formal/*/*.sby),$(addprefix $(basename $(notdir $(f)))_, \
+                $(or $(shell awk '/^\[tasks\]/{t=1;next} /^\[/{t=0} t&&NF{print $$1}' $(f)),default)))
+
 formal:
+	@fail="" ; for t in $(FORMAL_TASKS) ; do \
+	    $(MAKE) --no-print-directory formal-$$t || fail="$$fail $$t" ; done ; \
+	[ -z "$$fail" ] || { echo "formal tasks failed:$$fail" ; exit 1 ; }
+
+formal-%:
 	@mkdir -p $(BUILD)/formal
-	@set -e ; for f in $(wildcard dv/formal/*/*.sby) ; do \
-	    dir=$$(dirname $$f) ; base=$$(basename $$f .sby) ; \
-	    tasks=$$(awk '/^\[tasks\]/{t=1;next} /^\[/{t=0} t&&NF{print $$1}' $$f) ; \
-	    for t in $${tasks:-default} ; do \
-	        echo "sby $$base $$t" ; \
-	        (cd $$dir && sby -f -d $(abspath $(BUILD))/formal/$${base}_$$t $$base.sby $$( [ "$$t" != default ] && echo $$t )) \
-	            > $(BUILD)/formal/$${base}_$$t.log 2>&1 || { tail -5 $(BUILD)/formal/$${base}_$$t.log ; exit 1 ; } ; \
-	        tail -1 $(BUILD)/formal/$${base}_$$t.log ; \
-	    done ; \
-	done
+	@t=$* ; base=$${t%_*} ; task=$${t##*_} ; dir=$$(dirname dv/formal/*/$$base.sby) ; \
+	echo "sby $$base $$task" ; \
+	(cd $$dir && sby -f -d $(abspath $(BUILD))/formal/$$t $$base.sby $$( [ "$$task" != default ] && echo $$task )) \
+	    > $(BUILD)/formal/$$t.log 2>&1 ; rc=$$? ; \
+	tail -1 $(BUILD)/formal/$$t.log ; \
+	if [ $$rc -ne 0 ] || ! tail -1 $(BUILD)/formal/$$t.log | grep -q 'DONE (PASS'; then \
+	    tail -5 $(BUILD)/formal/$$t.log ; echo "FAIL formal $$t" ; exit 1 ; fi
 
 synth:
 	$(MAKE) -C syn synth
@@ -101,10 +127,13 @@ pnr:
 	$(MAKE) -C syn pnr
 
 mutants:
-	scripts/mutants.sh run all
+	BUILD=$(BUILD) scripts/mutants.sh run all
 
 mutants-ci:
-	scripts/mutants.sh run ci
+	BUILD=$(BUILD) scripts/mutants.sh run ci
+
+mutant-%:
+	@BUILD=$(BUILD) MUTANT_JOBS=$(JOBS) scripts/mutants.sh run $*
 
 clean:
 	rm -rf $(BUILD)

@@ -4,7 +4,10 @@
 # ============================================================================
 # draw N KIND FILE...  draw N new lines of KIND (control or data) with shuf
 #                      from FILE... and append rows
-# run ci|all|ID   apply each row to a copy of the tree and run its test
+# run ci|all|ID        apply each row to a copy of the tree and run its test
+# summary ci|all       list the last results
+# list ci|all          list the row ids
+# repoint REF [ID...]  move rows whose statement moved since REF
 #
 # The table holds deliberate test bugs. A mutant is applied to a copy under
 # the build folder, never to the tree itself.
@@ -37,14 +40,27 @@ unit_of() {
     base=$(basename "$1" .v)
     base=${base#mdc_}
     case "$base" in
-        txq*|sched*)   echo sched ;;
-        timing*)       echo timing ;;
-        phy_if*)       echo phy_if ;;
-        ram*)          echo ram ;;
-        regs*)         echo regs ;;
-        hazard*|qos*)  echo hazard ;;
+        txq*|sched*)            echo sched ;;
+        timing*)                echo timing ;;
+        phy_if*|sync_fifo*)     echo phy_if ;;
+        ram*)                   echo ram ;;
+        regs*)                  echo regs ;;
+        hazard*|qos*)           echo hazard ;;
         port*|addr*|rd_return*) echo port ;;
-        *)             echo top ;;
+        refresh*)               echo refresh ;;
+        fsp_seq*)               echo fsp_seq ;;
+        power*)                 echo power ;;
+        calib*)                 echo calib ;;
+        chan*)                  echo chan ;;
+        *)                      echo top ;;
+    esac
+}
+
+# Units without a testbench of their own are caught at the top level
+test_of() {
+    case "$1" in
+        chan|top) echo top-axi_random ;;
+        *)        echo "unit-$1" ;;
     esac
 }
 
@@ -74,7 +90,7 @@ draw() {
                 local unit
                 unit=$(unit_of "$file")
                 printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$kind" "$file" "$line" \
-                    "$old" "$new" "unit-$unit" >> "$table"
+                    "$old" "$new" "$(test_of "$unit")" >> "$table"
                 next=$((next + 1))
                 added=$((added + 1))
                 break
@@ -90,54 +106,145 @@ run_one() {
     mkdir -p "$dir"
     cp -r rtl dv scripts Makefile "$dir"/
     if ! sed -n "${line}p" "$dir/$file" | grep -q -F -- "$old"; then
-        echo "$id GONE (line no longer holds the text)"
-        return 0
+        echo "$id GONE $file:$line no longer holds the text" | tee "$dir/result"
+        return 1
     fi
     local esc_old esc_new
     esc_old=$(printf '%s' "$old" | sed 's/[][\\/.*^$]/\\&/g')
     esc_new=$(printf '%s' "$new" | sed 's/[\\/&]/\\&/g')
     sed -i "${line}s/${esc_old}/${esc_new}/" "$dir/$file"
-    (cd "$dir" && timeout 1200 make --no-print-directory "$test" BUILD=build SEEDS="1 2 3" JOBS=2) > "$dir/run.log" 2>&1
-    if grep -q -E 'FAIL (unit|top)' "$dir/run.log"; then
-        echo "$id KILLED by $test"
-    elif grep -q -E '%Error|Exiting due to' "$dir/build/unit/"*/build.log "$dir/build/top/build.log" 2>/dev/null; then
-        echo "$id BUILD-ERROR (not a kill)"
-        return 0
+    (cd "$dir" && timeout 1500 make --no-print-directory "$test" BUILD=build SEEDS="1 2 3" \
+        JOBS="${MUTANT_JOBS:-2}" COVERAGE=0) > "$dir/run.log" 2>&1
+    local rc=$?
+
+    # A wall-clock time-out or a build error is never a kill
+    local status
+    if [ "$rc" -eq 124 ] || grep -q -E 'FAIL (unit|top) .*\(rc 124\)' "$dir/run.log"; then
+        status="TIMEOUT $test"
+    elif grep -q -E 'FAIL (unit|top)' "$dir/run.log"; then
+        status="KILLED by $test"
+    elif [ "$rc" -ne 0 ]; then
+        status="BUILD-ERROR $test"
     else
-        echo "$id SURVIVED $test"
-        return 1
+        status="SURVIVED $test"
     fi
+    echo "$id $status" | tee "$dir/result"
+    case "$status" in
+        KILLED*)   return 0 ;;
+        SURVIVED*) listed "$id" ;;
+        *)         return 1 ;;
+    esac
+}
+
+# Waived and known survivors do not fail a run
+listed() {
+    cat dv/mutants/waived.txt dv/mutants/known_survivors.txt 2>/dev/null | awk '{print $1}' | grep -q -x -F "$1"
+}
+
+# Row ids of ci, all or one id
+select_rows() {
+    local which=$1
+    tail -n +2 "$table" | while IFS=$'\t' read -r id unit _; do
+        case "$which" in
+            ci)  grep -q -x "$unit" "$ci_units" && echo "$id" ;;
+            all) echo "$id" ;;
+            *)   [ "$which" = "$id" ] && echo "$id" ;;
+        esac
+    done
 }
 
 run() {
-    local which=$1 status=0
-    local rows
-    rows=$(tail -n +2 "$table")
-    [ -z "$rows" ] && { echo "mutant table is empty"; return 1; }
+    local which=$1 parallel=${PARALLEL:-$(( $(nproc) / 2 ))}
+    local ids
+    ids=$(select_rows "$which")
+    [ -z "$ids" ] && { echo "no mutant rows for $which"; return 1; }
     mkdir -p "$build/mutants"
-    local results=$build/mutants/results.txt
-    : > "$results"
-    while IFS=$'\t' read -r id unit kind file line old new test; do
-        if [ "$which" = ci ] && ! grep -qx "$unit" "$ci_units"; then continue; fi
-        if [ "$which" != ci ] && [ "$which" != all ] && [ "$which" != "$id" ]; then continue; fi
-        run_one "$id" "$file" "$line" "$old" "$new" "$test" >> "$results" &
-        while [ "$(jobs -r | wc -l)" -ge 4 ]; do wait -n; done
-    done <<< "$rows"
+    local id
+    for id in $ids; do
+        IFS=$'\t' read -r _ _ _ file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+        run_one "$id" "$file" "$line" "$old" "$new" "$test" > /dev/null &
+        while [ "$(jobs -r | wc -l)" -ge "$parallel" ]; do wait -n; done
+    done
     wait
-    sort "$results"
-    local killed survived
-    killed=$(grep -c KILLED "$results")
-    local listed
-    listed=$(cat dv/mutants/waived.txt dv/mutants/known_survivors.txt 2>/dev/null | awk '{print $1}')
-    survived=$(grep SURVIVED "$results" | awk '{print $1}' | grep -v -x -F "${listed:-none}" | wc -l)
-    grep SURVIVED "$results" | awk '{print $1}' | grep -x -F "${listed:-none}" | sed 's/^/listed survivor (waived or known issue): /'
-    echo "mutants: $killed killed, $survived survived"
-    [ "$survived" -eq 0 ]
+    summary "$which"
+}
+
+summary() {
+    local id result killed=0 failed=0
+    for id in $(select_rows "$1"); do
+        result=$(cat "$build/mutants/$id/result" 2>/dev/null || echo "$id NOT-RUN")
+        echo "$result"
+        case "$result" in
+            *KILLED*) killed=$((killed + 1)) ;;
+            *SURVIVED*) if listed "$id"; then echo "    listed survivor (waived or known issue)"
+                        else failed=$((failed + 1)); fi ;;
+            *) failed=$((failed + 1)) ;;
+        esac
+    done
+    echo "mutants: $killed killed, $failed survived or not run"
+    [ "$failed" -eq 0 ]
+}
+
+trim() {
+    sed 's/^[[:space:]]*//; s/[[:space:]]*$//'
+}
+
+# Move each row to the line that now holds its statement. REF is the git
+# revision or the tree that the table's line numbers refer to.
+repoint() {
+    local ref=$1
+    local tmp
+    tmp=$(mktemp)
+    head -1 "$table" > "$tmp"
+    local id unit kind file line old new test text found
+    while IFS=$'\t' read -r id unit kind file line old new test; do
+        if [ -d "$ref" ]; then
+            cat "$ref/$file" > "$tmp.ref" 2>/dev/null
+        else
+            git show "$ref:$file" > "$tmp.ref" 2>/dev/null
+        fi
+        text=$(sed -n "${line}p" "$tmp.ref")
+        if [ $# -gt 1 ] && ! printf '%s\n' "${@:2}" | grep -q -x "$id"; then
+            :
+        elif [ -z "$text" ]; then
+            echo "$id no reference text at $ref $file:$line"
+        elif [ "$(sed -n "${line}p" "$file" | trim)" != "$(echo "$text" | trim)" ]; then
+            # Same statement, preferring the one with the same neighbours, then the nearest
+            found=$(awk -v l="$line" '
+                function trim(s) { gsub(/^[ \t]+|[ \t]+$/, "", s); return s }
+                FNR == 1 { part++ }
+                part == 1 { ref[FNR] = trim($0); next }
+                { cur[FNR] = trim($0); n = FNR }
+                END {
+                    for (i = 1; i <= n; i++) {
+                        if (cur[i] != ref[l]) continue
+                        score = (cur[i - 1] == ref[l - 1]) + (cur[i + 1] == ref[l + 1])
+                        d = i - l; if (d < 0) d = -d
+                        print 2 - score, d, i
+                    }
+                }' "$tmp.ref" "$file" | sort -n -k1,1 -k2,2)
+            if [ -n "$found" ]; then
+                local count
+                count=$(echo "$found" | wc -l)
+                found=$(echo "$found" | head -1 | cut -d' ' -f3)
+                echo "$id moved $file:$line -> $found ($count candidates)"
+                line=$found
+            else
+                echo "$id line gone: $file:$line '$(echo "$text" | trim)'"
+            fi
+        fi
+        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$file" "$line" "$old" "$new" "$test" >> "$tmp"
+    done < <(tail -n +2 "$table")
+    cat "$tmp" > "$table"
+    rm -f "$tmp" "$tmp.ref"
 }
 
 mkdir -p "$build"
 case "${1:-}" in
     draw) shift; draw "$@" ;;
-    run)  run "${2:-ci}" ;;
-    *)    echo "usage: $0 draw N control|data FILE... | run ci|all|ID"; exit 2 ;;
+    run)     run "${2:-ci}" ;;
+    summary) summary "${2:-ci}" ;;
+    list)    select_rows "${2:-ci}" ;;
+    repoint) shift; repoint "${1:?reference revision or tree}" "${@:2}" ;;
+    *)       echo "usage: $0 draw N control|data FILE... | run|summary|list ci|all|ID | repoint REF"; exit 2 ;;
 esac

@@ -2,12 +2,18 @@
 # Makefile : synthesis and layout through the OpenROAD flow
 # ============================================================================
 REPO      := $(abspath ..)
-WORK      := $(REPO)/build/syn
+BUILD     ?= build
+DESIGN    ?= mdc_top
+NUM_CORES ?= 4
+WORK      := $(abspath $(REPO)/$(BUILD))/syn
 ORFS       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/config.mk \
-             WORK_HOME=$(WORK) NUM_CORES=$(shell nproc)
-RESULTS   := $(WORK)/results/asap7/mdc_top/base
+             WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES) \
+             DESIGN_NAME=$(DESIGN) DESIGN_NICKNAME=$(DESIGN)
 
+# ABC hangs on a long temporary path
 export TMPDIR := /tmp
+export MDC_SYN_WORK := $(WORK)
+export MDC_SYN_TOP  := $(DESIGN)
 
 .PHONY: synth pnr check-flow
 
@@ -17,8 +23,9 @@ check-flow:
 
 synth: check-flow
 	$(ORFS) synth
-	sta -no_init -exit timing.tcl | tee $(WORK)/timing.txt
-	python3 report.py $(WORK)
+	MDC_SYN_LIBS="$$($(ORFS) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	    sta -no_init -exit timing.tcl > $(WORK)/timing_$(DESIGN).txt
+	python3 report.py $(WORK)/timing_$(DESIGN).txt
 
 pnr: check-flow
 	$(ORFS)

@@ -1,19 +1,54 @@
 # ============================================================================
 # timing.tcl : slow-corner timing of the synthesized netlist
 # ============================================================================
-set results  [file normalize ../build/syn/results/asap7/mdc_top/base]
-set objects  [file normalize ../build/syn/objects/asap7/mdc_top/base]
+set work    $::env(MDC_SYN_WORK)
+set top     $::env(MDC_SYN_TOP)
+set results $work/results/asap7/$top/base
 
-# Slow-corner libraries as the flow prepared them
-foreach lib [glob $objects/lib/*.lib] {
-    read_liberty $lib
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+# Slow-corner (WC) cells and the register-file macros, as the flow lists them
+foreach lib $::env(MDC_SYN_LIBS) {
+  read_liberty $lib
 }
-read_verilog $results/1_synth.v
-link_design mdc_top
-read_sdc constraints.sdc
+read_verilog $results/1_2_yosys.v
+link_design $top
+read_sdc [file join [file dirname [info script]] constraints.sdc]
 
-report_checks -path_delay max -group_path_count 400 -endpoint_path_count 1 \
-    -fields {startpoint endpoint} -format end
-report_checks -path_delay max -group_path_count 5 -format full
+# ----------------------------------------------------------------------------
+# Worst setup path into every endpoint
+# ----------------------------------------------------------------------------
+set path_ends [find_timing_paths -path_delay max -group_path_count 10000000 \
+    -endpoint_path_count 1 -sort_by_slack]
+foreach path_end $path_ends {
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end   [get_full_name [get_property $path_end endpoint]]
+  puts [format "ENDPOINT %s %s %.1f" $start $end [get_property $path_end slack]]
+}
+
+# ----------------------------------------------------------------------------
+# Leaf cells per hierarchical instance
+# ----------------------------------------------------------------------------
+set counts [dict create]
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  set name [get_full_name $cell]
+  set slash [string last / $name]
+  set unit [expr {$slash < 0 ? "." : [string range $name 0 [expr {$slash - 1}]]}]
+  dict incr counts $unit
+}
+dict for {unit count} $counts {
+  puts "CELLS $unit $count"
+}
+
+# ----------------------------------------------------------------------------
+# Summary and the five worst paths in full
+# ----------------------------------------------------------------------------
+puts "ENDPOINTS [llength $path_ends]"
 report_wns
 report_tns
+report_checks -path_delay max -group_path_count 5 -format full \
+    -fields {fanout cap slew}

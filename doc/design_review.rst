@@ -12,7 +12,7 @@ errors and resets in mid-operation) and recomputed its budgets. A second
 reading of the plan and the requirements added the cases R1 to R5. Every fault
 that could be shown with a failing case is listed below with its fix and the
 test or run that covers it. The status column says whether that test or run
-exists and passes in this release.
+exists and passes in this release. Every finding names its top-level test.
 
 2. Findings
 ===========
@@ -35,120 +35,151 @@ or timing closure.
      - A read that depends on a queued write of the other direction waits for the starvation limit under a read stream.
      - Performance
      - An entry that a current-direction entry depends on counts as the current direction, and a batch ends when its direction has nothing eligible.
-     - tb_sched directed case (read waiting on a write of the other direction); top-level write-then-read under a read stream
+     - tb_sched directed case (read waiting on a write of the other direction); top-level write-then-read under a read stream; top-level xport_latency
      - Passing
    * - O2
      - Masked writes to one bank ignore the masked-write spacing.
      - Device timing violation
      - Per-bank tCCDMW counter, a field in every timing set, checked by the device model.
-     - tb_timing tCCDMW pattern; tb_sched masked-write stream; tb_models tCCDMW check fired on a deliberate violation
+     - tb_timing tCCDMW pattern; tb_sched masked-write stream; tb_models tCCDMW check fired on a deliberate violation; top-level axi_bursts (strobed writes) and perf_b2b (tCCDMW pattern)
      - Passing
    * - O3
      - With registered legality the two-stage pick lagged two commands, so an ACT could break tRRD or a RD tRCD.
      - Device timing violation
      - The timing engine output covers every issued command, with a registered pairwise table for the command in the slot register. S1 only chooses heads.
-     - tb_timing (every output bit compared with a rule scoreboard each cycle); tb_sched row-miss stream; sched.m pipeline model; formal proof of the timing engine (see status)
+     - tb_timing (every output bit compared with a rule scoreboard each cycle); tb_sched row-miss stream; sched.m pipeline model; formal proof of the timing engine (see status); top-level perf_b2b and perf_b2b_full, and the device model in every top-level test
      - Passing; proof unbounded at 3-bit counters
    * - O4
      - Queued hits that cannot issue hold rows open and block misses.
      - Performance
      - Only eligible hits of the current direction bar a traffic PRE.
-     - tb_sched read-miss behind a write hit; random-mix target run
-     - Directed case passing; random-mix target missed (48.3%)
+     - tb_sched read-miss behind a write hit; random-mix target run; top-level perf_mix and perf_mix_ref
+     - Directed case passing; random-mix target missed (64.6%, 63.5% with refresh)
    * - O5
      - A refresh at its limit or a starved entry never gets its PRE under a row-hit stream.
      - Refresh deadline miss, starvation
      - Deadline masking of column commands and ACTs to the target banks, the forced PRE ignores the hit rule, and a starved entry masks other column commands to its bank.
-     - tb_sched starved entry under a hit stream and forced maintenance; tb_refresh force under load
-     - Passing
+     - tb_sched starved entry under a hit stream and forced maintenance; tb_refresh force under load; top-level audio_starve and perf_mix_ref
+     - Passing; perf_mix_ref misses its throughput target only
    * - L1
      - Retraining or a PHY update at the refresh limit misses a refresh.
      - Refresh deadline miss
      - The refresh engine restores headroom for the programmed window before a training or update window is acknowledged.
-     - tb_refresh headroom handshake; tb_calib debt at the limit with a long training window
-     - Passing at unit level
+     - tb_refresh headroom handshake; tb_calib debt at the limit with a long training window; top-level cal_train_update, fsp_train_ref_limit
+     - Unit and cal_train_update passing; fsp_train_ref_limit does not finish in 15 minutes
    * - L2
      - A switch reads the target set twice when a commit or a second request lands mid-switch.
      - Data corruption
      - The sequencer latches the target, commits to the target are held until the switch ends, and a second request is refused.
-     - tb_regs held commit and refused switch; tb_fsp_seq commit to the target mid-switch and second request
-     - Passing
+     - tb_regs held commit and refused switch; tb_fsp_seq commit to the target mid-switch and second request; top-level fsp_back_to_back and fsp_uncommitted
+     - Unit passing; both top-level tests fail on other checks (second MRW late, SWITCH_CYC off by one)
    * - L3
      - A decode-error chunk never enters a pool and hangs its port, leaking its slot.
      - Hang
      - Error chunks retire at split: write beats are dropped without a slot, read slots are marked arrived with an error.
-     - tb_port capacity-boundary bursts repeated past the audio port's buffer depth; top-level capacity test
+     - tb_port capacity-boundary bursts repeated past the audio port's buffer depth; top-level capacity test; top-level axi_capacity
      - Passing
    * - L4
      - A dropped or late read burst shifts data onto the next read with OKAY.
      - Data corruption
      - Window check, out-of-step recovery with SLVERR for every captured read, read windows kept apart by RWIN+1.
-     - tb_phy_if fault injection (dropped, late by one and two, early, missing beat, unexpected data); top-level PHY fault test
+     - tb_phy_if fault injection (dropped, late by one and two, early, missing beat, unexpected data); top-level PHY fault test; top-level phy_faults
      - Passing
    * - B1
      - S2 held about 27 logic levels.
      - Timing closure
      - S2 chooses among sixteen registered heads with exact legality from the timing engine.
-     - make synth
-     - Open: make synth did not finish
+     - make synth (scheduler alone: make synth DESIGN=mdc_sched)
+     - Scheduler alone meets 600 MHz with 100 ps port budgets (+99 ps); full-size slack not obtained
    * - B2
      - A full dependency matrix in the hazard tracker does not fit.
      - Area and timing
      - One index to the youngest pending write per chunk, one read and one write search per channel per cycle.
-     - msg.m message model; tb_hazard; make synth
-     - Model and tests passing; make synth did not finish
+     - msg.m message model; tb_hazard; make synth; top-level axi_xport
+     - Model and tests passing; not yet timed
    * - B3
      - A switch at the refresh limit overran the 64-cycle budget about twenty times.
      - Target missed
      - Refreshes are paid only to restore headroom for the blackout, and each MRW is presented while the previous spacing runs.
-     - tb_fsp_seq overhead measurement with late refresh preparation; top-level switch measurement
-     - Passing (33 cycles worst in the unit test, 5 at the top level)
+     - tb_fsp_seq overhead measurement with late refresh preparation; top-level switch measurement; top-level fsp_ref_postponed, fsp_all_pairs
+     - Overhead met (19 cycles worst at the top level); fsp_ref_postponed does not finish in 15 minutes
    * - B4
      - S1 held two 48-way reductions in series.
      - Timing closure
      - S1 takes two cycles and registers its per-bank summaries.
-     - make synth
-     - Open: make synth did not finish
+     - make synth (scheduler alone: make synth DESIGN=mdc_sched)
+     - S1 alone meets 600 MHz with 100 ps port budgets (+514 ps); full-size slack not obtained
    * - B5
      - One channel's refresh stalls the NPU stream on both channels.
      - Target at risk
      - NPU read buffer of 128 chunks per channel, aligned all-bank refreshes, per-bank refresh of idle pairs.
-     - Sequential-read target run with refresh enabled
-     - Target met with refresh disabled; not yet run with refresh
+     - Sequential-read target run with refresh enabled; top-level perf_seq_npu_ref (per-bank refresh at the nominal rate)
+     - Passing (97.6% with refresh)
    * - B6
      - The random mix is bounded by the command bus.
      - Target margin
      - None in the structure. The test uses adaptive auto-precharge and write batches of at least twelve chunks, and a miss is listed with its figure.
-     - Random-mix target run
-     - Target missed (48.3%)
+     - Random-mix target run; top-level perf_mix and perf_mix_ref
+     - Target missed (64.6%, 63.5% with refresh)
    * - R1
      - A stale S1 head sends a read to a bank that a maintenance PRE has just closed.
      - Data corruption
      - Every command that changes a bank's row state, maintenance PRE and PREA included, invalidates the heads of the affected banks at once.
-     - tb_sched stale-head case; sched.m with maintenance invalidation
+     - tb_sched stale-head case; sched.m with maintenance invalidation; top-level refresh_pb and refpb_faw_on (maintenance PRE under traffic)
      - Passing
    * - R2
      - Two starved entries on one bank mask each other, and a starved or urgent read waits on a write that cannot be picked.
      - Hang
      - Only the oldest starved entry of a bank masks, and an override passes to the entry it depends on.
-     - tb_sched two starved entries with a dependency
+     - tb_sched two starved entries with a dependency; top-level audio_starve
      - Passing
    * - R3
      - A commit held during a switch copies a half-rewritten shadow.
      - Data corruption
      - APB writes to a set whose commit is held wait until the commit has been applied.
-     - tb_regs held commit with a stalled shadow write
-     - Passing
+     - tb_regs held commit with a stalled shadow write; top-level fsp_uncommitted (rewritten shadow, commit written later or never)
+     - Unit passing; fsp_uncommitted sees exactly the committed values but fails on a late MRW
    * - R4
      - After a reset at a high set point, initialization runs boot timings on the fast clock.
      - Device timing violation
      - Initialization first requests the boot set point from the clock manager and both PHYs and waits for their acknowledgements.
-     - tb_fsp_seq initialization after reset
-     - Passing at unit level
+     - tb_fsp_seq initialization after reset; top-level reset_mid_switch_fsp1 and reset_mid_switch_fsp0
+     - Passing
    * - R5
      - Urgent display reads starve an audio write already in the queue.
      - Starvation
      - Heads past their starvation limit rank above urgent display columns, and reads are held while a write is past its limit.
-     - tb_sched urgent reads every 8 cycles against a starved write
+     - tb_sched urgent reads every 8 cycles against a starved write; top-level qos_urgency
      - Passing
 
+3. Corner cases of the requirements
+===================================
+
+Each corner case that the requirements name has its own top-level test, listed
+below with the result of its last run (seed 1).
+
+.. list-table:: Corner cases
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Corner case
+     - Top-level test
+     - Status
+   * - A switch requested while refresh is postponed to its limit
+     - fsp_ref_postponed
+     - Does not finish within 15 minutes; not in make test
+   * - A retraining request arriving mid-drain of a switch
+     - fsp_train_mid_drain
+     - Failing (second MRW late, SWITCH_CYC off by one); one retraining per channel as required
+   * - A retraining request while refresh is at its postponement limit
+     - fsp_train_ref_limit
+     - Does not finish within 15 minutes; not in make test
+   * - An urgent display read pending at self-refresh entry
+     - sr_urgent_display, pwr_wake_urgent
+     - Passing
+   * - Per-bank refreshes interleaved inside four-activate windows
+     - refpb_faw_on, refpb_faw_off
+     - Passing
+   * - A switch to a set point whose registers were rewritten but not committed
+     - fsp_uncommitted
+     - Failing on a late MRW; the devices see exactly the committed values

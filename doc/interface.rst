@@ -198,6 +198,8 @@ phy_upd_ack      out   1      PHY update acknowledge, no command while high
 phy_train_req    in    1      Retraining request from the PHY
 phy_train_start  out   1      Retraining window open, no command while high
 phy_train_done   in    1      Retraining finished
+phy_init_req     out   1      Device recovery request of initialization
+phy_init_ack     in    1      The device is idle, see section 4.9
 ================ ===== ====== ================================================
 
 2.5 Clock manager
@@ -240,6 +242,7 @@ Every AXI ``*ready`` and ``*valid`` output 0
 apb_pready, apb_pslverr                    0
 phy_cmd_valid, phy_wr_valid                0
 phy_freq_req, phy_upd_ack, phy_train_start 0
+phy_init_req                               0
 clkm_req                                   0
 irq                                        0
 ========================================== ===================================
@@ -255,9 +258,15 @@ that cycle the block behaves as follows:
   issues until STATUS.INIT_DONE is set (section 14). Write responses follow
   the normal rule of section 7.5 and can therefore be sent before INIT_DONE.
 - Read data (``phy_rd_valid``) is ignored until INIT_DONE is set, because no
-  read can be outstanding before then. Data of reads issued before a reset
-  must have been returned by the PHY before INIT_DONE, or it is treated as
-  data with nothing expected (section 4.4).
+  read can be outstanding before then. The PHY drops the data of reads issued
+  before a reset in the recovery handshake of initialization (section 4.9).
+  After a skip-init load, such data is treated as data with nothing expected
+  (section 4.4).
+
+The device is not reset with the block, so a reset can leave it with banks
+open, in power-down or self-refresh, inside a refresh, or between the MR16
+writes of a switch. Initialization (section 14) brings it back to a known
+state from any of these.
 
 A reset does not preserve refresh timing. The refresh deadlines of section 12
 restart when refresh is enabled after INIT_DONE, and every bank counts as
@@ -345,6 +354,13 @@ RWIN+1 cycles apart, so read windows never overlap. A dropped burst can
 therefore never be taken for the burst of the next read. This spacing is part
 of the timing rules of section 5.3.
 
+Each channel registers ``phy_rd_valid`` and ``phy_rd_data`` at the block
+boundary. The cycles named in this section and in section 4.4 are cycles at
+the pins, and the register makes the channel act on each of them one cycle
+later. A chunk whose beat 1 is on the pins at cycle m is written into the read
+buffer of its port at cycle m+2. A ``phy_rd_valid`` in a cycle in which
+STATUS.INIT_DONE is 0 is ignored.
+
 4.4 Out-of-step recovery
 ------------------------
 
@@ -368,9 +384,11 @@ In the cycle after detection the channel does the following:
 4. It discards all read data until recovery ends. Any MR4 result of that
    period is ignored.
 
-Recovery ends at the first cycle at which PHY_CFG.MAX_PHY_LAT cycles have
-passed since the end of the last open read window and since the last cycle
-with ``phy_rd_valid`` high. STATUS.OOS[n] then clears. When
+Because of the input register of section 4.3, each event above is detected
+one cycle after it occurs at the pins. Recovery ends at the first cycle at
+which PHY_CFG.MAX_PHY_LAT + 1 cycles have passed since the end of the last
+open read window and since the last cycle with ``phy_rd_valid`` high.
+STATUS.OOS[n] then clears. When
 PHY_CFG.AUTO_RETRAIN is 1 the channel then runs a retraining (section 4.8)
 before it issues RD or MRR again. Otherwise RD and MRR resume at once. Data
 that arrives during recovery does not start a second event.
@@ -382,7 +400,10 @@ Every handshake of the PHY and clock-manager interfaces is a four-phase level
 handshake. The requester raises its request, the responder raises its
 acknowledge, the requester drops the request and the responder then drops the
 acknowledge. A request is not raised again until the acknowledge of the
-previous one is low.
+previous one is low. The handshake inputs (``phy_freq_ack``, ``clkm_ack``,
+``phy_upd_req``, ``phy_train_req``, ``phy_train_done`` and ``phy_init_ack``)
+are registered once at the pins, so the controller acts on a change of one of
+them one cycle after it. The order of their changes is kept.
 
 For a frequency change the controller raises ``phy_freq_req`` of both
 channels in the same cycle, with ``phy_freq_fsp`` holding the target set point
@@ -451,6 +472,36 @@ set-point switch waits until the switch has finished, except the one that is
 part of the switch. STATUS.TRAIN_BUSY[n] is high from the start of the
 preparation until ``phy_train_start`` falls, and IRQ_STATUS.TRAIN_DONE is set
 in the cycle ``phy_train_start`` falls.
+
+4.9 Recovery handshake
+----------------------
+
+Initialization starts with a recovery handshake on every channel, because a
+reset of the block leaves the device in a state that the controller does not
+know. The PHY keeps driving its device through the reset and knows that
+state. The handshake is four-phase as in section 4.5.
+
+The controller raises ``phy_init_req`` of every channel in the same cycle,
+once ``phy_freq_ack``, ``phy_init_ack`` and ``clkm_ack`` are all low. The PHY
+then does the following on its own, with the timing of the set point it runs
+at:
+
+1. It drops every read burst and write burst still in flight, and it drives
+   ``phy_rd_valid`` low from the rise of the request until the next RD or MRR.
+2. It ends power-down with PDX or self-refresh with SRX if the device is in
+   one of them.
+3. It waits until every timing constraint of section 5.3 of the commands
+   sent so far has expired, its own included.
+4. It closes every open bank with PREA and waits tRPab.
+
+It then raises ``phy_init_ack``. At that point every bank is closed, the
+device is outside power-down and self-refresh, and no timing constraint of an
+earlier command is pending. The mode registers, MR16 and the memory contents
+are kept. The controller drops ``phy_init_req`` in the cycle after it sees the
+acknowledge, and the PHY then drops ``phy_init_ack``. No command is on the
+slot of a channel while its ``phy_init_req`` or ``phy_init_ack`` is high. At
+the first initialization after power-up the PHY also runs the power-up and
+reset sequence of the device in this handshake.
 
 5. Timing sets and timing rules
 ===============================
@@ -742,7 +793,7 @@ Offset   Name           Access Reset        Content
 0x02C    AMAP_XOR23     RW     0x00000000   Row masks for bank bits 2 and 3
 0x030    TXQ_CFG        RW     0x08002004   Queue reservation, write cap, starvation
 0x034    SCHED0         RW     0x200C0818   Batching thresholds
-0x038    SCHED1         RW     0x00000200   Page policy and urgency level
+0x038    SCHED1         RW     0x00000202   Page policy and urgency level
 0x03C    PHY_CFG        RW     0x00000140   Read recovery settings
 0x040    REF0           RW     0x00002088   Refresh postponement and pull-in
 0x044    REF1           RW     0x00060010   Temperature polling
@@ -927,7 +978,7 @@ and 11.4).
 ====== ============ ====== ===== ==============================================
 Bits   Field        Access Reset Meaning
 ====== ============ ====== ===== ==============================================
-1:0    PAGE         RW     0     Page policy: 0 open, 1 closed, 2 adaptive,
+1:0    PAGE         RW     2     Page policy: 0 open, 1 closed, 2 adaptive,
                                  3 acts as open
 9:8    URG_LEVEL    RW     2     Urgency level at which port 2 reads are urgent
 ====== ============ ====== ===== ==============================================
@@ -1015,7 +1066,9 @@ Bits   Field        Access Reset Meaning
 OP[2:0]) of the last valid MR4 result of channel c. The reset value is 0.
 
 **SWITCH_CYC (0x064).** Bits [15:0] hold the controller overhead of the last
-switch in cycles (section 13.3), saturating at 0xFFFF. The reset value is 0.
+switch in cycles, counted as defined in section 13.3 and saturating at
+0xFFFF. The value is loaded in the cycle after the first command under the
+new set. The reset value is 0.
 
 **QOS_P0 to QOS_P3 (0x080 to 0x08C).** Each port has the QoS settings below
 (section 10).
@@ -1483,18 +1536,25 @@ urgent reads included, until that write has issued.
 11.4 Page policy
 ----------------
 
-SCHED1.PAGE decides when a column command carries auto-precharge. Queue
-state may be up to two cycles old here too, so the choice is not predicted
-cycle by cycle and tests check only its effect on performance.
+SCHED1.PAGE decides when a column command carries auto-precharge. The
+adaptive policy keeps a row open while a queued entry hits it and closes it
+with the last column command otherwise, so a row miss costs no PRE slot on the
+command bus. It is the reset value and the policy for mixed traffic. The open
+policy suits a single sequential stream.
 
 ===== ========= ===============================================================
 PAGE  Policy    Auto-precharge is set when
 ===== ========= ===============================================================
 0     open      never
-1     closed    no other queued entry hits the same row
-2     adaptive  no other queued entry hits the same row and another queued entry of the same bank needs a different row
+1     closed    always
+2     adaptive  no other queued entry hits the same row
 3     open      never
 ===== ========= ===============================================================
+
+Queue state may be up to three cycles old here, so an entry that joins the
+queue within three cycles of the column command does not keep the row open.
+The choice is therefore not predicted cycle by cycle, and tests check only its
+effect on performance.
 
 11.5 Masks and holds
 --------------------
@@ -1532,7 +1592,8 @@ bound.
 
 The refresh engine of each channel runs while CTRL.REF_EN is 1 and
 STATUS.INIT_DONE is 1. It counts time in ticks of TICK cycles of the active
-set, and the two channels share one tick. With CTRL.REF_PB at 0 it issues
+set, and the two channels share one tick counter, which runs from reset
+whatever REF_EN holds. With CTRL.REF_PB at 0 it issues
 REFAB, and one refresh falls due every floor(REFIAB * E / 4) ticks. With
 REF_PB at 1 it issues REFPB, and one falls due every floor(REFIPB * E / 4)
 ticks. E is the REF_RATE multiplier of the current refresh-rate code (section
@@ -1550,9 +1611,8 @@ reaches its deadline. Column commands and ACTs to its banks are then masked,
 its PRE or PREA ignores the row-hit rule, and the refresh goes out as soon as
 its banks are closed and the timing rules allow. When the channel has been
 idle for REF0.IDLE cycles, refreshes are pulled in ahead of time while the
-debt is above -REF0.PULLIN. REFAB and PREA are aligned across the two
-channels where the traffic allows, which is a performance feature and is not
-checked.
+debt is above -REF0.PULLIN. In all-bank mode the two channels issue their
+REFAB commands together (section 12.7).
 
 12.3 Per-bank refresh
 ---------------------
@@ -1600,6 +1660,36 @@ the multiplier changed it uses the longer of the old and new intervals.
   refresh, and the check starts at the first cycle with CTRL.REF_EN and
   STATUS.INIT_DONE both 1, with every bank counted as refreshed then.
 
+12.7 Aligned all-bank refresh
+-----------------------------
+
+With CTRL.REF_PB at 0 and both channels present, the REFAB commands of the
+two channels go out in the same cycle, so that a stream spread over both
+channels sees one refresh blackout instead of two. Because both engines count
+the same tick, their refreshes fall due in the same cycle.
+
+A channel can join a refresh while its engine runs (CTRL.REF_EN and
+STATUS.INIT_DONE at 1, outside self-refresh), it is not inside a
+maintenance window (after its headroom refreshes of section 12.4 and until
+the window ends), and its debt is above -REF0.PULLIN. When one engine has a
+refresh to issue, for any reason of sections 12.2 to 12.6, and that refresh
+has reached its deadline or is ready (every bank of its channel closed and
+the timing rules for REFAB met), the other engine joins it if it can. It
+joins as a pull-in when its own debt is not positive, and with the deadline
+of the first when that one has reached its deadline. A refresh that another
+channel postpones under traffic therefore does not keep an idle channel
+awake. A joining channel in power-down leaves it. Each channel then closes
+its banks, and the
+two REFAB commands go out together in the first cycle in which both channels
+have every bank closed, meet the timing rules for REFAB and are outside
+power-down. A REFAB that goes out together is treated as a refresh at its
+deadline in that cycle.
+
+A channel issues REFAB alone only while the other channel cannot join. The
+rule is checked by an assertion in the top-level testbench, which fails on
+any REFAB of one channel without a REFAB of the other in the same cycle while
+both could join.
+
 13. Frequency change
 ====================
 
@@ -1623,8 +1713,10 @@ queues and run under the new set.
 7. After tRPab, MRW commands go out on each channel in this order: MR16 with
    FSP-WR set to the inactive device FSP and FSP-OP to the current one, the
    entries 0 to MRCNT-1 of the mode-register table of the target set, and MR16
-   with FSP-WR and FSP-OP both set to the inactive device FSP. Each MRW goes
-   out on its earliest legal cycle.
+   with FSP-WR and FSP-OP both set to the inactive device FSP. The channels
+   step through this list together. Each MRW goes out on the earliest cycle
+   that meets the timing rules on its channel and comes after the cycle in
+   which the command before it in the list went out on every channel.
 8. The sequencer waits until every timing constraint of the issued commands
    has expired on both channels.
 9. The frequency-change handshake runs with both PHYs (section 4.5), then the
@@ -1633,8 +1725,8 @@ queues and run under the new set.
     cycle (the swap), and STATUS.ACTIVE_FSP changes.
 11. No command goes out before tFC of the new set has passed since the swap.
 12. With CTRL.TRAIN_EN at 1, both channels are retrained (section 4.8).
-13. SWITCH_BUSY and BUSY clear, IRQ_STATUS.SWITCH_DONE is set, a held commit
-    is applied and SWITCH_CYC is updated. Traffic resumes.
+13. SWITCH_BUSY and BUSY clear, IRQ_STATUS.SWITCH_DONE is set and a held
+    commit is applied. Traffic resumes.
 
 The mode-register table and the timing values of the switch come from the
 committed copy of the target, which cannot change during the switch. The
@@ -1661,24 +1753,71 @@ the controller uses of its own. All other addresses come from the tables.
 The controller overhead of a switch is the number of cycles from the
 acceptance of the FSP_SWITCH write to the first command under the new set,
 less the programmed device and PHY waits. It must not exceed 64 cycles, with
-traffic pending on both channels. The waits are the cycles in which the
-sequence is held only by one of the following:
+traffic pending on both channels. SWITCH_CYC reports it, and a testbench can
+compute the same number from the ports as follows.
 
-- in-flight data (step 3),
-- the exit times of a power state (tCKE, tXP, tSR, tXSR),
-- refreshes paid to restore headroom, from their issue until tRFCab or
-  tRFCpb has passed,
-- tRPab after the PREA,
-- tMRW and tMRD between the MRW commands,
-- the remaining counters of the timing engine (step 8),
-- the cycles the PHYs and the clock manager take between each request and
-  the matching acknowledge, rising and falling,
-- tFC,
-- the retraining, from the rise of ``phy_train_start`` to the fall of
-  ``phy_train_done``.
+The count runs over a window of cycles. The window starts with the cycle in
+which the FSP_SWITCH write is accepted (its APB access phase) and ends with
+the cycle before the first command on either slot after the swap. Every cycle
+of the window counts as overhead unless it is a wait cycle. A cycle is a wait
+cycle when at least one of the following holds in it:
 
-SWITCH_CYC reports the overhead measured by the controller, up to the cycle
-in which the switch finishes.
+- A command issued on either channel before the swap holds it. A command at
+  cycle n holds the cycles n to n+H-1, where H is the hold of the command in
+  the table below, with every value taken from the set that was active at
+  cycle n. Commands issued before the acceptance count as well.
+- ``phy_freq_req`` and ``phy_freq_ack`` of a channel differ, or ``clkm_req``
+  and ``clkm_ack`` differ.
+- It is one of the tFC cycles of the swap. With c the first cycle, once
+  ``clkm_ack`` has risen, in which ``clkm_req`` and ``clkm_ack`` are both
+  low, the swap is at cycle s = c+2 (``clkm_ack`` is registered at the pin,
+  section 4.5). The cycles s to s+max(tFC,1)-1 are tFC cycles, with tFC of
+  the new set.
+- ``phy_train_start``, ``phy_train_done`` or ``phy_upd_ack`` of a channel is
+  high. A switch that is accepted while an update or retraining window is
+  open starts its drain (step 3) only once that window has closed.
+
+The hold H of a command is the largest value in its row below. A CA
+occupancy of 0 counts as 1, so H is at least 1. The data terms cover the
+in-flight data of a column or mode-register command up to the last cycle
+that its beat 1 can occupy.
+
+====================== ========================================================
+Command                Hold H, the largest of
+====================== ========================================================
+ACT                    CAACT, tRCD, tRAS, tRC, tRRD, tFAW
+RD                     CACOL, tCCD_L, tCCD_S, tRTW, tRTP, RWIN+1, RDLY+RWIN+2
+RD with AP             the RD values and tRDA_ACT
+WR, MWR                CACOL, tCCD_L, tCCD_S, tCCDMW, tWTR_L, tWTR_S, tWTP,
+                       WDLY+2
+WR, MWR with AP        the WR values and tWRA_ACT
+PRE                    CAPRE, tRPpb, tPPD
+PREA                   CAPRE, tRPab, tPPD
+REFAB                  CAREF, tRFCab
+REFPB                  CAREF, tRFCpb, tpbR2pbR, tpbR2act, and with
+                       CTRL.REFPB_FAW also tRRD and tFAW
+MRW                    CAMR, tMRW, tMRD
+MRR                    CAMR, tMRW, tMRD, RWIN+1, RDLY+RWIN+2
+PDE                    CAOTH, tCKE
+PDX                    CAOTH, tXP
+SRE                    CAOTH, tSR
+SRX                    CAOTH, tXSR
+ZQS                    CAOTH, tZQCAL
+ZQL                    CAOTH, tZQLAT
+====================== ========================================================
+
+These waits cover in-flight data, the exit times of power states, refreshes
+paid for headroom, tRPab after the PREA, the spacing of the MRW commands and
+the remaining counters of the timing engine, the response times of the PHYs
+and the clock manager, tFC and the retraining. Every other cycle of the
+window is controller overhead, including the cycles the controller takes to
+react to the end of a wait.
+
+SWITCH_CYC is loaded with the count in the cycle after the first command
+under the new set, which can come before or after SWITCH_BUSY falls. It
+saturates at 0xFFFF. A switch that is accepted before the first command under
+the set of the previous switch ends the count of that switch without loading
+SWITCH_CYC. Initialization does not change SWITCH_CYC.
 
 13.4 Interactions
 -----------------
@@ -1703,23 +1842,34 @@ every bank closed and outside power-down and self-refresh. This mode is meant
 for bring-up and tests.
 
 With SKIP_INIT at 0, STATUS.INIT_BUSY is set and the sequencer runs the steps
-below.
+below on both channels together.
 
-1. The frequency-change handshake with both PHYs and then the clock-manager
+1. Once ``phy_freq_ack``, ``phy_init_ack`` and ``clkm_ack`` are all low (a
+   reset can leave an acknowledge high), the recovery handshake of section
+   4.9 runs with both PHYs. Each device is then idle, with every bank closed
+   and no timing constraint pending, whatever state the reset left it in.
+2. The frequency-change handshake with both PHYs and then the clock-manager
    handshake request the boot set point. A reset that came while the block
    ran at a faster set point therefore never runs the boot timings on the
    fast clock.
-2. The active copy is loaded from the committed copy of BOOT_FSP, and no
-   command goes out before its tFC has passed.
-3. PREA is issued on each channel, which closes banks left open by a reset in
-   mid-traffic.
-4. After tRPab, MRW commands go out on each channel: MR16 with operand 0
+3. The active copy is loaded from the committed copy of BOOT_FSP (the swap),
+   and no command goes out before its tFC has passed.
+4. PREA is issued on each channel, as in a switch.
+5. After tRPab, MRW commands go out on each channel: MR16 with operand 0
    (FSP-WR and FSP-OP both 0), the entries 0 to MRCNT-1 of the boot set, and
-   MR16 with operand 0 again. The first MR16 makes the table land in FSP 0
-   even when a reset left the device writing into FSP 1.
-5. ZQS is issued on each channel, and ZQL after tZQCAL.
-6. Once tZQLAT has passed, INIT_BUSY clears, INIT_DONE is set and
+   MR16 with operand 0 again. The channels step through these commands
+   together, as in step 7 of section 13.1.
+   The first MR16 makes the table land in FSP 0 even when a reset left the
+   device writing into FSP 1 or running in it.
+6. ZQS is issued on each channel, and ZQL after tZQCAL.
+7. Once tZQLAT has passed, INIT_BUSY clears, INIT_DONE is set and
    IRQ_STATUS.INIT_DONE is set.
+
+The frequency change of step 2 is not a switch. The device can still hold
+the MR16 value that a reset left (FSP-WR and FSP-OP may differ), and the FSP
+it runs in does not hold the boot table before step 5. The alternation of
+section 13.2 starts from FSP 0 at the end of initialization. The commands of
+steps 4 to 6 run under the boot set.
 
 A commit to BOOT_FSP while initialization runs is held as for a switch.
 Traffic commands issue only once INIT_DONE is set.
@@ -1733,10 +1883,25 @@ at any port, hazard tracker or arbiter, no maintenance request is pending, no
 data is in flight and no handshake is in progress. The idle time counts
 consecutive idle cycles.
 
+A chunk waits for its channel from the first cycle in which the splitter of
+its port presents it with its channel until the cycle in which it is inserted
+into the queue of that channel. A write chunk is presented before its data
+has arrived, so it waits while its W beats are still coming. A read or write
+that has been accepted at a port but not yet split belongs to no channel yet.
+A read counts as accepted from the cycle after its AR handshake, so an entry
+command picked in the cycle of that handshake still goes out.
+
+An urgent display read is pending while the display urgency is active
+(section 10.2) and port 2 holds a read that has been accepted but whose last
+chunk the splitter has not yet presented. The channel of its remaining chunks
+is not known then, so
+such a read blocks entry on every channel. Once split, its chunks wait for
+their channel like any other chunk.
+
 The channel enters power-down when all of the following hold:
 
 - CTRL.PD_EN is 1 and the idle time has reached PWR0.PD_IDLE,
-- no urgent display read is pending at any port,
+- no urgent display read is pending,
 - tCKE + tXP is at most 16 * PWR1.LAT_Un, where n is the current
   ``axi2_urgency``, unless LAT_Un is 0xFF.
 
@@ -1748,9 +1913,10 @@ SRE the refresh debt is brought to 0 or below.
 The channel leaves its power state with PDX or SRX, as soon as the timing
 rules allow, when any of the following happens:
 
-- a chunk that maps to the channel is split at any port,
+- a chunk starts to wait for the channel at any port,
 - in power-down, a refresh, a ZQ calibration or a periodic retraining falls
-  due,
+  due, or the all-bank refresh of the other channel needs this channel to
+  join it (section 12.2),
 - a PHY update, a retraining request from the PHY or a switch needs the
   channel.
 

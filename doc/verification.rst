@@ -178,11 +178,16 @@ both.
 1.7 Mutants
 -----------
 
-The table in ``dv/mutants/mutants.tsv`` holds 30 one-line faults, M01 to M15
-in control logic and M16 to M30 in data logic, drawn from the units timing,
-sched, hazard, port, phy_if and regs. Each row gives the old and new text and
-the unit test that must fail on it. The mutants of the units listed in
-``dv/mutants/ci_units.txt`` run in CI.
+The table in ``dv/mutants/mutants.tsv`` holds 56 one-line faults. The first
+30, M01 to M15 in control logic and M16 to M30 in data logic, were drawn from
+the units timing, sched, hazard, port, phy_if, regs and ram. M31 to M56 were
+drawn later, two to four per unit and half in control logic, from the
+refresh engine, sequencer, power-state manager, calibration manager, queue,
+address map, synchronous FIFO, channel and top level. Each row gives the old
+and new text and the test that must fail on it, which is the unit test of the
+unit or, for the channel and the top level, a top-level test. The mutants of
+the units listed in ``dv/mutants/ci_units.txt`` run in CI. The results and
+the way rows follow moved lines are described in Mamey-DMC Mutant Table.
 
 1.8 Commands
 ------------
@@ -197,8 +202,54 @@ make top-<test>        One top-level test on the seeds listed for it
 make test              Every unit test and every listed top-level test
 make model             Both Murphi models
 make formal            Every formal task
+make formal-<p>_<task> One task of one proof, for example formal-timing_act
+make coverage          Every unit and top-level test on models built for
+                       coverage, then the coverage report
 make mutants           Every row of the mutant table
+make mutant-<id>       One row of the mutant table
+make ci                Lint, elaboration, every test and the CI mutants as
+                       parallel jobs
 ====================== =====================================================
+
+1.9 Continuous integration
+--------------------------
+
+``make ci`` hands lint, elaboration, every unit test, every seed of every
+listed top-level test and the mutants of the units in
+``dv/mutants/ci_units.txt`` to ``scripts/run_tests.sh`` as separate jobs. The
+script shares out the cores of the machine. The top-level model is built
+first on half of them, while lint, elaboration, unit tests and unit mutants
+run on the rest. Each seed of a top-level test becomes a job when the model
+is ready, and the top-level mutants follow so that their builds find the
+compiler cache filled. ccache is used when it is installed, with its cache in
+the build folder, so a clean build folder starts with an empty cache.
+
+The generated C++ is compiled with ``-Og``, and the code that runs once at
+start-up (the slow files of Verilator) with ``-O0``. On a large generated
+file ``-Og`` takes half the compile time of ``-O1``. The timing engine
+testbench runs 20% slower with ``-Og`` than with ``-O1`` and ten times slower
+with ``-O0``. Random initial state (``--x-initial unique``) and
+``--x-assign unique`` are kept.
+
+``make formal`` and ``make coverage`` are not yet part of ``make ci``,
+because a full CI run with them has not yet been timed on an unloaded
+machine. Their last runs are given in section 4.
+
+1.10 Coverage
+-------------
+
+``make coverage`` runs every unit test and every listed top-level test on
+models built with ``--coverage-line --coverage-user``. The testbench itself
+is left out by ``dv/coverage/coverage.vlt``, while the cover properties of the
+bound checkers are kept. ``scripts/coverage.py`` merges the coverage files
+with ``verilator_coverage`` and reports, per file of ``rtl/mdc.f``, the
+statement lines of procedural blocks and the branch arms (``if`` and ``else``
+arms and ``case`` items) that were hit, summed over all instances. Continuous
+assignments carry no coverage point in Verilator. Lines listed in
+``dv/coverage/exclusions.txt``, each with its reason, are left out of both
+figures. The run fails when lines or branches are under 90%, when a cover
+property is never hit, when an exclusion has no reason, when a file has no
+coverage data or when a test fails.
 
 2. Test plan
 ============
@@ -218,8 +269,14 @@ not run     Written, but not yet run
 planned     Not yet written
 =========== ================================================================
 
-Every unit test is passing. Every top-level test is passing except perf_mix
-and perf_b2b, which miss their targets.
+Every unit test is passing. The top-level tests that fail are listed in
+``dv/known_failures.txt`` and in the README's known issues: perf_mix and
+perf_mix_ref miss their target, fsp_all_pairs, fsp_back_to_back,
+fsp_train_mid_drain and fsp_uncommitted fail on a late mode-register write or
+a SWITCH_CYC one cycle high, ref_temp fails on the refresh debt limits, and
+soak fails on a refresh-debt violation. fsp_ref_postponed and
+fsp_train_ref_limit did not finish within 15 minutes and are not in
+``make test``.
 
 2.2 Features and rules
 ----------------------
@@ -582,26 +639,64 @@ RD, MRR to RD, MRR (RWIN+1)         unit-phy_if read spacing   none
 -----------
 
 The targets of the requirements are measured by the top-level tests below,
-with the results of their last run.
+with the results of their last run (seed 1). Throughput counts as met only on
+the run with per-bank refresh at the nominal rate.
 
-=========================== ============= =============== =============== ========
-Target                      Test          Limit           Measured        Status
-=========================== ============= =============== =============== ========
-Sequential read, NPU port   perf_seq_npu  >= 85 % of peak 99.2 % (31.75   passing
-                                                          B per cycle)
-Sequential read, CPU port   perf_seq_cpu  >= 85 % of peak 99.3 % (15.88   passing
-                                                          B per cycle)
-Four-port random mix        perf_mix      >= 65 % of peak 48.3 % (15.45   failing
-                                                          B per cycle)
-Switch overhead             fsp_switch    <= 64 cycles    5 cycles        passing
-First legal cycle           perf_b2b      >= 98 %         94.5 % (86 of   failing
-                                                          91 commands)
-=========================== ============= =============== =============== ========
+========================== ================ =============== ================ ========
+Target                     Test             Limit           Measured         Status
+========================== ================ =============== ================ ========
+Sequential read, NPU port  perf_seq_npu_ref >= 85 % of peak 97.6 % (31.22    passing
+                                                            B per cycle)
+Sequential read, CPU port  perf_seq_cpu_ref >= 85 % of peak 93.9 % (15.03    passing
+                                                            B per cycle)
+Four-port random mix       perf_mix_ref     >= 65 % of peak 63.5 % (20.33    failing
+                                                            B per cycle)
+Switch overhead            fsp_back_to_back <= 64 cycles    19 cycles worst  failing
+                                                            (other checks)
+First legal cycle          perf_b2b_full    >= 98 %         98.52 % (9,856   passing
+                                                            of 10,004)
+========================== ================ =============== ================ ========
 
 The CPU port reads one channel, so its peak is 16 bytes per cycle, and the
-other targets count both channels (32 bytes per cycle). In the same switch
-SWITCH_CYC read 10 cycles against the 5 cycles measured by the testbench, and
-the test does not compare the two.
+other targets count both channels (32 bytes per cycle). Without refresh the
+same tests (perf_seq_npu, perf_seq_cpu, perf_mix) measure 99.2 %, 99.3 % and
+64.6 %. Every switch test compares SWITCH_CYC with its own count of section
+13.3 of the specification.
+
+2.5 Top-level tests of features and corner cases
+------------------------------------------------
+
+The tests below run each feature with the device, PHY and clock-manager
+models, the reference model and every bound checker active.
+
+===================== ============================================================ ========
+Test                  Feature or corner case                                       Status
+===================== ============================================================ ========
+fsp_all_pairs         All twelve ordered set-point pairs under four-port traffic    failing
+fsp_back_to_back      Switches requested back to back                              failing
+fsp_ref_postponed     Switch with refresh postponed to its limit                   not run
+fsp_train_mid_drain   Retraining request in the drain of a switch                  failing
+fsp_train_ref_limit   Retraining request at the postponement limit                 not run
+fsp_uncommitted       Switch to a set with a rewritten, uncommitted shadow         failing
+fsp_model_carry       Device model check of a constraint carried across a switch   passing
+sr_urgent_display     Urgent display read pending at self-refresh entry            passing
+refpb_faw_on/off      Per-bank refresh inside four-activate windows                passing
+pwr_idle              Idle-timed power-down and self-refresh under bursty traffic  passing
+pwr_wake_urgent       Wake latency against urgent reads at every urgency level     passing
+pwr_sr_owed           Refreshes and ZQ owed across a self-refresh                  passing
+cal_zq                Periodic ZQ start and latch under traffic                    passing
+cal_train_update      Random retraining and PHY update requests under traffic      passing
+ref_temp              MR4 temperature through every rate step                      failing
+qos_share             Regulator shares and audio latency under saturation          passing
+qos_urgency           Display urgency at every level                               passing
+reset_banks_open      Reset with banks open, access in the first cycle after it    passing
+reset_powerdown       Reset in power-down                                          passing
+reset_selfrefresh     Reset in self-refresh                                        passing
+reset_mid_switch_fsp0 Reset at six points of a switch to device FSP 0              passing
+reset_mid_switch_fsp1 Reset at six points of a switch to device FSP 1              passing
+reset_mid_refresh     Reset during REFAB and REFPB                                 passing
+soak                  Every feature at once, short seed                            failing
+===================== ============================================================ ========
 
 3. Cover points
 ===============
@@ -764,8 +859,9 @@ no test records it yet.
      - unit-calib
      - Enforced
 
-The ``cover property`` statements of the checkers are not collected, because
-no coverage run exists yet.
+The ``cover property`` statements of the checkers are collected by
+``make coverage``. In its last run 15 of the 16 were hit. The one at
+``mdc_rd_return_chk`` line 76 was never hit.
 
 4. Sign-off runs
 ================
@@ -784,7 +880,9 @@ Formal timing       Groups act, pre, col, ref and pwr proved with 3-bit
 Mutants             27 of 30 killed in the last run. M19 is waived as
                     equivalent, and M06 and M26 survive
 Top-level tests     20 of 22 pass, perf_mix and perf_b2b miss their targets
-Coverage            Not run, no target exists
+Coverage            93.9% of lines and 98.7% of branches, no exclusions,
+                    15 of 16 cover properties hit. The run fails on the
+                    unhit cover property and on unit-models
 =================== ========================================================
 
 5. Features without a test
@@ -796,19 +894,15 @@ The features below have no test that checks them:
   AxQOS (section 7.1),
 - WR chosen for a fully strobed chunk, MWR for an empty one, and WLAST on the
   wrong beat (section 7.2),
-- round robin within an arbiter class and the URG_LEVEL comparison (sections
-  10.1 and 10.2),
+- round robin within an arbiter class (section 10.1),
 - the admission flags against URG_RSV and WR_CAP (section 10.3),
 - the head choice order, the command class order and the causes of a batch
   switch (sections 11.1 to 11.3),
 - the order of the maintenance requesters (section 8.2),
-- a switch requested while refresh is postponed to its limit (section 13.4),
-- a PHY or clock manager that never acknowledges (section 17).
+- a PHY or clock manager that never acknowledges (section 17),
+- a clock-manager acknowledge left high by a reset.
 
-PHY updates, retraining, power states and calibration are checked only in
-their unit tests, with behavioral neighbors, and no top-level test enables
-them. The first-legal-cycle count of unit-sched takes the intended head from
-the scheduler itself, so it does not check the policy. In reset_traffic the
-PHY model rules on open banks and FSP alternation are relaxed during
-initialization, because initialization runs its frequency handshake before
-the PREA that closes the banks left open by the reset (section 14).
+The first-legal-cycle count of unit-sched takes the intended head from the
+scheduler itself, so it does not check the policy. The full back-to-back set
+(perf_b2b_full) counts commands held by a maintenance mask or a switch
+quiesce as misses.

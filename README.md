@@ -42,15 +42,19 @@ make ci
 ```
 
 It runs `make lint` (Verilator -Wall and slang), `make elab` (Yosys
-elaboration with latch, loop and driver checks), `make test` (every unit
-testbench and every listed top-level test, on fixed seeds) and the mutants of
-the units whose tests pass. `make model`, `make formal`, `make synth` and
-`make pnr` run outside CI.
+elaboration with latch, loop and driver checks), every unit testbench and every
+listed top-level test on fixed seeds, and the mutants of the units listed in
+`dv/mutants/ci_units.txt`, all as jobs shared out over the machine's cores by
+`scripts/run_tests.sh`. Tests listed in `dv/known_failures.txt` still run, and
+their failure is printed as known. `make model`, `make formal`,
+`make coverage`, `make synth` and `make pnr` run outside CI.
 
 A single command runs everything CI runs. It needs Verilator 5, slang, Yosys
-with `read_slang`, GNU make and a C++ compiler on PATH. `make model` also needs
-the Debian package `rumur`, and `make synth` and `make pnr` need the OpenROAD
-flow scripts at `$FLOW_HOME`.
+with `read_slang`, GNU make and a C++ compiler on PATH, and uses ccache when it
+is installed. `make model` also needs the Debian package `rumur`, and
+`make synth` and `make pnr` need the OpenROAD flow scripts at `$FLOW_HOME`.
+`make synth DESIGN=<module>` synthesizes one unit with the same configuration
+and SDC.
 
 ## Features
 
@@ -69,12 +73,20 @@ The features below are built and run in the tests of this release.
   exact next-cycle legality for every command, including the command in the
   slot register.
 - PHY interface unit with write-data launch at the programmed delay, read
-  capture with window check and out-of-step recovery.
-- All-bank and per-bank refresh with postponement, pull-in and MR4 polling.
+  capture behind an input register with window check and out-of-step
+  recovery. Every PHY and clock-manager handshake input is registered at the
+  block boundary.
+- All-bank and per-bank refresh with postponement, pull-in and MR4 polling,
+  with one tick source and the all-bank refreshes of both channels issued in
+  the same cycle.
 - Frequency-change sequencer for both channels with held commits, refused
-  second requests and device initialization from the boot set point.
-- Power-down and self-refresh on idle, ZQ calibration, retraining and PHY
-  update handshakes.
+  second requests, a hardware overhead counter (SWITCH_CYC) and device
+  initialization from the boot set point. A recovery handshake with each PHY
+  brings the devices to a known state from any state a reset can leave them
+  in (banks open, power-down, self-refresh, mid-switch, mid-refresh).
+- Power-down and self-refresh on idle, held off by chunks waiting at the
+  ports and by pending urgent display reads, ZQ calibration, retraining and
+  PHY update handshakes.
 - APB4 register block with four timing sets, each with a shadow and a
   committed copy, status, interrupts and per-channel event counters.
 
@@ -84,64 +96,98 @@ The specification is `doc/interface.rst`. The C register header is
 ## Measured results
 
 The figures below were measured by the top-level tests at the top set point
-(600 MHz, refresh disabled unless the test says otherwise).
+(600 MHz) on seed 1. Each throughput target is measured twice, with per-bank
+refresh at the nominal rate and with refresh off, and counts as met only on
+the refresh-on figure. Each test is run by `make top-NAME` (and by
+`make test`).
 
-The table below gives each target, the test that measured it and the
-figure. Each test is run by `make top-NAME` (and by `make test`).
+| Target | Requirement | Refresh on | Refresh off | Make targets | Result |
+|---|---|---|---|---|---|
+| Sequential read, NPU port over both channels | at least 27.2 bytes per cycle (85%) | 31.22 (97.6%) | 31.75 (99.2%) | `top-perf_seq_npu_ref`, `top-perf_seq_npu` | met |
+| Sequential read, CPU port over one channel | at least 13.6 bytes per cycle (85%) | 15.03 (93.9%) | 15.88 (99.3%) | `top-perf_seq_cpu_ref`, `top-perf_seq_cpu` | met |
+| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 20.33 (63.5%) | 20.66 (64.6%) | `top-perf_mix_ref`, `top-perf_mix` | missed |
+
+The mix uses the adaptive page policy, which the specification gives as the
+reset value and the policy for mixed traffic, and the reset bank map. The
+tests print each channel's data-bus cycles by class. In the refresh-on mix,
+channel 0 moved data in 63.4% of the window and lost 14.2% to same-group
+column spacing, 9.0% to row-command timing, 5.8% to write-to-read turnaround,
+0.6% to refresh and the rest in classes under 1% each.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
-| Sequential read, NPU port over both channels | at least 27.2 bytes per cycle (85%) | 31.75 bytes per cycle (99.2%) | `make top-perf_seq_npu` | met |
-| Sequential read, CPU port over one channel | at least 13.6 bytes per cycle (85%) | 15.88 bytes per cycle (99.3%) | `make top-perf_seq_cpu` | met |
-| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 15.45 bytes per cycle (48.3%) | `make top-perf_mix` | missed |
-| Set-point switch overhead | at most 64 cycles | 5 cycles (testbench count) | `make top-fsp_switch` | met |
-| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (86 of 86 counted commands) | `make top-perf_b2b` | met |
+| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 19 cycles over 10 back-to-back switches, 18 over all 12 ordered pairs, 9 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_switch` | met |
+| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.52% (9,856 of 10,004) in the full set over both bank organizations, both channels, set points 0 and 3 and the maintenance commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
-33 cycles over 23 switches with up to 16 mode-register writes each.
+13 cycles over its switches.
 
-The formal and model results below come from `make formal` and `make model`,
-which run outside CI.
+The formal, model and mutant results below come from `make formal`,
+`make model` and `make mutants`, which run outside CI (the mutants of the
+units in `dv/mutants/ci_units.txt` also run in CI).
 
 | Check | Result |
 |---|---|
-| Timing engine never releases a command early (SymbiYosys, abc pdr) | ACT, PRE and PREA, column commands, REFPB and REFAB, MR, ZQ, power-down and self-refresh commands proved unbounded at 3-bit counters; the MR, ZQ and power group also at 4-bit counters; the 4-bit runs of the other groups were undecided after 15 minutes and are not in the task list |
+| Timing engine never releases a command early (SymbiYosys, abc pdr) | ACT, PRE and PREA, column commands, REFPB and REFAB, MR, ZQ, power-down and self-refresh commands proved unbounded at 3-bit counters; the MR, ZQ and power group also at 4-bit counters; the 4-bit runs of the other groups were undecided after 15 minutes and are not in the task list. All 11 tasks of `make formal` pass (18 minutes) |
 | No command while the sequencer holds a PHY in a frequency change | proved unbounded (abc pdr) for 2 and 3 channels |
 | Ordering message model and scheduler pipeline model (rumur) | no error, no deadlock (824,304 and 76,720 states) |
-| Mutants (30 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`, `make mutants`) | 28 killed (M26 by a directed scheduler case added after the first run), M06 and M19 survive and are waived with reasons in `dv/mutants/waived.txt` |
-
+| Mutants (55 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | every row killed except M06 and M19 (waived with reasons in `dv/mutants/waived.txt`) and M33, M38 and M40 (open, `dv/mutants/known_survivors.txt`) |
+| Line and branch coverage (`make coverage`) | 93.9% of lines and 98.7% of branches, no exclusions; 15 of 16 cover properties hit, so the target fails |
 
 ## Known issues
 
 Each line below is a missed target, a failing test, a missing feature or a
-weakness that is known.
+weakness that is known. The failing tests stay in `make test` and are listed
+in `dv/known_failures.txt`.
 
-- The four-port random mix reaches 48.3% of the two-channel peak against a
-  65% target (`make top-perf_mix`, listed in `dv/known_failures.txt`).
-- `make synth` did not complete: Yosys's ABC mapping of the scheduler's first
-  stage (`mdc_sched_s1`) ran for over an hour without finishing, so there is
-  no cell count or slack figure yet. `make pnr` was not run.
-- Coverage (`make coverage`) is not built yet, and `make formal` and the full
-  mutant run are not yet part of CI.
+- The four-port random mix reaches 63.5% of the two-channel peak with per-bank
+  refresh and 64.6% without it, against a 65% target (`make top-perf_mix_ref`,
+  `make top-perf_mix`). Same-group column spacing and row-command timing cost
+  about 23% of the data-bus cycles, because the scheduler does not yet spread
+  consecutive picks over bank groups.
+- A set-point switch can send its second mode-register write 1 to 8 cycles
+  after its earliest legal cycle, because the sequencer steps both channels
+  through the list together (`top-fsp_all_pairs`, `top-fsp_uncommitted` and
+  `top-fsp_train_mid_drain` fail on it).
+- SWITCH_CYC reads one cycle more than the count of the Interface
+  Specification, section 13.3, on some switches with retraining after the swap
+  (`top-fsp_back_to_back` and `top-fsp_train_mid_drain` fail on it).
+- With MR4 polling, the refresh debt stops one refresh short of the pull-in
+  limit and can pass the postponement limit by one (`top-ref_temp` fails).
+  Pulled-in refreshes also continue for about 600 cycles after reads for the
+  channel arrive.
+- The soak test stops on a refresh-debt violation on channel 0 (9 due against
+  a postponement limit of 8, `top-soak` seed 1). The longer soak
+  (`make top-soak_long`) was not run.
+- `fsp_ref_postponed` and `fsp_train_ref_limit` (a switch and a retraining
+  request with refresh postponed to its limit) did not finish within 15
+  minutes and are not in `make test`. They run with `make top-NAME`.
+- SRE can go out up to 5 cycles after the AR handshake of an urgent display
+  read, because a read counts as pending from the cycle after its handshake.
+  `top-sr_urgent_display` passes, within the wake-latency allowance.
+- `make synth` maps the full design (about 703,000 cells) with the stock flow.
+  No full-size slack figure has been obtained yet. The scheduler synthesized
+  alone (`make synth DESIGN=mdc_sched`) meets 600 MHz at the slow corner with
+  100 ps port budgets, with +99 ps on its worst register path (S2 to the head
+  load), and fails by 425 ps with 30% port budgets, which stand for registers
+  on both sides. The hazard tracker, address map and timing-engine counter
+  loads have not been timed. `make pnr` was not run.
+- Coverage (`make coverage`) reaches 93.9% of lines and 98.7% of branches but
+  fails, because the cover property of the read-return checker
+  (`mdc_rd_return_chk`) is never hit. `make coverage` and `make formal` are not
+  yet part of `make ci`.
+- Mutants M33, M38 and M40 (refresh engine, sequencer and power-state manager)
+  survive their unit tests and wait for a test that kills them.
+- `make ci` took about 19 minutes on a loaded eight-core machine, against the
+  aim of ten.
 - The formal proof of the timing engine is unbounded only at 3-bit counters
   for ACT, PRE, column and refresh commands. It assumes one timing set for the
   whole run, so a swap of the active set is covered by simulation only.
-- SWITCH_CYC read 10 cycles where the testbench counted 5 for the same switch.
-  The two use different counting rules and are not compared by any test.
-- The mid-traffic reset test turns off the PHY model's open-bank and FSP
-  alternation checks during initialization, because initialization runs the
-  frequency handshake before the PREA that closes banks left open by a reset.
-- All-bank refreshes of the two channels are not aligned. Each channel has its
-  own tick counter, and the two run in step from reset.
-- PHY update, retraining, power states, ZQ calibration and MR4 polling are
-  tested by unit testbenches only. No top-level test enables them, and the
-  display urgency input stays at 0 in the top-level tests.
+- The clock-manager model is reset with the block, so a clock acknowledge left
+  high by a reset is not tested.
 - The hazard tracker holds 16 waiting reads per port and channel, fewer than
   the read buffer slots. A port direction stalls while its queue is full.
 - With a read window (RWIN) of 3 or more, reads are spaced RWIN+1 cycles
   apart, which caps a read stream at 50% of the channel.
-- `phy_rd_valid` and `phy_rd_data` reach the capture logic without an input
-  register, which is a timing risk not yet measured.
 - Only NUM_CH = 2 is built and tested. The STATUS and IRQ layouts have room
   for two channels only.
-

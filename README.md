@@ -131,7 +131,7 @@ units in `dv/mutants/ci_units.txt` also run in CI).
 | Timing engine never releases a command early (SymbiYosys, abc pdr) | ACT, PRE and PREA, column commands, REFPB and REFAB, MR, ZQ, power-down and self-refresh commands proved unbounded at 3-bit counters; the MR, ZQ and power group also at 4-bit counters; the 4-bit runs of the other groups were undecided after 15 minutes and are not in the task list. All 11 tasks of `make formal` pass (18 minutes) |
 | No command while the sequencer holds a PHY in a frequency change | proved unbounded (abc pdr) for 2 and 3 channels |
 | Ordering message model and scheduler pipeline model (rumur) | no error, no deadlock (824,304 and 76,720 states) |
-| Mutants (55 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | every row killed except M06 and M19 (waived with reasons in `dv/mutants/waived.txt`) and M33, M38 and M40 (open, `dv/mutants/known_survivors.txt`) |
+| Mutants (55 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | every row killed except M06 and M19 (waived with reasons in `dv/mutants/waived.txt`) and M33, M38, M40 and M57 to M60 (open, `dv/mutants/known_survivors.txt`) |
 | Line and branch coverage (`make coverage`) | 93.9% of lines and 98.7% of branches, no exclusions; 15 of 16 cover properties hit, so the target fails |
 
 ## Known issues
@@ -177,7 +177,9 @@ in `dv/known_failures.txt`.
   (`mdc_rd_return_chk`) is never hit. `make coverage` and `make formal` are not
   yet part of `make ci`.
 - Mutants M33, M38 and M40 (refresh engine, sequencer and power-state manager)
-  survive their unit tests and wait for a test that kills them.
+  survive their unit tests, and M57 to M60 (channel and top level) survived
+  top-axi_random. They are listed with their reasons in
+  `dv/mutants/known_survivors.txt` and wait for a test that kills them.
 - `make ci` took about 19 minutes on a loaded eight-core machine, against the
   aim of ten.
 - The formal proof of the timing engine is unbounded only at 3-bit counters

@@ -90,13 +90,13 @@ or timing closure.
      - Timing closure
      - S2 chooses among sixteen registered heads with exact legality from the timing engine.
      - make synth (scheduler alone: make synth DESIGN=mdc_sched)
-     - Scheduler alone meets 600 MHz with 100 ps port budgets (+99 ps); full-size slack not obtained
+     - Full size: S2 has no failing endpoint of its own, but the head registers it loads fail by 1414.9 ps on paths from the hazard tracker
    * - B2
      - A full dependency matrix in the hazard tracker does not fit.
      - Area and timing
      - One index to the youngest pending write per chunk, one read and one write search per channel per cycle.
      - msg.m message model; tb_hazard; make synth; top-level axi_xport
-     - Model and tests passing; not yet timed
+     - Model and tests passing; full size +137.0 ps
    * - B3
      - A switch at the refresh limit overran the 64-cycle budget about twenty times.
      - Target missed
@@ -108,7 +108,7 @@ or timing closure.
      - Timing closure
      - S1 takes two cycles and registers its per-bank summaries.
      - make synth (scheduler alone: make synth DESIGN=mdc_sched)
-     - S1 alone meets 600 MHz with 100 ps port budgets (+514 ps); full-size slack not obtained
+     - Full size +659.9 ps
    * - B5
      - One channel's refresh stalls the NPU stream on both channels.
      - Target at risk

@@ -132,7 +132,8 @@ units in `dv/mutants/ci_units.txt` also run in CI).
 | No command while the sequencer holds a PHY in a frequency change | proved unbounded (abc pdr) for 2 and 3 channels |
 | Ordering message model and scheduler pipeline model (rumur) | no error, no deadlock (824,304 and 76,720 states) |
 | Mutants (55 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | every row killed except M06 and M19 (waived with reasons in `dv/mutants/waived.txt`) and M33, M38, M40 and M57 to M60 (open, `dv/mutants/known_survivors.txt`) |
-| Line and branch coverage (`make coverage`) | 93.9% of lines and 98.7% of branches, no exclusions; 15 of 16 cover properties hit, so the target fails |
+| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 703,238 cells; worst slack -1562.8 ps, missed (see known issues) |
+| Line and branch coverage (`make coverage`) | 93.9% of lines and 98.7% of branches, no exclusions, measured before the last RTL changes of this release; 15 of 16 cover properties hit, so the target fails |
 
 ## Known issues
 
@@ -165,23 +166,28 @@ in `dv/known_failures.txt`.
 - SRE can go out up to 5 cycles after the AR handshake of an urgent display
   read, because a read counts as pending from the cycle after its handshake.
   `top-sr_urgent_display` passes, within the wake-latency allowance.
-- `make synth` maps the full design (about 703,000 cells) with the stock flow.
-  No full-size slack figure has been obtained yet. The scheduler synthesized
-  alone (`make synth DESIGN=mdc_sched`) meets 600 MHz at the slow corner with
-  100 ps port budgets, with +99 ps on its worst register path (S2 to the head
-  load), and fails by 425 ps with 30% port budgets, which stand for registers
-  on both sides. The hazard tracker, address map and timing-engine counter
-  loads have not been timed. `make pnr` was not run.
+- `make synth` (full size, ASAP7 slow corner, 600 MHz, data pins only)
+  misses timing: 703,238 cells, worst slack -1562.8 ps, total negative slack
+  -3,669 ns. The worst paths start at the hazard tracker's write-queue
+  pointers and run through the new port-pending and idle terms into the
+  refresh engine (-1562.8 ps), the scheduler's head registers (-1414.9 ps),
+  the PHY interface (-1232.7 ps), the calibration manager (-1193.1 ps), the
+  sequencer (-1122.4 ps) and the power-state manager (-1021.5 ps). The
+  transaction queue (-261.4 ps), the write buffers (down to -251.8 ps) and
+  the read-return slot search (down to -185.7 ps) also fail. The first
+  scheduler stage (+659.9 ps), timing engine (+565.3 ps), address map
+  (+530.7 ps or better) and hazard tracker (+137.0 ps) meet the cycle.
+  `make pnr` and the gate-level check were not run.
 - Coverage (`make coverage`) reaches 93.9% of lines and 98.7% of branches but
   fails, because the cover property of the read-return checker
   (`mdc_rd_return_chk`) is never hit. `make coverage` and `make formal` are not
   yet part of `make ci`.
 - Mutants M33, M38 and M40 (refresh engine, sequencer and power-state manager)
-  survive their unit tests, and M57 to M60 (channel and top level) survived
-  top-axi_random. They are listed with their reasons in
+  survive their unit tests, and M57 to M60 (channel and top level) survive
+  the top-level tests named in the table. They are listed with their reasons in
   `dv/mutants/known_survivors.txt` and wait for a test that kills them.
-- `make ci` took about 19 minutes on a loaded eight-core machine, against the
-  aim of ten.
+- `.ci/run` took 18 min 38 s in a clean clone on an eight-core machine,
+  against the aim of ten minutes.
 - The formal proof of the timing engine is unbounded only at 3-bit counters
   for ACT, PRE, column and refresh commands. It assumes one timing set for the
   whole run, so a swap of the active set is covered by simulation only.

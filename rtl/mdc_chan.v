@@ -574,6 +574,7 @@ module mdc_chan (
       .tset_refipb    (tset_active[TS_REFIPB_LSB+:TS_REFIPB_W]),
       .init_done      (init_done),
       .chan_idle      (chan_quiet),
+      .port_chunk_pend(port_chunk_pend),
       .txq_bank_work  (ref_bank_work_q),
       .sched_bank_open(sched_bank_open),
       .slot_valid     (slot_valid),

@@ -22,6 +22,7 @@ module mdc_refresh (
     // Channel state
     // ------------------------------------------------------------------------
     input wire        chan_idle,
+    input wire        port_chunk_pend,
     input wire [15:0] txq_bank_work,
     input wire [15:0] sched_bank_open,
     input wire        slot_valid,
@@ -252,21 +253,42 @@ module mdc_refresh (
 
   reg signed [DEBT_W-1:0] ref_debt_q;
 
+  wire debt_up = ref_due_q && !grant_ref && (ref_debt_q != DEBT_MAX);
+  wire debt_down = !ref_due_q && grant_ref && (ref_debt_q != DEBT_MIN);
+  wire signed [DEBT_W-1:0] debt_inc = ref_debt_q + 8'sd1;
+  wire signed [DEBT_W-1:0] debt_dec = ref_debt_q - 8'sd1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_debt_q <= {DEBT_W{1'b0}};
     else if (!ref_run) ref_debt_q <= {DEBT_W{1'b0}};
-    else if (ref_due_q && !grant_ref && (ref_debt_q != DEBT_MAX)) ref_debt_q <= ref_debt_q + 1'b1;
-    else if (!ref_due_q && grant_ref && (ref_debt_q != DEBT_MIN)) ref_debt_q <= ref_debt_q - 1'b1;
+    else if (debt_up) ref_debt_q <= debt_inc;
+    else if (debt_down) ref_debt_q <= debt_dec;
   end
 
   // Debt thresholds
+  // Each threshold is registered from the value the debt takes at the same
+  // edge, so that it never trails a due or a grant. The grant is a late
+  // input, so it only selects among compares of the three candidates.
   reg ref_debt_force_q;
   reg ref_debt_pos_q;
   reg ref_above_pullin_q;
   reg ref_prep_debt_q;
-  wire signed [SUM_W-1:0] debt_wide = {{(SUM_W - DEBT_W) {ref_debt_q[DEBT_W-1]}}, ref_debt_q};
   wire signed [SUM_W-1:0] win_wide = {2'b00, ref_prep_win};
-  wire signed [SUM_W-1:0] debt_win = debt_wide + win_wide;
+  wire signed [SUM_W-1:0] postpone_wide = {6'd0, cfg_postpone};
+  wire signed [SUM_W-1:0] debt_wide = {{(SUM_W - DEBT_W) {ref_debt_q[DEBT_W-1]}}, ref_debt_q};
+  wire signed [SUM_W-1:0] inc_wide = {{(SUM_W - DEBT_W) {debt_inc[DEBT_W-1]}}, debt_inc};
+  wire signed [SUM_W-1:0] dec_wide = {{(SUM_W - DEBT_W) {debt_dec[DEBT_W-1]}}, debt_dec};
+
+  wire [2:0] force_cand = {debt_dec >= force_level_s, debt_inc >= force_level_s,
+                           ref_debt_q >= force_level_s};
+  wire [2:0] pos_cand = {debt_dec > 8'sd0, debt_inc > 8'sd0, ref_debt_q > 8'sd0};
+  wire [2:0] pullin_cand = {debt_dec > pullin_neg_s, debt_inc > pullin_neg_s,
+                            ref_debt_q > pullin_neg_s};
+  wire [2:0] prep_cand = {dec_wide + win_wide > postpone_wide, inc_wide + win_wide > postpone_wide,
+                          debt_wide + win_wide > postpone_wide};
+
+  // Candidate 0 is the debt kept, 1 the debt raised and 2 the debt lowered
+  wire [1:0] debt_sel = !ref_run ? 2'd3 : (debt_up ? 2'd1 : (debt_down ? 2'd2 : 2'd0));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,11 +296,16 @@ module mdc_refresh (
       ref_debt_pos_q <= 1'b0;
       ref_above_pullin_q <= 1'b0;
       ref_prep_debt_q <= 1'b0;
+    end else if (debt_sel == 2'd3) begin
+      ref_debt_force_q <= 1'b0;
+      ref_debt_pos_q <= 1'b0;
+      ref_above_pullin_q <= cfg_pullin != 4'd0;
+      ref_prep_debt_q <= win_wide > postpone_wide;
     end else begin
-      ref_debt_force_q <= ref_debt_q >= force_level_s;
-      ref_debt_pos_q <= ref_debt_q > 8'sd0;
-      ref_above_pullin_q <= ref_debt_q > pullin_neg_s;
-      ref_prep_debt_q <= debt_win > $signed({6'd0, cfg_postpone});
+      ref_debt_force_q <= force_cand[debt_sel];
+      ref_debt_pos_q <= pos_cand[debt_sel];
+      ref_above_pullin_q <= pullin_cand[debt_sel];
+      ref_prep_debt_q <= prep_cand[debt_sel];
     end
   end
 
@@ -467,19 +494,26 @@ module mdc_refresh (
   // Idle time and MR4 period
   // ==========================================================================
 
+  // The idle terms arrive late from the queue and the ports, so they are
+  // registered here before any policy uses them.
+  reg ref_quiet_q;
   reg [IDLE_W-1:0] ref_idle_cnt_q;
   reg ref_idle_ok_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ref_quiet_q <= 1'b0;
       ref_idle_cnt_q <= {IDLE_W{1'b0}};
-      ref_idle_ok_q  <= 1'b0;
+      ref_idle_ok_q <= 1'b0;
     end else begin
-      ref_idle_ok_q <= chan_idle && (ref_idle_cnt_q >= cfg_idle);
-      if (!chan_idle) ref_idle_cnt_q <= {IDLE_W{1'b0}};
+      ref_quiet_q <= chan_idle && !port_chunk_pend;
+      ref_idle_ok_q <= ref_quiet_q && (ref_idle_cnt_q >= cfg_idle);
+      if (!ref_quiet_q) ref_idle_cnt_q <= {IDLE_W{1'b0}};
       else if (ref_idle_cnt_q != {IDLE_W{1'b1}}) ref_idle_cnt_q <= ref_idle_cnt_q + 1'b1;
     end
   end
+
+  wire chan_rest = ref_idle_ok_q && ref_quiet_q;
 
   reg [MR4_W-1:0] ref_mr4_cnt_q;
   reg ref_mr4_pend_q;
@@ -601,14 +635,16 @@ module mdc_refresh (
   wire prep_pay = (ref_above_pullin_q && ref_prep_debt_q) || ref_age_pay_q;
   wire want_force = ref_prep_req ? prep_pay : (ref_debt_force_q || ref_age_force_q);
   wire want_mrr = ref_mr4_pend_q && !ref_prep_req;
-  wire want_pull = ref_idle_ok_q && ref_above_pullin_q;
+  wire want_pull = chan_rest && ref_above_pullin_q;
   wire want_due = ref_debt_pos_q && (step_is_ref || tgt_quiet);
   wire quiet = !ref_run || ref_prep_done_q || (ref_settle_q != {SETTLE_W{1'b0}}) ||
       (mreq_grant && !grant_close);
 
   // In all-bank mode the engine joins a refresh of another channel as long as
-  // it can still take a pull-in, and then takes over its deadline.
-  wire join_ok = ref_run && !cfg_ref_pb && !ref_prep_done_q && ref_above_pullin_q;
+  // it can still take a pull-in, and then takes over its deadline. Under
+  // traffic it joins only a refresh that it owes or that is at its deadline.
+  wire join_ok = ref_run && !cfg_ref_pb && !ref_prep_done_q && ref_above_pullin_q &&
+      (ref_debt_pos_q || chan_rest || pair_force);
   wire join_now = join_ok && pair_want;
 
   // A forced precharge step is followed by its REFAB, forced too, even when

@@ -21,7 +21,17 @@ module mdc_refresh_chk (
     input logic [ 2:0] ref_settle_q,
     input logic        pair_on,
     input logic        pair_ready,
-    input logic        ab_ready
+    input logic        ab_ready,
+    input logic [ 7:0] ref_debt_q,
+    input logic [ 7:0] force_level_s,
+    input logic [ 7:0] pullin_neg_s,
+    input logic        ref_due_q,
+    input logic        grant_ref,
+    input logic        ref_req_force_q,
+    input logic        ref_age_force_q,
+    input logic        ref_age_pay_q,
+    input logic        chan_idle,
+    input logic        port_chunk_pend
 );
 
   `include "mdc_defs.vh"
@@ -116,6 +126,51 @@ module mdc_refresh_chk (
   else $error("unforced refresh request while headroom is restored");
 
   // --------------------------------------------------------------------------
+  // Debt limits (Interface Specification, sections 12.2 and 12.6)
+  // --------------------------------------------------------------------------
+  // With POSTPONE at 0 a refresh is owed from the cycle it falls due until it
+  // goes out, so the limit is then 1.
+  wire signed [7:0] debt = ref_debt_q;
+  wire debt_lowered = grant_ref && !ref_due_q;
+  wire pull_grant = debt_lowered && (debt <= 8'sd0) && !ref_req_force_q;
+
+  a_debt_postpone :
+  assert property (@(posedge clk) disable iff (!rst_n) debt <= $signed(force_level_s))
+  else $error("refresh debt %0d past the postponement limit %0d", debt, $signed(force_level_s));
+
+  a_debt_pullin_ab :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cfg_ref_pb |-> debt >= $signed(pullin_neg_s))
+  else $error("refresh debt %0d past the pull-in limit %0d", debt, $signed(pullin_neg_s));
+
+  // Only a pair at its deadline is refreshed beyond the pull-in limit
+  a_debt_pullin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      debt_lowered && (debt <= $signed(pullin_neg_s)) |-> $past(ref_age_force_q || ref_age_pay_q))
+  else $error("refresh debt %0d taken past the pull-in limit %0d", debt, $signed(pullin_neg_s));
+
+  c_debt_postpone :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_run && (debt == $signed(force_level_s)));
+
+  c_debt_pullin :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ref_run && (pullin_neg_s != 8'd0) && (debt == $signed(pullin_neg_s)));
+
+  // --------------------------------------------------------------------------
+  // Pull-in stops under traffic (Interface Specification, section 12.2)
+  // --------------------------------------------------------------------------
+  // The idle inputs are registered once, so a refresh requested on idle time
+  // can still be granted in the cycle after they fall, and never later.
+  a_pull_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pull_grant |-> $past(chan_idle && !port_chunk_pend, 2))
+  else $error("refresh pulled in two cycles after traffic for the channel");
+
+  c_pull_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !(chan_idle && !port_chunk_pend) ##1 pull_grant);
+
+  // --------------------------------------------------------------------------
   // Invariants
   // --------------------------------------------------------------------------
   assert property (@(posedge clk) disable iff (!rst_n) ref_round_q != 8'hFF)
@@ -145,5 +200,15 @@ bind mdc_refresh mdc_refresh_chk u_refresh_chk (
     .ref_settle_q  (ref_settle_q),
     .pair_on       (pair_on),
     .pair_ready    (pair_ready),
-    .ab_ready      (ab_ready)
+    .ab_ready      (ab_ready),
+    .ref_debt_q    (ref_debt_q),
+    .force_level_s (force_level_s),
+    .pullin_neg_s  (pullin_neg_s),
+    .ref_due_q     (ref_due_q),
+    .grant_ref     (grant_ref),
+    .ref_req_force_q(ref_req_force_q),
+    .ref_age_force_q(ref_age_force_q),
+    .ref_age_pay_q (ref_age_pay_q),
+    .chan_idle     (chan_idle),
+    .port_chunk_pend(port_chunk_pend)
 );

@@ -39,6 +39,7 @@ module tb_refresh;
   logic [11:0] tset_refipb;
   logic        init_done;
   logic        chan_idle;
+  logic        port_chunk_pend;
   logic [15:0] txq_bank_work;
   logic [15:0] sched_bank_open;
   logic        slot_valid;
@@ -99,6 +100,7 @@ module tb_refresh;
       .tset_refipb    (tset_refipb),
       .init_done      (init_done),
       .chan_idle      (chan_idle),
+      .port_chunk_pend(port_chunk_pend),
       .txq_bank_work  (txq_bank_work),
       .sched_bank_open(sched_bank_open),
       .slot_valid     (slot_valid),
@@ -768,6 +770,7 @@ module tb_refresh;
     tset_refipb = 12'd8;
     init_done = 1'b0;
     chan_idle = 1'b1;
+    port_chunk_pend = 1'b0;
     txq_bank_work = 16'd0;
     sched_bank_open = 16'd0;
     slot_valid = 1'b0;

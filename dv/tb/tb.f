@@ -20,6 +20,7 @@ dv/checkers/mdc_timing_chk.sv
 dv/checkers/mdc_phy_if_chk.sv
 dv/checkers/mdc_chan_chk.sv
 dv/checkers/mdc_refresh_chk.sv
+dv/checkers/mdc_refresh_pair_chk.sv
 dv/checkers/mdc_fsp_seq_chk.sv
 dv/checkers/mdc_power_chk.sv
 dv/checkers/mdc_calib_chk.sv

@@ -40,6 +40,9 @@ module tb_refresh;
   logic        init_done;
   logic        chan_idle;
   logic        port_chunk_pend;
+  logic        pair_on = 1'b0;
+  logic        pair_want = 1'b0;
+  logic        pair_force = 1'b0;
   logic [15:0] txq_bank_work;
   logic [15:0] sched_bank_open;
   logic        slot_valid;
@@ -127,9 +130,9 @@ module tb_refresh;
       .ab_force       (),
       .ab_ready       (),
       .ab_join_ok     (),
-      .pair_on        (1'b0),
-      .pair_want      (1'b0),
-      .pair_force     (1'b0),
+      .pair_on        (pair_on),
+      .pair_want      (pair_want),
+      .pair_force     (pair_force),
       .pair_ready     (1'b1),
       .mrr_valid      (mrr_valid),
       .mrr_mreq       (mrr_mreq),
@@ -462,6 +465,7 @@ module tb_refresh;
 
     pct   = mreq_force ? grant_force_pct : grant_free_pct;
     grant = mreq_valid && legal && ($urandom_range(99) < pct);
+    if (directed) grant = mreq_valid && legal && (mreq_force || (mreq_op == MDC_OP_MRR) || grant_unforced);
 
     if (grant) begin
       if (trace)
@@ -493,12 +497,17 @@ module tb_refresh;
           r.at = cyc + longint'($urandom_range(40, 5));
           r.err = ($urandom_range(99) < 20);
           r.code = $urandom_range(7);
+          if (directed) begin
+            r.at = dir_mrr_at;
+            r.err = 1'b0;
+            r.code = dir_code;
+          end
           r.other = 1'b0;
           mrr_q.push_back(r);
         end
         default: n_pre++;
       endcase
-    end else if (!chan_idle && $urandom_range(99) < traffic_pct) begin
+    end else if (!directed && !chan_idle && $urandom_range(99) < traffic_pct) begin
       // Traffic command, never an ACT or column command to a forced bank
       masked = (mreq_valid && mreq_force) ? mreq_banks : 16'd0;
       b = $urandom_range(15);
@@ -523,6 +532,7 @@ module tb_refresh;
 
   // Traffic state: idle flag and queued work
   task automatic traffic_state();
+    if (directed) return;
     case (traffic_kind)
       TRAFFIC_BUSY: begin
         chan_idle = 1'b0;
@@ -558,8 +568,8 @@ module tb_refresh;
     end
     // A new code is delivered away from the due refreshes, so that the model
     // and the engine agree on the interval that it starts.
-    if (mrr_q.size() > 0 && mrr_q[0].at <= cyc && model_on &&
-        (now_tick - last_due > PHASE_TOL + 0.5) && (next_due - now_tick > PHASE_TOL + 0.5)) begin
+    if (mrr_q.size() > 0 && mrr_q[0].at <= cyc && model_on && (directed ||
+        ((now_tick - last_due > PHASE_TOL + 0.5) && (next_due - now_tick > PHASE_TOL + 0.5)))) begin
       mrr_resp_t r;
       r = mrr_q.pop_front();
       mrr_valid = 1'b1;
@@ -575,7 +585,7 @@ module tb_refresh;
           temp_expect_cyc = cyc + 1;
         end
       end
-    end else if ($urandom_range(999) < 3) begin
+    end else if (!directed && $urandom_range(999) < 3) begin
       // A result for the calibration manager must be ignored
       mrr_valid = 1'b1;
       mrr_mreq  = 2'(MDC_MREQ_CALIB);

@@ -1598,7 +1598,11 @@ REFAB, and one refresh falls due every floor(REFIAB * E / 4) ticks. With
 REF_PB at 1 it issues REFPB, and one falls due every floor(REFIPB * E / 4)
 ticks. E is the REF_RATE multiplier of the current refresh-rate code (section
 12.5). It is 4 while REF1.MR4_EN is 0 and before the first valid MR4 result.
-A new multiplier applies from the next refresh that falls due.
+The code read by an MRR applies from the first refresh that falls due after
+the MRR is granted. When a refresh falls due while the MRR is outstanding, the
+interval that it starts takes the new length in the cycle after the result
+arrives, and a refresh falls due at the next tick if that length has already
+passed.
 
 12.2 Postponement and pull-in
 -----------------------------
@@ -1609,18 +1613,42 @@ while the debt is at most REF0.POSTPONE. When the debt reaches POSTPONE, or
 when a bank approaches the deadline of section 12.6, the refresh request
 reaches its deadline. Column commands and ACTs to its banks are then masked,
 its PRE or PREA ignores the row-hit rule, and the refresh goes out as soon as
-its banks are closed and the timing rules allow. When the channel has been
-idle for REF0.IDLE cycles, refreshes are pulled in ahead of time while the
-debt is above -REF0.PULLIN. In all-bank mode the two channels issue their
-REFAB commands together (section 12.7).
+its banks are closed and the timing rules allow. The engine compares the debt
+with its limits in the cycle in which the debt changes, so the request that
+reaches its deadline through the debt is presented three cycles after the
+tick at which the refresh fell due.
+
+The debt never exceeds POSTPONE, or 1 while POSTPONE is 0, because a refresh
+is owed from its due tick until it goes out. A refresh never takes the debt
+below -REF0.PULLIN, except in per-bank mode a refresh of a pair that has
+reached its deadline, because pull-in does not bound the time since one pair
+was last refreshed.
+
+For pull-in the engine counts its channel as idle while the queue of the
+channel is empty, no chunk waits for the channel (section 15) and the PHY
+interface has no command or data in flight. The engine registers this state
+before it uses it. Refreshes are pulled in ahead of time while the channel
+has been idle for more than REF0.IDLE cycles as seen by the engine and the
+debt is above -REF0.PULLIN. A pull-in stops when traffic arrives. No refresh
+is pulled in on idle time (unforced and with the debt at 0 or below) in a
+slot later than four cycles after the first cycle in which a chunk waits for
+the channel or a request is in its queue. The four cycles are the register
+of the engine, the request register, and up to two cycles in which the
+pending term of the ports is registered before it reaches the channel. In
+all-bank mode the two channels issue their REFAB commands together (section
+12.7).
 
 12.3 Per-bank refresh
 ---------------------
 
 In per-bank mode the bank field of a REFPB is 0 to 7, and the command
 refreshes that bank and the bank 8 above it. Each round refreshes every pair
-once. Within a round the engine prefers a pair that has no queued work. A
-round may finish early through pull-in.
+once. A refresh that has not reached its deadline takes, among the pairs not
+yet refreshed in the round, a pair that has no queued work whenever there is
+one. The choice is made from the queue as it was three cycles before the
+grant of the REFPB, or of the first PRE of the refresh, and from the round as
+it was two cycles before that grant. A round may finish early through
+pull-in.
 
 12.4 Headroom before a window
 -----------------------------
@@ -1671,7 +1699,11 @@ the same tick, their refreshes fall due in the same cycle.
 A channel can join a refresh while its engine runs (CTRL.REF_EN and
 STATUS.INIT_DONE at 1, outside self-refresh), it is not inside a
 maintenance window (after its headroom refreshes of section 12.4 and until
-the window ends), and its debt is above -REF0.PULLIN. When one engine has a
+the window ends), its debt is above -REF0.PULLIN, and at least one of these
+holds: its debt is positive, its channel is idle as for a pull-in (section
+12.2), or the refresh of the other channel has reached its deadline. A
+channel under traffic therefore never joins a pull-in of the other channel.
+When one engine has a
 refresh to issue, for any reason of sections 12.2 to 12.6, and that refresh
 has reached its deadline or is ready (every bank of its channel closed and
 the timing rules for REFAB met), the other engine joins it if it can. It

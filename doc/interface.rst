@@ -1598,11 +1598,8 @@ REFAB, and one refresh falls due every floor(REFIAB * E / 4) ticks. With
 REF_PB at 1 it issues REFPB, and one falls due every floor(REFIPB * E / 4)
 ticks. E is the REF_RATE multiplier of the current refresh-rate code (section
 12.5). It is 4 while REF1.MR4_EN is 0 and before the first valid MR4 result.
-The code read by an MRR applies from the first refresh that falls due after
-the MRR is granted. When a refresh falls due while the MRR is outstanding, the
-interval that it starts takes the new length in the cycle after the result
-arrives, and a refresh falls due at the next tick if that length has already
-passed.
+A new code sets the length of every interval that starts at a due two or
+more cycles after its MR4 result arrives.
 
 12.2 Postponement and pull-in
 -----------------------------

@@ -189,6 +189,45 @@ module mdc_refresh (
   wire [IVAL_W-1:0] ival_next = (refi_scaled[15:2] == {IVAL_W{1'b0}}) ?
       {{(IVAL_W - 1) {1'b0}}, 1'b1} : refi_scaled[15:2];
 
+  reg [IVAL_W-1:0] ref_ival_next_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_ival_next_q <= {{(IVAL_W - 1) {1'b0}}, 1'b1};
+    else ref_ival_next_q <= ival_next;
+  end
+
+  // ==========================================================================
+  // Interval counter
+  // ==========================================================================
+
+  reg [IVAL_W-1:0] ref_ival_cnt_q;
+  reg [IVAL_W-1:0] ref_ival_len_q;
+  reg ref_due_q;
+  wire [IVAL_W-1:0] ival_cnt_inc = ref_ival_cnt_q + 1'b1;
+  wire ival_end = ival_cnt_inc >= ref_ival_len_q;
+
+  // A new multiplier takes effect when the running interval ends.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_ival_cnt_q <= {IVAL_W{1'b0}};
+      ref_ival_len_q <= {{(IVAL_W - 1) {1'b0}}, 1'b1};
+      ref_due_q <= 1'b0;
+    end else if (!ref_run) begin
+      ref_ival_cnt_q <= {IVAL_W{1'b0}};
+      ref_ival_len_q <= ival_next;
+      ref_due_q <= 1'b0;
+    end else if (ref_tick) begin
+      ref_due_q <= ival_end;
+      if (ival_end) begin
+        ref_ival_cnt_q <= {IVAL_W{1'b0}};
+        ref_ival_len_q <= ref_ival_next_q;
+      end else begin
+        ref_ival_cnt_q <= ival_cnt_inc;
+      end
+    end else begin
+      ref_due_q <= 1'b0;
+    end
+  end
+
   // ==========================================================================
   // Request registers and grant decode
   // ==========================================================================
@@ -207,63 +246,6 @@ module mdc_refresh (
   wire grant_refab = mreq_grant && (ref_req_op_q == MDC_OP_REFAB);
   wire grant_close = mreq_grant && ((ref_req_op_q == MDC_OP_PRE) || (ref_req_op_q == MDC_OP_PREA));
   wire grant_mrr = mreq_grant && (ref_req_op_q == MDC_OP_MRR);
-
-  // ==========================================================================
-  // Interval counter
-  // ==========================================================================
-  // A code read by MR4 applies from the first due after its MRR was granted.
-  // When a due falls while the read is out, the interval it starts is given
-  // the new length in the cycle after the result arrives.
-
-  reg ref_mrr_out_q;
-  reg ref_ival_stale_q;
-  reg ref_code_new_q;
-  reg [IVAL_W-1:0] ref_ival_cnt_q;
-  reg [IVAL_W-1:0] ref_ival_len_q;
-  reg ref_due_q;
-
-  wire ival_fix = ref_code_new_q && ref_ival_stale_q;
-  wire [IVAL_W-1:0] ival_len_eff = ival_fix ? ival_next : ref_ival_len_q;
-  wire [IVAL_W-1:0] ival_cnt_inc = ref_ival_cnt_q + 1'b1;
-  wire ival_end = ival_cnt_inc >= ival_len_eff;
-  wire due_now = ref_run && ref_tick && ival_end;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_mrr_out_q <= 1'b0;
-      ref_ival_stale_q <= 1'b0;
-      ref_code_new_q <= 1'b0;
-    end else begin
-      if (grant_mrr) ref_mrr_out_q <= 1'b1;
-      else if (mrr_mine) ref_mrr_out_q <= 1'b0;
-
-      ref_code_new_q <= mrr_good;
-
-      if (!ref_run || ref_code_new_q || (mrr_mine && mrr_err)) ref_ival_stale_q <= 1'b0;
-      else if (due_now && ref_mrr_out_q) ref_ival_stale_q <= 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_ival_cnt_q <= {IVAL_W{1'b0}};
-      ref_ival_len_q <= {{(IVAL_W - 1) {1'b0}}, 1'b1};
-      ref_due_q <= 1'b0;
-    end else if (!ref_run) begin
-      ref_ival_cnt_q <= {IVAL_W{1'b0}};
-      ref_ival_len_q <= ival_next;
-      ref_due_q <= 1'b0;
-    end else begin
-      ref_due_q <= due_now;
-      if (due_now) begin
-        ref_ival_cnt_q <= {IVAL_W{1'b0}};
-        ref_ival_len_q <= ival_next;
-      end else begin
-        if (ref_tick) ref_ival_cnt_q <= ival_cnt_inc;
-        ref_ival_len_q <= ival_len_eff;
-      end
-    end
-  end
 
   // ==========================================================================
   // Debt

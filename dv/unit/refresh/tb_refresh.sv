@@ -376,6 +376,127 @@ module tb_refresh;
   endtask
 
   // ==========================================================================
+  // Directed cases and their exact due model
+  // ==========================================================================
+  // The model follows section 12 tick by tick, so that a due, a grant, an MR4
+  // result, a window or SRE/SRX can be placed in one chosen cycle. A code
+  // sets the length of an interval that starts two or more cycles after its
+  // result.
+
+  bit     directed;
+  bit     grant_unforced;
+  int     dir_code;
+  longint dir_mrr_at;
+  bit     dir_sync;
+  bit     dir_slot_now;
+  logic [4:0] dir_slot_op;
+  bit     dm_sr;
+  int     dm_count;
+  int     dm_len;
+  longint dm_debt;
+  longint dm_debt_max;
+  longint dm_debt_min;
+  int     dm_next_len;
+  int     dm_code;
+  bit     dm_code_valid;
+  longint dm_force_at;
+  longint dm_last_grant;
+  int     n_dir_force;
+  int     n_dir_meet;
+
+  function automatic int dm_interval();
+    int e;
+    int refi;
+    int len;
+    e = (!mr4_enable || !dm_code_valid) ? 4 : rate_of(dm_code);
+    refi = per_bank ? int'(tset_refipb) : int'(tset_refiab);
+    len = (refi * e) / 4;
+    return (len == 0) ? 1 : len;
+  endfunction
+
+  function automatic longint dm_limit();
+    return (postpone == 0) ? 1 : postpone;
+  endfunction
+
+  // The next rising edge ends an interval
+  function automatic bit dm_due_next();
+    return directed && cfg_ctrl[CTRL_REF_EN] && init_done && !dm_sr && ref_tick && (dm_count + 1 >= dm_len);
+  endfunction
+
+  always @(posedge clk) begin
+    bit run;
+    bit due;
+    bit grant_ref;
+    if (trace && directed && (ref_tick || mrr_valid || mreq_grant))
+      $display("TRACE %0d dm debt %0d count %0d len %0d next %0d code %0d | dut debt %0d cnt %0d len %0d due %0d tick %0d mrr %0d grant %0d",
+               cyc, dm_debt, dm_count, dm_len, dm_next_len, dm_code, $signed(u_dut.ref_debt_q), u_dut.ref_ival_cnt_q,
+               u_dut.ref_ival_len_q, u_dut.ref_due_q, ref_tick, mrr_valid, mreq_grant);
+    run = cfg_ctrl[CTRL_REF_EN] && init_done && !dm_sr;
+    grant_ref = mreq_grant && (mreq_op inside {MDC_OP_REFAB, MDC_OP_REFPB});
+    if (!directed || !rst_n) begin
+      dm_debt = 0;
+    end else begin
+      if (!run) begin
+        dm_count = 0;
+        dm_len   = dm_interval();
+        dm_debt  = 0;
+      end else begin
+        due = ref_tick && (dm_count + 1 >= dm_len);
+        if (due) begin
+          dm_count = 0;
+          dm_len = dm_next_len;
+        end else if (ref_tick) begin
+          dm_count++;
+        end
+        if (due && !grant_ref) dm_debt++;
+        if (grant_ref && !due) dm_debt--;
+        if (due && !grant_ref && dm_debt == dm_limit())
+          dm_force_at = (dm_last_grant + 7 > cyc + 3) ? dm_last_grant + 7 : cyc + 3;
+        // A command of the engine granted meanwhile holds the request for
+        // the settle time
+        else if (mreq_grant && dm_force_at > cyc) dm_force_at = cyc + 7;
+        // Inside a window the request waits for its end (section 12.4), and
+        // a refresh granted meanwhile pays the debt
+        if (ref_prep_req || grant_ref) dm_force_at = 0;
+        if (mreq_grant) dm_last_grant = cyc;
+      end
+      dm_next_len = dm_interval();
+      if (dm_debt > dm_debt_max) dm_debt_max = dm_debt;
+      if (dm_debt < dm_debt_min) dm_debt_min = dm_debt;
+
+      // SRE stops the engine and SRX restarts it
+      if (slot_valid && slot_op == MDC_OP_SRE) begin
+        dm_sr = 1'b1;
+        dm_force_at = 0;
+      end
+      if (slot_valid && slot_op == MDC_OP_SRX) dm_sr = 1'b0;
+
+      // MR4 reads and results
+      if (mrr_valid && mrr_mreq == 2'(MDC_MREQ_REFRESH) && !mrr_err) begin
+        dm_code = int'(mrr_data[2:0]);
+        dm_code_valid = 1'b1;
+      end
+    end
+  end
+
+  // Limits and the deadline cycle of a forced refresh
+  always @(negedge clk) begin
+    if (directed && rst_n) begin
+      if (dm_debt > dm_limit())
+        fail($sformatf("debt %0d past the postponement limit %0d", dm_debt, dm_limit()));
+      if (!per_bank && dm_debt < -pullin)
+        fail($sformatf("debt %0d past the pull-in limit -%0d", dm_debt, pullin));
+      if (dm_force_at >= cyc && mreq_valid && mreq_force) begin
+        dm_force_at = 0;
+        n_dir_force++;
+      end else if (cyc == dm_force_at) begin
+          fail($sformatf("refresh at the postponement limit not requested three cycles after its due tick (model debt %0d, code %0d, length %0d)",
+                         dm_debt, dm_code, dm_len));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Scheduler, bank table and traffic
   // ==========================================================================
 
@@ -434,6 +555,13 @@ module tb_refresh;
     slot_bank  = pick_bank;
     slot_ap    = pick_ap;
     slot_maint = pick_valid && mreq_grant;
+    if (dir_slot_now) begin
+      slot_valid   = 1'b1;
+      slot_op      = dir_slot_op;
+      slot_bank    = 4'd0;
+      slot_ap      = 1'b0;
+      dir_slot_now = 1'b0;
+    end
     view = apply_cmd(bank_tbl, slot_valid, slot_op, slot_bank, slot_ap);
 
     pick_valid = 1'b0;
@@ -484,11 +612,11 @@ module tb_refresh;
       case (mreq_op)
         MDC_OP_REFAB: begin
           ref_gap_cnt = refab_gap;
-          model_refresh(1'b1, 0, mreq_force);
+          if (!directed) model_refresh(1'b1, 0, mreq_force);
         end
         MDC_OP_REFPB: begin
           ref_gap_cnt = refpb_gap;
-          model_refresh(1'b0, int'(mreq_bank[2:0]), mreq_force);
+          if (!directed) model_refresh(1'b0, int'(mreq_bank[2:0]), mreq_force);
         end
         MDC_OP_MRR: begin
           mrr_resp_t r;
@@ -498,7 +626,7 @@ module tb_refresh;
           r.err = ($urandom_range(99) < 20);
           r.code = $urandom_range(7);
           if (directed) begin
-            r.at = dir_mrr_at;
+            r.at = (dir_mrr_at > cyc) ? dir_mrr_at : cyc + 6;
             r.err = 1'b0;
             r.code = dir_code;
           end
@@ -568,7 +696,7 @@ module tb_refresh;
     end
     // A new code is delivered away from the due refreshes, so that the model
     // and the engine agree on the interval that it starts.
-    if (mrr_q.size() > 0 && mrr_q[0].at <= cyc && model_on && (directed ||
+    if (mrr_q.size() > 0 && mrr_q[0].at <= cyc && (model_on || directed) && (directed ? (!dir_sync || dm_due_next()) :
         ((now_tick - last_due > PHASE_TOL + 0.5) && (next_due - now_tick > PHASE_TOL + 0.5)))) begin
       mrr_resp_t r;
       r = mrr_q.pop_front();
@@ -682,8 +810,8 @@ module tb_refresh;
       traffic_state();
       sched_cycle();
       mrr_cycle();
-      prep_cycle();
-      if (!en_prev && cfg_ctrl[CTRL_REF_EN] && init_done) model_start();
+      if (!directed) prep_cycle();
+      if (!en_prev && cfg_ctrl[CTRL_REF_EN] && init_done && !directed) model_start();
       if (!(cfg_ctrl[CTRL_REF_EN] && init_done)) begin
         model_on = 1'b0;
         if (mreq_valid) fail("request while refresh is disabled");
@@ -763,6 +891,183 @@ module tb_refresh;
     if (phase_mrr < lowest || phase_mrr > expected + 2)
       fail($sformatf("%0d MR4 reads in %f ticks, expected about %0d", phase_mrr, elapsed, expected
            ));
+  endtask
+
+  // ==========================================================================
+  // Directed phases
+  // ==========================================================================
+
+  task automatic dir_configure(bit pb);
+    disable_engine();
+    @(negedge clk);
+    directed = 1'b1;
+    model_on = 1'b0;
+    per_bank = pb;
+    postpone = 3;
+    pullin = 2;
+    idle_limit = 4;
+    mr4_enable = 1'b1;
+    temp_code_limit = 7;
+    dm_code_valid = model_code_valid;
+    dm_code = model_code;
+    dm_sr = 1'b0;
+    cfg_ctrl = 32'd0;
+    cfg_ctrl[CTRL_REF_PB] = pb;
+    cfg_ref0 = {16'd0, 8'd4, 4'd2, 4'd3};
+    cfg_ref1 = {12'd0, 1'b1, 3'd7, 16'd3};
+    cfg_ref_rate = 32'd0;
+    for (int c = 0; c < 8; c++) cfg_ref_rate[4*c+:4] = 4'($urandom_range(8, 2));
+    tset_tick   = 12'd6;
+    tset_refipb = 12'd8;
+    tset_refiab = 12'd32;
+    refab_gap   = 2;
+    refpb_gap   = 2;
+    chan_idle = 1'b0;
+    port_chunk_pend = 1'b0;
+    txq_bank_work = 16'hFFFF;
+    grant_unforced = 1'b0;
+    dir_sync = 1'b0;
+    @(negedge clk);
+    cfg_ctrl[CTRL_REF_EN] = 1'b1;
+  endtask
+
+  task automatic dir_set_code(int c);
+    int n;
+    dir_code = c;
+    for (n = 0; n < 20000 && !(dm_code_valid && dm_code == c); n++) @(negedge clk);
+    if (n == 20000) fail($sformatf("MR4 code %0d never taken", c));
+  endtask
+
+  task automatic dir_intervals(int n);
+    repeat (n) wait_cycles(dm_len * int'(tset_tick) + 2);
+  endtask
+
+  task automatic dir_busy();
+    @(negedge clk);
+    chan_idle = 1'b0;
+    txq_bank_work = 16'hFFFF;
+    grant_unforced = 1'b0;
+  endtask
+
+  task automatic dir_idle();
+    @(negedge clk);
+    chan_idle = 1'b1;
+    txq_bank_work = 16'd0;
+    grant_unforced = 1'b1;
+  endtask
+
+  // Wait for the negedge before a due edge at the given debt
+  task automatic dir_wait_due(longint debt);
+    int n;
+    for (n = 0; n < 200000 && !(dm_due_next() && dm_debt == debt); n++) @(negedge clk);
+    if (n == 200000) fail($sformatf("no due at debt %0d", debt));
+  endtask
+
+  task automatic dir_limits();
+    dir_busy();
+    dm_debt_max = -100;
+    dir_intervals(int'(postpone) + 4);
+    if (!per_bank && dm_debt_max != dm_limit())
+      fail($sformatf("code %0d: debt reached %0d under traffic, limit %0d", dm_code, dm_debt_max, dm_limit()));
+    dir_idle();
+    dm_debt_min = 100;
+    dir_intervals(int'(postpone + pullin) + 4);
+    if (!per_bank && dm_debt_min != -pullin)
+      fail($sformatf("code %0d: pull-in reached %0d, limit -%0d", dm_code, dm_debt_min, pullin));
+    if (per_bank && dm_debt_min > -pullin)
+      fail($sformatf("code %0d: pull-in reached only %0d", dm_code, dm_debt_min));
+  endtask
+
+  // A window raised in the cycle of the due that meets a limit
+  task automatic dir_window(longint debt, int width);
+    int hold;
+    dir_wait_due(debt);
+    ref_prep_win = 8'(width);
+    ref_prep_req = 1'b1;
+    n_dir_meet++;
+    for (int n = 0; !ref_prep_done; n++) begin
+      @(negedge clk);
+      if (n > 20000) fail("ref_prep_done never came");
+    end
+    if (dm_debt + width > postpone && dm_debt > -pullin)
+      fail($sformatf("window of %0d opened at debt %0d", width, dm_debt));
+    hold = width * dm_len * int'(tset_tick) - 2 * int'(tset_tick);
+    for (int n = 0; n < hold; n++) begin
+      @(negedge clk);
+      if (mreq_valid) fail("refresh request inside a window");
+    end
+    ref_prep_req = 1'b0;
+    wait_cycles(4);
+  endtask
+
+  // SRE in the cycle of the due that meets a limit, SRX with a tick
+  task automatic dir_self_refresh(longint debt);
+    dir_wait_due(debt);
+    dir_slot_op  = MDC_OP_SRE;
+    dir_slot_now = 1'b1;
+    n_dir_meet++;
+    repeat (200) begin
+      @(negedge clk);
+      if (mreq_valid && !dir_slot_now) fail("refresh request in self-refresh");
+    end
+    while (!ref_tick) @(negedge clk);
+    dir_slot_op  = MDC_OP_SRX;
+    dir_slot_now = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  task automatic dir_meet();
+    // Rate change in the cycle of a due at each limit
+    dir_busy();
+    dir_sync = 1'b1;
+    dir_code = (dm_code + 3) % 8;
+    dir_intervals(int'(postpone) + 3);
+    dir_idle();
+    dir_code = (dm_code + 5) % 8;
+    dir_intervals(int'(postpone + pullin) + 3);
+    dir_sync = 1'b0;
+
+    // Switch, update and retraining windows at each limit
+    for (int width = 1; width <= 3; width++) begin
+      dir_busy();
+      dir_intervals(int'(postpone) + 2);
+      dir_window(dm_limit() - 1, width);
+      dir_idle();
+      dir_intervals(int'(postpone + pullin) + 2);
+      dir_window(-pullin, width);
+    end
+
+    // Self-refresh entry and exit at each limit
+    dir_busy();
+    dir_intervals(int'(postpone) + 2);
+    dir_self_refresh(dm_limit() - 1);
+    dir_intervals(int'(postpone) + 3);
+    dir_idle();
+    dir_intervals(int'(postpone + pullin) + 3);
+    if (!per_bank) dir_self_refresh(-pullin);
+    dir_intervals(int'(postpone + pullin) + 3);
+  endtask
+
+  // Another channel's refresh is joined under traffic only at its deadline
+  task automatic dir_join();
+    dir_idle();
+    dir_intervals(int'(postpone + pullin) + 2);
+    @(negedge clk);
+    grant_unforced = 1'b0;
+    chan_idle = 1'b0;
+    txq_bank_work = 16'hFFFF;
+    pair_on = 1'b1;
+    pair_want = 1'b1;
+    repeat (40) begin
+      @(negedge clk);
+      if (mreq_valid && mreq_op != MDC_OP_MRR && dm_debt <= 0) fail("pull-in of another channel joined under traffic");
+    end
+    pair_force = 1'b1;
+    repeat (3) @(negedge clk);
+    if (dm_debt > -pullin && !(mreq_valid && mreq_force)) fail("forced refresh of another channel not joined");
+    pair_on = 1'b0;
+    pair_want = 1'b0;
+    pair_force = 1'b0;
   endtask
 
   initial begin
@@ -887,6 +1192,21 @@ module tb_refresh;
     run_intervals(200);
     check_pref = 1'b0;
     disable_engine();
+
+    // Directed limits at every rate code, then limits met by other events
+    for (int pb = 0; pb < 2; pb++) begin
+      dir_configure(pb[0]);
+      for (int c = 0; c < 8; c++) begin
+        dir_set_code(c);
+        dir_limits();
+      end
+      dir_meet();
+      if (pb == 0) dir_join();
+    end
+    $display("RESULT directed forced %0d met %0d", n_dir_force, n_dir_meet);
+    if (n_dir_force == 0) fail("no refresh at the postponement limit was timed");
+    disable_engine();
+    directed = 1'b0;
 
     // Coverage of the rules exercised
     $display("RESULT refab %0d refpb %0d forced %0d due %0d pullin %0d pre %0d", n_refab, n_refpb,

@@ -738,8 +738,8 @@ A write to FSP_SWITCH requests a switch to FSP_SWITCH.TARGET. It is accepted
 when STATUS.INIT_DONE is 1 and no switch is in progress. Otherwise it is
 refused. Nothing changes and IRQ_STATUS.SWITCH_REFUSED is set. FSP_SWITCH
 reads the target of the last accepted switch (0 before the first one) and
-BUSY. SWITCH_CYC reads the controller overhead of the last
-switch in cycles, as defined in section 13.3.
+BUSY. SWITCH_CYC reads the length of the last switch in cycles, as defined in
+section 13.3.
 
 6. Register map
 ===============
@@ -804,7 +804,7 @@ Offset   Name           Access Reset        Content
 0x058    CAL1           RW     0x01000400   Retraining interval
 0x05C    MAINT_WIN      RW     0x00010101   Maximum maintenance window lengths
 0x060    TEMP_STATUS    RO     0x00000000   Last refresh-rate code per channel
-0x064    SWITCH_CYC     RO     0x00000000   Overhead of the last switch
+0x064    SWITCH_CYC     RO     0x00000000   Cycles of the last switch
 0x080    QOS_P0         RW     0x02001040   QoS settings of port 0
 0x084    QOS_P1         RW     0x02001040   QoS settings of port 1
 0x088    QOS_P2         RW     0x02001040   QoS settings of port 2
@@ -1065,10 +1065,9 @@ Bits   Field        Access Reset Meaning
 **TEMP_STATUS (0x060).** Bits [3c+2:3c] hold the refresh-rate code (MR4
 OP[2:0]) of the last valid MR4 result of channel c. The reset value is 0.
 
-**SWITCH_CYC (0x064).** Bits [15:0] hold the controller overhead of the last
-switch in cycles, counted as defined in section 13.3 and saturating at
-0xFFFF. The value is loaded in the cycle after the first command under the
-new set. The reset value is 0.
+**SWITCH_CYC (0x064).** Bits [15:0] hold the cycles from the acceptance of
+the last FSP_SWITCH write to the first command under the new set, as defined
+in section 13.3, saturating at 0xFFFF. The reset value is 0.
 
 **QOS_P0 to QOS_P3 (0x080 to 0x08C).** Each port has the QoS settings below
 (section 10).
@@ -1753,8 +1752,7 @@ the controller uses of its own. All other addresses come from the tables.
 The controller overhead of a switch is the number of cycles from the
 acceptance of the FSP_SWITCH write to the first command under the new set,
 less the programmed device and PHY waits. It must not exceed 64 cycles, with
-traffic pending on both channels. SWITCH_CYC reports it, and a testbench can
-compute the same number from the ports as follows.
+traffic pending on both channels. It is measured at the ports as follows.
 
 The count runs over a window of cycles. The window starts with the cycle in
 which the FSP_SWITCH write is accepted (its APB access phase) and ends with
@@ -1813,11 +1811,21 @@ and the clock manager, tFC and the retraining. Every other cycle of the
 window is controller overhead, including the cycles the controller takes to
 react to the end of a wait.
 
-SWITCH_CYC is loaded with the count in the cycle after the first command
-under the new set, which can come before or after SWITCH_BUSY falls. It
-saturates at 0xFFFF. A switch that is accepted before the first command under
-the set of the previous switch ends the count of that switch without loading
-SWITCH_CYC. Initialization does not change SWITCH_CYC.
+SWITCH_CYC counts the whole time of the last switch in cycles, waits
+included. Let a be the cycle of the APB access phase that accepts the
+FSP_SWITCH write, and f the first cycle after the swap in which
+``phy_cmd_valid`` of either channel is high. No command goes out between the
+cycle in which ``clkm_ack`` falls at the end of the clock-manager handshake of
+the switch and the swap, so f is also the first cycle after that fall with a
+command on either slot. The count is 0 in cycle a and rises by one in every
+cycle after it, so it is f-a in cycle f. SWITCH_CYC is loaded with that value
+at the rising clock edge that ends cycle f, and a read whose access phase is
+in cycle f+1 or later returns it. The count saturates at 0xFFFF.
+
+The cycle f can come before or after SWITCH_BUSY falls. A switch that is
+accepted before cycle f of the previous switch restarts the count, and
+SWITCH_CYC keeps its value until the new switch reaches its own cycle f.
+Initialization does not change SWITCH_CYC, and a reset clears it.
 
 13.4 Interactions
 -----------------

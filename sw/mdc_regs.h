@@ -266,6 +266,8 @@
 #define MDC_TEMP_STATUS_CODE(status, ch) \
     (((uint32_t)(status) >> (3u * (uint32_t)(ch))) & 0x7u)
 
+/* Cycles from the accepted FSP_SWITCH write to the first command under the
+ * new set, waits included; saturates at 0xFFFF */
 #define MDC_SWITCH_CYC_SHIFT           0u
 #define MDC_SWITCH_CYC_MASK            MDC_FIELD_MASK(0u, 16u)
 

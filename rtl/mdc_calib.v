@@ -185,10 +185,19 @@ module mdc_calib (
   // Handshake causes
   // ==========================================================================
 
+  // Idle placement works from the registered idle term, which is only a
+  // policy input.
+  reg cal_idle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cal_idle_q <= 1'b0;
+    else cal_idle_q <= chan_idle;
+  end
+
   wire oos_cause = oos_train_req && !oos_train_done;
   wire seq_cause = seq_train_req && !seq_train_done;
   wire periodic_cause = cfg_train_en && cal_tr_due_q && !pwr_sr &&
-      (cal_ref_seen_q || chan_idle || cal_tr_force_q);
+      (cal_ref_seen_q || cal_idle_q || cal_tr_force_q);
 
   // A switch holds back every cause except its own retraining.
   wire train_allowed = init_done && !phy_train_done && (!seq_busy || seq_cause);
@@ -202,8 +211,11 @@ module mdc_calib (
   // ZQ calibration
   // ==========================================================================
 
-  wire zq_place = cal_ref_seen_q || chan_idle || cal_zq_force_q;
+  // Before its deadline a ZQS waits while refresh or the sequencer has a
+  // request, so that it never splits a refresh step from its REFAB.
+  wire zq_place = cal_ref_seen_q || cal_idle_q || cal_zq_force_q;
   wire zq_allowed = cfg_zq_en && init_done && !seq_busy && !pwr_sr;
+  wire zq_clear = cal_zq_force_q || !other_mreq_valid;
   wire zq_grant = mreq_grant && !zq_idle;
 
   reg [1:0] zq_state_d;
@@ -211,13 +223,15 @@ module mdc_calib (
     zq_state_d = cal_zq_state_q;
     case (cal_zq_state_q)
       ZQ_IDLE: begin
-        if (cal_zq_due_q && zq_place && zq_allowed && hs_idle && !train_want && !upd_want)
+        if (cal_zq_due_q && zq_place && zq_allowed && zq_clear && hs_idle && !train_want &&
+            !upd_want)
           zq_state_d = ZQ_START;
       end
-      // A ZQS that has not gone out gives way to a handshake or a switch.
+      // A ZQS that has not gone out gives way to a handshake, a switch or
+      // another maintenance request.
       ZQ_START: begin
         if (zq_grant) zq_state_d = ZQ_LATCH;
-        else if (!zq_allowed || !hs_idle) zq_state_d = ZQ_IDLE;
+        else if (!zq_allowed || !zq_clear || !hs_idle) zq_state_d = ZQ_IDLE;
       end
       ZQ_LATCH: begin
         if (zq_grant) zq_state_d = ZQ_IDLE;
@@ -306,9 +320,15 @@ module mdc_calib (
   // One refresh more than the window is asked for, because a refresh can
   // fall due after the headroom handshake while PREA and the timing counters
   // are still being waited for.
-  wire [7:0] window_len = is_train ? cfg_train_win : cfg_upd_win;
+  wire [7:0] window_len = (hs_kind_d == KIND_TRAIN) ? cfg_train_win : cfg_upd_win;
+  reg  [7:0] cal_prep_win_q;
 
-  assign ref_prep_win = (&window_len) ? window_len : window_len + 8'd1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cal_prep_win_q <= 8'd1;
+    else cal_prep_win_q <= (&window_len) ? window_len : window_len + 8'd1;
+  end
+
+  assign ref_prep_win = cal_prep_win_q;
 
   // Causes served by this retraining
   reg cal_oos_served_q;
@@ -365,8 +385,9 @@ module mdc_calib (
     endcase
   end
 
-  // A ZQS is withdrawn in the same cycle a switch or a handshake begins.
-  wire zq_start_valid = (cal_zq_state_q == ZQ_START) && zq_allowed && hs_idle;
+  // A ZQS is withdrawn in the same cycle a switch, a handshake or another
+  // maintenance request begins.
+  wire zq_start_valid = (cal_zq_state_q == ZQ_START) && zq_allowed && zq_clear && hs_idle;
 
   assign mreq_valid = zq_start_valid || (cal_zq_state_q == ZQ_LATCH) || (cal_hs_state_q == HS_PREA);
   assign mreq_bank = 4'd0;

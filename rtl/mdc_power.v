@@ -148,7 +148,17 @@ module mdc_power (
   // Activity and wake causes
   // ==========================================================================
 
-  wire traffic_now = ins_valid || !txq_empty || port_chunk_pend;
+  // The insert strobe comes out of the arbiter late in the cycle, so it is
+  // taken through a flop. The queue count covers the same chunk from the
+  // next cycle on, and the port-side terms are flop outputs at their source.
+  reg  pwr_ins_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pwr_ins_q <= 1'b0;
+    else pwr_ins_q <= ins_valid;
+  end
+
+  wire traffic_now = pwr_ins_q || !txq_empty || port_chunk_pend;
   wire urgent_pend = urgent_active && disp_rd_pend;
   wire wake_any = traffic_now || cal_wake || seq_busy;
   wire wake_pd = wake_any || ref_mreq_valid || cal_mreq_valid;
@@ -164,8 +174,8 @@ module mdc_power (
 
   wire busy_now = wake_pd || (!pif_idle && !pwr_slot_own_q);
 
-  // Entry is abandoned on any of these, combinationally, so that no PREA,
-  // PDE or SRE is granted in the cycle a request for the channel arrives.
+  // Entry is abandoned on any of these in the cycle they are seen, so that
+  // no PREA, PDE or SRE is granted in that cycle.
   wire entry_block = wake_any || cal_mreq_valid || urgent_pend || !init_done;
   wire pd_abort = entry_block || ref_mreq_valid || !cfg_pd_en;
   wire sr_abort = entry_block || !cfg_sr_en;
@@ -320,7 +330,14 @@ module mdc_power (
 
   assign ref_prep_req = (pwr_state_q == ST_SR_PREP) || (pwr_state_q == ST_SR_PREA) ||
       (pwr_state_q == ST_SR_ENTER) || (pwr_state_q == ST_SR) || (pwr_state_q == ST_SR_EXIT);
-  assign ref_prep_win = {4'd0, cfg_postpone} + 8'd1;
+  reg [7:0] pwr_prep_win_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pwr_prep_win_q <= 8'd1;
+    else pwr_prep_win_q <= {4'd0, cfg_postpone} + 8'd1;
+  end
+
+  assign ref_prep_win = pwr_prep_win_q;
 
   // ==========================================================================
   // Status

@@ -10,6 +10,8 @@ module mdc_calib_chk (
     input logic        mreq_valid,
     input logic [ 4:0] mreq_op,
     input logic        mreq_grant,
+    input logic        mreq_force,
+    input logic        other_mreq_valid,
     input logic        cal_hold,
     input logic        ref_prep_req,
     input logic        ref_prep_done,
@@ -53,6 +55,16 @@ module mdc_calib_chk (
       mreq_valid && (mreq_op == MDC_OP_ZQL) && !mreq_grant |=> mreq_valid &&
       (mreq_op == MDC_OP_ZQL))
   else $error("ZQL request dropped before its grant");
+
+  // Before its deadline a ZQS never competes with refresh or the sequencer
+  a_zq_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid && (mreq_op == MDC_OP_ZQS) && !mreq_force |-> !other_mreq_valid)
+  else $error("ZQS requested while another maintenance request was pending");
+
+  c_zq_clear :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (cal_zq_state_q == 2'd1) && !mreq_valid && other_mreq_valid);
 
   // --------------------------------------------------------------------------
   // Windows
@@ -120,25 +132,27 @@ module mdc_calib_chk (
 endmodule
 
 bind mdc_calib mdc_calib_chk u_calib_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cal_zq_state_q (cal_zq_state_q),
-    .cal_hs_state_q (cal_hs_state_q),
-    .mreq_valid     (mreq_valid),
-    .mreq_op        (mreq_op),
-    .mreq_grant     (mreq_grant),
-    .cal_hold       (cal_hold),
-    .ref_prep_req   (ref_prep_req),
-    .ref_prep_done  (ref_prep_done),
-    .pif_idle       (pif_idle),
-    .tm_idle        (tm_idle),
-    .sched_bank_open(sched_bank_open),
-    .phy_upd_req    (phy_upd_req),
-    .phy_upd_ack    (phy_upd_ack),
-    .phy_train_start(phy_train_start),
-    .phy_train_done (phy_train_done),
-    .oos_train_req  (oos_train_req),
-    .oos_train_done (oos_train_done),
-    .seq_train_req  (seq_train_req),
-    .seq_train_done (seq_train_done)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cal_zq_state_q  (cal_zq_state_q),
+    .cal_hs_state_q  (cal_hs_state_q),
+    .mreq_valid      (mreq_valid),
+    .mreq_op         (mreq_op),
+    .mreq_grant      (mreq_grant),
+    .mreq_force      (mreq_force),
+    .other_mreq_valid(other_mreq_valid),
+    .cal_hold        (cal_hold),
+    .ref_prep_req    (ref_prep_req),
+    .ref_prep_done   (ref_prep_done),
+    .pif_idle        (pif_idle),
+    .tm_idle         (tm_idle),
+    .sched_bank_open (sched_bank_open),
+    .phy_upd_req     (phy_upd_req),
+    .phy_upd_ack     (phy_upd_ack),
+    .phy_train_start (phy_train_start),
+    .phy_train_done  (phy_train_done),
+    .oos_train_req   (oos_train_req),
+    .oos_train_done  (oos_train_done),
+    .seq_train_req   (seq_train_req),
+    .seq_train_done  (seq_train_done)
 );

@@ -35,7 +35,13 @@ module mdc_chan_chk (
     input logic        phy_wr_valid,
     input logic        rb_wr_valid,
     input logic        seq_mreq_valid,
-    input logic        seq_mreq_grant
+    input logic        seq_mreq_grant,
+    input logic [ 3:0] mreq_grant,
+    input logic        ref_mreq_want,
+    input logic [ 4:0] cal_mreq_op,
+    input logic        cal_mreq_force,
+    input logic        phy_upd_ack,
+    input logic        phy_train_start
 );
 
   `include "mdc_defs.vh"
@@ -136,40 +142,66 @@ module mdc_chan_chk (
   assert property (@(posedge clk) disable iff (!rst_n) seq_mreq_grant |-> seq_mreq_valid)
   else $error("grant without a sequencer request");
 
+  // --------------------------------------------------------------------------
+  // Calibration against refresh and the PHY windows
+  // --------------------------------------------------------------------------
+  wire cal_zqs_grant = mreq_grant[MDC_MREQ_CALIB] && (cal_mreq_op == MDC_OP_ZQS);
+
+  a_zq_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_zqs_grant && !cal_mreq_force |-> !ref_mreq_want)
+  else $error("ZQS picked while the refresh engine held a request");
+
+  c_zq_refresh :
+  cover property (@(posedge clk) disable iff (!rst_n) cal_zqs_grant && $past(ref_mreq_want, 2));
+
+  a_window_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) (phy_upd_ack || phy_train_start) |-> !slot_valid)
+  else $error("command %0d in the slot while an update or retraining window is open", slot_op);
+
+  c_window_quiet :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(phy_upd_ack || phy_train_start));
+
 endmodule
 
 bind mdc_chan mdc_chan_chk u_chan_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .init_done     (init_done),
-    .sched_hold    (sched_hold),
-    .pif_rd_block  (pif_rd_block),
-    .pick_valid    (pick_valid),
-    .pick_op       (pick_op),
-    .pick_maint    (pick_maint),
-    .slot_valid    (slot_valid),
-    .slot_op       (slot_op),
-    .slot_bank     (slot_bank),
-    .slot_maint    (slot_maint),
-    .tm_act_ok     (tm_act_ok),
-    .tm_rd_ok      (tm_rd_ok),
-    .tm_wr_ok      (tm_wr_ok),
-    .tm_mwr_ok     (tm_mwr_ok),
-    .tm_pre_ok     (tm_pre_ok),
-    .tm_refpb_ok   (tm_refpb_ok),
-    .tm_prea_ok    (tm_prea_ok),
-    .tm_refab_ok   (tm_refab_ok),
-    .tm_mrw_ok     (tm_mrw_ok),
-    .tm_mrr_ok     (tm_mrr_ok),
-    .tm_pde_ok     (tm_pde_ok),
-    .tm_pdx_ok     (tm_pdx_ok),
-    .tm_sre_ok     (tm_sre_ok),
-    .tm_srx_ok     (tm_srx_ok),
-    .tm_zqs_ok     (tm_zqs_ok),
-    .tm_zql_ok     (tm_zql_ok),
-    .chan_idle     (chan_idle),
-    .phy_wr_valid  (phy_wr_valid),
-    .rb_wr_valid   (rb_wr_valid),
-    .seq_mreq_valid(seq_mreq_valid),
-    .seq_mreq_grant(seq_mreq_grant)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .init_done      (init_done),
+    .sched_hold     (sched_hold),
+    .pif_rd_block   (pif_rd_block),
+    .pick_valid     (pick_valid),
+    .pick_op        (pick_op),
+    .pick_maint     (pick_maint),
+    .slot_valid     (slot_valid),
+    .slot_op        (slot_op),
+    .slot_bank      (slot_bank),
+    .slot_maint     (slot_maint),
+    .tm_act_ok      (tm_act_ok),
+    .tm_rd_ok       (tm_rd_ok),
+    .tm_wr_ok       (tm_wr_ok),
+    .tm_mwr_ok      (tm_mwr_ok),
+    .tm_pre_ok      (tm_pre_ok),
+    .tm_refpb_ok    (tm_refpb_ok),
+    .tm_prea_ok     (tm_prea_ok),
+    .tm_refab_ok    (tm_refab_ok),
+    .tm_mrw_ok      (tm_mrw_ok),
+    .tm_mrr_ok      (tm_mrr_ok),
+    .tm_pde_ok      (tm_pde_ok),
+    .tm_pdx_ok      (tm_pdx_ok),
+    .tm_sre_ok      (tm_sre_ok),
+    .tm_srx_ok      (tm_srx_ok),
+    .tm_zqs_ok      (tm_zqs_ok),
+    .tm_zql_ok      (tm_zql_ok),
+    .chan_idle      (chan_idle),
+    .phy_wr_valid   (phy_wr_valid),
+    .rb_wr_valid    (rb_wr_valid),
+    .seq_mreq_valid (seq_mreq_valid),
+    .seq_mreq_grant (seq_mreq_grant),
+    .mreq_grant     (mreq_grant),
+    .ref_mreq_want  (ref_mreq_want),
+    .cal_mreq_op    (cal_mreq_op),
+    .cal_mreq_force (cal_mreq_force),
+    .phy_upd_ack    (phy_upd_ack),
+    .phy_train_start(phy_train_start)
 );

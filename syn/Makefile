@@ -5,27 +5,66 @@ REPO      := $(abspath ..)
 BUILD     ?= build
 DESIGN    ?= mdc_top
 NUM_CORES ?= 4
-WORK      := $(abspath $(REPO)/$(BUILD))/syn
+BUILD_DIR := $(if $(filter /%,$(BUILD)),$(BUILD),$(REPO)/$(BUILD))
+WORK      := $(abspath $(BUILD_DIR))/syn
 ORFS       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/config.mk \
-             WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES) \
-             DESIGN_NAME=$(DESIGN) DESIGN_NICKNAME=$(DESIGN)
+             WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
+
+# Layout runs, one per line of pnr_runs.txt unless RUNS names some
+RUNS      ?= $(shell awk '!/^\#/ && NF {print $$1}' pnr_runs.txt)
 
 # ABC hangs on a long temporary path
 export TMPDIR := /tmp
 export MDC_SYN_WORK := $(WORK)
-export MDC_SYN_TOP  := $(DESIGN)
 
-.PHONY: synth pnr check-flow
+.PHONY: synth pnr check-flow gate-netlists
 
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 	    { echo "FLOW_HOME does not point at the OpenROAD flow scripts"; exit 1; }
 
+# ----------------------------------------------------------------------------
+# Synthesis at full size, timed at the slow corner
+# ----------------------------------------------------------------------------
 synth: check-flow
-	$(ORFS) synth
-	MDC_SYN_LIBS="$$($(ORFS) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	$(ORFS) DESIGN_NAME=$(DESIGN) DESIGN_NICKNAME=$(DESIGN) synth
+	MDC_SYN_TOP=$(DESIGN) \
+	MDC_SYN_LIBS="$$($(ORFS) DESIGN_NAME=$(DESIGN) DESIGN_NICKNAME=$(DESIGN) -s print-LIB_FILES | \
+	    sed -n 's/^LIB_FILES: //p')" \
 	    sta -no_init -exit timing.tcl > $(WORK)/timing_$(DESIGN).txt
 	python3 report.py $(WORK)/timing_$(DESIGN).txt
 
+# ----------------------------------------------------------------------------
+# Layout, one run at a time
+# ----------------------------------------------------------------------------
+# Every run goes to the end of the flow even when an earlier one failed, and
+# the table lists each run's figures or its failing stage.
 pnr: check-flow
-	$(ORFS)
+	@fail="" ; for run in $(RUNS) ; do \
+	    set -- $$(awk -v r=$$run '$$1 == r {$$1 = "" ; print}' pnr_runs.txt) ; \
+	    [ $$# -ge 1 ] || { echo "no run $$run in pnr_runs.txt" ; exit 1 ; } ; \
+	    module=$$1 ; shift ; params="$$(echo $$* | tr '=' ' ')" ; \
+	    echo "pnr $$run: $$module $$*" ; \
+	    mkdir -p $(WORK)/logs ; \
+	    $(ORFS) DESIGN_NAME=$$module DESIGN_NICKNAME=$$run \
+	        VERILOG_TOP_PARAMS="$$params" \
+	        > $(WORK)/logs/pnr_$$run.log 2>&1 || fail="$$fail $$run" ; \
+	done ; \
+	python3 pnr_report.py $(WORK) $(RUNS) ; report=$$? ; \
+	[ -z "$$fail" ] || echo "flow stopped in:$$fail" ; \
+	[ -z "$$fail" ] && [ $$report -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Flattened netlists for the gate-level smoke test
+# ----------------------------------------------------------------------------
+# Flattening leaves one module per unit, so no two netlists define the same
+# submodule.
+GATE_UNITS ?= mdc_timing
+
+gate-netlists: check-flow
+	@mkdir -p $(WORK) ; for unit in $(GATE_UNITS) ; do \
+	    echo "synth $$unit" ; \
+	    $(ORFS) DESIGN_NAME=$$unit DESIGN_NICKNAME=gate_$$unit \
+	        SYNTH_HIERARCHICAL=0 synth \
+	        > $(WORK)/gate_$$unit.log 2>&1 || { tail -20 $(WORK)/gate_$$unit.log ; exit 1 ; } ; \
+	done

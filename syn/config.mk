@@ -1,5 +1,5 @@
 # ============================================================================
-# config.mk : OpenROAD flow settings for mdc_top on ASAP7
+# config.mk : OpenROAD flow settings for every unit on ASAP7
 # ============================================================================
 export DESIGN_NAME          = mdc_top
 export DESIGN_NICKNAME      = mdc_top
@@ -40,3 +40,9 @@ export GDS_ALLOW_EMPTY      = fake.*
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.55
 export MACRO_PLACE_HALO     = 2 2
+
+# ----------------------------------------------------------------------------
+# Reset timing and sign-off report
+# ----------------------------------------------------------------------------
+export POST_CTS_TCL          = $(REPO)/syn/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(REPO)/syn/signoff.tcl

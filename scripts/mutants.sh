@@ -7,7 +7,7 @@
 # run ci|all|ID        apply each row to a copy of the tree and run its test
 # summary ci|all       list the last results
 # list ci|all          list the row ids
-# repoint REF [ID...]  move rows whose statement moved since REF
+# repoint [REF] [ID...] move rows whose statement moved since REF
 #
 # The table holds deliberate test bugs. A mutant is applied to a copy under
 # the build folder, never to the tree itself.
@@ -190,53 +190,78 @@ trim() {
 }
 
 # Move each row to the line that now holds its statement. REF is the git
-# revision or the tree that the table's line numbers refer to.
+# revision or the tree that the table's line numbers refer to, by default the
+# last commit that changed the table. A row moves to the line that holds the
+# same statement, preferring one with the same neighbours and then the one
+# nearest the old line. A row whose statement or file is gone is reported and
+# left in place, and the command then fails: by the rule of the table such a
+# row is removed by hand.
 repoint() {
-    local ref=$1
-    local tmp
+    local ref
+    if [ $# -gt 0 ] && ! [[ "$1" =~ ^M[0-9]+$ ]]; then
+        ref=$1
+        shift
+    else
+        ref=$(git log -1 --format=%H -- "$table")
+    fi
+    local tmp gone=0
     tmp=$(mktemp)
     head -1 "$table" > "$tmp"
     local id unit kind file line old new test text found
     while IFS=$'\t' read -r id unit kind file line old new test; do
-        if [ -d "$ref" ]; then
-            cat "$ref/$file" > "$tmp.ref" 2>/dev/null
-        else
-            git show "$ref:$file" > "$tmp.ref" 2>/dev/null
-        fi
-        text=$(sed -n "${line}p" "$tmp.ref")
-        if [ $# -gt 1 ] && ! printf '%s\n' "${@:2}" | grep -q -x "$id"; then
+        if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -q -x "$id"; then
             :
-        elif [ -z "$text" ]; then
-            echo "$id no reference text at $ref $file:$line"
-        elif [ "$(sed -n "${line}p" "$file" | trim)" != "$(echo "$text" | trim)" ]; then
-            # Same statement, preferring the one with the same neighbours, then the nearest
-            found=$(awk -v l="$line" '
-                function trim(s) { gsub(/^[ \t]+|[ \t]+$/, "", s); return s }
-                FNR == 1 { part++ }
-                part == 1 { ref[FNR] = trim($0); next }
-                { cur[FNR] = trim($0); n = FNR }
-                END {
-                    for (i = 1; i <= n; i++) {
-                        if (cur[i] != ref[l]) continue
-                        score = (cur[i - 1] == ref[l - 1]) + (cur[i + 1] == ref[l + 1])
-                        d = i - l; if (d < 0) d = -d
-                        print 2 - score, d, i
-                    }
-                }' "$tmp.ref" "$file" | sort -n -k1,1 -k2,2)
-            if [ -n "$found" ]; then
-                local count
-                count=$(echo "$found" | wc -l)
-                found=$(echo "$found" | head -1 | cut -d' ' -f3)
-                echo "$id moved $file:$line -> $found ($count candidates)"
-                line=$found
+        elif [ ! -f "$file" ]; then
+            echo "$id GONE $file no longer exists"
+            gone=$((gone + 1))
+        else
+            if [ -d "$ref" ]; then
+                cat "$ref/$file" > "$tmp.ref" 2>/dev/null
             else
-                echo "$id line gone: $file:$line '$(echo "$text" | trim)'"
+                git show "$ref:$file" > "$tmp.ref" 2>/dev/null
+            fi
+            text=$(sed -n "${line}p" "$tmp.ref")
+            if [ -z "$(echo "$text" | trim)" ]; then
+                echo "$id no reference text at $ref $file:$line"
+            elif [ "$(sed -n "${line}p" "$file" | trim)" != "$(echo "$text" | trim)" ]; then
+                found=$(awk -v l="$line" '
+                    function trim(s) { gsub(/^[ \t]+|[ \t]+$/, "", s); return s }
+                    FNR == 1 { part++ }
+                    part == 1 { ref[FNR] = trim($0); next }
+                    { cur[FNR] = trim($0); n = FNR }
+                    END {
+                        for (i = 1; i <= n; i++) {
+                            if (cur[i] != ref[l]) continue
+                            score = (cur[i - 1] == ref[l - 1]) + (cur[i + 1] == ref[l + 1])
+                            d = i - l; if (d < 0) d = -d
+                            print 2 - score, d, i
+                        }
+                    }' "$tmp.ref" "$file" | sort -n -k1,1 -k2,2)
+                if [ -n "$found" ]; then
+                    local count
+                    count=$(echo "$found" | wc -l)
+                    found=$(echo "$found" | head -1 | cut -d' ' -f3)
+                    echo "$id moved $file:$line -> $found ($count candidates)"
+                    line=$found
+                else
+                    # The nearest line that still holds the old text is only a hint
+                    local near
+                    near=$(grep -n -F -- "$old" "$file" | cut -d: -f1 |
+                        awk -v l="$line" '{d = $1 - l; if (d < 0) d = -d; print d, $1}' |
+                        sort -n | head -1 | cut -d' ' -f2)
+                    echo "$id GONE $file:$line '$(echo "$text" | trim)'${near:+ (nearest line with '$old': $near)}"
+                    gone=$((gone + 1))
+                fi
             fi
         fi
         printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$file" "$line" "$old" "$new" "$test" >> "$tmp"
     done < <(tail -n +2 "$table")
     cat "$tmp" > "$table"
     rm -f "$tmp" "$tmp.ref"
+    if [ "$gone" -gt 0 ]; then
+        echo "$gone rows lost their statement; remove them from the table"
+        return 1
+    fi
 }
 
 mkdir -p "$build"
@@ -245,6 +270,6 @@ case "${1:-}" in
     run)     run "${2:-ci}" ;;
     summary) summary "${2:-ci}" ;;
     list)    select_rows "${2:-ci}" ;;
-    repoint) shift; repoint "${1:?reference revision or tree}" "${@:2}" ;;
-    *)       echo "usage: $0 draw N control|data FILE... | run|summary|list ci|all|ID | repoint REF"; exit 2 ;;
+    repoint) shift; repoint "$@" ;;
+    *)       echo "usage: $0 draw N control|data FILE... | run|summary|list ci|all|ID | repoint [REF] [ID...]"; exit 2 ;;
 esac

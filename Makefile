@@ -18,6 +18,9 @@ endif
 UNITS        := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS    := $(shell grep -v '^\#' dv/tb/tests.txt 2>/dev/null | awk '{print $$1}')
 SEEDS        ?= 1 2 3
+MUTANTS      := $(shell awk -F'\t' 'NR > 1 {print $$1}' dv/mutants/mutants.tsv)
+FORMAL_TASKS := $(foreach f,$(wildcard dv/formal/*/*.sby),$(addprefix $(basename $(notdir $(f)))_, \
+                $(or $(shell awk '/^\[tasks\]/{t=1;next} /^\[/{t=0} t&&NF{print $$1}' $(f)),default)))
 
 export TMPDIR := /tmp
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
@@ -27,11 +30,20 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 # ----------------------------------------------------------------------------
 # CI entry
 # ----------------------------------------------------------------------------
-# Every target below runs as one job of scripts/run_tests.sh, so that the
-# top-level build overlaps lint, elaboration, unit tests and mutants.
+# Every check below runs as one job of scripts/run_tests.sh, so that the
+# top-level build overlaps lint, elaboration, formal tasks, unit tests and
+# mutants. The tests run once, on models built for coverage, and the coverage
+# report follows from the same run. A failed job fails CI before the report
+# is read, and a failed report fails it as well.
+CI_BUILD     := $(BUILD)/ci
+
 ci:
-	BUILD=$(BUILD) scripts/run_tests.sh lint elab $(addprefix unit-,$(UNITS)) \
-	    $(addprefix top-,$(TOP_TESTS)) $(addprefix mutant-,$(shell BUILD=$(BUILD) scripts/mutants.sh list ci))
+	@rm -f $(CI_BUILD)/unit/*/cov_*.dat $(CI_BUILD)/top/cov_*.dat
+	@COVERAGE=1 BUILD=$(CI_BUILD) scripts/run_tests.sh lint elab \
+	    $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix unit-,$(UNITS)) \
+	    $(addprefix top-,$(TOP_TESTS)) $(addprefix mutant-,$(MUTANTS)) ; jobs=$$? ; \
+	python3 scripts/coverage.py $(CI_BUILD) ; report=$$? ; \
+	[ $$jobs -eq 0 ] && [ $$report -eq 0 ]
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
@@ -69,7 +81,15 @@ unit-%:
 
 top-build: $(BUILD)/top/sim
 
-$(BUILD)/top/sim: $(wildcard rtl/*.v rtl/include/*.vh dv/tb/* dv/tests/* dv/checkers/*.sv)
+# The model is rebuilt when COVERAGE changes, so that a coverage run never
+# reuses a model built without it
+$(BUILD)/top/coverage_$(COVERAGE).flag:
+	@mkdir -p $(BUILD)/top
+	@rm -f $(BUILD)/top/coverage_*.flag
+	@touch $@
+
+$(BUILD)/top/sim: $(wildcard rtl/*.v rtl/include/*.vh dv/tb/* dv/tests/* dv/checkers/*.sv) \
+                  $(BUILD)/top/coverage_$(COVERAGE).flag
 	@mkdir -p $(BUILD)/top
 	@$(VERILATOR) --binary $(VFLAGS) -f dv/tb/tb.f --top-module tb_top \
 	    -Mdir $(BUILD)/top -o sim > $(BUILD)/top/build.log 2>&1 || \
@@ -102,20 +122,19 @@ coverage:
 model:
 	dv/model/run.sh
 
-FORMAL_TASKS := $(foreach f,$(wildcard dv/formal/*/*.sby),$(addprefix $(basename $(notdir $(f)))_, \
-                $(or $(shell awk '/^\[tasks\]/{t=1;next} /^\[/{t=0} t&&NF{print $$1}' $(f)),default)))
+# A task that has not ended in PASS within the limit fails
+FORMAL_LIMIT ?= 600
 
 formal:
-	@fail="" ; for t in $(FORMAL_TASKS) ; do \
-	    $(MAKE) --no-print-directory formal-$$t || fail="$$fail $$t" ; done ; \
-	[ -z "$$fail" ] || { echo "formal tasks failed:$$fail" ; exit 1 ; }
+	BUILD=$(BUILD) scripts/run_tests.sh $(addprefix formal-,$(FORMAL_TASKS))
 
 formal-%:
 	@mkdir -p $(BUILD)/formal
 	@t=$* ; base=$${t%_*} ; task=$${t##*_} ; dir=$$(dirname dv/formal/*/$$base.sby) ; \
 	echo "sby $$base $$task" ; \
-	(cd $$dir && sby -f -d $(abspath $(BUILD))/formal/$$t $$base.sby $$( [ "$$task" != default ] && echo $$task )) \
-	    > $(BUILD)/formal/$$t.log 2>&1 ; rc=$$? ; \
+	(cd $$dir && timeout $(FORMAL_LIMIT) sby -f -d $(abspath $(BUILD))/formal/$$t $$base.sby \
+	    $$( [ "$$task" != default ] && echo $$task )) > $(BUILD)/formal/$$t.log 2>&1 ; rc=$$? ; \
+	[ $$rc -eq 124 ] && echo "time-out after $(FORMAL_LIMIT) s" >> $(BUILD)/formal/$$t.log ; \
 	tail -1 $(BUILD)/formal/$$t.log ; \
 	if [ $$rc -ne 0 ] || ! tail -1 $(BUILD)/formal/$$t.log | grep -q 'DONE (PASS'; then \
 	    tail -5 $(BUILD)/formal/$$t.log ; echo "FAIL formal $$t" ; exit 1 ; fi

@@ -74,7 +74,9 @@ def percent(hit, total):
 
 def main():
     build = sys.argv[1]
-    inputs = sorted(glob.glob(os.path.join(build, "**", "cov_*.dat"), recursive=True))
+    # Test runs only, not the models of the mutant copies
+    inputs = sorted(glob.glob(os.path.join(build, "unit", "*", "cov_*.dat")) +
+                    glob.glob(os.path.join(build, "top", "cov_*.dat")))
     if not inputs:
         print(f"FAIL no coverage data under {build}")
         return 1

@@ -30,6 +30,5 @@ rtl/mdc_power.v
 rtl/mdc_calib.v
 rtl/mdc_chan.v
 rtl/mdc_regs.v
-rtl/mdc_fsp_meter.v
 rtl/mdc_fsp_seq.v
 rtl/mdc_top.v

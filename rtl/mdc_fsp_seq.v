@@ -61,18 +61,17 @@ module mdc_fsp_seq #(
   localparam [TS_MRCNT_W-1:0] MR_ENTRIES_MAX = TSET_MR_ENTRIES;
 
   // Sequence states, one-hot
-  localparam STATE_W = 11;
+  localparam STATE_W = 10;
   localparam ST_IDLE = 0;
   localparam ST_DRAIN = 1;
-  localparam ST_PREP = 2;
-  localparam ST_CMD = 3;
-  localparam ST_SETTLE = 4;
-  localparam ST_PHY = 5;
-  localparam ST_CLKM = 6;
-  localparam ST_SWAP = 7;
-  localparam ST_FC = 8;
-  localparam ST_FINISH = 9;
-  localparam ST_RECOVER = 10;
+  localparam ST_CMD = 2;
+  localparam ST_SETTLE = 3;
+  localparam ST_PHY = 4;
+  localparam ST_CLKM = 5;
+  localparam ST_SWAP = 6;
+  localparam ST_FC = 7;
+  localparam ST_FINISH = 8;
+  localparam ST_RECOVER = 9;
 
   // Command stream steps
   localparam STEP_W = 3;
@@ -105,8 +104,8 @@ module mdc_fsp_seq #(
   output wire [MDC_FSP_W-1:0] seq_swap_fsp;
   output wire seq_init_done;
   output wire seq_switch_done;
-  output reg [TSET_MR_IDX_W-1:0] seq_mr_idx;
-  input wire [MR_ENTRY_W-1:0] seq_mr_entry;
+  output reg [NUM_CH*TSET_MR_IDX_W-1:0] seq_mr_idx;
+  input wire [NUM_CH*MR_ENTRY_W-1:0] seq_mr_entry;
   input wire [TS_MRCNT_W-1:0] seq_mr_count;
 
   output wire [NUM_CH-1:0] seq_hold;
@@ -144,21 +143,15 @@ module mdc_fsp_seq #(
   reg seq_dev_fsp_q;
   reg seq_hold_q;
   reg seq_prep_q;
-  reg [NUM_CH-1:0] seq_prep_seen_q;
-  reg [STEP_W-1:0] seq_step_q;
-  reg [MDC_OP_W-1:0] seq_op_q;
-  reg [MDC_MRA_W-1:0] seq_mra_q;
-  reg [MDC_MROP_W-1:0] seq_mrop_q;
-  reg [NUM_CH-1:0] seq_pend_q;
-  reg [TS_MRCNT_W-1:0] seq_mr_left_q;
-  reg [TS_TRPAB_W*NUM_CH-1:0] seq_rp_cnt_q;
+  reg [NUM_CH-1:0] seq_idle_q;
+  reg [NUM_CH-1:0] seq_started_q;
+  reg [NUM_CH-1:0] seq_done_q;
   reg [FC_W-1:0] seq_fc_cnt_q;
   reg seq_fc_first_q;
   reg seq_rec_sent_q;
 
   wire st_idle = seq_state_q[ST_IDLE];
   wire st_drain = seq_state_q[ST_DRAIN];
-  wire st_prep = seq_state_q[ST_PREP];
   wire st_cmd = seq_state_q[ST_CMD];
   wire st_settle = seq_state_q[ST_SETTLE];
   wire st_phy = seq_state_q[ST_PHY];
@@ -181,106 +174,153 @@ module mdc_fsp_seq #(
   wire [TS_MRCNT_W-1:0] mr_count_eff = (seq_mr_count > MR_ENTRIES_MAX) ?
                                        MR_ENTRIES_MAX : seq_mr_count;
 
-  // ==========================================================================
-  // Command stream
-  // ==========================================================================
-  // The same command is offered to every channel. A channel drops its request
-  // in the cycle after its grant, and the next command is loaded once every
-  // channel has taken the current one, so the slowest channel sets the pace
-  // and is never delayed by the others.
-  wire [NUM_CH-1:0] cmd_grant = seq_pend_q & seq_mreq_grant;
-  wire [NUM_CH-1:0] cmd_left = seq_pend_q & ~seq_mreq_grant;
-  wire cmd_advance = st_cmd & ~|cmd_left;
-  wire cmd_last = (seq_step_q == STEP_ZQL) | ((seq_step_q == STEP_MR16_OP) & ~seq_init_q);
-
   // FSP-WR in OP[1:0] and FSP-OP in OP[3:2]
   wire dev_fsp_next = ~seq_dev_fsp_q;
   wire [MDC_MROP_W-1:0] mr16_first = seq_init_q ? {MDC_MROP_W{1'b0}} :
                                      {4'd0, 1'b0, seq_dev_fsp_q, 1'b0, dev_fsp_next};
   wire [MDC_MROP_W-1:0] mr16_last = seq_init_q ? {MDC_MROP_W{1'b0}} :
                                     {4'd0, 1'b0, dev_fsp_next, 1'b0, dev_fsp_next};
-  wire [MDC_MRA_W-1:0] mr_entry_addr = seq_mr_entry[TS_MR_ADDR_LSB+:TS_MR_ADDR_W];
-  wire [MDC_MROP_W-1:0] mr_entry_op = seq_mr_entry[TS_MR_OP_LSB+:TS_MR_OP_W];
-
-  reg [STEP_W-1:0] cmd_step_next;
-  reg [MDC_OP_W-1:0] cmd_op_next;
-  reg [MDC_MRA_W-1:0] cmd_mra_next;
-  reg [MDC_MROP_W-1:0] cmd_mrop_next;
-  reg cmd_take_entry;
-
-  always @(*) begin
-    cmd_step_next  = seq_step_q;
-    cmd_op_next    = MDC_OP_MRW;
-    cmd_mra_next   = MR16_ADDR;
-    cmd_mrop_next  = mr16_last;
-    cmd_take_entry = 1'b0;
-    case (seq_step_q)
-      STEP_PREA: begin
-        cmd_step_next = STEP_MR16_WR;
-        cmd_mrop_next = mr16_first;
-      end
-      STEP_MR16_WR, STEP_MR_TABLE: begin
-        if (seq_mr_left_q != {TS_MRCNT_W{1'b0}}) begin
-          cmd_step_next  = STEP_MR_TABLE;
-          cmd_mra_next   = mr_entry_addr;
-          cmd_mrop_next  = mr_entry_op;
-          cmd_take_entry = 1'b1;
-        end else begin
-          cmd_step_next = STEP_MR16_OP;
-        end
-      end
-      STEP_MR16_OP: begin
-        cmd_step_next = STEP_ZQS;
-        cmd_op_next   = MDC_OP_ZQS;
-        cmd_mra_next  = {MDC_MRA_W{1'b0}};
-        cmd_mrop_next = {MDC_MROP_W{1'b0}};
-      end
-      default: begin
-        cmd_step_next = STEP_ZQL;
-        cmd_op_next   = MDC_OP_ZQL;
-        cmd_mra_next  = {MDC_MRA_W{1'b0}};
-        cmd_mrop_next = {MDC_MROP_W{1'b0}};
-      end
-    endcase
-  end
 
   // ==========================================================================
-  // tRPab after PREA, per channel
+  // Command lists, one per channel
   // ==========================================================================
-  // The timing engine has no PREA to MRW rule, so the sequencer itself keeps
-  // the first MRW of each channel tRPab after that channel's PREA.
-  wire [NUM_CH-1:0] rp_zero;
+  // Each channel walks its own list and loads its next command in the cycle
+  // after a grant, so a channel never waits for the other one. A switch starts
+  // a channel's list once that channel is drained and its refresh engine is
+  // done; initialization starts both lists together after tFC.
+  wire [NUM_CH-1:0] cmd_start = {NUM_CH{st_cmd}} & ~seq_started_q &
+                                ({NUM_CH{seq_init_q}} | (ref_prep_done & seq_idle_q));
+  wire [NUM_CH-1:0] cmd_last_grant;
+  wire cmd_all_done = &(seq_done_q | cmd_last_grant);
+
   genvar ch;
   generate
-    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_rp
-      wire [TS_TRPAB_W-1:0] rp_cnt = seq_rp_cnt_q[ch*TS_TRPAB_W+:TS_TRPAB_W];
-      wire prea_grant = cmd_grant[ch] & (seq_step_q == STEP_PREA);
+    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_cmd
+      reg [STEP_W-1:0] step_q;
+      reg [MDC_OP_W-1:0] op_q;
+      reg [MDC_MRA_W-1:0] mra_q;
+      reg [MDC_MROP_W-1:0] mrop_q;
+      reg pend_q;
+      reg [TS_MRCNT_W-1:0] mr_left_q;
+      reg [TS_TRPAB_W-1:0] rp_cnt_q;
 
-      assign rp_zero[ch] = (rp_cnt == {TS_TRPAB_W{1'b0}});
+      reg [STEP_W-1:0] step_next;
+      reg [MDC_OP_W-1:0] op_next;
+      reg [MDC_MRA_W-1:0] mra_next;
+      reg [MDC_MROP_W-1:0] mrop_next;
+      reg take_entry;
 
+      wire [TSET_MR_IDX_W-1:0] mr_idx = seq_mr_idx[ch*TSET_MR_IDX_W+:TSET_MR_IDX_W];
+      wire [MR_ENTRY_W-1:0] mr_entry = seq_mr_entry[ch*MR_ENTRY_W+:MR_ENTRY_W];
+      wire grant = pend_q & seq_mreq_grant[ch];
+      wire last = (step_q == STEP_ZQL) | ((step_q == STEP_MR16_OP) & ~seq_init_q);
+      wire rp_zero = (rp_cnt_q == {TS_TRPAB_W{1'b0}});
+      wire entry_last = (mr_left_q == {{(TS_MRCNT_W - 1) {1'b0}}, 1'b1});
+
+      assign cmd_last_grant[ch] = grant & last;
+
+      // Next command
+      always @(*) begin
+        step_next  = step_q;
+        op_next    = MDC_OP_MRW;
+        mra_next   = MR16_ADDR;
+        mrop_next  = mr16_last;
+        take_entry = 1'b0;
+        case (step_q)
+          STEP_PREA: begin
+            step_next = STEP_MR16_WR;
+            mrop_next = mr16_first;
+          end
+          STEP_MR16_WR, STEP_MR_TABLE: begin
+            if (mr_left_q != {TS_MRCNT_W{1'b0}}) begin
+              step_next  = STEP_MR_TABLE;
+              mra_next   = mr_entry[TS_MR_ADDR_LSB+:TS_MR_ADDR_W];
+              mrop_next  = mr_entry[TS_MR_OP_LSB+:TS_MR_OP_W];
+              take_entry = 1'b1;
+            end else begin
+              step_next = STEP_MR16_OP;
+            end
+          end
+          STEP_MR16_OP: begin
+            step_next = STEP_ZQS;
+            op_next   = MDC_OP_ZQS;
+            mra_next  = {MDC_MRA_W{1'b0}};
+            mrop_next = {MDC_MROP_W{1'b0}};
+          end
+          default: begin
+            step_next = STEP_ZQL;
+            op_next   = MDC_OP_ZQL;
+            mra_next  = {MDC_MRA_W{1'b0}};
+            mrop_next = {MDC_MROP_W{1'b0}};
+          end
+        endcase
+      end
+
+      // Command registers
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          seq_rp_cnt_q[ch*TS_TRPAB_W+:TS_TRPAB_W] <= {TS_TRPAB_W{1'b0}};
-        end else if (prea_grant) begin
-          seq_rp_cnt_q[ch*TS_TRPAB_W+:TS_TRPAB_W] <= (tset_trpab == {TS_TRPAB_W{1'b0}}) ?
-              {TS_TRPAB_W{1'b0}} : tset_trpab - 1'b1;
-        end else if (!rp_zero[ch]) begin
-          seq_rp_cnt_q[ch*TS_TRPAB_W+:TS_TRPAB_W] <= rp_cnt - 1'b1;
+          step_q    <= STEP_PREA;
+          op_q      <= MDC_OP_NOP;
+          mra_q     <= {MDC_MRA_W{1'b0}};
+          mrop_q    <= {MDC_MROP_W{1'b0}};
+          pend_q    <= 1'b0;
+          mr_left_q <= {TS_MRCNT_W{1'b0}};
+        end else if (cmd_start[ch]) begin
+          step_q    <= STEP_PREA;
+          op_q      <= MDC_OP_PREA;
+          mra_q     <= {MDC_MRA_W{1'b0}};
+          mrop_q    <= {MDC_MROP_W{1'b0}};
+          pend_q    <= 1'b1;
+          mr_left_q <= mr_count_eff;
+        end else if (grant & last) begin
+          pend_q <= 1'b0;
+        end else if (grant) begin
+          step_q <= step_next;
+          op_q   <= op_next;
+          mra_q  <= mra_next;
+          mrop_q <= mrop_next;
+          if (take_entry) mr_left_q <= mr_left_q - 1'b1;
         end
       end
+
+      // The table index is not reloaded at the start of a list. It returns
+      // to 0 with the last entry, so every list begins at entry 0.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seq_mr_idx[ch*TSET_MR_IDX_W+:TSET_MR_IDX_W] <= {TSET_MR_IDX_W{1'b0}};
+        end else if (grant & take_entry) begin
+          seq_mr_idx[ch*TSET_MR_IDX_W+:TSET_MR_IDX_W] <= entry_last ?
+              {TSET_MR_IDX_W{1'b0}} : mr_idx + 1'b1;
+        end
+      end
+
+      // The timing engine has no PREA to MRW rule, so the first MRW is kept
+      // tRPab after the PREA here.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rp_cnt_q <= {TS_TRPAB_W{1'b0}};
+        end else if (grant & (step_q == STEP_PREA)) begin
+          rp_cnt_q <= (tset_trpab == {TS_TRPAB_W{1'b0}}) ?
+              {TS_TRPAB_W{1'b0}} : tset_trpab - 1'b1;
+        end else if (!rp_zero) begin
+          rp_cnt_q <= rp_cnt_q - 1'b1;
+        end
+      end
+
+      assign seq_mreq_valid[ch] = pend_q & (rp_zero | (step_q == STEP_PREA));
+      assign seq_mreq_op[ch*MDC_OP_W+:MDC_OP_W] = op_q;
+      assign seq_mreq_mra[ch*MDC_MRA_W+:MDC_MRA_W] = mra_q;
+      assign seq_mreq_mrop[ch*MDC_MROP_W+:MDC_MROP_W] = mrop_q;
     end
   endgenerate
 
-  wire [NUM_CH-1:0] cmd_valid = seq_pend_q & (rp_zero | {NUM_CH{seq_step_q == STEP_PREA}});
-
   // ==========================================================================
-  // Handshakes, refresh preparation and retraining
+  // Handshakes and retraining
   // ==========================================================================
   wire acks_low = ~|phy_freq_ack & ~clkm_ack & ~|phy_init_ack;
   wire recover_done = seq_rec_sent_q & ~|phy_init_req & ~|phy_init_ack;
   wire phy_done = ~|phy_freq_req & ~|phy_freq_ack;
   wire clkm_done = ~clkm_req & ~clkm_ack;
-  wire [NUM_CH-1:0] prep_ok = seq_prep_seen_q | ref_prep_done;
   wire [NUM_CH-1:0] train_left = seq_train_req & ~seq_train_done;
 
   // The tFC release counter holds the cycles left until the first command
@@ -300,6 +340,10 @@ module mdc_fsp_seq #(
   // ==========================================================================
   // Next state
   // ==========================================================================
+  // The drain acts on the idle flags of the cycle before, which keeps the
+  // channel's port-pending and idle terms out of this cycle. A flag is taken
+  // only from a cycle with the hold up, so that a command picked just before
+  // the hold is seen in flight.
   always @(*) begin
     seq_state_d = seq_state_q;
     case (1'b1)
@@ -314,15 +358,10 @@ module mdc_fsp_seq #(
         if (recover_done & acks_low) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_PHY;
       end
       st_drain: begin
-        if (&chan_idle) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_PREP;
-      end
-      st_prep: begin
-        if (&prep_ok) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_CMD;
+        if (&seq_idle_q) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_CMD;
       end
       st_cmd: begin
-        if (cmd_advance & cmd_last) begin
-          seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_SETTLE;
-        end
+        if (cmd_all_done) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_SETTLE;
       end
       st_settle: begin
         // Initialization ends here once tZQLAT has passed
@@ -360,7 +399,6 @@ module mdc_fsp_seq #(
     endcase
   end
 
-  wire enter_cmd = seq_state_d[ST_CMD] & ~st_cmd;
   wire enter_phy = seq_state_d[ST_PHY] & ~st_phy;
   wire enter_clkm = seq_state_d[ST_CLKM] & ~st_clkm;
   wire enter_swap = seq_state_d[ST_SWAP];
@@ -378,8 +416,10 @@ module mdc_fsp_seq #(
       seq_hold_q     <= 1'b0;
       seq_prep_q     <= 1'b0;
       seq_fc_first_q <= 1'b0;
+      seq_idle_q     <= {NUM_CH{1'b0}};
     end else begin
       seq_fc_first_q <= st_swap;
+      seq_idle_q     <= chan_idle & {NUM_CH{seq_hold_q}};
 
       seq_state_q <= seq_state_d;
 
@@ -397,7 +437,7 @@ module mdc_fsp_seq #(
         seq_hold_q <= 1'b0;
       end
 
-      if (seq_state_d[ST_PREP]) begin
+      if (st_drain & seq_state_d[ST_CMD]) begin
         seq_prep_q <= 1'b1;
       end else if (enter_finish) begin
         seq_prep_q <= 1'b0;
@@ -413,50 +453,14 @@ module mdc_fsp_seq #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_prep_seen_q <= {NUM_CH{1'b0}};
-    end else if (st_prep) begin
-      seq_prep_seen_q <= prep_ok;
+      seq_started_q <= {NUM_CH{1'b0}};
+      seq_done_q    <= {NUM_CH{1'b0}};
     end else if (st_idle) begin
-      seq_prep_seen_q <= {NUM_CH{1'b0}};
-    end
-  end
-
-  // ==========================================================================
-  // Command registers
-  // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_step_q    <= STEP_PREA;
-      seq_op_q      <= MDC_OP_NOP;
-      seq_mra_q     <= {MDC_MRA_W{1'b0}};
-      seq_mrop_q    <= {MDC_MROP_W{1'b0}};
-      seq_pend_q    <= {NUM_CH{1'b0}};
-      seq_mr_left_q <= {TS_MRCNT_W{1'b0}};
-      seq_mr_idx    <= {TSET_MR_IDX_W{1'b0}};
+      seq_started_q <= {NUM_CH{1'b0}};
+      seq_done_q    <= {NUM_CH{1'b0}};
     end else begin
-      if (enter_cmd) begin
-        seq_step_q    <= STEP_PREA;
-        seq_op_q      <= MDC_OP_PREA;
-        seq_mra_q     <= {MDC_MRA_W{1'b0}};
-        seq_mrop_q    <= {MDC_MROP_W{1'b0}};
-        seq_pend_q    <= {NUM_CH{1'b1}};
-        seq_mr_left_q <= mr_count_eff;
-        seq_mr_idx    <= {TSET_MR_IDX_W{1'b0}};
-      end else if (cmd_advance & cmd_last) begin
-        seq_pend_q <= {NUM_CH{1'b0}};
-      end else if (cmd_advance) begin
-        seq_step_q <= cmd_step_next;
-        seq_op_q   <= cmd_op_next;
-        seq_mra_q  <= cmd_mra_next;
-        seq_mrop_q <= cmd_mrop_next;
-        seq_pend_q <= {NUM_CH{1'b1}};
-        if (cmd_take_entry) begin
-          seq_mr_left_q <= seq_mr_left_q - 1'b1;
-          seq_mr_idx    <= seq_mr_idx + 1'b1;
-        end
-      end else begin
-        seq_pend_q <= cmd_left;
-      end
+      seq_started_q <= seq_started_q | cmd_start;
+      seq_done_q    <= (seq_done_q | cmd_last_grant) & ~cmd_start;
     end
   end
 
@@ -534,11 +538,7 @@ module mdc_fsp_seq #(
 
   assign seq_hold = {NUM_CH{seq_hold_q}};
   assign seq_ref_prep = {NUM_CH{seq_prep_q}};
-  assign seq_mreq_valid = cmd_valid;
-  assign seq_mreq_op = {NUM_CH{seq_op_q}};
   assign seq_mreq_bank = {NUM_CH * MDC_BANK_W{1'b0}};
-  assign seq_mreq_mra = {NUM_CH{seq_mra_q}};
-  assign seq_mreq_mrop = {NUM_CH{seq_mrop_q}};
   assign seq_mreq_force = {NUM_CH{1'b1}};
   assign seq_mreq_banks = {NUM_CH * MDC_NUM_BANKS{1'b1}};
 

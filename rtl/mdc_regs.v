@@ -50,7 +50,6 @@ module mdc_regs #(
     seq_swap_fsp,
     seq_init_done,
     seq_switch_done,
-    seq_switch_cycles,
     tset_target,
     seq_mr_idx,
     seq_mr_entry,
@@ -85,7 +84,6 @@ module mdc_regs #(
   localparam QOS_W = QOS_WORDS * WORD_W;
   localparam CNT_W = 32;
   localparam NUM_CNT = NUM_CH * CNT_NUM;
-  localparam SW_CYC_W = 16;
   localparam TEMP_W = 3;
   localparam PSTATE_W = 2;
   localparam WORD_IDX_W = $clog2(TSET_WORDS);
@@ -202,10 +200,9 @@ module mdc_regs #(
   input wire [MDC_FSP_W-1:0] seq_swap_fsp;
   input wire seq_init_done;
   input wire seq_switch_done;
-  input wire [SW_CYC_W-1:0] seq_switch_cycles;
   output reg [TSET_W-1:0] tset_target;
-  input wire [TSET_MR_IDX_W-1:0] seq_mr_idx;
-  output wire [MR_ENTRY_W-1:0] seq_mr_entry;
+  input wire [NUM_CH*TSET_MR_IDX_W-1:0] seq_mr_idx;
+  output wire [NUM_CH*MR_ENTRY_W-1:0] seq_mr_entry;
   output wire [TS_MRCNT_W-1:0] seq_mr_count;
 
   input wire [NUM_CH*PSTATE_W-1:0] st_pstate;
@@ -299,6 +296,10 @@ module mdc_regs #(
   reg [MDC_FSP_W-1:0] regs_init_fsp_q;
   reg regs_switch_run_q;
   reg [NUM_SETS-1:0] regs_held_q;
+  reg regs_sw_count_on_q;
+  reg regs_sw_swapped_q;
+  reg [SWITCH_CYC_W-1:0] regs_sw_count_q;
+  reg [SWITCH_CYC_W-1:0] regs_switch_cyc_q;
 
   reg [NUM_SETS*TSET_W-1:0] regs_shadow_q;
   reg [NUM_SETS*MR_W-1:0] regs_shadow_mr_q;
@@ -465,6 +466,36 @@ module mdc_regs #(
   end
 
   // --------------------------------------------------------------------------
+  // Switch cycle count
+  // --------------------------------------------------------------------------
+  // The count reads 0 in the accepting access phase and ends at the first
+  // command on either slot after the swap, which can come after the switch
+  // has finished.
+  wire regs_sw_first_cmd = regs_sw_count_on_q & regs_sw_swapped_q & (|phy_cmd_valid);
+  wire regs_sw_count_max = &regs_sw_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_sw_count_on_q <= 1'b0;
+      regs_sw_swapped_q  <= 1'b0;
+      regs_sw_count_q    <= {SWITCH_CYC_W{1'b0}};
+      regs_switch_cyc_q  <= {SWITCH_CYC_W{1'b0}};
+    end else begin
+      if (regs_switch_accept) begin
+        regs_sw_count_on_q <= 1'b1;
+        regs_sw_swapped_q  <= 1'b0;
+        regs_sw_count_q    <= {{(SWITCH_CYC_W - 1) {1'b0}}, 1'b1};
+      end else if (regs_sw_first_cmd) begin
+        regs_sw_count_on_q <= 1'b0;
+        regs_switch_cyc_q  <= regs_sw_count_q;
+      end else if (regs_sw_count_on_q) begin
+        if (seq_swap) regs_sw_swapped_q <= 1'b1;
+        if (!regs_sw_count_max) regs_sw_count_q <= regs_sw_count_q + 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Commit and hold
   // --------------------------------------------------------------------------
   // A commit to the switch target, or to the boot set during initialization,
@@ -568,7 +599,15 @@ module mdc_regs #(
   // Mode-register table of the switch target, or of the boot set during init
   wire [MDC_FSP_W-1:0] regs_mr_set = regs_init_busy_q ? regs_init_fsp_q : switch_target;
 
-  assign seq_mr_entry = regs_commit_mr_q[{regs_mr_set, seq_mr_idx}*MR_ENTRY_W+:MR_ENTRY_W];
+  genvar mr_ch;
+  generate
+    for (mr_ch = 0; mr_ch < NUM_CH; mr_ch = mr_ch + 1) begin : g_mr_read
+      wire [TSET_MR_IDX_W-1:0] mr_idx = seq_mr_idx[mr_ch*TSET_MR_IDX_W+:TSET_MR_IDX_W];
+      assign seq_mr_entry[mr_ch*MR_ENTRY_W+:MR_ENTRY_W] =
+          regs_commit_mr_q[{regs_mr_set, mr_idx}*MR_ENTRY_W+:MR_ENTRY_W];
+    end
+  endgenerate
+
   assign seq_mr_count = regs_commit_q[regs_mr_set*TSET_W+TS_MRCNT_LSB+:TS_MRCNT_W];
 
   // --------------------------------------------------------------------------
@@ -780,7 +819,7 @@ module mdc_regs #(
       REG_IRQ_STATUS:  regs_rd_value[IRQ_W-1:0] = regs_irq_status_q;
       REG_IRQ_ENABLE:  regs_rd_value[IRQ_W-1:0] = regs_irq_enable_q;
       REG_TEMP_STATUS: regs_rd_value[NUM_CH*TEMP_W-1:0] = st_temp_code;
-      REG_SWITCH_CYC:  regs_rd_value[SW_CYC_W-1:0] = seq_switch_cycles;
+      REG_SWITCH_CYC:  regs_rd_value[SWITCH_CYC_W-1:0] = regs_switch_cyc_q;
       default:         regs_rd_value = {WORD_W{1'b0}};
     endcase
 

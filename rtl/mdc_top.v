@@ -264,7 +264,7 @@ module mdc_top #(
   wire                      init_req;
   wire                      switch_req;
   wire [1:0]                switch_target;
-  wire [15:0]               seq_mr_entry;
+  wire [NUM_CH*16-1:0]      seq_mr_entry;
   wire [4:0]                seq_mr_count;
   wire [NUM_CH*2-1:0]       st_pstate;
   wire [NUM_CH-1:0]         st_oos;
@@ -344,8 +344,7 @@ module mdc_top #(
   wire [1:0]                seq_swap_fsp;
   wire                      seq_init_done;
   wire                      seq_switch_done;
-  wire [15:0]               seq_switch_cycles;
-  wire [3:0]                seq_mr_idx;
+  wire [NUM_CH*4-1:0]       seq_mr_idx;
   wire [NUM_CH-1:0]         seq_hold;
   wire [NUM_CH-1:0]         seq_mreq_valid;
   wire [NUM_CH*5-1:0]       seq_mreq_op;
@@ -449,7 +448,6 @@ module mdc_top #(
       .seq_swap_fsp      (seq_swap_fsp),
       .seq_init_done     (seq_init_done),
       .seq_switch_done   (seq_switch_done),
-      .seq_switch_cycles (seq_switch_cycles),
       .tset_target       (tset_target),
       .seq_mr_idx        (seq_mr_idx),
       .seq_mr_entry      (seq_mr_entry),
@@ -514,31 +512,6 @@ module mdc_top #(
       .clkm_req          (clkm_req),
       .clkm_fsp          (clkm_fsp),
       .clkm_ack          (clkm_ack_q)
-  );
-
-  // The overhead counter watches the pins, because the overhead is defined
-  // by what a testbench sees there.
-  mdc_fsp_meter #(
-      .NUM_CH(NUM_CH)
-  ) u_meter (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_ctrl       (cfg_ctrl),
-      .tset_active    (tset_active),
-      .tset_target    (tset_target),
-      .switch_start   (seq_ready & ~init_req & switch_req),
-      .swap           (seq_swap),
-      .phy_cmd_valid  (phy_cmd_valid),
-      .phy_cmd_op     (phy_cmd_op),
-      .phy_cmd_ap     (phy_cmd_ap),
-      .phy_freq_req   (phy_freq_req),
-      .phy_freq_ack   (phy_freq_ack),
-      .phy_train_start(phy_train_start),
-      .phy_train_done (phy_train_done),
-      .phy_upd_ack    (phy_upd_ack),
-      .clkm_req       (clkm_req),
-      .clkm_ack       (clkm_ack),
-      .switch_cycles  (seq_switch_cycles)
   );
 
   // ==========================================================================

@@ -85,10 +85,9 @@ module tb_fsp_seq;
   logic [          1:0] seq_swap_fsp;
   logic                 seq_init_done;
   logic                 seq_switch_done;
-  logic [         15:0] seq_switch_cycles;
   logic [   TSET_W-1:0] tset_target;
-  logic [          3:0] seq_mr_idx;
-  logic [         15:0] seq_mr_entry;
+  logic [ NUM_CH*4-1:0] seq_mr_idx;
+  logic [NUM_CH*16-1:0] seq_mr_entry;
   logic [          4:0] seq_mr_count;
   logic                 irq;
 
@@ -187,7 +186,6 @@ module tb_fsp_seq;
       .seq_swap_fsp     (seq_swap_fsp),
       .seq_init_done    (seq_init_done),
       .seq_switch_done  (seq_switch_done),
-      .seq_switch_cycles(seq_switch_cycles),
       .tset_target      (tset_target),
       .seq_mr_idx       (seq_mr_idx),
       .seq_mr_entry     (seq_mr_entry),
@@ -249,29 +247,6 @@ module tb_fsp_seq;
       .clkm_req         (clkm_req),
       .clkm_fsp         (clkm_fsp),
       .clkm_ack         (clkm_ack)
-  );
-
-  mdc_fsp_meter #(
-      .NUM_CH(NUM_CH)
-  ) u_meter (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_ctrl       (cfg_ctrl),
-      .tset_active    (tset_active),
-      .tset_target    (tset_target),
-      .switch_start   (seq_ready & ~init_req & switch_req),
-      .swap           (seq_swap),
-      .phy_cmd_valid  (phy_cmd_valid),
-      .phy_cmd_op     (phy_cmd_op),
-      .phy_cmd_ap     (phy_cmd_ap),
-      .phy_freq_req   (phy_freq_req),
-      .phy_freq_ack   (phy_freq_ack),
-      .phy_train_start(phy_train_start),
-      .phy_train_done (phy_train_done),
-      .phy_upd_ack    ('0),
-      .clkm_req       (clkm_req),
-      .clkm_ack       (clkm_ack),
-      .switch_cycles  (seq_switch_cycles)
   );
 
   mdc_fsp_seq_chk #(
@@ -561,6 +536,8 @@ module tb_fsp_seq;
   int    ov_max;
   int    switches_done;
   int    refused_seen;
+  int    first_legal_checks;
+  int    switch_cyc_last;
   logic  monitor_on;
 
   // Expected commands of one sequence on every channel
@@ -713,9 +690,8 @@ module tb_fsp_seq;
             );
           if (exp_cmd.op == MDC_OP_PREA) begin
             prea_slot[c] = cyc;
-            for (int d = 0; d < NUM_CH; d++)
-            if (run_kind == KIND_SWITCH && !ref_done[d])
-              $fatal(1, "cycle %0d: PREA before the refresh engine of ch%0d was done", cyc, d);
+            if (run_kind == KIND_SWITCH && !ref_done[c])
+              $fatal(1, "cycle %0d ch%0d: PREA before the refresh engine was done", cyc, c);
           end
           if (seq_seen[c] == 1 && cyc < prea_slot[c] + at_least1(run_old.trpab))
             $fatal(
@@ -729,6 +705,28 @@ module tb_fsp_seq;
           if (exp_cmd.op == MDC_OP_ZQL) zql_slot[c] = cyc;
           prev_seq_slot[c] = cyc;
           seq_seen[c]++;
+        end
+      end
+
+      // Every sequencer command after the PREA is presented on the first
+      // cycle that its channel's timing allows, whatever the other channel does
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (run_kind != KIND_NONE && seq_seen[c] >= 1 && exp_q[c].size() > 0 &&
+            (cyc + 1 >= next_earliest(c))) begin
+          cmd_t exp_cmd;
+          exp_cmd = exp_q[c][0];
+          first_legal_checks++;
+          if (!seq_mreq_valid[c] || seq_mreq_op[c*5+:5] != exp_cmd.op)
+            $fatal(
+                1,
+                "cycle %0d ch%0d: command %0d (op %0d) legal but not presented (valid %0b op %0d)",
+                cyc,
+                c,
+                seq_seen[c],
+                exp_cmd.op,
+                seq_mreq_valid[c],
+                seq_mreq_op[c*5+:5]
+            );
         end
       end
 
@@ -1018,6 +1016,10 @@ module tb_fsp_seq;
         wr(REG_FSP_SWITCH, 32'((target + 1) % NUM_SETS));
         rd(REG_IRQ_STATUS, value);
         if (!value[IRQ_SWITCH_REFUSED]) $fatal(1, "second switch request not refused");
+        rd(REG_SWITCH_CYC, value);
+        if (first_new < 0 && value[15:0] != 16'(switch_cyc_last))
+          $fatal(1, "SWITCH_CYC %0d during a switch, expected the last value %0d", value[15:0],
+                 switch_cyc_last);
         refused_seen++;
       end
     end
@@ -1043,23 +1045,25 @@ module tb_fsp_seq;
 
     wait_done("switch");
     if (first_new < 0) $fatal(1, "no command after the switch");
-    if (seq_switch_cycles != 16'(ov_result))
+    rd(REG_SWITCH_CYC, value);
+    if (value[15:0] != 16'(first_new - accept_cycle))
       $fatal(
           1,
-          "switch to %0d: SWITCH_CYC %0d, testbench measured %0d",
+          "switch to %0d: SWITCH_CYC %0d, expected %0d from acceptance at %0d to the first command at %0d",
           target,
-          seq_switch_cycles,
-          ov_result
+          value[15:0],
+          first_new - accept_cycle,
+          accept_cycle,
+          first_new
       );
-    rd(REG_SWITCH_CYC, value);
-    if (value[15:0] != 16'(ov_result))
-      $fatal(1, "SWITCH_CYC register %0d, measured %0d", value, ov_result);
+    switch_cyc_last = first_new - accept_cycle;
     if (ov_result > BUDGET)
       $fatal(1, "switch overhead %0d cycles over the budget of %0d", ov_result, BUDGET);
     if (active_fsp != 2'(target)) $fatal(1, "ACTIVE_FSP %0d, expected %0d", active_fsp, target);
     $display(
-        "MEASURE switch %0d to set %0d: overhead %0d cycles, total %0d, mrcnt %0d, refreshes %0d/%0d",
-        switches_done, target, ov_result, ov_total, run_set.mrcnt, ref_plan[0], ref_plan[NUM_CH-1]);
+        "MEASURE switch %0d to set %0d: overhead %0d cycles, total %0d, SWITCH_CYC %0d, mrcnt %0d, refreshes %0d/%0d",
+        switches_done, target, ov_result, ov_total, switch_cyc_last, run_set.mrcnt, ref_plan[0],
+        ref_plan[NUM_CH-1]);
     dev_fsp = 1 - dev_fsp;
     act = run_set;
     run_kind = KIND_NONE;
@@ -1099,6 +1103,8 @@ module tb_fsp_seq;
     ov_max = 0;
     switches_done = 0;
     refused_seen = 0;
+    first_legal_checks = 0;
+    switch_cyc_last = 0;
     traf_kick = 1'b0;
     phy_clear = 1'b1;
     model_clear = 1'b1;
@@ -1164,8 +1170,9 @@ module tb_fsp_seq;
     end
 
     if (refused_seen == 0) $fatal(1, "no second request was tried during a switch");
-    $display("RESULT switches %0d, worst overhead %0d cycles, budget %0d", switches_done, ov_max,
-             BUDGET);
+    if (first_legal_checks == 0) $fatal(1, "no sequencer command was checked for its first legal cycle");
+    $display("RESULT switches %0d, worst overhead %0d cycles, budget %0d, %0d first-legal-cycle checks",
+             switches_done, ov_max, BUDGET, first_legal_checks);
     $display("PASS tb_fsp_seq seed %0d", seed);
     $finish;
   end

@@ -49,10 +49,9 @@ module tb_regs;
   logic [         1:0] seq_swap_fsp;
   logic                seq_init_done;
   logic                seq_switch_done;
-  logic [        15:0] seq_switch_cycles;
   logic [  TSET_W-1:0] tset_target;
-  logic [         3:0] seq_mr_idx;
-  logic [        15:0] seq_mr_entry;
+  logic [NUM_CH*4-1:0] seq_mr_idx;
+  logic [NUM_CH*16-1:0] seq_mr_entry;
   logic [         4:0] seq_mr_count;
 
   logic [NUM_CH*2-1:0] st_pstate;
@@ -134,7 +133,6 @@ module tb_regs;
       .seq_swap_fsp     (seq_swap_fsp),
       .seq_init_done    (seq_init_done),
       .seq_switch_done  (seq_switch_done),
-      .seq_switch_cycles(seq_switch_cycles),
       .tset_target      (tset_target),
       .seq_mr_idx       (seq_mr_idx),
       .seq_mr_entry     (seq_mr_entry),
@@ -362,7 +360,7 @@ module tb_regs;
       K_CFG:        data = m_cfg[idx];
       K_QOS:        data = m_qos[idx];
       K_TEMP:       data = {26'd0, st_temp_code};
-      K_SWCYC:      data = {16'd0, seq_switch_cycles};
+      K_SWCYC:      data = {16'd0, m_switch_cyc_now};
       K_CNT:        data = m_cnt[idx/8][idx%8];
       K_SHADOW:     data = m_shadow[idx/32][idx%32];
       K_COMMITTED:  data = m_commit[idx/32][idx%32];
@@ -510,6 +508,7 @@ module tb_regs;
   // Checks
   // ==========================================================================
   int checks;
+  initial m_sw_loads = 0;
 
   task automatic check32(input string what, input logic [31:0] got, input logic [31:0] exp);
     checks++;
@@ -520,6 +519,49 @@ module tb_regs;
     checks++;
     if (got !== exp) $fatal(1, "%s: got %b, expected %b (cycle %0d)", what, got, exp, cycle);
   endtask
+
+  // ==========================================================================
+  // SWITCH_CYC model
+  // ==========================================================================
+  // Cycle by cycle, as the Interface Specification, section 13.3 counts: 0 in
+  // the accepting access phase (the cycle before switch_req), loaded at the
+  // edge that ends the first cycle with a command after the swap. Register
+  // outputs are sampled at the falling edge and inputs at the rising edge.
+  logic        m_sw_req_n;
+  bit          m_sw_on;
+  bit          m_sw_swapped;
+  int          m_sw_count;
+  logic [15:0] m_switch_cyc;
+  logic [15:0] m_switch_cyc_now;
+  int          m_sw_loads;
+
+  always @(negedge clk) begin
+    m_sw_req_n = rst_n && switch_req;
+    m_switch_cyc_now = m_switch_cyc;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_sw_on = 1'b0;
+      m_sw_swapped = 1'b0;
+      m_sw_count = 0;
+      m_switch_cyc = '0;
+    end else begin
+      if (m_sw_req_n) begin
+        m_sw_on = 1'b1;
+        m_sw_swapped = 1'b0;
+        m_sw_count = 1;
+      end
+      if (m_sw_on && m_sw_swapped && (phy_cmd_valid != '0)) begin
+        m_switch_cyc = 16'(m_sw_count);
+        m_sw_on = 1'b0;
+        m_sw_loads++;
+      end else if (m_sw_on && seq_swap) begin
+        m_sw_swapped = 1'b1;
+      end
+      if (m_sw_on && m_sw_count < 16'hFFFF) m_sw_count++;
+    end
+  end
 
   // Pulse monitors
   int switch_req_seen;
@@ -628,7 +670,6 @@ module tb_regs;
     seq_swap_fsp = '0;
     seq_init_done = 1'b0;
     seq_switch_done = 1'b0;
-    seq_switch_cycles = '0;
     seq_mr_idx = '0;
     st_pstate = '0;
     st_oos = '0;
@@ -678,12 +719,14 @@ module tb_regs;
     check32("switch_target", {30'd0, switch_target}, {30'd0, m_target});
   endtask
 
+  // Each channel reads its own entry
   task automatic check_mr_table(input int s);
     for (int e = 0; e < 16; e++) begin
-      seq_mr_idx = e[3:0];
+      for (int c = 0; c < NUM_CH; c++) seq_mr_idx[4*c+:4] = 4'((e + 5 * c) % 16);
       #1;
-      check32($sformatf("seq_mr_entry %0d of set %0d", e, s), {16'd0, seq_mr_entry},
-              m_commit[s][16+e]);
+      for (int c = 0; c < NUM_CH; c++)
+        check32($sformatf("seq_mr_entry %0d of set %0d, ch%0d", (e + 5 * c) % 16, s, c),
+                {16'd0, seq_mr_entry[16*c+:16]}, m_commit[s][16+(e+5*c)%16]);
     end
     check32("seq_mr_count", {27'd0, seq_mr_count}, m_commit[s][15] & 32'h1F);
   endtask
@@ -1009,6 +1052,75 @@ module tb_regs;
     @(negedge clk);
     check1("tset_swap one cycle", tset_swap, 1'b0);
     wr(REG_IRQ_STATUS, 32'h3FF);
+  endtask
+
+  // One cycle with a command on a random channel
+  task automatic pulse_command();
+    int c;
+    c = $urandom % NUM_CH;
+    @(negedge clk);
+    phy_cmd_valid[c] = 1'b1;
+    phy_cmd_op[5*c+:5] = MDC_OP_ACT;
+    m_command(c, 1'b1, MDC_OP_ACT);
+    @(negedge clk);
+    phy_cmd_valid = '0;
+  endtask
+
+  task automatic pulse_swap(input logic [1:0] target);
+    @(negedge clk);
+    seq_swap = 1'b1;
+    seq_swap_fsp = target;
+    @(negedge clk);
+    seq_swap = 1'b0;
+    m_load_active(target);
+  endtask
+
+  task automatic finish_switch();
+    @(negedge clk);
+    seq_switch_done = 1'b1;
+    seq_busy = 1'b0;
+    @(negedge clk);
+    seq_switch_done = 1'b0;
+    m_switch_done();
+  endtask
+
+  // SWITCH_CYC: a command before the swap does not end the count, the count
+  // can end after the switch has finished, a switch accepted before the
+  // first command restarts it, and it saturates.
+  task automatic test_switch_cycles();
+    int loads_before;
+    int long_wait;
+    loads_before = m_sw_loads;
+    for (int k = 0; k < 8; k++) begin
+      logic [1:0] target;
+      target = 2'($urandom);
+      long_wait = (k == 6) ? 66_000 : $urandom_range(0, 40);
+      wr(REG_FSP_SWITCH, 32'(target));
+      seq_busy = 1'b1;
+      rd(REG_SWITCH_CYC);
+      wait_cycles(long_wait);
+      if (k % 2 == 0) pulse_command();
+      rd(REG_SWITCH_CYC);
+      pulse_swap(target);
+      wait_cycles($urandom_range(0, 20));
+      if (k % 3 == 0) begin
+        pulse_command();
+        rd(REG_SWITCH_CYC);
+        if (k == 6) check1("SWITCH_CYC saturated", m_switch_cyc_now == 16'hFFFF, 1'b1);
+        finish_switch();
+      end else begin
+        finish_switch();
+        rd(REG_SWITCH_CYC);
+        // Restart: the next switch is accepted before any command
+        if (k % 3 == 1) continue;
+        wait_cycles($urandom_range(0, 10));
+        pulse_command();
+      end
+      rd(REG_SWITCH_CYC);
+      wait_cycles(2);
+      rd(REG_SWITCH_CYC);
+    end
+    check1("SWITCH_CYC loaded by the directed switches", m_sw_loads > loads_before + 3, 1'b1);
   endtask
 
   task automatic test_swap_all();
@@ -1380,7 +1492,6 @@ module tb_regs;
     st_oos = 2'($urandom);
     st_train_busy = 2'($urandom);
     st_temp_code = 6'($urandom);
-    seq_switch_cycles = 16'($urandom);
 
     test_reset_values();
     $display("reset values done, %0d checks", checks);
@@ -1394,6 +1505,7 @@ module tb_regs;
     test_commit_held(2'($urandom));
     test_commit_held(2'($urandom));
     test_swap_all();
+    test_switch_cycles();
     $display("switch and hold tests done, %0d checks", checks);
     test_interrupts();
     test_counters(2000);

@@ -1696,7 +1696,8 @@ both could join.
 --------------------
 
 A switch is requested by a write to FSP_SWITCH (section 5.5). The sequencer
-serves both channels together and runs the steps below. The AXI ports keep
+runs the steps below. The drain, the handshakes and the swap are common to
+both channels, while steps 6 and 7 run on each channel on its own. The AXI ports keep
 accepting requests during a switch, and queued transactions stay in the
 queues and run under the new set.
 
@@ -1704,20 +1705,25 @@ queues and run under the new set.
    and the target is latched.
 2. New traffic commands stop on both channels.
 3. The sequencer waits until every issued write beat has been sent and every
-   outstanding read has returned.
+   outstanding read has returned on both channels. It registers the idle
+   state of each channel before acting on it, and only idle states sampled
+   while new traffic commands are stopped count, so step 3 ends one cycle
+   after the first cycle in which both channels are idle.
 4. A channel in power-down or self-refresh leaves it.
 5. The refresh engines restore headroom for MAINT_WIN.SWITCH_WIN (section
    12.4).
-6. PREA is issued on each channel.
+6. On each channel, PREA is requested once step 3 has ended and the refresh
+   engine of that channel has restored its headroom.
 7. After tRPab, MRW commands go out on each channel in this order: MR16 with
    FSP-WR set to the inactive device FSP and FSP-OP to the current one, the
    entries 0 to MRCNT-1 of the mode-register table of the target set, and MR16
-   with FSP-WR and FSP-OP both set to the inactive device FSP. The channels
-   step through this list together. Each MRW goes out on the earliest cycle
-   that meets the timing rules on its channel and comes after the cycle in
-   which the command before it in the list went out on every channel.
-8. The sequencer waits until every timing constraint of the issued commands
-   has expired on both channels.
+   with FSP-WR and FSP-OP both set to the inactive device FSP. Each channel
+   steps through this list on its own. Each MRW, and the first MRW after tRPab,
+   is requested in the cycle after the command before it went out on the
+   same channel and goes out on the earliest cycle that meets the timing rules
+   on its channel. The other channel never delays it.
+8. The sequencer waits until both channels have sent their lists and every
+   timing constraint of the issued commands has expired on both channels.
 9. The frequency-change handshake runs with both PHYs (section 4.5), then the
    clock-manager handshake (section 4.6).
 10. The active copy is loaded from the committed copy of the target in one
@@ -1865,8 +1871,8 @@ below on both channels together.
 4. PREA is issued on each channel, as in a switch.
 5. After tRPab, MRW commands go out on each channel: MR16 with operand 0
    (FSP-WR and FSP-OP both 0), the entries 0 to MRCNT-1 of the boot set, and
-   MR16 with operand 0 again. The channels step through these commands
-   together, as in step 7 of section 13.1.
+   MR16 with operand 0 again. Each channel steps through these commands on
+   its own, as in step 7 of section 13.1.
    The first MR16 makes the table land in FSP 0 even when a reset left the
    device writing into FSP 1 or running in it.
 6. ZQS is issued on each channel, and ZQL after tZQCAL.

@@ -17,7 +17,7 @@ module fsp_seq_formal #(
     input wire              init_req,
     input wire              switch_req,
     input wire [       1:0] switch_target,
-    input wire [      15:0] seq_mr_entry,
+    input wire [NUM_CH*16-1:0] seq_mr_entry,
     input wire [       4:0] seq_mr_count,
     input wire [NUM_CH-1:0] seq_mreq_grant,
     input wire [NUM_CH-1:0] chan_idle,
@@ -69,7 +69,7 @@ module fsp_seq_formal #(
   wire [          1:0] seq_swap_fsp;
   wire                 seq_init_done;
   wire                 seq_switch_done;
-  wire [          3:0] seq_mr_idx;
+  wire [ NUM_CH*4-1:0] seq_mr_idx;
   wire [   NUM_CH-1:0] seq_hold;
   wire [   NUM_CH-1:0] seq_mreq_valid;
   wire [ NUM_CH*5-1:0] seq_mreq_op;

@@ -1216,6 +1216,42 @@ never dropped. Backpressure on ``rready`` or ``bready`` holds the response
 and, once the read buffers fill, the reads of that port, but it never blocks
 another port.
 
+7.7 Pending work
+----------------
+
+Each channel sees two terms from the port side, which its power-state manager
+and refresh engine use to judge whether the channel is idle (sections 12.2
+and 15). A chunk waits for its channel from the first cycle in which the
+splitter of its port presents it with its channel until the cycle in which it
+is inserted into the queue of that channel, both included. A write chunk is
+presented before its data has arrived, so it waits while its W beats are
+still coming. A read or write that has been accepted at a port but not yet
+split belongs to no channel yet, and a chunk with a decode error or a
+protocol error never waits. A read counts as accepted from the cycle after its
+AR handshake.
+
+Both terms are registered twice on their way from the ports to the channels,
+once where they are formed and once next to the channels. In cycle t a
+channel sees the state of cycle t-2, as listed below.
+
+================= ============================================================
+Term              Set in cycle t when, in cycle t-2
+================= ============================================================
+Port-side work    a chunk for the channel waited at any port, hazard tracker
+                  or arbiter
+Unsplit display   port 2 held a read that had been accepted and whose last
+read              chunk the splitter had not yet presented
+================= ============================================================
+
+A chunk waits at least four cycles, so the port-side work term is set in the
+cycle in which the chunk is inserted, and the queue holds the chunk from the
+next cycle. A channel that watches the port-side work term and its own queue
+therefore sees every chunk without a gap, from two cycles after the chunk
+starts to wait until it leaves the queue, and need not watch the insertion
+itself. The unsplit display read term covers the last chunk of the read until
+the port-side work term of that chunk's channel takes over, with no gap
+either. The switch drain of section 13.1 does not use these terms.
+
 8. Ordering
 ===========
 
@@ -1610,8 +1646,8 @@ when a bank approaches the deadline of section 12.6, the refresh request
 reaches its deadline. Column commands and ACTs to its banks are then masked,
 its PRE or PREA ignores the row-hit rule, and the refresh goes out as soon as
 its banks are closed and the timing rules allow. When the channel has been
-idle for REF0.IDLE cycles, refreshes are pulled in ahead of time while the
-debt is above -REF0.PULLIN. In all-bank mode the two channels issue their
+idle (section 15) for REF0.IDLE cycles, refreshes are pulled in ahead of time
+while the debt is above -REF0.PULLIN. In all-bank mode the two channels issue their
 REFAB commands together (section 12.7).
 
 12.3 Per-bank refresh
@@ -1878,25 +1914,24 @@ Traffic commands issue only once INIT_DONE is set.
 ================
 
 The power-state manager of a channel enters power-down and self-refresh after
-idle time. A channel is idle while its queue is empty, no chunk for it waits
-at any port, hazard tracker or arbiter, no maintenance request is pending, no
-data is in flight and no handshake is in progress. The idle time counts
-consecutive idle cycles.
-
-A chunk waits for its channel from the first cycle in which the splitter of
-its port presents it with its channel until the cycle in which it is inserted
-into the queue of that channel. A write chunk is presented before its data
-has arrived, so it waits while its W beats are still coming. A read or write
-that has been accepted at a port but not yet split belongs to no channel yet.
-A read counts as accepted from the cycle after its AR handshake, so an entry
-command picked in the cycle of that handshake still goes out.
+idle time. A channel is idle while its queue is empty, its port-side work
+term (section 7.7) is clear, no maintenance request is pending, no data is in
+flight and no handshake is in progress. The idle time counts consecutive idle
+cycles.
 
 An urgent display read is pending while the display urgency is active
-(section 10.2) and port 2 holds a read that has been accepted but whose last
-chunk the splitter has not yet presented. The channel of its remaining chunks
-is not known then, so
-such a read blocks entry on every channel. Once split, its chunks wait for
-their channel like any other chunk.
+(section 10.2) and the unsplit display read term of section 7.7 is set. The
+channel of the remaining chunks of such a read is not known, so it blocks
+entry on every channel. Once split, its chunks wait for their channel like
+any other chunk.
+
+Both terms show the port side two cycles late. A chunk that starts to wait
+for the channel in cycle t, or a display read accepted in cycle t (the cycle
+after its AR handshake), is seen from cycle t+2, so an entry command (PREA,
+PDE or SRE) picked in cycle t+1 or earlier still goes out. The channel then leaves the state again by
+the exit rule below, as soon as the timing rules allow, so such a request
+waits for at most one entry and one exit. A chunk that reaches the queue in
+that time is held there, because the queue is never emptied by a power state.
 
 The channel enters power-down when all of the following hold:
 
@@ -1913,7 +1948,7 @@ SRE the refresh debt is brought to 0 or below.
 The channel leaves its power state with PDX or SRX, as soon as the timing
 rules allow, when any of the following happens:
 
-- a chunk starts to wait for the channel at any port,
+- the port-side work term of the channel is set (section 7.7),
 - in power-down, a refresh, a ZQ calibration or a periodic retraining falls
   due, or the all-bank refresh of the other channel needs this channel to
   join it (section 12.2),

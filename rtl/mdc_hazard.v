@@ -36,7 +36,12 @@ module mdc_hazard #(
     output wire [103:0] hz_wr_caddr,
     output wire [  3:0] hz_wr_masked,
     input  wire [  3:0] arb_rd_take,
-    input  wire [  3:0] arb_wr_take
+    input  wire [  3:0] arb_wr_take,
+
+    // ------------------------------------------------------------------------
+    // Chunks held, one cycle late
+    // ------------------------------------------------------------------------
+    output reg hz_chunk_pend
 );
 
   `include "mdc_defs.vh"
@@ -325,6 +330,28 @@ module mdc_hazard #(
       assign hz_wr_masked[gp] = hz_pool_masked_q[head_index];
     end
   endgenerate
+
+  // --------------------------------------------------------------------------
+  // Held chunks
+  // --------------------------------------------------------------------------
+  // Every held chunk sits in a search register or a queue, and a queue holds
+  // its head until the cycle the arbiter inserts it, so the term is built
+  // from flops alone.
+  wire [NP-1:0] hz_rd_present;
+
+  generate
+    for (gp = 0; gp < NP; gp = gp + 1) begin : g_present
+      assign hz_rd_present[gp] = (hz_rd_count[gp*RD_CNT_W+:RD_CNT_W] != {RD_CNT_W{1'b0}});
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hz_chunk_pend <= 1'b0;
+    end else begin
+      hz_chunk_pend <= hz_rd_s_valid || hz_wr_s_valid || (|hz_rd_present) || (|hz_wr_head_present);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Clear broadcast of the write moved into the queue

@@ -92,8 +92,8 @@ module mdc_port_fe #(
     // ------------------------------------------------------------------------
     // Pending work for the power-state managers
     // ------------------------------------------------------------------------
-    output wire [NUM_CH-1:0] fe_chunk_pend,
-    output wire              fe_rd_unsplit
+    output reg  [NUM_CH-1:0] fe_chunk_pend,
+    output reg               fe_rd_unsplit
 );
 
   `include "mdc_defs.vh"
@@ -468,11 +468,14 @@ module mdc_port_fe #(
   // ------------------------------------------------------------------------
   // A chunk waits for its channel from its first cycle at the splitter output
   // until the hazard tracker takes it. The completed-write register is the
-  // one cycle between the last beat and the write offer queue.
+  // one cycle between the last beat and the write offer queue. Both terms
+  // leave the port from flops, one cycle after the state they describe.
   localparam UNSPLIT_W = 4;
 
   reg  [   NUM_CH-1:0] wr_done_q;
   reg  [UNSPLIT_W-1:0] rd_unsplit_q;
+  wire [   NUM_CH-1:0] chunk_pend_d;
+  wire                 rd_unsplit_d;
   wire                 rc_last_take = rc_take & rc_last;
 
   always @(posedge clk or negedge rst_n) begin
@@ -491,15 +494,25 @@ module mdc_port_fe #(
         else wr_done_q[c] <= wc_take & ~wc_illegal & ~wc_decerr & (wc_ch == c);
       end
 
-      assign fe_chunk_pend[c] = fe_rd_valid[c] | fe_wr_valid[c] | wr_done_q[c] |
+      assign chunk_pend_d[c] = fe_rd_valid[c] | fe_wr_valid[c] | wr_done_q[c] |
           (rc_valid & ~rc_illegal & ~rc_decerr & (rc_ch == c)) |
           (wc_valid & ~wc_illegal & ~wc_decerr & (wc_ch == c));
     end
   endgenerate
 
   // A read is split once the splitter presents its last chunk
-  assign fe_rd_unsplit = (rd_unsplit_q > {{(UNSPLIT_W - 1) {1'b0}}, 1'b1}) |
+  assign rd_unsplit_d = (rd_unsplit_q > {{(UNSPLIT_W - 1) {1'b0}}, 1'b1}) |
       ((rd_unsplit_q != {UNSPLIT_W{1'b0}}) & ~(rc_valid & rc_last));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_chunk_pend <= {NUM_CH{1'b0}};
+      fe_rd_unsplit <= 1'b0;
+    end else begin
+      fe_chunk_pend <= chunk_pend_d;
+      fe_rd_unsplit <= rd_unsplit_d;
+    end
+  end
 
   // ------------------------------------------------------------------------
   // Error events, one per B or R beat sent with the response

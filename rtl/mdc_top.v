@@ -280,8 +280,9 @@ module mdc_top #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3:0]                fe_rd_unsplit;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [NUM_CH-1:0]         port_chunk_pend;
-  reg  [NUM_CH*8-1:0]       port_hz_held_q;
+  wire [NUM_CH-1:0]         hz_chunk_pend;
+  reg  [NUM_CH-1:0]         port_chunk_pend;
+  reg                       port_disp_rd_pend;
   reg                       urgent_active;
   reg  [1:0]                urgency_level_q;
   wire [NUM_CH-1:0]         seq_train_done;
@@ -398,6 +399,12 @@ module mdc_top #(
       urgent_active <= (axi2_urgency != 2'd0) &&
           (axi2_urgency >= cfg_sched1[SCHED_URG_LEVEL_LSB+:2]);
     end
+  end
+
+  // Unsplit display read, two cycles late like the chunk terms
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_disp_rd_pend <= 1'b0;
+    else port_disp_rd_pend <= fe_rd_unsplit[2];
   end
 
   // ==========================================================================
@@ -954,23 +961,13 @@ module mdc_top #(
         assign fe_wr_ready[pt][ch] = ch_wr_ready[pt];
       end
 
-      // Chunks held by the hazard tracker and the arbiter of the channel
-      wire [3:0] hz_rd_take = ch_rd_ready & {fe_rd_valid[3][ch], fe_rd_valid[2][ch],
-                                             fe_rd_valid[1][ch], fe_rd_valid[0][ch]};
-      wire [3:0] hz_wr_take = ch_wr_ready & {fe_wr_valid[3][ch], fe_wr_valid[2][ch],
-                                             fe_wr_valid[1][ch], fe_wr_valid[0][ch]};
-      wire [3:0] hz_enter = {3'd0, hz_rd_take[0]} + {3'd0, hz_rd_take[1]} +
-          {3'd0, hz_rd_take[2]} + {3'd0, hz_rd_take[3]} + {3'd0, hz_wr_take[0]} +
-          {3'd0, hz_wr_take[1]} + {3'd0, hz_wr_take[2]} + {3'd0, hz_wr_take[3]};
-      wire [7:0] hz_held = port_hz_held_q[ch*8+:8];
-
+      // Port-side work of the channel, two cycles late. The first flop sits
+      // in each front end and in the hazard tracker, this one next to them.
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) port_hz_held_q[ch*8+:8] <= 8'd0;
-        else port_hz_held_q[ch*8+:8] <= hz_held + {4'd0, hz_enter} - {7'd0, ins_valid[ch]};
+        if (!rst_n) port_chunk_pend[ch] <= 1'b0;
+        else port_chunk_pend[ch] <= fe_chunk_pend[0][ch] | fe_chunk_pend[1][ch] |
+            fe_chunk_pend[2][ch] | fe_chunk_pend[3][ch] | hz_chunk_pend[ch];
       end
-
-      assign port_chunk_pend[ch] = fe_chunk_pend[0][ch] | fe_chunk_pend[1][ch] |
-          fe_chunk_pend[2][ch] | fe_chunk_pend[3][ch] | (hz_held != 8'd0);
 
       mdc_hazard u_hazard (
           .clk          (clk),
@@ -996,7 +993,8 @@ module mdc_top #(
           .hz_wr_caddr  (hz_wr_caddr),
           .hz_wr_masked (hz_wr_masked),
           .arb_rd_take  (arb_rd_take),
-          .arb_wr_take  (arb_wr_take)
+          .arb_wr_take  (arb_wr_take),
+          .hz_chunk_pend(hz_chunk_pend[ch])
       );
 
       mdc_qos_arb u_qos_arb (
@@ -1047,7 +1045,7 @@ module mdc_top #(
           .init_done       (chan_init_done),
           .urgent_active   (urgent_active),
           .urgency_level   (urgency_level_q),
-          .disp_rd_pend    (fe_rd_unsplit[2]),
+          .disp_rd_pend    (port_disp_rd_pend),
           .port_chunk_pend (port_chunk_pend[ch]),
           .ref_tick        (ref_tick_q),
           .ref_ab_want     (ref_ab_want[ch]),

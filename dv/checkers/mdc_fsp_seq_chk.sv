@@ -25,8 +25,7 @@ module mdc_fsp_seq_chk #(
     input logic [  NUM_CH-1:0] seq_mreq_grant,
     input logic [NUM_CH*5-1:0] phy_cmd_op,
     input logic                cfg_ref_pb,
-    input logic [  NUM_CH-1:0] ref_join_ok,
-    input logic [NUM_CH*8-1:0] port_hz_held_q
+    input logic [  NUM_CH-1:0] ref_join_ok
 );
 
   // ==========================================================================
@@ -169,12 +168,6 @@ module mdc_fsp_seq_chk #(
     a_grant_with_request :
     assert property (@(posedge clk) disable iff (!rst_n) seq_mreq_grant[ch] |-> seq_mreq_valid[ch])
     else $error("sequencer grant without a request");
-
-    // The count of chunks in the hazard tracker and arbiter never wraps
-    a_port_held_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(($past(port_hz_held_q[ch*8+:8]) < 8'd4) && (port_hz_held_q[ch*8+:8] > 8'd250)))
-    else $error("chunk count of the port side wrapped below zero");
   end
 
 endmodule
@@ -204,7 +197,6 @@ bind mdc_top mdc_fsp_seq_chk #(
     .seq_mreq_grant(seq_mreq_grant),
     .phy_cmd_op    (phy_cmd_op),
     .cfg_ref_pb    (cfg_ctrl[6]),
-    .ref_join_ok   (ref_join_ok),
-    .port_hz_held_q(port_hz_held_q)
+    .ref_join_ok   (ref_join_ok)
 );
 `endif

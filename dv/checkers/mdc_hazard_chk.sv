@@ -30,7 +30,8 @@ module mdc_hazard_chk #(
     input wire [      POOL-1:0] clr_hot,
     input wire                  clr_valid_q,
     input wire [     IDX_W-1:0] clr_idx_q,
-    input wire [4*RD_CNT_W-1:0] rd_count
+    input wire [4*RD_CNT_W-1:0] rd_count,
+    input wire                  hz_chunk_pend
 );
 
   // --------------------------------------------------------------------------
@@ -88,6 +89,10 @@ module mdc_hazard_chk #(
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({arb_rd_take, arb_wr_take}));
 
+  // A chunk is held for a cycle at least before the arbiter takes it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|{arb_rd_take, arb_wr_take}) |-> hz_chunk_pend);
+
   cover property (@(posedge clk) disable iff (!rst_n) rd_s_valid && (|rd_match));
   cover property (@(posedge clk) disable iff (!rst_n) wr_s_valid && (|wr_match));
 
@@ -121,5 +126,6 @@ bind mdc_hazard mdc_hazard_chk #(
     .clr_hot       (hz_clr_hot),
     .clr_valid_q   (hz_clr_valid_q),
     .clr_idx_q     (hz_clr_idx_q),
-    .rd_count      (hz_rd_count)
+    .rd_count      (hz_rd_count),
+    .hz_chunk_pend (hz_chunk_pend)
 );

@@ -297,8 +297,7 @@ module tb_fsp_seq;
       .seq_mreq_grant(seq_mreq_grant),
       .phy_cmd_op    (phy_cmd_op),
       .cfg_ref_pb    (1'b1),
-      .ref_join_ok   ('0),
-      .port_hz_held_q('0)
+      .ref_join_ok   ('0)
   );
 
   // ==========================================================================

@@ -54,6 +54,7 @@ module tb_hazard;
   logic [  3:0] hz_wr_masked;
   logic [  3:0] arb_rd_take;
   logic [  3:0] arb_wr_take;
+  logic         hz_chunk_pend;
 
   logic         ins_valid;
   logic         ins_write;
@@ -93,7 +94,8 @@ module tb_hazard;
       .hz_wr_caddr (hz_wr_caddr),
       .hz_wr_masked(hz_wr_masked),
       .arb_rd_take (arb_rd_take),
-      .arb_wr_take (arb_wr_take)
+      .arb_wr_take (arb_wr_take),
+      .hz_chunk_pend(hz_chunk_pend)
   );
 
   mdc_qos_arb u_arb (
@@ -196,6 +198,9 @@ module tb_hazard;
   int     accepted;
   int     inserted;
   int     masked_clear_hits;
+  int     held_now;
+  int     held_delayed;
+  int     pend_cycles [2];
 
   // Independent arbiter state
   int     bucket            [  NP];
@@ -234,6 +239,7 @@ module tb_hazard;
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst_n) begin
+      check_pending();
       check_accepts();
       check_insert();
       check_priority();
@@ -241,6 +247,16 @@ module tb_hazard;
       count_masked_clear();
     end
   end
+
+  // The held term shows the tracker and arbiter as they were one cycle ago
+  task automatic check_pending();
+    if (hz_chunk_pend != (held_delayed != 0)) begin
+      $fatal(1, "hz_chunk_pend %0d with %0d chunks held in the cycle before", hz_chunk_pend,
+             held_delayed);
+    end
+    pend_cycles[hz_chunk_pend]++;
+    held_delayed = held_now;
+  endtask
 
   task automatic check_accepts();
     for (int p = 0; p < NP; p++) begin
@@ -251,6 +267,7 @@ module tb_hazard;
         c.cycle = cycle;
         waiting[p][0].push_back(c);
         accepted++;
+        held_now++;
       end
       if (fe_wr_valid[p] && fe_wr_ready[p]) begin
         chunk_t c;
@@ -263,6 +280,7 @@ module tb_hazard;
         pooled[index] = c;
         waiting[p][1].push_back(c);
         accepted++;
+        held_now++;
       end
     end
     if ($countones(fe_rd_ready) > 1 || $countones(fe_wr_ready) > 1) begin
@@ -320,6 +338,7 @@ module tb_hazard;
       rd_free_at[port][int'(ins_bslot)] = cycle + 1 + $urandom_range(20);
     end
     inserted++;
+    held_now--;
   endtask
 
   // Priority and work conservation from the model's ages, urgency and tokens
@@ -520,7 +539,9 @@ module tb_hazard;
       inject_rd_on[p] = 0;
       inject_wr_on[p] = 0;
     end
-    hold_writes = 0;
+    hold_writes  = 0;
+    held_now     = 0;
+    held_delayed = 0;
     for (int k = 0; k < NREQ; k++) waited[k] = 0;
     audio_wait[0] = 0;
     audio_wait[1] = 0;
@@ -599,6 +620,7 @@ module tb_hazard;
     accepted          = 0;
     inserted          = 0;
     masked_clear_hits = 0;
+    pend_cycles       = '{0, 0};
     audio_wait_max    = 0;
     aged_grants       = 0;
     urgent_grants     = 0;
@@ -650,9 +672,11 @@ module tb_hazard;
              masked_clear_hits, audio_wait_max);
     $display("grants: aged %0d urgent %0d without tokens %0d", aged_grants, urgent_grants,
              untokened_grants);
+    $display("held term: %0d cycles set, %0d clear", pend_cycles[1], pend_cycles[0]);
     if (aged_grants == 0 || urgent_grants == 0 || untokened_grants == 0) begin
       $fatal(1, "a grant tier was never exercised");
     end
+    if (pend_cycles[0] == 0 || pend_cycles[1] == 0) $fatal(1, "the held term never changed");
     $display("PASS tb_hazard seed %0d", seed);
     $finish;
   end

@@ -14,8 +14,10 @@ module mdc_rd_return_chk #(
     input logic [ TXNS-1:0] tx_started,
     input logic [ TXNS-1:0] tx_first_arrived,
     input logic [ TXNS-1:0] tx_dep_valid,
+    input logic [ TXNS-1:0] tx_split_done,
     input logic             pick_load,
     input logic [TXN_W-1:0] pick_idx,
+    input logic [TXN_W-1:0] nxt_txn,
     input logic             act_valid,
     input logic             act_load,
     input logic             act_finish,
@@ -73,7 +75,9 @@ module mdc_rd_return_chk #(
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
-  cover property (@(posedge clk) disable iff (!rst_n) act_valid && loc_wait);
+  // A read that is still being split starts to stream. The splitter stays
+  // ahead of the stream, so a wait for the next chunk's link is not covered.
+  cover property (@(posedge clk) disable iff (!rst_n) act_load && !tx_split_done[nxt_txn]);
   cover property (@(posedge clk) disable iff (!rst_n) emit && act_illegal);
   cover property (@(posedge clk) disable iff (!rst_n) act_finish && act_load);
   cover property (@(posedge clk) disable iff (!rst_n) out_count == OUT_DEPTH[2:0]);

@@ -332,6 +332,13 @@ every waiting chunk that names it. A hazard search in the same cycle ignores
 that pool entry. Waiting reads are held in ``RD_DEPTH`` (16) entries per port,
 and ``fe_rd_ready`` is low while that queue is full.
 
+The tracker sets ``hz_chunk_pend`` in cycle t when it held a chunk in a search
+register or a queue in cycle t-1. Each front end drives ``fe_chunk_pend`` (one
+bit per channel) and ``fe_rd_unsplit`` from flops in the same way, and the top
+level registers the OR of the chunk terms per channel and the display port's
+unsplit term once more, which gives the two-cycle latency of the Interface
+Specification, section 7.7.
+
 8. Data-path and maintenance side ports
 =======================================
 

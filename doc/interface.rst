@@ -1302,7 +1302,8 @@ accept any order.
      - The switch runs first and the request waits (section 13.4).
    * - Refresh against ZQ calibration and retraining
      - Calibration and retraining are placed after a refresh or in idle time.
-       At a deadline the fixed maintenance order applies.
+       Before its deadline a ZQS waits while refresh has a request pending
+       (section 16). At a deadline the fixed maintenance order applies.
    * - IRQ_STATUS, hardware event against a clearing write in one cycle
      - The bit stays set.
    * - Event counter, event against CNT_CTRL.CLEAR in one cycle
@@ -1888,15 +1889,23 @@ its port presents it with its channel until the cycle in which it is inserted
 into the queue of that channel. A write chunk is presented before its data
 has arrived, so it waits while its W beats are still coming. A read or write
 that has been accepted at a port but not yet split belongs to no channel yet.
-A read counts as accepted from the cycle after its AR handshake, so an entry
-command picked in the cycle of that handshake still goes out.
+A read counts as accepted from the cycle after its AR handshake.
 
 An urgent display read is pending while the display urgency is active
 (section 10.2) and port 2 holds a read that has been accepted but whose last
 chunk the splitter has not yet presented. The channel of its remaining chunks
-is not known then, so
-such a read blocks entry on every channel. Once split, its chunks wait for
+is not known then, so such a read blocks entry on every channel. Once split, its chunks wait for
 their channel like any other chunk.
+
+The terms for waiting chunks and pending urgent display reads are registered
+where they are formed, so the manager sees each of them one cycle after it
+begins. An entry command (PREA, PDE or SRE) picked in the first cycle in
+which a chunk waits for the channel or an urgent display read is pending
+therefore still goes out, and so does one picked in the cycle of the AR
+handshake of that read. Every other cause below holds
+off an entry command from the cycle in which it appears. A channel that
+enters a state under such a late cause leaves it again as soon as the timing
+rules allow.
 
 The channel enters power-down when all of the following hold:
 
@@ -1907,8 +1916,15 @@ The channel enters power-down when all of the following hold:
 
 It enters self-refresh under the same conditions with CTRL.SR_EN, PWR0.SR_IDLE
 and the wake latency tSR + tXSR. To enter self-refresh from power-down, the
-channel first leaves power-down with PDX. Before PDE or SRE the manager issues PREA if any bank is open, and before
-SRE the refresh debt is brought to 0 or below.
+channel first leaves power-down with PDX. Before PDE or SRE the manager
+issues PREA if any bank is open, and before SRE the refresh debt is brought
+to 0 or below.
+
+No entry command is issued while the refresh engine, the calibration manager
+or the sequencer has a request pending for the channel. A request that
+appears during an entry ends it before its next command, including a refresh
+that falls due after the debt has been brought down for SRE. The entry then
+starts again once the idle time has reached its threshold anew.
 
 The channel leaves its power state with PDX or SRX, as soon as the timing
 rules allow, when any of the following happens:
@@ -1932,6 +1948,14 @@ it right after a refresh of the channel or in idle time, and at CAL0.LIMIT
 ticks after it fell due the request reaches its deadline. It issues ZQS and,
 after tZQCAL, ZQL. Traffic continues between the two, and no command follows
 ZQL within tZQLAT.
+
+Before its deadline a ZQS is never requested in a cycle in which the refresh
+engine or the sequencer has a request pending. A ZQS request that meets such
+a request is withdrawn and placed again by the rules above, so a ZQS never
+goes out between the PRE or PREA step of a refresh and its REFAB or REFPB. At
+its deadline the ZQS is requested regardless, and the fixed maintenance order
+of section 11.2 applies. Idle time for placement is taken one cycle late
+from a registered idle term.
 
 With CTRL.TRAIN_EN at 1, retraining falls due CAL1.PERIOD ticks after the last
 retraining of the channel and is forced CAL1.LIMIT ticks later. It is placed

@@ -15,6 +15,7 @@ module mdc_power_chk (
     input logic        port_chunk_pend,
     input logic        urgent_active,
     input logic        disp_rd_pend,
+    input logic        ref_mreq_valid,
     input logic        ref_prep_req,
     input logic        ref_prep_done,
     input logic        pwr_hold,
@@ -55,10 +56,21 @@ module mdc_power_chk (
   // --------------------------------------------------------------------------
   // Entry conditions
   // --------------------------------------------------------------------------
+  // The insert strobe is seen one cycle late, and the queue count covers the
+  // chunk from then on.
   assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_valid && entry_op |-> txq_empty && !ins_valid && !port_chunk_pend &&
-      !(urgent_active && disp_rd_pend))
+      mreq_valid && entry_op |-> txq_empty && !$past(
+      ins_valid
+  ) && !port_chunk_pend && !(urgent_active && disp_rd_pend))
   else $error("power-state entry requested with work or an urgent read pending");
+
+  a_entry_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n) mreq_valid && entry_op |-> !ref_mreq_valid)
+  else $error("power-state entry requested while a refresh request was pending");
+
+  c_entry_refresh :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (pwr_state_q == 4'd6) && ref_mreq_valid && !port_chunk_pend);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       mreq_valid && (mreq_op == MDC_OP_SRE) |-> ref_prep_req && ref_prep_done)
@@ -105,6 +117,7 @@ bind mdc_power mdc_power_chk u_power_chk (
     .port_chunk_pend(port_chunk_pend),
     .urgent_active  (urgent_active),
     .disp_rd_pend   (disp_rd_pend),
+    .ref_mreq_valid (ref_mreq_valid),
     .ref_prep_req   (ref_prep_req),
     .ref_prep_done  (ref_prep_done),
     .pwr_hold       (pwr_hold),

@@ -152,6 +152,7 @@ module tb_calib;
   int            win_max;
   int            ev_rate;
   int            zq_cut;
+  bit            ref_hold;  // a refresh request that is not yet legal
 
   // ==========================================================================
   // Behavioral scheduler, slot and bank state
@@ -189,7 +190,7 @@ module tb_calib;
   wire  seq_req = seq_req_q && !phy_train_start && !phy_upd_ack;
   int   seq_timer;
 
-  assign other_mreq_valid = ref_req || seq_req;
+  assign other_mreq_valid = ref_req || seq_req || ref_hold;
   assign chan_idle = !traffic_busy && pif_idle;
   assign pif_idle = !slot_valid && (data_busy == 0);
   assign tm_idle = !slot_valid && (tm_left == 0);
@@ -583,6 +584,10 @@ module tb_calib;
       if (ref_on && ref_debt > postpone)
         fail($sformatf("refresh debt %0d over POSTPONE %0d", ref_debt, postpone));
 
+      // Before its deadline a ZQS waits for the other maintenance requests
+      if (mreq_valid && mreq_op == MDC_OP_ZQS && !mreq_force && other_mreq_valid)
+        fail("ZQS requested before its deadline while another maintenance request was pending");
+
       // ZQ request placement, checked when the request appears
       zq_req_prev <= mreq_valid && mreq_op == MDC_OP_ZQS;
       if (mreq_valid && mreq_op == MDC_OP_ZQS && !zq_req_prev) begin
@@ -712,6 +717,7 @@ module tb_calib;
     win_min = 20;
     win_max = 200;
     ev_rate = 5000;
+    ref_hold = 1'b0;
   endtask
 
   // Register writes land in separate cycles, so interval fields settle
@@ -781,6 +787,48 @@ module tb_calib;
         fail($sformatf("forced ZQ %0d ticks after the last, deadline at %0d", zq_gap, 25 + 30));
     end
     traffic_level = 0;
+  endtask
+
+  // A refresh request that is up when ZQ falls due holds the ZQS back until
+  // it has gone, and only the deadline overrides it.
+  task automatic test_zq_refresh_due();
+    int n0;
+    int f0;
+    $display("TEST zq_refresh_due");
+    quiet_env();
+    cfg_cal0 = {16'd20, 16'd30};
+    set_ctrl(1, 0);
+    repeat (3) begin
+      // Released before the deadline
+      n0 = n_zqs;
+      wait_count(n_zqs, n0 + 1, 60 * TICK + 200, "ZQ before the refresh case");
+      n0 = n_zqs;
+      while (tick_count - zq_last_tick + 1 < zq_period_m) @(posedge clk);
+      @(negedge clk);
+      ref_hold = 1'b1;
+      wait_cycles(10 * TICK + ($urandom % TICK));
+      if (n_zqs != n0) fail("ZQS granted while a refresh request was up before the deadline");
+      @(negedge clk);
+      ref_hold = 1'b0;
+      f0 = n_zqs_forced;
+      wait_count(n_zqs, n0 + 1, 100, "ZQ after the refresh request went");
+      if (n_zqs_forced != f0)
+        fail("ZQ after the refresh request went was forced before its deadline");
+
+      // Held past the deadline
+      n0 = n_zqs;
+      f0 = n_zqs_forced;
+      while (tick_count - zq_last_tick + 1 < zq_period_m) @(posedge clk);
+      @(negedge clk);
+      ref_hold = 1'b1;
+      wait_count(n_zqs_forced, f0 + 1, (zq_limit_m + 2) * TICK + 100,
+                 "forced ZQ under a refresh request");
+      if (n_zqs != n0 + 1) fail("unforced ZQS under a refresh request");
+      @(negedge clk);
+      ref_hold = 1'b0;
+    end
+    set_ctrl(0, 0);
+    wait_cycles(200);
   endtask
 
   // Retraining at each trigger, one at a time
@@ -976,6 +1024,7 @@ module tb_calib;
     zq_cut = 0;
     force_train = 0;
     force_oos = 0;
+    ref_hold = 1'b0;
     postpone = 8;
     pullin = 8;
     ref_interval = 1000;
@@ -994,6 +1043,7 @@ module tb_calib;
     test_zq_idle();
     test_zq_after_ref();
     test_zq_deadline();
+    test_zq_refresh_due();
     test_train_triggers();
     test_update();
     test_debt_limit_long_window();

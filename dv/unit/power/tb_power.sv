@@ -13,6 +13,13 @@ module tb_power;
   localparam int T_RP = 3;
   localparam int DATA_CYCLES = 8;
 
+  // Blocking causes of the race cases
+  localparam int RACE_PORT = 0;
+  localparam int RACE_URGENT = 1;
+  localparam int RACE_LATENCY = 2;
+  localparam int RACE_REFRESH = 3;
+  localparam int RACE_INSERT = 4;
+
   // Slot sources
   localparam int SRC_NONE = 0;
   localparam int SRC_POWER = 1;
@@ -57,12 +64,12 @@ module tb_power;
   logic        init_done;
   logic        txq_empty;
   wire         ins_valid;
-  logic        port_chunk_pend;
+  wire         port_chunk_pend;
   logic        pif_idle;
   wire         urgent_active;
   wire         disp_rd_pend;
   wire  [ 1:0] urgency_level;
-  logic        ref_mreq_valid;
+  wire         ref_mreq_valid;
   logic        cal_mreq_valid;
   logic        cal_wake;
   logic        seq_busy;
@@ -137,6 +144,7 @@ module tb_power;
   int            traffic_gap_max;
   bit            traffic_stuck;
   bit            ref_on;
+  bit            ref_pull;
   int            ref_interval;
   bit            cal_on;
   bit            seq_on;
@@ -146,6 +154,7 @@ module tb_power;
   int            inject_req;
   int            race_req;
   int            race_kind;
+  logic   [ 4:0] stall_op;
   logic   [ 1:0] urg_level_cmd;
   bit            urg_pend_cmd;
 
@@ -184,6 +193,7 @@ module tb_power;
   endfunction
 
   // Refresh model state
+  logic ref_req_model;
   int   ref_debt;
   int   ref_timer;
   int   prep_age;
@@ -198,6 +208,7 @@ module tb_power;
   bit   cal_zq_pick;
 
   // Traffic model
+  logic port_pend_model;
   logic traffic_ins_q;
   int   inject_ack;
   int   txq_count;
@@ -218,11 +229,11 @@ module tb_power;
     mreq_grant = 1'b0;
     pick_traffic = 1'b0;
     if (rst_n && slot_free) begin
-      if (ref_mreq_valid && !lowpower && rnd[0]) pick_ref = 1'b1;
+      if (ref_req_model && !lowpower && rnd[0]) pick_ref = 1'b1;
       else if (cal_mreq_valid && !lowpower && rnd[1]) pick_cal = 1'b1;
       else if (mreq_valid && power_legal(
               mreq_op
-          ) && !(stall_on && !stall_cut && (mreq_op == MDC_OP_PDE || mreq_op == MDC_OP_SRE)) &&
+          ) && !(stall_on && !stall_cut && (mreq_op == stall_op)) &&
               (rnd[3:2] != 0 || pwr_wait >= GRANT_MAX_WAIT))
         mreq_grant = 1'b1;
       else if (txq_count > 0 && !pwr_hold && !lowpower && !traffic_stuck && rnd[4])
@@ -295,7 +306,7 @@ module tb_power;
     if (!rst_n) begin
       ref_debt <= 0;
       ref_timer <= 0;
-      ref_mreq_valid <= 1'b0;
+      ref_req_model <= 1'b0;
       ref_prep_done <= 1'b0;
       prep_age <= 0;
       prep_delay <= 1;
@@ -316,13 +327,13 @@ module tb_power;
 
       // The engine pays while the debt plus the window exceeds POSTPONE, and
       // otherwise asks only for refreshes that have fallen due.
-      if (pick_ref && sched_bank_open == 0) ref_mreq_valid <= 1'b0;
-      else if (lp_state == 2) ref_mreq_valid <= 1'b0;
+      if (pick_ref && sched_bank_open == 0) ref_req_model <= 1'b0;
+      else if (lp_state == 2) ref_req_model <= 1'b0;
       else if (ref_prep_req)
-        ref_mreq_valid <= !ref_prep_done && (ref_debt + ref_prep_win > postpone) &&
+        ref_req_model <= !ref_prep_done && (ref_debt + ref_prep_win > postpone) &&
           !(slot_valid && slot_src == SRC_REF && slot_op == MDC_OP_REFAB);
       else
-        ref_mreq_valid <= (ref_debt > 0) &&
+        ref_req_model <= ((ref_debt > 0) || (ref_pull && ref_debt > -1)) &&
           !(slot_valid && slot_src == SRC_REF && slot_op == MDC_OP_REFAB);
 
       if (!ref_prep_req) begin
@@ -331,7 +342,7 @@ module tb_power;
         prep_delay <= 1 + ($urandom % 6);
       end else begin
         prep_age <= prep_age + 1;
-        if (!ref_mreq_valid && !(slot_valid && slot_src == SRC_REF) && prep_age >= prep_delay &&
+        if (!ref_req_model && !(slot_valid && slot_src == SRC_REF) && prep_age >= prep_delay &&
             (ref_debt + ref_prep_win <= postpone || lp_state == 2))
           ref_prep_done <= 1'b1;
       end
@@ -384,7 +395,7 @@ module tb_power;
       traffic_timer <= 200;
       burst_left <= 0;
       port_wait <= 0;
-      port_chunk_pend <= 1'b0;
+      port_pend_model <= 1'b0;
       traffic_ins_q <= 1'b0;
       data_busy <= 0;
       inject_ack <= 0;
@@ -398,9 +409,9 @@ module tb_power;
       if (slot_valid && slot_src == SRC_TRAFFIC && slot_op == MDC_OP_RD) data_busy <= DATA_CYCLES;
       else if (data_busy > 0) data_busy <= data_busy - 1;
 
-      if (port_chunk_pend) begin
+      if (port_pend_model) begin
         if (port_wait == 0) begin
-          port_chunk_pend <= 1'b0;
+          port_pend_model <= 1'b0;
           traffic_ins_q   <= 1'b1;
         end else begin
           port_wait <= port_wait - 1;
@@ -411,7 +422,7 @@ module tb_power;
           if (rnd[20]) begin
             traffic_ins_q <= 1'b1;
           end else begin
-            port_chunk_pend <= 1'b1;
+            port_pend_model <= 1'b1;
             port_wait <= $urandom % 3;
           end
           burst_left <= burst_left - 1;
@@ -451,11 +462,14 @@ module tb_power;
   end
 
   // Race driver: the blocking cause and the grant come in the same cycle
-  int   race_ack;
+  int race_ack;
   logic stall_cut;
   logic race_ins;
-  int   race_urg;
+  int race_urg;
   logic race_armed;
+  logic race_pend;
+  logic race_ref;
+  longint race_cyc;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,22 +478,32 @@ module tb_power;
       race_ins   <= 1'b0;
       race_urg   <= 0;
       race_armed <= 1'b0;
+      race_pend  <= 1'b0;
+      race_ref   <= 1'b0;
+      race_cyc   <= 0;
     end else begin
       race_ins <= 1'b0;
       if (race_req != race_ack) begin
-        race_armed <= mreq_valid && (mreq_op == MDC_OP_PDE || mreq_op == MDC_OP_SRE);
+        race_armed <= mreq_valid && (mreq_op == stall_op);
         race_ack   <= race_req;
+        race_cyc   <= cyc + 1;
         stall_cut  <= 1'b1;
-        race_ins   <= (race_kind == 0);
-        race_urg   <= race_kind;
+        race_ins   <= (race_kind == RACE_INSERT);
+        race_urg   <= (race_kind == RACE_URGENT) ? 1 : (race_kind == RACE_LATENCY) ? 2 : 0;
+        race_pend  <= (race_kind == RACE_PORT);
+        race_ref   <= (race_kind == RACE_REFRESH);
       end else if (!stall_on) begin
         stall_cut <= 1'b0;
         race_urg  <= 0;
+        race_pend <= 1'b0;
+        race_ref  <= 1'b0;
       end
     end
   end
 
   assign ins_valid = traffic_ins_q || race_ins;
+  assign port_chunk_pend = port_pend_model || race_pend;
+  assign ref_mreq_valid = ref_req_model || race_ref;
   assign urgency_level = (race_urg == 1) ? 2'd3 : (race_urg == 2) ? 2'd2 : urg_level_q;
   assign disp_rd_pend = (race_urg == 1) || urg_pend_q;
 
@@ -518,7 +542,17 @@ module tb_power;
 
   // Idle as the specification defines it. Commands of the manager itself and
   // refreshes paid for its self-refresh entry belong to the entry.
-  wire model_work = (txq_count != 0) || ins_valid || port_chunk_pend;
+  wire  model_work = (txq_count != 0) || ins_valid || port_chunk_pend;
+
+  // The manager sees a chunk inserted without a port cycle from the cycle
+  // after the insert, and every other cause in the cycle it appears.
+  logic ins_seen_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ins_seen_q <= 1'b0;
+    else ins_seen_q <= ins_valid;
+  end
+  wire model_work_seen = (txq_count != 0) || ins_seen_q || port_chunk_pend;
+  longint entry_grant_cyc;
   wire model_idle_now = !model_work && (data_busy == 0) &&
       !(slot_valid && slot_src != SRC_POWER && !(slot_src == SRC_REF && ref_prep_req)) &&
       !(ref_mreq_valid && !ref_prep_req) && !cal_mreq_valid && !cal_wake && !seq_busy;
@@ -530,6 +564,7 @@ module tb_power;
       model_idle <= 0;
       model_pstate <= 0;
       wake_deadline <= 0;
+      entry_grant_cyc <= -1;
       if (!cnt_rst_n) n_pde <= 0;
       if (!cnt_rst_n) n_sre <= 0;
       if (!cnt_rst_n) n_pdx <= 0;
@@ -543,7 +578,11 @@ module tb_power;
       if (mreq_grant) begin
         case (mreq_op)
           MDC_OP_PREA, MDC_OP_PDE, MDC_OP_SRE: begin
-            if (model_work) fail("power-state entry step granted with queued or arriving work");
+            if (model_work_seen)
+              fail("power-state entry step granted with queued or arriving work");
+            if (ref_mreq_valid)
+              fail("power-state entry step granted while a refresh request was pending");
+            entry_grant_cyc <= cyc;
             if (urgent_active && disp_rd_pend)
               fail("power-state entry step granted with an urgent display read pending");
             if (model_pstate != 0) fail("power-state entry step inside a power state");
@@ -643,6 +682,7 @@ module tb_power;
     traffic_on = 1'b0;
     traffic_stuck = 1'b0;
     ref_on = 1'b0;
+    ref_pull = 1'b0;
     cal_on = 1'b0;
     seq_on = 1'b0;
     urg_random = 1'b0;
@@ -842,25 +882,40 @@ module tb_power;
     urg_level_cmd = 2'd0;
   endtask
 
-  // A cause that blocks the entry appears in the cycle the stalled PDE or SRE
-  // request would be granted.
+  // A cause that blocks the entry appears in the cycle the stalled entry
+  // request would be granted. A chunk inserted without a port cycle is seen
+  // one cycle late, so only its own cycle may still meet a grant.
+  function automatic int entry_count(logic [4:0] op);
+    case (op)
+      MDC_OP_PDE: return n_pde;
+      MDC_OP_SRE: return n_sre;
+      default:    return n_prea;
+    endcase
+  endfunction
+
   task automatic race_entry(int kind, logic [4:0] op);
     longint t0;
     int n0;
+    stall_op = op;
     stall_on = 1'b1;
     t0 = cyc;
     while (!(mreq_valid && mreq_op == op)) begin
       @(posedge clk);
       if (cyc - t0 > 5000) fail("no entry request for the race test");
     end
-    n0 = (op == MDC_OP_PDE) ? n_pde : n_sre;
+    n0 = entry_count(op);
     @(negedge clk);
     race_kind = kind;
     race_req++;
     wait_cycles(3);
     if (!race_armed) fail("entry request withdrawn before the race cycle");
-    if (((op == MDC_OP_PDE) ? n_pde : n_sre) != n0)
-      fail($sformatf("entry granted in the cycle of blocking cause %0d", kind));
+    if (entry_count(
+            op
+        ) != n0 && !(kind == RACE_INSERT && entry_count(
+            op
+        ) == n0 + 1 && entry_grant_cyc == race_cyc))
+      fail($sformatf("entry step %0d granted in or after the cycle of blocking cause %0d", op, kind
+           ));
     stall_on = 1'b0;
     urg_pend_cmd = 1'b0;
     urg_level_cmd = 2'd0;
@@ -868,6 +923,17 @@ module tb_power;
     inject_chunk();
     while (txq_count == 0) @(posedge clk);
     wait_active(3000);
+  endtask
+
+  task automatic open_a_bank();
+    int n;
+    n = 0;
+    while (sched_bank_open == 16'd0) begin
+      inject_chunk();
+      wait_active(3000);
+      n++;
+      if (n > 50) fail("traffic left no bank open");
+    end
   endtask
 
   task automatic test_entry_races();
@@ -879,11 +945,34 @@ module tb_power;
     tset_tsr  = 8'd20;
     tset_txsr = 12'd300;
     // Level 2 allows neither state, level 0 both
-    for (k = 0; k < 3; k++) begin
+    for (k = RACE_PORT; k <= RACE_INSERT; k++) begin
       set_config(1, 0, 30, 0, {8'd0, 8'd0, 8'd2, 8'hFF});
       race_entry(k, MDC_OP_PDE);
       set_config(0, 1, 0, 60, {8'd0, 8'd0, 8'd2, 8'hFF});
       race_entry(k, MDC_OP_SRE);
+    end
+  endtask
+
+  // The PREA of a self-refresh entry is withheld when exactly one of its two
+  // gates holds: an abort with no refresh request, or a refresh request that
+  // falls due after the headroom with no abort. One refresh is pulled in
+  // first, so that the headroom needs no refresh and the bank stays open.
+  task automatic test_sr_prea_gate();
+    int kinds[3] = '{RACE_PORT, RACE_URGENT, RACE_REFRESH};
+    $display("TEST sr_prea_gate");
+    quiet_env();
+    tset_tcke = 8'd10;
+    tset_txp  = 8'd12;
+    tset_tsr  = 8'd20;
+    tset_txsr = 12'd300;
+    foreach (kinds[i]) begin
+      set_config(0, 0, 0, 60, 32'hFFFF_FFFF);
+      ref_pull = 1'b1;
+      while (ref_debt > -1) @(posedge clk);
+      ref_pull = 1'b0;
+      open_a_bank();
+      set_config(0, 1, 0, 60, 32'hFFFF_FFFF);
+      race_entry(kinds[i], MDC_OP_PREA);
     end
   endtask
 
@@ -941,6 +1030,7 @@ module tb_power;
     inject_req = 0;
     race_req = 0;
     race_kind = 0;
+    stall_op = MDC_OP_PDE;
     urg_level_cmd = 2'd0;
     urg_pend_cmd = 1'b0;
     ref_interval = 1000;
@@ -964,6 +1054,7 @@ module tb_power;
     test_urgent_at_sre();
     test_wake_latency();
     test_entry_races();
+    test_sr_prea_gate();
     test_random(150000);
 
     $display("RESULT PDE %0d SRE %0d PDX %0d SRX %0d PD-to-SR %0d entry PREA %0d", n_pde, n_sre,

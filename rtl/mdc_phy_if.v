@@ -122,9 +122,10 @@ module mdc_phy_if #(
   localparam [TS_WDLY_W-1:0] LAUNCH_LEAD = MDC_WB_RD_LAT + 1;
   localparam LAUNCH_LINE = (1 << TS_WDLY_W) - MDC_WB_RD_LAT - 2;
 
-  // Read admission stops two entries short of full so that a pick made in the
-  // same cycle as the slot command still finds room.
-  localparam [CAPTURE_CNT_W-1:0] CAPTURE_HIGH = CAPTURE_DEPTH - 2;
+  // Read admission looks at the count of the cycle before and stops three
+  // entries short of full, so that the reads in the slot and in the pick of
+  // that cycle still find room.
+  localparam [CAPTURE_CNT_W-1:0] CAPTURE_HIGH = CAPTURE_DEPTH - 3;
 
   // Launch entry fields
   localparam LQ_BSLOT_LSB = 0;
@@ -540,7 +541,17 @@ module mdc_phy_if #(
   wire read_gap_block = (slot_read && (cfg_rwin != {TS_RWIN_W{1'b0}}))
       || (read_gap_q != {TS_RWIN_W{1'b0}});
 
-  assign pif_rd_block = oos_q || oos_train_req || read_gap_block || (capture_count >= CAPTURE_HIGH);
+  reg pif_capture_high_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pif_capture_high_q <= 1'b0;
+    end else begin
+      pif_capture_high_q <= (capture_count >= CAPTURE_HIGH);
+    end
+  end
+
+  assign pif_rd_block = oos_q || oos_train_req || read_gap_block || pif_capture_high_q;
 
   // Occupancy flags are for the bound checker only
   wire pif_unused = ^{launch_full, launch_count, capture_full, tset_active};

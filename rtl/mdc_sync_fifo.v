@@ -24,13 +24,17 @@ module mdc_sync_fifo #(
   localparam [PTR_W-1:0] LAST = LAST_WORD[PTR_W-1:0];
   localparam [CNT_W-1:0] DEPTH_CNT = DEPTH_WORD[CNT_W-1:0];
 
-  reg [WIDTH-1:0] fifo_mem[0:DEPTH-1];
-  reg [PTR_W-1:0] fifo_wr_ptr;
-  reg [PTR_W-1:0] fifo_rd_ptr;
-  reg [CNT_W-1:0] fifo_count;
+  reg  [WIDTH-1:0] fifo_mem                        [0:DEPTH-1];
+  reg  [PTR_W-1:0] fifo_wr_ptr;
+  reg  [PTR_W-1:0] fifo_rd_ptr;
+  reg  [CNT_W-1:0] fifo_count;
+  reg              fifo_empty_q;
+  reg              fifo_full_q;
 
-  wire fifo_push = push && !full;
-  wire fifo_pop = pop && !empty;
+  wire             fifo_push = push && !full;
+  wire             fifo_pop = pop && !empty;
+  wire             grow = fifo_push && !fifo_pop;
+  wire             shrink = fifo_pop && !fifo_push;
 
   // --------------------------------------------------------------------------
   // Pointers and count
@@ -49,10 +53,26 @@ module mdc_sync_fifo #(
         fifo_rd_ptr <= (fifo_rd_ptr == LAST) ? {PTR_W{1'b0}} : fifo_rd_ptr + 1'b1;
       end
 
-      if (fifo_push && !fifo_pop) begin
+      if (grow) begin
         fifo_count <= fifo_count + 1'b1;
-      end else if (fifo_pop && !fifo_push) begin
+      end else if (shrink) begin
         fifo_count <= fifo_count - 1'b1;
+      end
+    end
+  end
+
+  // Flags from the next count, so that they leave flops
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_empty_q <= 1'b1;
+      fifo_full_q  <= 1'b0;
+    end else begin
+      if (grow) begin
+        fifo_empty_q <= 1'b0;
+        fifo_full_q  <= (fifo_count == DEPTH_CNT - 1'b1);
+      end else if (shrink) begin
+        fifo_empty_q <= (fifo_count == {{(CNT_W - 1) {1'b0}}, 1'b1});
+        fifo_full_q  <= 1'b0;
       end
     end
   end
@@ -67,8 +87,8 @@ module mdc_sync_fifo #(
   end
 
   assign head_data = fifo_mem[fifo_rd_ptr];
-  assign empty = (fifo_count == {CNT_W{1'b0}});
-  assign full = (fifo_count == DEPTH_CNT);
+  assign empty = fifo_empty_q;
+  assign full = fifo_full_q;
   assign count = fifo_count;
 
 endmodule

@@ -6,35 +6,37 @@ module mdc_phy_if_chk #(
     parameter int LAUNCH_DEPTH  = 32,
     parameter int CAPTURE_DEPTH = 24
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         init_done,
-    input logic [511:0] tset_active,
-    input logic         slot_valid,
-    input logic         slot_maint,
-    input logic         phy_cmd_valid,
-    input logic         slot_write,
-    input logic         slot_read,
-    input logic         launch_fire,
-    input logic         launch_full,
-    input logic         launch_empty,
-    input logic         launch_req_d2,
-    input logic         launch_beat1_pend_q,
-    input logic         capture_full,
-    input logic         capture_empty,
-    input logic         capture_pop,
-    input logic         phy_wr_valid,
-    input logic         rb_wr_valid,
-    input logic         rb_wr_err,
-    input logic [255:0] rb_wr_data,
-    input logic         mrr_valid,
-    input logic         mrr_err,
-    input logic [  7:0] mrr_data,
-    input logic         pif_rd_block,
-    input logic         ev_oos,
-    input logic         st_oos,
-    input logic         oos_train_req,
-    input logic         pif_idle
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               init_done,
+    input logic [                      511:0] tset_active,
+    input logic                               slot_valid,
+    input logic                               slot_maint,
+    input logic                               phy_cmd_valid,
+    input logic                               slot_write,
+    input logic                               slot_read,
+    input logic                               launch_fire,
+    input logic                               launch_full,
+    input logic                               launch_empty,
+    input logic                               launch_req_d2,
+    input logic                               launch_beat1_pend_q,
+    input logic                               capture_full,
+    input logic                               capture_empty,
+    input logic                               capture_pop,
+    input logic [ $clog2(LAUNCH_DEPTH+1)-1:0] launch_count,
+    input logic [$clog2(CAPTURE_DEPTH+1)-1:0] capture_count,
+    input logic                               phy_wr_valid,
+    input logic                               rb_wr_valid,
+    input logic                               rb_wr_err,
+    input logic [                      255:0] rb_wr_data,
+    input logic                               mrr_valid,
+    input logic                               mrr_err,
+    input logic [                        7:0] mrr_data,
+    input logic                               pif_rd_block,
+    input logic                               ev_oos,
+    input logic                               st_oos,
+    input logic                               oos_train_req,
+    input logic                               pif_idle
 );
 
   `include "mdc_tset.vh"
@@ -98,6 +100,17 @@ module mdc_phy_if_chk #(
   a_capture_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) capture_pop |-> !capture_empty)
   else $error("read capture pop from an empty queue");
+
+  // The registered flags follow the count
+  a_launch_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (launch_empty == (launch_count == '0)) && (launch_full == (launch_count == LAUNCH_DEPTH)))
+  else $error("launch queue flags disagree with its count %0d", launch_count);
+
+  a_capture_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (capture_empty == (capture_count == '0)) && (capture_full == (capture_count == CAPTURE_DEPTH)))
+  else $error("capture queue flags disagree with its count %0d", capture_count);
 
   a_full_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) capture_full |-> pif_rd_block)
@@ -167,6 +180,8 @@ bind mdc_phy_if mdc_phy_if_chk #(
     .capture_full       (capture_full),
     .capture_empty      (capture_empty),
     .capture_pop        (capture_pop),
+    .launch_count       (launch_count),
+    .capture_count      (capture_count),
     .phy_wr_valid       (phy_wr_valid),
     .rb_wr_valid        (rb_wr_valid),
     .rb_wr_err          (rb_wr_err),

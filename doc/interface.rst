@@ -1337,7 +1337,8 @@ accept any order.
      - The switch runs first and the request waits (section 13.4).
    * - Refresh against ZQ calibration and retraining
      - Calibration and retraining are placed after a refresh or in idle time.
-       At a deadline the fixed maintenance order applies.
+       Before its deadline a ZQS waits while refresh has a request pending
+       (section 16). At a deadline the fixed maintenance order applies.
    * - IRQ_STATUS, hardware event against a clearing write in one cycle
      - The bit stays set.
    * - Event counter, event against CNT_CTRL.CLEAR in one cycle
@@ -1947,6 +1948,9 @@ the exit rule below, as soon as the timing rules allow, so such a request
 waits for at most one entry and one exit. A chunk that reaches the queue in
 that time is held there, because the queue is never emptied by a power state.
 
+Every other cause below holds off an entry command from the cycle in which it
+appears.
+
 The channel enters power-down when all of the following hold:
 
 - CTRL.PD_EN is 1 and the idle time has reached PWR0.PD_IDLE,
@@ -1956,8 +1960,15 @@ The channel enters power-down when all of the following hold:
 
 It enters self-refresh under the same conditions with CTRL.SR_EN, PWR0.SR_IDLE
 and the wake latency tSR + tXSR. To enter self-refresh from power-down, the
-channel first leaves power-down with PDX. Before PDE or SRE the manager issues PREA if any bank is open, and before
-SRE the refresh debt is brought to 0 or below.
+channel first leaves power-down with PDX. Before PDE or SRE the manager
+issues PREA if any bank is open, and before SRE the refresh debt is brought
+to 0 or below.
+
+No entry command is issued while the refresh engine, the calibration manager
+or the sequencer has a request pending for the channel. A request that
+appears during an entry ends it before its next command, including a refresh
+that falls due after the debt has been brought down for SRE. The entry then
+starts again once the idle time has reached its threshold anew.
 
 The channel leaves its power state with PDX or SRX, as soon as the timing
 rules allow, when any of the following happens:
@@ -1981,6 +1992,14 @@ it right after a refresh of the channel or in idle time, and at CAL0.LIMIT
 ticks after it fell due the request reaches its deadline. It issues ZQS and,
 after tZQCAL, ZQL. Traffic continues between the two, and no command follows
 ZQL within tZQLAT.
+
+Before its deadline a ZQS is never requested in a cycle in which the refresh
+engine or the sequencer has a request pending. A ZQS request that meets such
+a request is withdrawn and placed again by the rules above, so a ZQS never
+goes out between the PRE or PREA step of a refresh and its REFAB or REFPB. At
+its deadline the ZQS is requested regardless, and the fixed maintenance order
+of section 11.2 applies. Idle time for placement is taken one cycle late
+from a registered idle term.
 
 With CTRL.TRAIN_EN at 1, retraining falls due CAL1.PERIOD ticks after the last
 retraining of the channel and is forced CAL1.LIMIT ticks later. It is placed

@@ -49,7 +49,8 @@ module mdc_phy_model
     FAULT_NO_BEAT1
   } fault_e;
 
-  // Read return offset within the window: random, or fixed at rd_k_fixed
+  // Read return offset within the window: random per burst, or fixed at
+  // rd_k_fixed (at most RWIN) for every burst
   bit          rd_k_random = 1'b1;
   int unsigned rd_k_fixed = 0;
   int unsigned freq_ack_delay = 6;
@@ -267,7 +268,10 @@ module mdc_phy_model
       if (last_beat0 + 2 > earliest) k_min = last_beat0 + 2 - earliest;
       if (rd_k_random)
         k_pick = k_min + longint'($urandom_range(0, (longint'(s.rwin) > k_min) ? int'(longint'(s.rwin) - k_min) : 0));
-      else k_pick = (longint'(rd_k_fixed) > k_min) ? longint'(rd_k_fixed) : k_min;
+      else begin
+        k_pick = (rd_k_fixed > s.rwin) ? longint'(s.rwin) : longint'(rd_k_fixed);
+        if (k_pick < k_min) k_pick = k_min;
+      end
       case (fault_next)
         FAULT_LATE1: k_pick = longint'(s.rwin) + 1;
         FAULT_LATE2: k_pick = longint'(s.rwin) + 2;

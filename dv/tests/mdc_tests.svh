@@ -37,6 +37,14 @@
     // verilator lint_on ENUMVALUE
   endfunction
 
+  // One read return offset for every burst of both channels
+  function automatic void vt_phy_offset(int offset);
+    g_phy[0].u_phy.rd_k_random = 1'b0;
+    g_phy[1].u_phy.rd_k_random = 1'b0;
+    g_phy[0].u_phy.rd_k_fixed  = offset;
+    g_phy[1].u_phy.rd_k_fixed  = offset;
+  endfunction
+
   function automatic int vt_phy_faults_done(int ch);
     return (ch == 0) ? g_phy[0].u_phy.faults_done : g_phy[1].u_phy.faults_done;
   endfunction
@@ -193,8 +201,27 @@
 
   // Timing set of the throughput measurements: a two-cycle read window,
   // because a four-cycle window caps reads at one every four cycles.
+  // A trained PHY returns every burst at one latency, so the PHY models hold
+  // one read return offset for the whole run. Seed 1 runs the start of the
+  // window and seed 2 its end, so that both ends run in the suite; any other
+  // seed draws the offset. +rd_offset=N sets it directly.
   function automatic void vt_perf_set();
+    int offset;
     vt_ts[0].rwin = 1;
+    if (!$value$plusargs("rd_offset=%d", offset)) begin
+      case (seed)
+        1:       offset = 0;
+        2:       offset = int'(vt_ts[0].rwin);
+        default: offset = int'($urandom_range(int'(vt_ts[0].rwin)));
+      endcase
+    end
+    if (offset < 0 || offset > int'(vt_ts[0].rwin)) begin
+      vt_fail($sformatf("read return offset %0d outside the window 0 to %0d", offset, vt_ts[0].rwin));
+      $fatal(1, "%s: bad read return offset", vt_name);
+    end
+    vt_phy_offset(offset);
+    $display("NOTE read bursts return at offset %0d of a %0d-cycle window on every read of the run", offset,
+             vt_ts[0].rwin + 1);
   endfunction
 
   task automatic vt_program_sets();

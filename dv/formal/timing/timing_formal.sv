@@ -4,17 +4,24 @@
 
 module timing_formal #(
     parameter CNT_W = 3,
-    parameter GROUP = 0
+    parameter GROUP = 0,
+    parameter SWAP  = 1,
+    localparam SET_BITS = 30 * CNT_W + 12
 ) (
-    input wire       clk,
-    input wire       slot_valid,
-    input wire [4:0] slot_op,
-    input wire [3:0] slot_bank,
-    input wire       slot_ap
+    input wire                   clk,
+    input wire                   slot_valid,
+    input wire [4:0]             slot_op,
+    input wire [3:0]             slot_bank,
+    input wire                   slot_ap,
+    input wire                   swap_req,
+    input wire [SET_BITS-1:0]    swap_set
 );
 
 `include "mdc_defs.vh"
 `include "mdc_tset.vh"
+
+  localparam NUM_FIELDS = 30;
+  localparam NUM_CA = 6;
 
   localparam GROUP_ALL = 0;
   localparam GROUP_ACT = 1;
@@ -33,153 +40,6 @@ module timing_formal #(
   localparam [GAP_W-1:0] GAP_ONE = {{(GAP_W - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
-  // Symbolic set, configuration and checked bank
-  // ==========================================================================
-
-  // Every field is narrowed to CNT_W bits so that no spacing is clamped.
-  // The registers hold their free initial value, which makes them symbolic
-  // constants.
-  reg [CNT_W-1:0] field_rcd;
-  reg [CNT_W-1:0] field_ras;
-  reg [CNT_W-1:0] field_rc;
-  reg [CNT_W-1:0] field_rppb;
-  reg [CNT_W-1:0] field_rpab;
-  reg [CNT_W-1:0] field_rrd;
-  reg [CNT_W-1:0] field_faw;
-  reg [CNT_W-1:0] field_ppd;
-  reg [CNT_W-1:0] field_ccdl;
-  reg [CNT_W-1:0] field_ccds;
-  reg [CNT_W-1:0] field_ccdmw;
-  reg [CNT_W-1:0] field_rtw;
-  reg [CNT_W-1:0] field_wtrl;
-  reg [CNT_W-1:0] field_wtrs;
-  reg [CNT_W-1:0] field_rtp;
-  reg [CNT_W-1:0] field_wtp;
-  reg [CNT_W-1:0] field_rdaact;
-  reg [CNT_W-1:0] field_wraact;
-  reg [CNT_W-1:0] field_mrw;
-  reg [CNT_W-1:0] field_mrd;
-  reg [CNT_W-1:0] field_rfcab;
-  reg [CNT_W-1:0] field_rfcpb;
-  reg [CNT_W-1:0] field_pbr2pbr;
-  reg [CNT_W-1:0] field_pbr2act;
-  reg [CNT_W-1:0] field_xp;
-  reg [CNT_W-1:0] field_cke;
-  reg [CNT_W-1:0] field_sr;
-  reg [CNT_W-1:0] field_xsr;
-  reg [CNT_W-1:0] field_zqlat;
-  reg [CNT_W-1:0] field_zqcal;
-  reg [1:0]       field_caact;
-  reg [1:0]       field_cacol;
-  reg [1:0]       field_capre;
-  reg [1:0]       field_caref;
-  reg [1:0]       field_camr;
-  reg [1:0]       field_caoth;
-  reg             cfg_bank16;
-  reg             cfg_refpb_faw;
-  reg [3:0]       check_bank;
-
-  always @(posedge clk) begin
-    field_rcd     <= field_rcd;
-    field_ras     <= field_ras;
-    field_rc      <= field_rc;
-    field_rppb    <= field_rppb;
-    field_rpab    <= field_rpab;
-    field_rrd     <= field_rrd;
-    field_faw     <= field_faw;
-    field_ppd     <= field_ppd;
-    field_ccdl    <= field_ccdl;
-    field_ccds    <= field_ccds;
-    field_ccdmw   <= field_ccdmw;
-    field_rtw     <= field_rtw;
-    field_wtrl    <= field_wtrl;
-    field_wtrs    <= field_wtrs;
-    field_rtp     <= field_rtp;
-    field_wtp     <= field_wtp;
-    field_rdaact  <= field_rdaact;
-    field_wraact  <= field_wraact;
-    field_mrw     <= field_mrw;
-    field_mrd     <= field_mrd;
-    field_rfcab   <= field_rfcab;
-    field_rfcpb   <= field_rfcpb;
-    field_pbr2pbr <= field_pbr2pbr;
-    field_pbr2act <= field_pbr2act;
-    field_xp      <= field_xp;
-    field_cke     <= field_cke;
-    field_sr      <= field_sr;
-    field_xsr     <= field_xsr;
-    field_zqlat   <= field_zqlat;
-    field_zqcal   <= field_zqcal;
-    field_caact   <= field_caact;
-    field_cacol   <= field_cacol;
-    field_capre   <= field_capre;
-    field_caref   <= field_caref;
-    field_camr    <= field_camr;
-    field_caoth   <= field_caoth;
-    cfg_bank16    <= cfg_bank16;
-    cfg_refpb_faw <= cfg_refpb_faw;
-    check_bank    <= check_bank;
-  end
-
-  reg [TSET_W-1:0] tset_active;
-
-  always @(*) begin
-    tset_active                         = {TSET_W{1'b0}};
-    tset_active[TS_TRCD_LSB+:CNT_W]     = field_rcd;
-    tset_active[TS_TRAS_LSB+:CNT_W]     = field_ras;
-    tset_active[TS_TRC_LSB+:CNT_W]      = field_rc;
-    tset_active[TS_TRPPB_LSB+:CNT_W]    = field_rppb;
-    tset_active[TS_TRPAB_LSB+:CNT_W]    = field_rpab;
-    tset_active[TS_TRRD_LSB+:CNT_W]     = field_rrd;
-    tset_active[TS_TFAW_LSB+:CNT_W]     = field_faw;
-    tset_active[TS_TPPD_LSB+:CNT_W]     = field_ppd;
-    tset_active[TS_TCCDL_LSB+:CNT_W]    = field_ccdl;
-    tset_active[TS_TCCDS_LSB+:CNT_W]    = field_ccds;
-    tset_active[TS_TCCDMW_LSB+:CNT_W]   = field_ccdmw;
-    tset_active[TS_TRTW_LSB+:CNT_W]     = field_rtw;
-    tset_active[TS_TWTRL_LSB+:CNT_W]    = field_wtrl;
-    tset_active[TS_TWTRS_LSB+:CNT_W]    = field_wtrs;
-    tset_active[TS_TRTP_LSB+:CNT_W]     = field_rtp;
-    tset_active[TS_TWTP_LSB+:CNT_W]     = field_wtp;
-    tset_active[TS_TRDAACT_LSB+:CNT_W]  = field_rdaact;
-    tset_active[TS_TWRAACT_LSB+:CNT_W]  = field_wraact;
-    tset_active[TS_TMRW_LSB+:CNT_W]     = field_mrw;
-    tset_active[TS_TMRD_LSB+:CNT_W]     = field_mrd;
-    tset_active[TS_TRFCAB_LSB+:CNT_W]   = field_rfcab;
-    tset_active[TS_TRFCPB_LSB+:CNT_W]   = field_rfcpb;
-    tset_active[TS_TPBR2PBR_LSB+:CNT_W] = field_pbr2pbr;
-    tset_active[TS_TPBR2ACT_LSB+:CNT_W] = field_pbr2act;
-    tset_active[TS_TXP_LSB+:CNT_W]      = field_xp;
-    tset_active[TS_TCKE_LSB+:CNT_W]     = field_cke;
-    tset_active[TS_TSR_LSB+:CNT_W]      = field_sr;
-    tset_active[TS_TXSR_LSB+:CNT_W]     = field_xsr;
-    tset_active[TS_TZQLAT_LSB+:CNT_W]   = field_zqlat;
-    tset_active[TS_TZQCAL_LSB+:CNT_W]   = field_zqcal;
-    tset_active[TS_CAACT_LSB+:2]        = field_caact;
-    tset_active[TS_CACOL_LSB+:2]        = field_cacol;
-    tset_active[TS_CAPRE_LSB+:2]        = field_capre;
-    tset_active[TS_CAREF_LSB+:2]        = field_caref;
-    tset_active[TS_CAMR_LSB+:2]         = field_camr;
-    tset_active[TS_CAOTH_LSB+:2]        = field_caoth;
-  end
-
-  // Spacings as compared against a gap
-  function [GAP_W-1:0] spacing;
-    input [CNT_W-1:0] value;
-    begin
-      spacing = {1'b0, value};
-    end
-  endfunction
-
-  // A CA occupancy of 0 counts as 1
-  function [GAP_W-1:0] ca_spacing;
-    input [1:0] value;
-    begin
-      ca_spacing = (value == 2'd0) ? GAP_ONE : {{(GAP_W - 2) {1'b0}}, value};
-    end
-  endfunction
-
-  // ==========================================================================
   // Reset in the first cycle only
   // ==========================================================================
 
@@ -196,9 +56,139 @@ module timing_formal #(
     rst_n_q <= 1'b1;
   end
 
-  always @(*) begin
-    if (!rst_n) assume (!slot_valid);
+  // ==========================================================================
+  // Symbolic sets, swap points and checked bank
+  // ==========================================================================
+
+  // Every field is narrowed to CNT_W bits so that no spacing is clamped. The
+  // fields hold their free initial value until a swap loads the free value
+  // of swap_set, so each set is a symbolic constant between swaps. The set
+  // changes in the cycle in which tset_swap is high, as the register block
+  // drives them.
+  reg  [SET_BITS-1:0] set_q;
+  reg                 swap_q;
+  reg  [2:0]          quiet_q;
+  wire                swap_next = (SWAP != 0) && rst_n && swap_req;
+
+  always @(posedge clk) begin
+    if (swap_next) set_q <= swap_set;
   end
+
+  // The engine takes a swap followed by four empty slot cycles, as its bound
+  // checker requires. Assertions whose next cycle falls in that gap are off.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_q  <= 1'b0;
+      quiet_q <= 3'd0;
+    end else begin
+      swap_q  <= swap_next;
+      quiet_q <= swap_q ? 3'd4 : (quiet_q != 3'd0) ? quiet_q - 3'd1 : 3'd0;
+    end
+  end
+
+  wire slot_quiet = swap_q || (quiet_q != 3'd0);
+  wire check_en = rst_n && !swap_q && (quiet_q < 3'd2);
+
+  always @(*) begin
+    if (!rst_n || slot_quiet) assume (!slot_valid);
+  end
+
+  reg cfg_bank16;
+  reg cfg_refpb_faw;
+  reg [3:0] check_bank;
+
+  always @(posedge clk) begin
+    cfg_bank16    <= cfg_bank16;
+    cfg_refpb_faw <= cfg_refpb_faw;
+    check_bank    <= check_bank;
+  end
+
+  wire [CNT_W-1:0] field_rcd = set_q[0*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_ras = set_q[1*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_rc = set_q[2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_rppb = set_q[3*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_rpab = set_q[4*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_rrd = set_q[5*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_faw = set_q[6*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_ppd = set_q[7*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_ccdl = set_q[8*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_ccds = set_q[9*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_ccdmw = set_q[10*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_rtw = set_q[11*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_wtrl = set_q[12*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_wtrs = set_q[13*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_rtp = set_q[14*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_wtp = set_q[15*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_rdaact = set_q[16*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_wraact = set_q[17*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_mrw = set_q[18*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_mrd = set_q[19*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_rfcab = set_q[20*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_rfcpb = set_q[21*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_pbr2pbr = set_q[22*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_pbr2act = set_q[23*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_xp = set_q[24*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_cke = set_q[25*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_sr = set_q[26*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_xsr = set_q[27*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_zqlat = set_q[28*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_zqcal = set_q[29*CNT_W+:CNT_W];
+  wire [1:0]       field_caact = set_q[NUM_FIELDS*CNT_W+0+:2];
+  wire [1:0]       field_cacol = set_q[NUM_FIELDS*CNT_W+2+:2];
+  wire [1:0]       field_capre = set_q[NUM_FIELDS*CNT_W+4+:2];
+  wire [1:0]       field_caref = set_q[NUM_FIELDS*CNT_W+6+:2];
+  wire [1:0]       field_camr = set_q[NUM_FIELDS*CNT_W+8+:2];
+  wire [1:0]       field_caoth = set_q[NUM_FIELDS*CNT_W+10+:2];
+
+  reg [TSET_W-1:0] tset_active;
+
+  always @(*) begin
+    tset_active                         = {TSET_W{1'b0}};
+    tset_active[TS_TRCD_LSB+:CNT_W] = field_rcd;
+    tset_active[TS_TRAS_LSB+:CNT_W] = field_ras;
+    tset_active[TS_TRC_LSB+:CNT_W] = field_rc;
+    tset_active[TS_TRPPB_LSB+:CNT_W] = field_rppb;
+    tset_active[TS_TRPAB_LSB+:CNT_W] = field_rpab;
+    tset_active[TS_TRRD_LSB+:CNT_W] = field_rrd;
+    tset_active[TS_TFAW_LSB+:CNT_W] = field_faw;
+    tset_active[TS_TPPD_LSB+:CNT_W] = field_ppd;
+    tset_active[TS_TCCDL_LSB+:CNT_W] = field_ccdl;
+    tset_active[TS_TCCDS_LSB+:CNT_W] = field_ccds;
+    tset_active[TS_TCCDMW_LSB+:CNT_W] = field_ccdmw;
+    tset_active[TS_TRTW_LSB+:CNT_W] = field_rtw;
+    tset_active[TS_TWTRL_LSB+:CNT_W] = field_wtrl;
+    tset_active[TS_TWTRS_LSB+:CNT_W] = field_wtrs;
+    tset_active[TS_TRTP_LSB+:CNT_W] = field_rtp;
+    tset_active[TS_TWTP_LSB+:CNT_W] = field_wtp;
+    tset_active[TS_TRDAACT_LSB+:CNT_W] = field_rdaact;
+    tset_active[TS_TWRAACT_LSB+:CNT_W] = field_wraact;
+    tset_active[TS_TMRW_LSB+:CNT_W] = field_mrw;
+    tset_active[TS_TMRD_LSB+:CNT_W] = field_mrd;
+    tset_active[TS_TRFCAB_LSB+:CNT_W] = field_rfcab;
+    tset_active[TS_TRFCPB_LSB+:CNT_W] = field_rfcpb;
+    tset_active[TS_TPBR2PBR_LSB+:CNT_W] = field_pbr2pbr;
+    tset_active[TS_TPBR2ACT_LSB+:CNT_W] = field_pbr2act;
+    tset_active[TS_TXP_LSB+:CNT_W] = field_xp;
+    tset_active[TS_TCKE_LSB+:CNT_W] = field_cke;
+    tset_active[TS_TSR_LSB+:CNT_W] = field_sr;
+    tset_active[TS_TXSR_LSB+:CNT_W] = field_xsr;
+    tset_active[TS_TZQLAT_LSB+:CNT_W] = field_zqlat;
+    tset_active[TS_TZQCAL_LSB+:CNT_W] = field_zqcal;
+    tset_active[TS_CAACT_LSB+:2] = field_caact;
+    tset_active[TS_CACOL_LSB+:2] = field_cacol;
+    tset_active[TS_CAPRE_LSB+:2] = field_capre;
+    tset_active[TS_CAREF_LSB+:2] = field_caref;
+    tset_active[TS_CAMR_LSB+:2] = field_camr;
+    tset_active[TS_CAOTH_LSB+:2] = field_caoth;
+  end
+
+  // Spacings as compared against a gap
+  function [GAP_W-1:0] spacing;
+    input [CNT_W-1:0] value;
+    begin
+      spacing = {1'b0, value};
+    end
+  endfunction
 
   // ==========================================================================
   // Engine
@@ -230,7 +220,7 @@ module timing_formal #(
       .clk          (clk),
       .rst_n        (rst_n),
       .tset_active  (tset_active),
-      .tset_swap    (1'b0),
+      .tset_swap    (swap_q),
       .cfg_bank16   (cfg_bank16),
       .cfg_refpb_faw(cfg_refpb_faw),
       .slot_valid   (slot_valid),
@@ -401,6 +391,12 @@ module timing_formal #(
   wire [CNT_W-1:0] push2_next = (push2_dist_q == DIST_MAX) ? DIST_MAX : push2_dist_q + DIST_ONE;
   wire [CNT_W-1:0] push3_next = (push3_dist_q == DIST_MAX) ? DIST_MAX : push3_dist_q + DIST_ONE;
 
+  // tFAW of the set under which each of the four issued
+  reg  [CNT_W-1:0] push0_faw_q;
+  reg  [CNT_W-1:0] push1_faw_q;
+  reg  [CNT_W-1:0] push2_faw_q;
+  reg  [CNT_W-1:0] push3_faw_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push0_dist_q <= DIST_MAX;
@@ -420,9 +416,19 @@ module timing_formal #(
     end
   end
 
+  always @(posedge clk) begin
+    if (is_push) begin
+      push0_faw_q <= field_faw;
+      push1_faw_q <= push0_faw_q;
+      push2_faw_q <= push1_faw_q;
+      push3_faw_q <= push2_faw_q;
+    end
+  end
+
   // A slot ACT is the most recent of the four
   wire [GAP_W-1:0] faw_gap = is_push ? {1'b0, push2_dist_q} + 1'b1 : {1'b0, push3_dist_q} + 1'b1;
-  wire             faw_met = (faw_gap >= spacing(field_faw));
+  wire [CNT_W-1:0] faw_held = is_push ? push2_faw_q : push3_faw_q;
+  wire             faw_met = (faw_gap >= spacing(faw_held));
 
   // ==========================================================================
   // Power-down and self-refresh state
@@ -445,89 +451,161 @@ module timing_formal #(
   end
 
   // ==========================================================================
+  // Spacings of the set under which each earlier command issued
+  // ==========================================================================
+
+  // A rule takes its spacing from the set that was active when the earlier
+  // command issued, so each spacing is captured with its command.
+`define TIMING_FORMAL_HELD(name, index, value) \
+  reg  [CNT_W-1:0] name``_q; \
+  wire [CNT_W-1:0] name = since_event[index] ? (value) : name``_q; \
+  always @(posedge clk) begin \
+    if (since_event[index]) name``_q <= (value); \
+  end
+
+  localparam CA_PAD = CNT_W - 2;
+
+  wire [CNT_W-1:0] ccd_near_now = cfg_bank16 ? field_ccds : field_ccdl;
+  wire [CNT_W-1:0] wtr_near_now = cfg_bank16 ? field_wtrs : field_wtrl;
+
+  `TIMING_FORMAL_HELD(held_ca_act, S_CA_ACT, {{CA_PAD{1'b0}}, field_caact})
+  `TIMING_FORMAL_HELD(held_ca_col, S_CA_COL, {{CA_PAD{1'b0}}, field_cacol})
+  `TIMING_FORMAL_HELD(held_ca_pre, S_CA_PRE, {{CA_PAD{1'b0}}, field_capre})
+  `TIMING_FORMAL_HELD(held_ca_ref, S_CA_REF, {{CA_PAD{1'b0}}, field_caref})
+  `TIMING_FORMAL_HELD(held_ca_mr, S_CA_MR, {{CA_PAD{1'b0}}, field_camr})
+  `TIMING_FORMAL_HELD(held_ca_oth, S_CA_OTH, {{CA_PAD{1'b0}}, field_caoth})
+  `TIMING_FORMAL_HELD(held_refab_rfcab, S_REFAB, field_rfcab)
+  `TIMING_FORMAL_HELD(held_pdx_xp, S_PDX, field_xp)
+  `TIMING_FORMAL_HELD(held_srx_xsr, S_SRX, field_xsr)
+  `TIMING_FORMAL_HELD(held_zql_zqlat, S_ZQL, field_zqlat)
+  `TIMING_FORMAL_HELD(held_mr_mrd, S_MR, field_mrd)
+  `TIMING_FORMAL_HELD(held_mr_mrw, S_MR, field_mrw)
+  `TIMING_FORMAL_HELD(held_act_same_rc, S_ACT_SAME, field_rc)
+  `TIMING_FORMAL_HELD(held_act_same_ras, S_ACT_SAME, field_ras)
+  `TIMING_FORMAL_HELD(held_act_same_rcd, S_ACT_SAME, field_rcd)
+  `TIMING_FORMAL_HELD(held_act_other_rrd, S_ACT_OTHER, field_rrd)
+  `TIMING_FORMAL_HELD(held_act_far_rrd, S_ACT_FAR, field_rrd)
+  `TIMING_FORMAL_HELD(held_pre_same_rppb, S_PRE_SAME, field_rppb)
+  `TIMING_FORMAL_HELD(held_pre_pair_rppb, S_PRE_PAIR, field_rppb)
+  `TIMING_FORMAL_HELD(held_pre_any_rppb, S_PRE_ANY, field_rppb)
+  `TIMING_FORMAL_HELD(held_prea_rpab, S_PREA, field_rpab)
+  `TIMING_FORMAL_HELD(held_ppd_ppd, S_PPD, field_ppd)
+  `TIMING_FORMAL_HELD(held_rd_same_rtp, S_RD_SAME, field_rtp)
+  `TIMING_FORMAL_HELD(held_wr_same_wtp, S_WR_SAME, field_wtp)
+  `TIMING_FORMAL_HELD(held_wr_same_ccdmw, S_WR_SAME, field_ccdmw)
+  `TIMING_FORMAL_HELD(held_rda_same_rdaact, S_RDA_SAME, field_rdaact)
+  `TIMING_FORMAL_HELD(held_wra_same_wraact, S_WRA_SAME, field_wraact)
+  `TIMING_FORMAL_HELD(held_rda_pair_rdaact, S_RDA_PAIR, field_rdaact)
+  `TIMING_FORMAL_HELD(held_wra_pair_wraact, S_WRA_PAIR, field_wraact)
+  `TIMING_FORMAL_HELD(held_rda_any_rdaact, S_RDA_ANY, field_rdaact)
+  `TIMING_FORMAL_HELD(held_wra_any_wraact, S_WRA_ANY, field_wraact)
+  `TIMING_FORMAL_HELD(held_rd_near_ccd, S_RD_NEAR, ccd_near_now)
+  `TIMING_FORMAL_HELD(held_rd_far_ccds, S_RD_FAR, field_ccds)
+  `TIMING_FORMAL_HELD(held_wr_near_wtr, S_WR_NEAR, wtr_near_now)
+  `TIMING_FORMAL_HELD(held_wr_far_wtrs, S_WR_FAR, field_wtrs)
+  `TIMING_FORMAL_HELD(held_wr_near_ccd, S_WR_NEAR, ccd_near_now)
+  `TIMING_FORMAL_HELD(held_wr_far_ccds, S_WR_FAR, field_ccds)
+  `TIMING_FORMAL_HELD(held_rd_any_rtw, S_RD_ANY, field_rtw)
+  `TIMING_FORMAL_HELD(held_refpb_pair_rfcpb, S_REFPB_PAIR, field_rfcpb)
+  `TIMING_FORMAL_HELD(held_refpb_far_pbr2act, S_REFPB_FAR, field_pbr2act)
+  `TIMING_FORMAL_HELD(held_refpb_far_rrd, S_REFPB_FAR, field_rrd)
+  `TIMING_FORMAL_HELD(held_refpb_any_pbr2pbr, S_REFPB_ANY, field_pbr2pbr)
+  `TIMING_FORMAL_HELD(held_refpb_any_rfcpb, S_REFPB_ANY, field_rfcpb)
+  `TIMING_FORMAL_HELD(held_zqs_zqcal, S_ZQS, field_zqcal)
+  `TIMING_FORMAL_HELD(held_pde_cke, S_PDE, field_cke)
+  `TIMING_FORMAL_HELD(held_sre_sr, S_SRE, field_sr)
+
+`undef TIMING_FORMAL_HELD
+
+  // A CA occupancy of 0 counts as 1
+  function [GAP_W-1:0] ca_held;
+    input [CNT_W-1:0] value;
+    begin
+      ca_held = (value == {CNT_W{1'b0}}) ? GAP_ONE : {1'b0, value};
+    end
+  endfunction
+
+  // ==========================================================================
   // Rules met by a command in the next cycle
   // ==========================================================================
 
-  wire [GAP_W-1:0] ccd_near = cfg_bank16 ? spacing(field_ccds) : spacing(field_ccdl);
-  wire [GAP_W-1:0] wtr_near = cfg_bank16 ? spacing(field_wtrs) : spacing(field_wtrl);
-
   // Every command
-  wire any_met = (gap[S_CA_ACT] >= ca_spacing(field_caact)) &&
-                 (gap[S_CA_COL] >= ca_spacing(field_cacol)) &&
-                 (gap[S_CA_PRE] >= ca_spacing(field_capre)) &&
-                 (gap[S_CA_REF] >= ca_spacing(field_caref)) &&
-                 (gap[S_CA_MR] >= ca_spacing(field_camr)) &&
-                 (gap[S_CA_OTH] >= ca_spacing(field_caoth)) &&
-                 (gap[S_REFAB] >= spacing(field_rfcab)) &&
-                 (gap[S_PDX] >= spacing(field_xp)) &&
-                 (gap[S_SRX] >= spacing(field_xsr)) &&
-                 (gap[S_ZQL] >= spacing(field_zqlat));
+  wire any_met = (gap[S_CA_ACT] >= ca_held(held_ca_act)) &&
+                 (gap[S_CA_COL] >= ca_held(held_ca_col)) &&
+                 (gap[S_CA_PRE] >= ca_held(held_ca_pre)) &&
+                 (gap[S_CA_REF] >= ca_held(held_ca_ref)) &&
+                 (gap[S_CA_MR] >= ca_held(held_ca_mr)) &&
+                 (gap[S_CA_OTH] >= ca_held(held_ca_oth)) &&
+                 (gap[S_REFAB] >= spacing(held_refab_rfcab)) &&
+                 (gap[S_PDX] >= spacing(held_pdx_xp)) &&
+                 (gap[S_SRX] >= spacing(held_srx_xsr)) &&
+                 (gap[S_ZQL] >= spacing(held_zql_zqlat));
 
   // Every command except MRW and MRR
-  wire common_met = any_met && (gap[S_MR] >= spacing(field_mrd));
+  wire common_met = any_met && (gap[S_MR] >= spacing(held_mr_mrd));
 
   // Row commands
   wire act_met = common_met && state_free && faw_met &&
-                 (gap[S_ACT_SAME] >= spacing(field_rc)) &&
-                 (gap[S_ACT_OTHER] >= spacing(field_rrd)) &&
-                 (gap[S_PRE_SAME] >= spacing(field_rppb)) &&
-                 (gap[S_PREA] >= spacing(field_rpab)) &&
-                 (gap[S_RDA_SAME] >= spacing(field_rdaact)) &&
-                 (gap[S_WRA_SAME] >= spacing(field_wraact)) &&
-                 (gap[S_REFPB_PAIR] >= spacing(field_rfcpb)) &&
-                 (gap[S_REFPB_FAR] >= spacing(field_pbr2act)) &&
-                 (!cfg_refpb_faw || (gap[S_REFPB_FAR] >= spacing(field_rrd)));
+                 (gap[S_ACT_SAME] >= spacing(held_act_same_rc)) &&
+                 (gap[S_ACT_OTHER] >= spacing(held_act_other_rrd)) &&
+                 (gap[S_PRE_SAME] >= spacing(held_pre_same_rppb)) &&
+                 (gap[S_PREA] >= spacing(held_prea_rpab)) &&
+                 (gap[S_RDA_SAME] >= spacing(held_rda_same_rdaact)) &&
+                 (gap[S_WRA_SAME] >= spacing(held_wra_same_wraact)) &&
+                 (gap[S_REFPB_PAIR] >= spacing(held_refpb_pair_rfcpb)) &&
+                 (gap[S_REFPB_FAR] >= spacing(held_refpb_far_pbr2act)) &&
+                 (!cfg_refpb_faw || (gap[S_REFPB_FAR] >= spacing(held_refpb_far_rrd)));
   wire pre_met = common_met && state_free &&
-                 (gap[S_ACT_SAME] >= spacing(field_ras)) &&
-                 (gap[S_RD_SAME] >= spacing(field_rtp)) &&
-                 (gap[S_WR_SAME] >= spacing(field_wtp)) &&
-                 (gap[S_RDA_SAME] >= spacing(field_rdaact)) &&
-                 (gap[S_WRA_SAME] >= spacing(field_wraact)) &&
-                 (gap[S_PPD] >= spacing(field_ppd));
+                 (gap[S_ACT_SAME] >= spacing(held_act_same_ras)) &&
+                 (gap[S_RD_SAME] >= spacing(held_rd_same_rtp)) &&
+                 (gap[S_WR_SAME] >= spacing(held_wr_same_wtp)) &&
+                 (gap[S_RDA_SAME] >= spacing(held_rda_same_rdaact)) &&
+                 (gap[S_WRA_SAME] >= spacing(held_wra_same_wraact)) &&
+                 (gap[S_PPD] >= spacing(held_ppd_ppd));
 
   // Column commands
   wire rd_met = common_met && state_free &&
-                (gap[S_ACT_SAME] >= spacing(field_rcd)) &&
-                (gap[S_RD_NEAR] >= ccd_near) &&
-                (gap[S_RD_FAR] >= spacing(field_ccds)) &&
-                (gap[S_WR_NEAR] >= wtr_near) &&
-                (gap[S_WR_FAR] >= spacing(field_wtrs));
+                (gap[S_ACT_SAME] >= spacing(held_act_same_rcd)) &&
+                (gap[S_RD_NEAR] >= spacing(held_rd_near_ccd)) &&
+                (gap[S_RD_FAR] >= spacing(held_rd_far_ccds)) &&
+                (gap[S_WR_NEAR] >= spacing(held_wr_near_wtr)) &&
+                (gap[S_WR_FAR] >= spacing(held_wr_far_wtrs));
   wire wr_met = common_met && state_free &&
-                (gap[S_ACT_SAME] >= spacing(field_rcd)) &&
-                (gap[S_WR_NEAR] >= ccd_near) &&
-                (gap[S_WR_FAR] >= spacing(field_ccds)) &&
-                (gap[S_RD_ANY] >= spacing(field_rtw));
-  wire mwr_met = wr_met && (gap[S_WR_SAME] >= spacing(field_ccdmw));
+                (gap[S_ACT_SAME] >= spacing(held_act_same_rcd)) &&
+                (gap[S_WR_NEAR] >= spacing(held_wr_near_ccd)) &&
+                (gap[S_WR_FAR] >= spacing(held_wr_far_ccds)) &&
+                (gap[S_RD_ANY] >= spacing(held_rd_any_rtw));
+  wire mwr_met = wr_met && (gap[S_WR_SAME] >= spacing(held_wr_same_ccdmw));
 
   // Refresh commands
   wire refpb_met = common_met && state_free &&
-                   (gap[S_PRE_PAIR] >= spacing(field_rppb)) &&
-                   (gap[S_PREA] >= spacing(field_rpab)) &&
-                   (gap[S_RDA_PAIR] >= spacing(field_rdaact)) &&
-                   (gap[S_WRA_PAIR] >= spacing(field_wraact)) &&
-                   (gap[S_REFPB_ANY] >= spacing(field_pbr2pbr)) &&
+                   (gap[S_PRE_PAIR] >= spacing(held_pre_pair_rppb)) &&
+                   (gap[S_PREA] >= spacing(held_prea_rpab)) &&
+                   (gap[S_RDA_PAIR] >= spacing(held_rda_pair_rdaact)) &&
+                   (gap[S_WRA_PAIR] >= spacing(held_wra_pair_wraact)) &&
+                   (gap[S_REFPB_ANY] >= spacing(held_refpb_any_pbr2pbr)) &&
                    (!cfg_refpb_faw || (faw_met &&
-                                       (gap[S_ACT_FAR] >= spacing(field_rrd)) &&
-                                       (gap[S_REFPB_FAR] >= spacing(field_rrd))));
+                                       (gap[S_ACT_FAR] >= spacing(held_act_far_rrd)) &&
+                                       (gap[S_REFPB_FAR] >= spacing(held_refpb_far_rrd))));
   wire refab_met = common_met && state_free &&
-                   (gap[S_PRE_ANY] >= spacing(field_rppb)) &&
-                   (gap[S_PREA] >= spacing(field_rpab)) &&
-                   (gap[S_RDA_ANY] >= spacing(field_rdaact)) &&
-                   (gap[S_WRA_ANY] >= spacing(field_wraact)) &&
-                   (gap[S_REFPB_ANY] >= spacing(field_rfcpb));
+                   (gap[S_PRE_ANY] >= spacing(held_pre_any_rppb)) &&
+                   (gap[S_PREA] >= spacing(held_prea_rpab)) &&
+                   (gap[S_RDA_ANY] >= spacing(held_rda_any_rdaact)) &&
+                   (gap[S_WRA_ANY] >= spacing(held_wra_any_wraact)) &&
+                   (gap[S_REFPB_ANY] >= spacing(held_refpb_any_rfcpb));
 
   // Mode-register, calibration and power-state commands
-  wire mr_met = any_met && state_free && (gap[S_MR] >= spacing(field_mrw));
+  wire mr_met = any_met && state_free && (gap[S_MR] >= spacing(held_mr_mrw));
   wire pde_met = common_met && state_free;
   wire zqs_met = common_met && state_free;
-  wire zql_met = common_met && state_free && (gap[S_ZQS] >= spacing(field_zqcal));
+  wire zql_met = common_met && state_free && (gap[S_ZQS] >= spacing(held_zqs_zqcal));
   wire sre_met = common_met && state_free &&
-                 (gap[S_PRE_ANY] >= spacing(field_rppb)) &&
-                 (gap[S_PREA] >= spacing(field_rpab)) &&
-                 (gap[S_RDA_ANY] >= spacing(field_rdaact)) &&
-                 (gap[S_WRA_ANY] >= spacing(field_wraact));
-  wire pdx_met = common_met && pd_now && !sr_now && (gap[S_PDE] >= spacing(field_cke));
-  wire srx_met = common_met && sr_now && !pd_now && (gap[S_SRE] >= spacing(field_sr));
+                 (gap[S_PRE_ANY] >= spacing(held_pre_any_rppb)) &&
+                 (gap[S_PREA] >= spacing(held_prea_rpab)) &&
+                 (gap[S_RDA_ANY] >= spacing(held_rda_any_rdaact)) &&
+                 (gap[S_WRA_ANY] >= spacing(held_wra_any_wraact));
+  wire pdx_met = common_met && pd_now && !sr_now && (gap[S_PDE] >= spacing(held_pde_cke));
+  wire srx_met = common_met && sr_now && !pd_now && (gap[S_SRE] >= spacing(held_sre_sr));
 
   // ==========================================================================
   // Properties
@@ -535,37 +613,37 @@ module timing_formal #(
 
   generate
     if (CHECK_ACT) begin : g_act
-      a_act: assert property (@(posedge clk) !rst_n || !tm_act_ok[check_bank] || act_met);
+      a_act: assert property (@(posedge clk) !check_en || !tm_act_ok[check_bank] || act_met);
     end
 
     if (CHECK_PRE) begin : g_pre
-      a_pre: assert property (@(posedge clk) !rst_n || !tm_pre_ok[check_bank] || pre_met);
-      a_prea: assert property (@(posedge clk) !rst_n || !tm_prea_ok || pre_met);
+      a_pre: assert property (@(posedge clk) !check_en || !tm_pre_ok[check_bank] || pre_met);
+      a_prea: assert property (@(posedge clk) !check_en || !tm_prea_ok || pre_met);
     end
 
     if (CHECK_COL) begin : g_col
-      a_rd: assert property (@(posedge clk) !rst_n || !tm_rd_ok[check_bank] || rd_met);
-      a_wr: assert property (@(posedge clk) !rst_n || !tm_wr_ok[check_bank] || wr_met);
-      a_mwr: assert property (@(posedge clk) !rst_n || !tm_mwr_ok[check_bank] || mwr_met);
+      a_rd: assert property (@(posedge clk) !check_en || !tm_rd_ok[check_bank] || rd_met);
+      a_wr: assert property (@(posedge clk) !check_en || !tm_wr_ok[check_bank] || wr_met);
+      a_mwr: assert property (@(posedge clk) !check_en || !tm_mwr_ok[check_bank] || mwr_met);
     end
 
     if (CHECK_REF) begin : g_ref
-      a_refpb: assert property (@(posedge clk) !rst_n || !tm_refpb_ok[check_bank] || refpb_met);
-      a_refab: assert property (@(posedge clk) !rst_n || !tm_refab_ok || refab_met);
+      a_refpb: assert property (@(posedge clk) !check_en || !tm_refpb_ok[check_bank] || refpb_met);
+      a_refab: assert property (@(posedge clk) !check_en || !tm_refab_ok || refab_met);
     end
 
     if (CHECK_PWR) begin : g_pwr
-      a_mrw: assert property (@(posedge clk) !rst_n || !tm_mrw_ok || mr_met);
-      a_mrr: assert property (@(posedge clk) !rst_n || !tm_mrr_ok || mr_met);
-      a_pde: assert property (@(posedge clk) !rst_n || !tm_pde_ok || pde_met);
-      a_pdx: assert property (@(posedge clk) !rst_n || !tm_pdx_ok || pdx_met);
-      a_srx: assert property (@(posedge clk) !rst_n || !tm_srx_ok || srx_met);
-      a_zqs: assert property (@(posedge clk) !rst_n || !tm_zqs_ok || zqs_met);
-      a_zql: assert property (@(posedge clk) !rst_n || !tm_zql_ok || zql_met);
+      a_mrw: assert property (@(posedge clk) !check_en || !tm_mrw_ok || mr_met);
+      a_mrr: assert property (@(posedge clk) !check_en || !tm_mrr_ok || mr_met);
+      a_pde: assert property (@(posedge clk) !check_en || !tm_pde_ok || pde_met);
+      a_pdx: assert property (@(posedge clk) !check_en || !tm_pdx_ok || pdx_met);
+      a_srx: assert property (@(posedge clk) !check_en || !tm_srx_ok || srx_met);
+      a_zqs: assert property (@(posedge clk) !check_en || !tm_zqs_ok || zqs_met);
+      a_zql: assert property (@(posedge clk) !check_en || !tm_zql_ok || zql_met);
     end
 
     if (CHECK_SRE) begin : g_sre
-      a_sre: assert property (@(posedge clk) !rst_n || !tm_sre_ok || sre_met);
+      a_sre: assert property (@(posedge clk) !check_en || !tm_sre_ok || sre_met);
     end
   endgenerate
 

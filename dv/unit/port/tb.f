@@ -15,6 +15,7 @@ rtl/mdc_rd_return.v
 rtl/mdc_port_fe.v
 dv/checkers/mdc_port_fe_chk.sv
 dv/checkers/mdc_rd_return_chk.sv
+dv/checkers/mdc_formal_rd_return_chk.sv
 dv/unit/port/port_pkg.sv
 dv/unit/port/port_env.sv
 dv/unit/port/tb_port.sv

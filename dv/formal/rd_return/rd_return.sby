@@ -1,0 +1,39 @@
+# ============================================================================
+# rd_return.sby : read return order and completion
+# ============================================================================
+
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 30
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+
+[script]
+read_slang -I. mdc_ram_1r1w.v mdc_port_slots.v mdc_port_burst.v mdc_port_fifo.v mdc_rd_return_bank.v mdc_rd_return.v rd_return_formal.sv --top rd_return_formal
+prep -top rd_return_formal
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
+setundef -anyseq
+opt_clean
+
+[files]
+../../../rtl/include/mdc_defs.vh
+../../../rtl/include/mdc_tset.vh
+../../../rtl/include/mdc_regmap.vh
+../../../rtl/mdc_ram_1r1w.v
+../../../rtl/mdc_port_slots.v
+../../../rtl/mdc_port_burst.v
+../../../rtl/mdc_port_fifo.v
+../../../rtl/mdc_rd_return_bank.v
+../../../rtl/mdc_rd_return.v
+rd_return_formal.sv

@@ -186,9 +186,11 @@ module mdc_qos_arb (
   // --------------------------------------------------------------------------
   // Head ages
   // --------------------------------------------------------------------------
+  // Each age counts down from the limit, so a zero test replaces a compare
+  // against the limit. A limit of 0 disables aging.
   generate
     for (gp = 0; gp < NREQ; gp = gp + 1) begin : g_age
-      reg  [WAIT_W-1:0] qos_wait_q;
+      reg  [WAIT_W-1:0] qos_left_q;
       reg               qos_aged_q;
       wire [WAIT_W-1:0] limit;
 
@@ -198,16 +200,16 @@ module mdc_qos_arb (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          qos_wait_q <= {WAIT_W{1'b0}};
+          qos_left_q <= {WAIT_W{1'b0}};
           qos_aged_q <= 1'b0;
         end else if (!qos_head_valid[gp] || qos_grant[gp]) begin
-          qos_wait_q <= {WAIT_W{1'b0}};
+          qos_left_q <= limit;
           qos_aged_q <= 1'b0;
         end else begin
-          if (qos_wait_q != {WAIT_W{1'b1}}) begin
-            qos_wait_q <= qos_wait_q + 1'b1;
+          if (qos_left_q != {WAIT_W{1'b0}}) begin
+            qos_left_q <= qos_left_q - 1'b1;
           end
-          qos_aged_q <= (qos_wait_q >= limit);
+          qos_aged_q <= (qos_left_q == {WAIT_W{1'b0}}) && (limit != {WAIT_W{1'b0}});
         end
       end
     end

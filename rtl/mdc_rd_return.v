@@ -145,20 +145,23 @@ module mdc_rd_return #(
   // ------------------------------------------------------------------------
   // Split progress
   // ------------------------------------------------------------------------
-  reg  [       CH_IW-1:0] prev_ch;
-  reg  [     SLOT_IW-1:0] prev_slot;
-  wire [     SLOT_IW-1:0] alloc_slot;
-  wire                    bank_alloc = alloc_valid & ~alloc_illegal;
-  wire [      NUM_CH-1:0] first_valid;
-  wire [NUM_CH*TXN_W-1:0] first_txn;
-  reg  [        TXNS-1:0] first_set;
+  // The first chunk of a transaction is found by comparing the slot of each
+  // arriving burst with the head slot that the table already holds, so the
+  // banks keep no owner per slot.
+  reg  [  CH_IW-1:0] prev_ch;
+  reg  [SLOT_IW-1:0] prev_slot;
+  wire [SLOT_IW-1:0] alloc_slot;
+  wire               bank_alloc = alloc_valid & ~alloc_illegal;
+  reg  [   TXNS-1:0] tx_head_known;
+  reg  [   TXNS-1:0] first_set;
 
   always @(*) begin
     for (t = 0; t < TXNS; t = t + 1) begin
       first_set[t] = alloc_valid & (alloc_txn == t[TXN_W-1:0]) & alloc_first
                          & (alloc_illegal | alloc_decerr);
       for (c = 0; c < NUM_CH; c = c + 1) begin
-        if (first_valid[c] && (first_txn[c*TXN_W+:TXN_W] == t[TXN_W-1:0])) begin
+        if (rb_wr_valid[c] && tx_head_known[t] && (tx_head_ch[t] == c[CH_IW-1:0]) &&
+            (tx_head[t] == rb_wr_bslot[c*7+:SLOT_IW])) begin
           first_set[t] = 1'b1;
         end
       end
@@ -186,6 +189,7 @@ module mdc_rd_return #(
       tx_split_done    <= {TXNS{1'b0}};
       tx_first_arrived <= {TXNS{1'b0}};
       tx_started       <= {TXNS{1'b0}};
+      tx_head_known    <= {TXNS{1'b0}};
       for (t = 0; t < TXNS; t = t + 1) begin
         tx_dep[t]     <= {TXN_W{1'b0}};
         tx_head_ch[t] <= {CH_IW{1'b0}};
@@ -210,8 +214,9 @@ module mdc_rd_return #(
             tx_split_done[t] <= 1'b1;
           end
           if (alloc_first && !alloc_illegal) begin
-            tx_head_ch[t] <= alloc_ch;
-            tx_head[t]    <= alloc_slot;
+            tx_head_known[t] <= 1'b1;
+            tx_head_ch[t]    <= alloc_ch;
+            tx_head[t]       <= alloc_slot;
           end
         end
         if (do_ins && (txn_cand == t[TXN_W-1:0])) begin
@@ -222,6 +227,7 @@ module mdc_rd_return #(
           tx_split_done[t]    <= 1'b0;
           tx_first_arrived[t] <= 1'b0;
           tx_started[t]       <= 1'b0;
+          tx_head_known[t]    <= 1'b0;
         end
       end
       if (pick_load) begin
@@ -265,7 +271,6 @@ module mdc_rd_return #(
     for (g = 0; g < NUM_CH; g = g + 1) begin : g_bank
       mdc_rd_return_bank #(
           .CH_IW  (CH_IW),
-          .TXN_W  (TXN_W),
           .SLOTS  (SLOTS),
           .SLOT_IW(SLOT_IW)
       ) u_bank (
@@ -274,8 +279,6 @@ module mdc_rd_return #(
           .slot_avail     (slot_avail[g]),
           .slot_cand      (bank_cand[g*SLOT_IW+:SLOT_IW]),
           .alloc_valid    (bank_alloc & (alloc_ch == g)),
-          .alloc_txn      (alloc_txn),
-          .alloc_head     (alloc_first),
           .alloc_decerr   (alloc_decerr),
           .link_wr        (bank_alloc & ~alloc_first & (prev_ch == g)),
           .link_slot      (prev_slot),
@@ -285,8 +288,6 @@ module mdc_rd_return #(
           .rb_wr_bslot    (rb_wr_bslot[g*7+:7]),
           .rb_wr_data     (rb_wr_data[g*256+:256]),
           .rb_wr_err      (rb_wr_err[g]),
-          .first_valid    (first_valid[g]),
-          .first_txn      (first_txn[g*TXN_W+:TXN_W]),
           .look_slot      (loc_slot),
           .look_arrived   (look_arrived[g]),
           .look_resp      (look_resp[g*2+:2]),

@@ -4,7 +4,6 @@
 
 module mdc_rd_return_bank #(
     parameter CH_IW   = 1,
-    parameter TXN_W   = 5,
     parameter SLOTS   = 48,
     parameter SLOT_IW = 6
 ) (
@@ -15,8 +14,6 @@ module mdc_rd_return_bank #(
     output wire               slot_avail,
     output wire [SLOT_IW-1:0] slot_cand,
     input  wire               alloc_valid,
-    input  wire [  TXN_W-1:0] alloc_txn,
-    input  wire               alloc_head,
     input  wire               alloc_decerr,
 
     // Link from the previous chunk of the transaction
@@ -33,8 +30,6 @@ module mdc_rd_return_bank #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [    255:0] rb_wr_data,
     input  wire             rb_wr_err,
-    output wire             first_valid,
-    output wire [TXN_W-1:0] first_txn,
 
     // Return side
     input  wire [SLOT_IW-1:0] look_slot,
@@ -54,10 +49,8 @@ module mdc_rd_return_bank #(
   localparam [1:0] RESP_DECERR = 2'b11;
 
   reg  [  SLOTS-1:0] arrived;
-  reg  [  SLOTS-1:0] head;
   reg  [  SLOTS-1:0] link_valid;
   reg  [        1:0] resp                                [0:SLOTS-1];
-  reg  [  TXN_W-1:0] owner                               [0:SLOTS-1];
   reg  [  CH_IW-1:0] link_ch                             [0:SLOTS-1];
   reg  [SLOT_IW-1:0] link_to                             [0:SLOTS-1];
 
@@ -89,19 +82,15 @@ module mdc_rd_return_bank #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           arrived[s]    <= 1'b0;
-          head[s]       <= 1'b0;
           link_valid[s] <= 1'b0;
           resp[s]       <= RESP_OKAY;
-          owner[s]      <= {TXN_W{1'b0}};
           link_ch[s]    <= {CH_IW{1'b0}};
           link_to[s]    <= {SLOT_IW{1'b0}};
         end else begin
           if (do_alloc && (slot_cand == s)) begin
             arrived[s]    <= alloc_decerr;
-            head[s]       <= alloc_head;
             link_valid[s] <= 1'b0;
             resp[s]       <= alloc_decerr ? RESP_DECERR : RESP_OKAY;
-            owner[s]      <= alloc_txn;
           end
           if (rb_wr_valid && (wr_slot == s)) begin
             arrived[s] <= 1'b1;
@@ -117,8 +106,6 @@ module mdc_rd_return_bank #(
     end
   endgenerate
 
-  assign first_valid     = rb_wr_valid & head[wr_slot];
-  assign first_txn       = owner[wr_slot];
   assign look_arrived    = arrived[look_slot];
   assign look_resp       = resp[look_slot];
   assign look_link_valid = link_valid[look_slot];

@@ -230,6 +230,11 @@ module tb_hazard;
     return (k % 2 == 1) ? arb_wr_take[k/2] : arb_rd_take[k/2];
   endfunction
 
+  // An age limit of 0 disables aging
+  function automatic bit model_aged(input int k);
+    return age_limit[k/2] != 0 && waited[k] > age_limit[k/2];
+  endfunction
+
   function automatic bit model_tokens(input int port);
     return (bucket[port] - (granted_last[port] ? 256 : 0)) >= 256;
   endfunction
@@ -363,7 +368,7 @@ module tb_hazard;
       end
       if (cand[k]) begin
         any_cand = 1;
-        if (waited[k] > age_limit[k/2]) any_aged = 1;
+        if (model_aged(k)) any_aged = 1;
         if (k == 4 && urgent_active) any_urgent = 1;
         if (model_tokens(k / 2)) any_tokens = 1;
       end
@@ -374,7 +379,7 @@ module tb_hazard;
       $fatal(1, "insert does not match the grant");
     end
     if (any_aged) begin
-      if (!(waited[granted] > age_limit[granted/2])) begin
+      if (!model_aged(granted)) begin
         $fatal(1, "grant to %0d while an aged head waits", granted);
       end
       aged_grants++;
@@ -643,7 +648,9 @@ module tb_hazard;
       age_limit[p] = 32 + $urandom_range(200);
     end
 
-    // a slow audio bucket, so that its heads are served by aging
+    // the NPU port without aging, and a slow audio bucket, so that its heads
+    // are served by aging
+    age_limit[1] = 0;
     rate[3]      = 1 + $urandom_range(15);
     depth[3]     = 1;
     age_limit[3] = 16 + $urandom_range(48);

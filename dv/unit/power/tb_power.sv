@@ -839,16 +839,21 @@ module tb_power;
     wait_active(3000);
   endtask
 
+  // Wake latencies of 22 cycles for power-down and 320 for self-refresh
+  task automatic set_wake_times();
+    tset_tcke = 8'd10;
+    tset_txp  = 8'd12;
+    tset_tsr  = 8'd20;
+    tset_txsr = 12'd300;
+  endtask
+
   // Wake latency against PWR1 at each urgency level
   task automatic test_wake_latency();
     int pde0;
     int sre0;
     $display("TEST wake_latency");
     quiet_env();
-    tset_tcke = 8'd10;
-    tset_txp  = 8'd12;
-    tset_tsr  = 8'd20;
-    tset_txsr = 12'd300;
+    set_wake_times();
     // Level 0 no limit, level 1 allows only power-down, level 2 and 3 nothing
     set_config(1, 1, 30, 100, {8'd1, 8'd1, 8'd2, 8'hFF});
     urg_pend_cmd  = 1'b0;
@@ -940,10 +945,7 @@ module tb_power;
     int k;
     $display("TEST entry_races");
     quiet_env();
-    tset_tcke = 8'd10;
-    tset_txp  = 8'd12;
-    tset_tsr  = 8'd20;
-    tset_txsr = 12'd300;
+    set_wake_times();
     // Level 2 allows neither state, level 0 both
     for (k = RACE_PORT; k <= RACE_INSERT; k++) begin
       set_config(1, 0, 30, 0, {8'd0, 8'd0, 8'd2, 8'hFF});
@@ -961,10 +963,7 @@ module tb_power;
     int kinds[3] = '{RACE_PORT, RACE_URGENT, RACE_REFRESH};
     $display("TEST sr_prea_gate");
     quiet_env();
-    tset_tcke = 8'd10;
-    tset_txp  = 8'd12;
-    tset_tsr  = 8'd20;
-    tset_txsr = 12'd300;
+    set_wake_times();
     foreach (kinds[i]) begin
       set_config(0, 0, 0, 60, 32'hFFFF_FFFF);
       ref_pull = 1'b1;

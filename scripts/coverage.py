@@ -117,7 +117,12 @@ def main():
     for name in rtl_files:
         lines = line_hit.get(name)
         if lines is None and not branches[name][1]:
-            print(f"{os.path.basename(name):28} no procedural code, no coverage points")
+            # A file with procedural code must have coverage points
+            with open(name) as handle:
+                procedural = re.search(r"\b(always|initial)\b", handle.read())
+            if procedural:
+                errors.append(f"no coverage data for {name}")
+            print(f"{os.path.basename(name):28} no coverage points")
             continue
         lines = lines or {}
         hit = sum(lines.values())

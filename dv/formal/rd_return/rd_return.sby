@@ -5,24 +5,26 @@
 [tasks]
 prove
 bmc
+cover
 
 [options]
 prove: mode prove
 bmc: mode bmc
 bmc: depth 30
+cover: mode cover
+cover: depth 30
 
 [engines]
 prove: abc pdr
 bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -I. mdc_ram_1r1w.v mdc_port_slots.v mdc_port_burst.v mdc_port_fifo.v mdc_rd_return_bank.v mdc_rd_return.v rd_return_formal.sv --top rd_return_formal
 prep -top rd_return_formal
 flatten
 memory_map
-opt -full
 techmap
-opt -fast
 setundef -anyseq
 opt_clean
 

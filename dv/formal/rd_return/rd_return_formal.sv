@@ -332,6 +332,13 @@ module rd_return_formal #(
   // Progress: with every chunk in and R open, a beat goes out within GAP cycles
   a_progress: assert property (@(posedge clk) !rst_n || (wait_q < GAP));
 
+  // Reachability: reordering across IDs, a two-chunk burst, DECERR, a full table
+  c_pass: cover property (@(posedge clk) rst_n && r_beat && s_rlast && (r_k != acc_count_q[r_id]) &&
+                          (done_count_q[!r_id] != acc_count_q[!r_id]));
+  c_two: cover property (@(posedge clk) rst_n && r_beat && s_rlast && beat_q[2]);
+  c_decerr: cover property (@(posedge clk) rst_n && r_beat && (s_rresp == RESP_DECERR));
+  c_full: cover property (@(posedge clk) rst_n && !txn_avail);
+
   // Nothing is lost: with all data in and R open, every read finishes in DRAIN cycles
   a_drain: assert property (@(posedge clk) !rst_n || (quiet_q < DRAIN) || (rec_live_q == {RECS{1'b0}}));
 

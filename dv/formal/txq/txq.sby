@@ -1,0 +1,36 @@
+# ============================================================================
+# txq.sby : transaction queue keeps every chunk once and in address order
+# ============================================================================
+
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 24
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -I. mdc_txq.v txq_formal.sv --top txq_formal
+prep -top txq_formal
+flatten
+memory_map
+techmap
+setundef -anyseq
+opt_clean
+
+[files]
+../../../rtl/include/mdc_defs.vh
+../../../rtl/include/mdc_tset.vh
+../../../rtl/include/mdc_regmap.vh
+../../../rtl/mdc_txq.v
+txq_formal.sv

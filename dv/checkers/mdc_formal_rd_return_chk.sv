@@ -27,8 +27,14 @@ module mdc_formal_rd_return_chk #(
   // Reference state
   // ==========================================================================
 
-  // Lengths of the accepted reads of each ID, oldest first
-  logic [7:0] len_queue[64][$];
+  // Accepted reads that have not finished, with their arrival order
+  localparam int RECS = 64;
+
+  logic       rec_valid[RECS];
+  logic [5:0] rec_id   [RECS];
+  logic [7:0] rec_len  [RECS];
+  int         rec_seq  [RECS];
+  int         arrivals;
   int         outstanding;
   int         unsplit;
   int         data_due;
@@ -38,13 +44,29 @@ module mdc_formal_rd_return_chk #(
   int         wait_cycles;
 
   wire        r_beat = s_rvalid && s_rready;
-  wire        known = len_queue[s_rid].size() != 0;
-  wire [7:0]  expected_len = known ? len_queue[s_rid][0] : 8'd0;
   wire        quiet = !ins_valid && (unsplit == 0) && (data_due == 0) && s_rready;
+
+  // Oldest read of the R ID, and a free record
+  int         oldest;
+  int         free_index;
+  logic       known;
+  logic [7:0] expected_len;
+
+  always_comb begin
+    oldest     = -1;
+    free_index = -1;
+    for (int i = 0; i < RECS; i++) begin
+      if (rec_valid[i] && (rec_id[i] == s_rid) && (oldest < 0 || rec_seq[i] < rec_seq[oldest])) oldest = i;
+      if (!rec_valid[i] && free_index < 0) free_index = i;
+    end
+    known        = oldest >= 0;
+    expected_len = known ? rec_len[oldest] : 8'd0;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      foreach (len_queue[id]) len_queue[id].delete();
+      for (int i = 0; i < RECS; i++) rec_valid[i] <= 1'b0;
+      arrivals    <= 0;
       outstanding <= 0;
       unsplit     <= 0;
       data_due    <= 0;
@@ -53,8 +75,14 @@ module mdc_formal_rd_return_chk #(
       beat        <= 0;
       wait_cycles <= 0;
     end else begin
-      if (r_beat && s_rlast && known) void'(len_queue[s_rid].pop_front());
-      if (ins_valid) len_queue[ins_id].push_back(ins_len);
+      if (r_beat && s_rlast && known) rec_valid[oldest] <= 1'b0;
+      if (ins_valid && free_index >= 0) begin
+        rec_valid[free_index] <= 1'b1;
+        rec_id[free_index]    <= ins_id;
+        rec_len[free_index]   <= ins_len;
+        rec_seq[free_index]   <= arrivals;
+      end
+      arrivals <= arrivals + 1;
       outstanding <= outstanding + int'(ins_valid) - int'(r_beat && s_rlast);
       unsplit <= unsplit + int'(ins_valid) - int'(alloc_valid && alloc_last);
       data_due <= data_due + int'(alloc_valid && !alloc_decerr && !alloc_illegal) -
@@ -71,6 +99,10 @@ module mdc_formal_rd_return_chk #(
   // ==========================================================================
   // Properties
   // ==========================================================================
+
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_valid |-> free_index >= 0)
+  else $error("more reads outstanding than the checker holds");
 
   // Exactly once: a burst answers an accepted read of its ID
   a_known :

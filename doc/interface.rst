@@ -738,8 +738,8 @@ A write to FSP_SWITCH requests a switch to FSP_SWITCH.TARGET. It is accepted
 when STATUS.INIT_DONE is 1 and no switch is in progress. Otherwise it is
 refused. Nothing changes and IRQ_STATUS.SWITCH_REFUSED is set. FSP_SWITCH
 reads the target of the last accepted switch (0 before the first one) and
-BUSY. SWITCH_CYC reads the controller overhead of the last
-switch in cycles, as defined in section 13.3.
+BUSY. SWITCH_CYC reads the length of the last switch in cycles, as defined in
+section 13.3.
 
 6. Register map
 ===============
@@ -804,7 +804,7 @@ Offset   Name           Access Reset        Content
 0x058    CAL1           RW     0x01000400   Retraining interval
 0x05C    MAINT_WIN      RW     0x00010101   Maximum maintenance window lengths
 0x060    TEMP_STATUS    RO     0x00000000   Last refresh-rate code per channel
-0x064    SWITCH_CYC     RO     0x00000000   Overhead of the last switch
+0x064    SWITCH_CYC     RO     0x00000000   Cycles of the last switch
 0x080    QOS_P0         RW     0x02001040   QoS settings of port 0
 0x084    QOS_P1         RW     0x02001040   QoS settings of port 1
 0x088    QOS_P2         RW     0x02001040   QoS settings of port 2
@@ -1065,10 +1065,9 @@ Bits   Field        Access Reset Meaning
 **TEMP_STATUS (0x060).** Bits [3c+2:3c] hold the refresh-rate code (MR4
 OP[2:0]) of the last valid MR4 result of channel c. The reset value is 0.
 
-**SWITCH_CYC (0x064).** Bits [15:0] hold the controller overhead of the last
-switch in cycles, counted as defined in section 13.3 and saturating at
-0xFFFF. The value is loaded in the cycle after the first command under the
-new set. The reset value is 0.
+**SWITCH_CYC (0x064).** Bits [15:0] hold the cycles from the acceptance of
+the last FSP_SWITCH write to the first command under the new set, as defined
+in section 13.3, saturating at 0xFFFF. The reset value is 0.
 
 **QOS_P0 to QOS_P3 (0x080 to 0x08C).** Each port has the QoS settings below
 (section 10).
@@ -1338,7 +1337,8 @@ accept any order.
      - The switch runs first and the request waits (section 13.4).
    * - Refresh against ZQ calibration and retraining
      - Calibration and retraining are placed after a refresh or in idle time.
-       At a deadline the fixed maintenance order applies.
+       Before its deadline a ZQS waits while refresh has a request pending
+       (section 16). At a deadline the fixed maintenance order applies.
    * - IRQ_STATUS, hardware event against a clearing write in one cycle
      - The bit stays set.
    * - Event counter, event against CNT_CTRL.CLEAR in one cycle
@@ -1733,7 +1733,8 @@ both could join.
 --------------------
 
 A switch is requested by a write to FSP_SWITCH (section 5.5). The sequencer
-serves both channels together and runs the steps below. The AXI ports keep
+runs the steps below. The drain, the handshakes and the swap are common to
+both channels, while steps 6 and 7 run on each channel on its own. The AXI ports keep
 accepting requests during a switch, and queued transactions stay in the
 queues and run under the new set.
 
@@ -1741,20 +1742,25 @@ queues and run under the new set.
    and the target is latched.
 2. New traffic commands stop on both channels.
 3. The sequencer waits until every issued write beat has been sent and every
-   outstanding read has returned.
+   outstanding read has returned on both channels. It registers the idle
+   state of each channel before acting on it, and only idle states sampled
+   while new traffic commands are stopped count, so step 3 ends one cycle
+   after the first cycle in which both channels are idle.
 4. A channel in power-down or self-refresh leaves it.
 5. The refresh engines restore headroom for MAINT_WIN.SWITCH_WIN (section
    12.4).
-6. PREA is issued on each channel.
+6. On each channel, PREA is requested once step 3 has ended and the refresh
+   engine of that channel has restored its headroom.
 7. After tRPab, MRW commands go out on each channel in this order: MR16 with
    FSP-WR set to the inactive device FSP and FSP-OP to the current one, the
    entries 0 to MRCNT-1 of the mode-register table of the target set, and MR16
-   with FSP-WR and FSP-OP both set to the inactive device FSP. The channels
-   step through this list together. Each MRW goes out on the earliest cycle
-   that meets the timing rules on its channel and comes after the cycle in
-   which the command before it in the list went out on every channel.
-8. The sequencer waits until every timing constraint of the issued commands
-   has expired on both channels.
+   with FSP-WR and FSP-OP both set to the inactive device FSP. Each channel
+   steps through this list on its own. Each MRW, and the first MRW after tRPab,
+   is requested in the cycle after the command before it went out on the
+   same channel and goes out on the earliest cycle that meets the timing rules
+   on its channel. The other channel never delays it.
+8. The sequencer waits until both channels have sent their lists and every
+   timing constraint of the issued commands has expired on both channels.
 9. The frequency-change handshake runs with both PHYs (section 4.5), then the
    clock-manager handshake (section 4.6).
 10. The active copy is loaded from the committed copy of the target in one
@@ -1789,8 +1795,7 @@ the controller uses of its own. All other addresses come from the tables.
 The controller overhead of a switch is the number of cycles from the
 acceptance of the FSP_SWITCH write to the first command under the new set,
 less the programmed device and PHY waits. It must not exceed 64 cycles, with
-traffic pending on both channels. SWITCH_CYC reports it, and a testbench can
-compute the same number from the ports as follows.
+traffic pending on both channels. It is measured at the ports as follows.
 
 The count runs over a window of cycles. The window starts with the cycle in
 which the FSP_SWITCH write is accepted (its APB access phase) and ends with
@@ -1849,11 +1854,21 @@ and the clock manager, tFC and the retraining. Every other cycle of the
 window is controller overhead, including the cycles the controller takes to
 react to the end of a wait.
 
-SWITCH_CYC is loaded with the count in the cycle after the first command
-under the new set, which can come before or after SWITCH_BUSY falls. It
-saturates at 0xFFFF. A switch that is accepted before the first command under
-the set of the previous switch ends the count of that switch without loading
-SWITCH_CYC. Initialization does not change SWITCH_CYC.
+SWITCH_CYC counts the whole time of the last switch in cycles, waits
+included. Let a be the cycle of the APB access phase that accepts the
+FSP_SWITCH write, and f the first cycle after the swap in which
+``phy_cmd_valid`` of either channel is high. No command goes out between the
+cycle in which ``clkm_ack`` falls at the end of the clock-manager handshake of
+the switch and the swap, so f is also the first cycle after that fall with a
+command on either slot. The count is 0 in cycle a and rises by one in every
+cycle after it, so it is f-a in cycle f. SWITCH_CYC is loaded with that value
+at the rising clock edge that ends cycle f, and a read whose access phase is
+in cycle f+1 or later returns it. The count saturates at 0xFFFF.
+
+The cycle f can come before or after SWITCH_BUSY falls. A switch that is
+accepted before cycle f of the previous switch restarts the count, and
+SWITCH_CYC keeps its value until the new switch reaches its own cycle f.
+Initialization does not change SWITCH_CYC, and a reset clears it.
 
 13.4 Interactions
 -----------------
@@ -1893,8 +1908,8 @@ below on both channels together.
 4. PREA is issued on each channel, as in a switch.
 5. After tRPab, MRW commands go out on each channel: MR16 with operand 0
    (FSP-WR and FSP-OP both 0), the entries 0 to MRCNT-1 of the boot set, and
-   MR16 with operand 0 again. The channels step through these commands
-   together, as in step 7 of section 13.1.
+   MR16 with operand 0 again. Each channel steps through these commands on
+   its own, as in step 7 of section 13.1.
    The first MR16 makes the table land in FSP 0 even when a reset left the
    device writing into FSP 1 or running in it.
 6. ZQS is issued on each channel, and ZQL after tZQCAL.
@@ -1928,10 +1943,13 @@ any other chunk.
 Both terms show the port side two cycles late. A chunk that starts to wait
 for the channel in cycle t, or a display read accepted in cycle t (the cycle
 after its AR handshake), is seen from cycle t+2, so an entry command (PREA,
-PDE or SRE) picked in cycle t+1 or earlier still goes out. The channel then leaves the state again by
-the exit rule below, as soon as the timing rules allow, so such a request
-waits for at most one entry and one exit. A chunk that reaches the queue in
+PDE or SRE) picked in cycle t+1 or earlier still goes out. The channel then
+leaves the state again by the exit rule below, as soon as the timing rules
+allow, so such a request waits for at most one entry and one exit. A chunk that reaches the queue in
 that time is held there, because the queue is never emptied by a power state.
+
+Every other cause below holds off an entry command from the cycle in which it
+appears.
 
 The channel enters power-down when all of the following hold:
 
@@ -1942,8 +1960,15 @@ The channel enters power-down when all of the following hold:
 
 It enters self-refresh under the same conditions with CTRL.SR_EN, PWR0.SR_IDLE
 and the wake latency tSR + tXSR. To enter self-refresh from power-down, the
-channel first leaves power-down with PDX. Before PDE or SRE the manager issues PREA if any bank is open, and before
-SRE the refresh debt is brought to 0 or below.
+channel first leaves power-down with PDX. Before PDE or SRE the manager
+issues PREA if any bank is open, and before SRE the refresh debt is brought
+to 0 or below.
+
+No entry command is issued while the refresh engine, the calibration manager
+or the sequencer has a request pending for the channel. A request that
+appears during an entry ends it before its next command, including a refresh
+that falls due after the debt has been brought down for SRE. The entry then
+starts again once the idle time has reached its threshold anew.
 
 The channel leaves its power state with PDX or SRX, as soon as the timing
 rules allow, when any of the following happens:
@@ -1967,6 +1992,14 @@ it right after a refresh of the channel or in idle time, and at CAL0.LIMIT
 ticks after it fell due the request reaches its deadline. It issues ZQS and,
 after tZQCAL, ZQL. Traffic continues between the two, and no command follows
 ZQL within tZQLAT.
+
+Before its deadline a ZQS is never requested in a cycle in which the refresh
+engine or the sequencer has a request pending. A ZQS request that meets such
+a request is withdrawn and placed again by the rules above, so a ZQS never
+goes out between the PRE or PREA step of a refresh and its REFAB or REFPB. At
+its deadline the ZQS is requested regardless, and the fixed maintenance order
+of section 11.2 applies. Idle time for placement is taken one cycle late
+from a registered idle term.
 
 With CTRL.TRAIN_EN at 1, retraining falls due CAL1.PERIOD ticks after the last
 retraining of the channel and is forced CAL1.LIMIT ticks later. It is placed

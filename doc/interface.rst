@@ -1945,8 +1945,9 @@ for the channel in cycle t, or a display read accepted in cycle t (the cycle
 after its AR handshake), is seen from cycle t+2, so an entry command (PREA,
 PDE or SRE) picked in cycle t+1 or earlier still goes out. The channel then
 leaves the state again by the exit rule below, as soon as the timing rules
-allow, so such a request waits for at most one entry and one exit. A chunk that reaches the queue in
-that time is held there, because the queue is never emptied by a power state.
+allow, so such a request waits for at most one entry and one exit. A chunk
+that reaches the queue in that time is held there, because the queue is
+never emptied by a power state.
 
 Every other cause below holds off an entry command from the cycle in which it
 appears.

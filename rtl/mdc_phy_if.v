@@ -527,21 +527,30 @@ module mdc_phy_if #(
   // Consecutive reads are kept more than RWIN cycles apart, so that no two
   // windows overlap and a dropped burst cannot be taken for the next one.
   reg [TS_RWIN_W-1:0] read_gap_q;
+  reg pif_rwin_on_q;
+  reg pif_gap_busy_q;
+
+  // The set changes only at a swap, after the drain, when no read is in the
+  // slot, so the registered RWIN flag is never stale for a read.
+  wire read_gap_load = slot_read && pif_rwin_on_q;
+  wire [TS_RWIN_W-1:0] read_gap_next = read_gap_load ? cfg_rwin - 1'b1
+      : (read_gap_q != {TS_RWIN_W{1'b0}}) ? read_gap_q - 1'b1 : read_gap_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_gap_q <= {TS_RWIN_W{1'b0}};
-    end else if (slot_read && (cfg_rwin != {TS_RWIN_W{1'b0}})) begin
-      read_gap_q <= cfg_rwin - 1'b1;
-    end else if (read_gap_q != {TS_RWIN_W{1'b0}}) begin
-      read_gap_q <= read_gap_q - 1'b1;
+      read_gap_q     <= {TS_RWIN_W{1'b0}};
+      pif_rwin_on_q  <= 1'b0;
+      pif_gap_busy_q <= 1'b0;
+    end else begin
+      read_gap_q     <= read_gap_next;
+      pif_rwin_on_q  <= (cfg_rwin != {TS_RWIN_W{1'b0}});
+      pif_gap_busy_q <= (read_gap_next != {TS_RWIN_W{1'b0}});
     end
   end
 
-  wire read_gap_block = (slot_read && (cfg_rwin != {TS_RWIN_W{1'b0}}))
-      || (read_gap_q != {TS_RWIN_W{1'b0}});
+  wire read_gap_block = read_gap_load || pif_gap_busy_q;
 
-  reg pif_capture_high_q;
+  reg  pif_capture_high_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

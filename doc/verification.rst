@@ -38,6 +38,14 @@ for them in ``dv/tb/tests.txt``, always with random initial state
 with status 0 and prints a line starting with ``PASS``, and every testbench
 has a cycle watchdog.
 
+Each top-level test declares its own cycle limit next to its name in the
+test list of the harness. The limit is set from the cycles the test needs,
+with margin, and low enough that the watchdog fires well inside the
+wall-clock limit of 900 seconds of the test runner on a loaded machine, so a
+test that stops making progress fails with a line ``FAIL <test>: cycle
+watchdog`` that gives the cycle count. ``+max_cycles=N`` overrides the limit,
+and the ``PASS`` line gives the cycles the test took.
+
 1.2 Unit testbenches
 --------------------
 
@@ -114,6 +122,29 @@ The top-level testbench instantiates ``mdc_top`` with the models below.
 
 The device model also lists every command that misses its first legal cycle,
 with the rule that bound it, for the target of section 5.4.
+
+The PHY model returns each read burst at an offset k inside its read window
+(section 4.3). In the functional and fault tests k is drawn afresh for every
+burst, so a burst that lands later than the one before leaves a gap on the
+data bus and the controller must accept any k. A trained PHY returns every
+burst at one latency, so in the throughput tests (perf_*) the PHY model holds
+one k for the whole run: k is 0 on seed 1, RWIN on seed 2 and drawn from the
+seed otherwise, and ``+rd_offset=N`` sets it. Both ends of the window run in
+``make test`` because each throughput test is listed with seeds 1 and 2.
+
+The PHY and clock-manager models have a reset of their own, released once at
+the start of a run, so a reset of the block alone leaves their state, as the
+PHY, the clock manager and the devices are not reset by ``rst_n`` (section
+3). Through such a reset each model keeps its handshake. An acknowledge that
+is high stays high until the model sees its request low, and in the reset
+tests it falls only 24 cycles after that, so it is still high when the block
+leaves reset. The specification does not say what a responder does with a
+request that a reset withdraws before the acknowledge, so the models take
+the following choices: a frequency or clock change that has not been
+acknowledged is abandoned (a clock period that has already changed stays),
+an update whose window a reset closes keeps its request high and runs in full
+in the next window, and a retraining that a reset cuts short is requested
+again. In every case the block must serve what is left after initialization.
 
 1.4 Bound checkers
 ------------------

@@ -4,6 +4,7 @@
 
 module mdc_clkm_model (
     output logic       clk,
+    input  logic       model_rst_n,
     input  logic       rst_n,
     input  logic       clkm_req,
     input  logic [1:0] clkm_fsp,
@@ -18,6 +19,7 @@ module mdc_clkm_model (
   int unsigned       next_ps;
   int unsigned       switch_delay = 4;
   int unsigned       lock_delay = 6;
+  int unsigned       release_delay = 0;
   bit                random_delays;
   bit                fatal_on_error = 1'b1;
   int                errors;
@@ -26,10 +28,13 @@ module mdc_clkm_model (
   bit          [1:0] clock_sp;
   longint            last_change_t;
 
+  int                aborts;
+
   bit                req_q;
   bit          [1:0] fsp_q;
   int                count;
   bit                busy;
+  int                release_count;
 
   function automatic void error(string msg);
     errors++;
@@ -67,15 +72,21 @@ module mdc_clkm_model (
   // --------------------------------------------------------------------------
   // Handshake
   // --------------------------------------------------------------------------
+  // The model has its own reset and keeps its state through a reset of the
+  // block. A request that a block reset withdraws before the acknowledge is
+  // abandoned: no acknowledge follows, and a period that has already changed
+  // stays. An acknowledge that is high falls release_delay cycles after the
+  // request, so it can still be high after the block leaves reset.
   initial clkm_ack = 1'b0;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      if (clkm_req) error("clkm_req high in reset");
+    if (!model_rst_n) begin
       clkm_ack <= 1'b0;
-      busy  = 1'b0;
-      req_q = 1'b0;
+      busy          = 1'b0;
+      req_q         = 1'b0;
+      release_count = 0;
     end else begin
+      if (!rst_n && clkm_req) error("clkm_req high in reset");
       if (clkm_req && !req_q) begin
         if (clkm_ack) error("request while ack still high");
         if (random_delays) begin
@@ -86,7 +97,14 @@ module mdc_clkm_model (
         count = int'(switch_delay + lock_delay);
       end
       if (clkm_req && req_q && clkm_fsp != fsp_q) error("clkm_fsp changed during a request");
-      if (!clkm_req && req_q && !clkm_ack) error("request dropped before ack");
+      if (!clkm_req && req_q && !clkm_ack) begin
+        if (rst_n) error("request dropped before ack");
+        else if (busy) begin
+          $display("clock manager: request withdrawn by a reset of the block, change abandoned");
+          busy = 1'b0;
+          aborts++;
+        end
+      end
       if (busy) begin
         if (count == int'(lock_delay)) begin
           set_period(period_ps[clkm_fsp]);
@@ -100,9 +118,13 @@ module mdc_clkm_model (
           if (current_ps != period_ps[clkm_fsp]) error("period not reached at the acknowledge");
           busy = 1'b0;
           clkm_ack <= 1'b1;
+          release_count = int'(release_delay);
         end
       end
-      if (!clkm_req && clkm_ack) clkm_ack <= 1'b0;
+      if (!clkm_req && clkm_ack) begin
+        if (release_count > 0) release_count--;
+        else clkm_ack <= 1'b0;
+      end
       req_q = clkm_req;
       fsp_q = clkm_fsp;
     end

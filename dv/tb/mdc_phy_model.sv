@@ -8,6 +8,7 @@ module mdc_phy_model
     parameter int CH = 0
 ) (
     input  logic         clk,
+    input  logic         model_rst_n,
     input  logic         rst_n,
     input  logic         phy_cmd_valid,
     input  logic [  4:0] phy_cmd_op,
@@ -54,6 +55,7 @@ module mdc_phy_model
   bit          rd_k_random = 1'b1;
   int unsigned rd_k_fixed = 0;
   int unsigned freq_ack_delay = 6;
+  int unsigned release_delay = 0;
   int unsigned upd_hold_cycles = 20;
   int unsigned train_cycles = 40;
   bit          check_mask_on_wr = 1'b1;
@@ -82,6 +84,9 @@ module mdc_phy_model
   int          updates;
   int          trainings;
   int          recoveries;
+  int          aborted_changes;
+  int          interrupted_updates;
+  int          interrupted_trainings;
   longint      cycle;
   longint      period;
   bit          fatal_on_error = 1'b1;
@@ -127,6 +132,9 @@ module mdc_phy_model
   int                   freq_count;
   bit                   freq_busy;
   bit           [  1:0] freq_target;
+  int                   freq_release;
+  int                   train_release;
+  int                   init_release;
   bit                   init_req_q;
   int                   init_step;
   bit                   upd_ack_q;
@@ -408,7 +416,14 @@ module mdc_phy_model
       freq_target = phy_freq_fsp;
     end
     if (phy_freq_req && freq_req_q && phy_freq_fsp != freq_fsp_q) error("frequency change", "phy_freq_fsp changed");
-    if (!phy_freq_req && freq_req_q && !phy_freq_ack && rst_n) error("frequency change", "request dropped before ack");
+    if (!phy_freq_req && freq_req_q && !phy_freq_ack) begin
+      if (rst_n) error("frequency change", "request dropped before ack");
+      else if (freq_busy) begin
+        $display("phy%0d cycle %0d: frequency request withdrawn by a reset of the block, change abandoned", CH, cycle);
+        freq_busy = 1'b0;
+        aborted_changes++;
+      end
+    end
     if (freq_busy) begin
       if (freq_count > 0) freq_count--;
       else begin
@@ -416,9 +431,13 @@ module mdc_phy_model
         freq_changes++;
         freq_busy = 1'b0;
         phy_freq_ack <= 1'b1;
+        freq_release = int'(release_delay);
       end
     end
-    if (!phy_freq_req && phy_freq_ack) phy_freq_ack <= 1'b0;
+    if (!phy_freq_req && phy_freq_ack) begin
+      if (freq_release > 0) freq_release--;
+      else phy_freq_ack <= 1'b0;
+    end
     freq_req_q = phy_freq_req;
     freq_fsp_q = phy_freq_fsp;
   endfunction
@@ -457,10 +476,14 @@ module mdc_phy_model
           init_step     = 0;
           init_expected = 1'b1;
           phy_init_ack <= 1'b1;
+          init_release = int'(release_delay);
         end
       endcase
     end
-    if (!phy_init_req && phy_init_ack) phy_init_ack <= 1'b0;
+    if (!phy_init_req && phy_init_ack) begin
+      if (init_release > 0) init_release--;
+      else phy_init_ack <= 1'b0;
+    end
     init_req_q = phy_init_req;
   endfunction
 
@@ -471,7 +494,15 @@ module mdc_phy_model
       if (dev.power_state != mdc_dev_model::PS_ACTIVE) error("power state at PHY update", "ack in a power state");
       upd_count = int'(upd_hold_cycles);
     end
-    if (!phy_upd_ack && upd_ack_q && phy_upd_req) error("PHY update", "ack dropped before request");
+    // A window that a reset of the block closes leaves the update undone, so
+    // the request stays high and the update runs in full in the next window.
+    if (!phy_upd_ack && upd_ack_q && phy_upd_req) begin
+      if (rst_n) error("PHY update", "ack dropped before request");
+      else begin
+        $display("phy%0d cycle %0d: update window closed by a reset of the block, request kept", CH, cycle);
+        interrupted_updates++;
+      end
+    end
     if (!phy_upd_req && upd_pending && !phy_upd_ack) begin
       phy_upd_req <= 1'b1;
       upd_pending = 1'b0;
@@ -497,15 +528,29 @@ module mdc_phy_model
       train_running = 1'b1;
       trainings++;
     end
-    if (!phy_train_start && train_start_q && !phy_train_done) error("retraining", "start dropped before done");
+    // A training that a reset of the block cuts short leaves the PHY
+    // untrained, so it requests retraining again.
+    if (!phy_train_start && train_start_q && !phy_train_done) begin
+      if (rst_n) error("retraining", "start dropped before done");
+      else begin
+        $display("phy%0d cycle %0d: retraining cut short by a reset of the block, requested again", CH, cycle);
+        train_running = 1'b0;
+        train_pending = 1'b1;
+        interrupted_trainings++;
+      end
+    end
     if (train_running && phy_train_start) begin
       if (train_count > 0) train_count--;
       else begin
         phy_train_done <= 1'b1;
         train_running = 1'b0;
+        train_release = int'(release_delay);
       end
     end
-    if (!phy_train_start && phy_train_done) phy_train_done <= 1'b0;
+    if (!phy_train_start && phy_train_done) begin
+      if (train_release > 0) train_release--;
+      else phy_train_done <= 1'b0;
+    end
     if (train_pending && !phy_train_req && !phy_train_start && !phy_train_done) begin
       phy_train_req <= 1'b1;
       train_pending = 1'b0;
@@ -526,30 +571,58 @@ module mdc_phy_model
     phy_init_ack   = 1'b0;
   end
 
+  // The model has its own reset. Through a reset of the block it keeps its
+  // device and its handshakes: read bursts in flight still return, writes
+  // whose data can no longer come are dropped, and every acknowledge follows
+  // its request as the protocol says.
+  function automatic void model_reset();
+    rq.delete();
+    wq.delete();
+    beat1_due     = 1'b0;
+    spurious_left = 0;
+    freq_req_q    = 1'b0;
+    freq_busy     = 1'b0;
+    init_req_q    = 1'b0;
+    init_step     = 0;
+    upd_ack_q     = 1'b0;
+    upd_pending   = 1'b0;
+    train_start_q = 1'b0;
+    train_pending = 1'b0;
+    train_running = 1'b0;
+    freq_release  = 0;
+    train_release = 0;
+    init_release  = 0;
+    phy_rd_valid   <= 1'b0;
+    phy_rd_data    <= '0;
+    phy_freq_ack   <= 1'b0;
+    phy_upd_req    <= 1'b0;
+    phy_train_req  <= 1'b0;
+    phy_train_done <= 1'b0;
+    phy_init_ack   <= 1'b0;
+  endfunction
+
   always @(posedge clk) begin
     longint now;
     now       = $time;
     period    = (last_edge == 0) ? 0 : now - last_edge;
     last_edge = now;
 
-    if (!rst_n) begin
+    if (!model_rst_n) model_reset();
+    else if (!rst_n) begin
       if (phy_cmd_valid) error("reset", "phy_cmd_valid high in reset");
       if (phy_wr_valid) error("reset", "phy_wr_valid high in reset");
       if (phy_freq_req || phy_upd_ack || phy_train_start || phy_init_req)
         error("reset", "handshake output high in reset");
-      // The PHY is not reset with the block. Read bursts in flight still
-      // return, and writes whose data can no longer come are dropped.
       wq.delete();
       spurious_left = 0;
-      upd_ack_q     = 1'b0;
-      train_start_q = 1'b0;
-      train_running = 1'b0;
-      drive_read_data();
+      if (period > 0) dev.tick(now, period);
+      if (!clkm_ack && clkm_ack_q) dev.mark_swap(now);
+      clkm_ack_q = clkm_ack;
       freq_handshake();
       init_handshake();
-      phy_upd_req    <= 1'b0;
-      phy_train_req  <= 1'b0;
-      phy_train_done <= 1'b0;
+      upd_handshake();
+      train_handshake();
+      drive_read_data();
     end else begin
       if (period > 0) dev.tick(now, period);
       if (!clkm_ack && clkm_ack_q) dev.mark_swap(now);

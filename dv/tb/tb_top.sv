@@ -13,6 +13,7 @@ module tb_top;
   // ==========================================================================
   logic clk;
   logic rst_n;
+  logic model_rst_n;
   logic [5:0]                  axi0_awid;
   logic [31:0]                 axi0_awaddr;
   logic [7:0]                  axi0_awlen;
@@ -399,9 +400,12 @@ module tb_top;
   // ==========================================================================
   // Clock manager, PHYs and devices
   // ==========================================================================
+  // The clock manager and the PHYs have a reset of their own, released once
+  // at the start, so a reset of the block alone leaves their state.
   mdc_clkm_model u_clkm (
-      .clk     (clk),
-      .rst_n   (rst_n),
+      .clk        (clk),
+      .model_rst_n(model_rst_n),
+      .rst_n      (rst_n),
       .clkm_req(clkm_req),
       .clkm_fsp(clkm_fsp),
       .clkm_ack(clkm_ack)
@@ -412,6 +416,7 @@ module tb_top;
         .CH(c)
     ) u_phy (
         .clk            (clk),
+        .model_rst_n    (model_rst_n),
         .rst_n          (rst_n),
         .phy_cmd_valid  (phy_cmd_valid[c]),
         .phy_cmd_op     (phy_cmd_op[c*5+:5]),
@@ -1339,12 +1344,18 @@ module tb_top;
   // ==========================================================================
   // Watchdog
   // ==========================================================================
+  // Each test sets its own cycle limit from what it runs, so that a test
+  // that stops making progress fails here long before the wall-clock limit
+  // of the test runner. +max_cycles=N overrides it.
   longint cycles;
   longint max_cycles;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
-    if (cycles > max_cycles) $fatal(1, "FAIL watchdog: %0d cycles", cycles);
+    if (cycles > max_cycles) begin
+      $display("FAIL %s: cycle watchdog, not finished after %0d cycles (limit %0d)", test_name, cycles, max_cycles);
+      $fatal(1, "%s: cycle watchdog", test_name);
+    end
   end
 
   // ==========================================================================
@@ -1358,13 +1369,17 @@ module tb_top;
     $fatal(1, "FAIL %s: %s", test_name, msg);
   endtask
 
-  // The short high pulse makes sure the reset starts with an edge.
+  // The short high pulse makes sure the reset starts with an edge. The
+  // models leave their own reset with the block at the start of the run.
   task automatic reset_dut(int length = 8);
-    rst_n = 1'b1;
+    rst_n       = 1'b1;
+    model_rst_n = 1'b1;
     #1;
-    rst_n = 1'b0;
+    rst_n       = 1'b0;
+    model_rst_n = 1'b0;
     repeat (length) @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n       <= 1'b1;
+    model_rst_n <= 1'b1;
     @(posedge clk);
   endtask
 
@@ -1552,7 +1567,7 @@ module tb_top;
     if (phy_errors() != 0) fail($sformatf("%0d PHY model errors", phy_errors()));
     for (int c = 0; c < NUM_CH; c++)
       if (dev(c).violations != 0) fail($sformatf("channel %0d: %0d device rule violations", c, dev(c).violations));
-    $display("PASS %s seed %0d", test_name, seed);
+    $display("PASS %s seed %0d, %0d cycles", test_name, seed, cycles);
     $finish;
   end
 

@@ -161,6 +161,14 @@ module mdc_axi_bfm
         awsize  <= 3'(cur_aw.size);
         awburst <= 2'(cur_aw.burst);
       end
+      if (cur_aw != null && !awvalid) begin
+        bit side = pct_hit(port_agent.sideband_pct);
+        awlock  <= side;
+        awcache <= side ? 4'($urandom) : 4'd0;
+        awprot  <= side ? 3'($urandom) : 3'd0;
+        awqos   <= side ? 4'($urandom) : 4'd0;
+        if (side) port_agent.locked_sent++;
+      end
 
       // Write data, in AW order
       if (wvalid && wready) begin
@@ -207,6 +215,14 @@ module mdc_axi_bfm
         arlen   <= 8'(cur_ar.len);
         arsize  <= 3'(cur_ar.size);
         arburst <= 2'(cur_ar.burst);
+      end
+      if (cur_ar != null && !arvalid) begin
+        bit side = pct_hit(port_agent.sideband_pct);
+        arlock  <= side;
+        arcache <= side ? 4'($urandom) : 4'd0;
+        arprot  <= side ? 3'($urandom) : 3'd0;
+        arqos   <= side ? 4'($urandom) : 4'd0;
+        if (side) port_agent.locked_sent++;
       end
 
       // Read data

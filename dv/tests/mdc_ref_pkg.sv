@@ -452,6 +452,11 @@ package mdc_ref_pkg;
     int           rready_pct = 100;
     int           bready_pct = 100;
 
+    // Percent of transactions with AxLOCK set and random AxCACHE, AxPROT and
+    // AxQOS, which the block ignores (section 7.1)
+    int           sideband_pct;
+    int           locked_sent;
+
     // Queued, in flight and finished transactions
     mdc_axi_txn   aw_q       [$];
     mdc_axi_txn   w_q        [$];

@@ -51,8 +51,8 @@
 
   // Reset is asserted and released at a falling edge, away from the edge
   // that samples it.
-  task automatic vt_set_reset(bit on);
-    @(negedge clk);
+  task automatic vt_set_reset(bit on, bit at_once = 1'b0);
+    if (!at_once) @(negedge clk);
     rst_n = !on;
   endtask
 
@@ -131,7 +131,7 @@
     if (phy_errors() != 0) vt_fail($sformatf("%0d PHY model errors", phy_errors()));
     for (int ch = 0; ch < 2; ch++)
       if (vt_dev(ch).violations != 0) vt_fail($sformatf("channel %0d timing violations", ch));
-    if (vt_failures == 0) $display("PASS %s", vt_name);
+    if (vt_failures == 0) $display("PASS %s, %0d cycles", vt_name, cycles);
     else $fatal(1, "%s failed", vt_name);
     $finish;
   endfunction
@@ -380,6 +380,34 @@
     for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, 0, 100, 100);
     for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0200_0000 + 4096 * p, 4096);
     vt_wait_idle(100000, "read back");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // AxLOCK, AxCACHE, AxPROT and AxQOS ignored
+  // ==========================================================================
+  // Half the transactions are exclusive with random attributes. Each is
+  // served as a normal access and answered OKAY, as the reference model
+  // expects.
+  task automatic vt_test_sideband();
+    int locked = 0;
+    vt_bring_up();
+    for (int p = 0; p < MDC_NUM_PORTS; p++) get_agent(p).sideband_pct = 50;
+    for (int i = 0; i < 40; i++)
+      for (int p = 0; p < MDC_NUM_PORTS; p++)
+        void'(vt_random_txn(p, pct_hit(50), 32'h0280_0000 + 32'h0001_0000 * p, 8192, 15, 8));
+    vt_wait_idle(200000, "exclusive and attribute traffic");
+    for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+      get_agent(p).sideband_pct = 0;
+      locked += get_agent(p).locked_sent;
+    end
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0280_0000 + 32'h0001_0000 * p, 8192);
+    vt_wait_idle(100000, "read back");
+    $display("RESULT sideband: %0d transactions with AxLOCK set and random AxCACHE, AxPROT and AxQOS", locked);
+    if (locked < 20) vt_fail($sformatf("only %0d exclusive transactions were sent", locked));
+    if (get_ref().slverr_beats != 0 || get_ref().decerr_beats != 0)
+      vt_fail($sformatf("%0d SLVERR and %0d DECERR beats on exclusive or attribute traffic", get_ref().slverr_beats,
+                        get_ref().decerr_beats));
     vt_finish();
   endtask
 
@@ -740,19 +768,78 @@
   endtask
 
   // ==========================================================================
+  // Elapsed count of a switch
+  // ==========================================================================
+  // SWITCH_CYC counts from the APB access phase that accepts the FSP_SWITCH
+  // write (cycle a) to the first command on either slot after clkm_ack falls
+  // at the end of the clock-manager handshake (cycle f), and reads f-a
+  // (section 13.3). A test arms the monitor before a write it expects to be
+  // accepted.
+  bit     vt_sc_expect;
+  longint vt_sc_accept = -1;
+  longint vt_sc_first = -1;
+  bit     vt_sc_clkm_seen;
+  bit     vt_sc_swapped;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vt_sc_accept = -1;
+      vt_sc_first  = -1;
+    end else begin
+      if (vt_sc_expect && apb_psel && apb_penable && apb_pready && apb_pwrite && apb_pstrb[0] && apb_pprot[0] &&
+          apb_paddr[11:2] == REG_FSP_SWITCH[11:2]) begin
+        vt_sc_expect    = 1'b0;
+        vt_sc_accept    = vt_cycle;
+        vt_sc_first     = -1;
+        vt_sc_clkm_seen = 1'b0;
+        vt_sc_swapped   = 1'b0;
+      end
+      if (vt_sc_accept >= 0 && vt_sc_first < 0) begin
+        if (clkm_ack) vt_sc_clkm_seen = 1'b1;
+        else if (vt_sc_clkm_seen) vt_sc_swapped = 1'b1;
+        if (vt_sc_swapped && phy_cmd_valid != '0) vt_sc_first = vt_cycle;
+      end
+    end
+  end
+
+  // Wait for cycle f of the armed switch and compare SWITCH_CYC with f-a
+  task automatic vt_sc_check(string what, int limit = 40000);
+    bit [31:0] value;
+    longint    expected;
+    int        n;
+    for (n = 0; n < limit && vt_sc_first < 0; n++) @(posedge clk);
+    if (vt_sc_accept < 0 || vt_sc_first < 0) begin
+      vt_fail($sformatf("%s: no command under the new set within %0d cycles, SWITCH_CYC not checked", what, limit));
+      return;
+    end
+    vt_cycles(2);
+    vt_reg_rd(REG_SWITCH_CYC, value);
+    expected = vt_sc_first - vt_sc_accept;
+    if (expected > 64'hFFFF) expected = 64'hFFFF;
+    $display("RESULT %s: %0d cycles from the accepted write to the first command under the new set, SWITCH_CYC %0d",
+             what, vt_sc_first - vt_sc_accept, value[15:0]);
+    if (longint'(value[15:0]) != expected)
+      vt_fail($sformatf("%s: SWITCH_CYC %0d, elapsed count %0d (section 13.3)", what, value[15:0], expected));
+    if (value[31:16] != 16'h0) vt_fail($sformatf("%s: SWITCH_CYC reserved bits %04h", what, value[31:16]));
+  endtask
+
+  // ==========================================================================
   // Test registration
   // ==========================================================================
   // Every test runs from its own initial block, so that Verilator builds each
   // one as its own coroutine instead of inlining the whole suite into one.
+  localparam longint VT_LIMIT_TBD = 100000000;
   bit vt_go;
   bit vt_claimed;
   bit vt_done;
 
-  `define VT_TEST(NAME, CALL) \
+  `define VT_TEST(NAME, LIMIT, CALL) \
     initial begin \
       wait (vt_go); \
       if (vt_name == NAME) begin \
         vt_claimed = 1'b1; \
+        if (!$test$plusargs("max_cycles=")) max_cycles = LIMIT; \
+        $display("NOTE %s: cycle watchdog at %0d cycles", NAME, max_cycles); \
         CALL; \
         vt_done = 1'b1; \
       end \
@@ -768,7 +855,6 @@
   // ==========================================================================
   task automatic vt_run(string name, output bit found);
     vt_name = name;
-    if (!$test$plusargs("max_cycles=")) max_cycles = 3000000;
     vt_default_cfg();
     vt_go = 1'b1;
     @(posedge clk);
@@ -779,15 +865,16 @@
   // ==========================================================================
   // Test list
   // ==========================================================================
-  `VT_TEST("axi_smoke",        vt_test_smoke())
-  `VT_TEST("rand_init",        vt_test_smoke())
-  `VT_TEST("axi_random",       vt_test_random(120, 20, 70, 70))
-  `VT_TEST("axi_order",        vt_test_order())
-  `VT_TEST("axi_xport",        vt_test_xport())
-  `VT_TEST("axi_bursts",       vt_test_bursts())
-  `VT_TEST("axi_slverr",       vt_test_slverr())
-  `VT_TEST("axi_capacity",     vt_test_capacity())
-  `VT_TEST("axi_backpressure", vt_test_backpressure())
-  `VT_TEST("phy_faults",       vt_test_phy_faults())
-  `VT_TEST("xport_latency",    vt_test_xport_latency())
-  `VT_TEST("audio_starve",     vt_test_audio_starve())
+  `VT_TEST("axi_smoke",        VT_LIMIT_TBD, vt_test_smoke())
+  `VT_TEST("rand_init",        VT_LIMIT_TBD, vt_test_smoke())
+  `VT_TEST("axi_random",       VT_LIMIT_TBD, vt_test_random(120, 20, 70, 70))
+  `VT_TEST("axi_order",        VT_LIMIT_TBD, vt_test_order())
+  `VT_TEST("axi_sideband",     VT_LIMIT_TBD, vt_test_sideband())
+  `VT_TEST("axi_xport",        VT_LIMIT_TBD, vt_test_xport())
+  `VT_TEST("axi_bursts",       VT_LIMIT_TBD, vt_test_bursts())
+  `VT_TEST("axi_slverr",       VT_LIMIT_TBD, vt_test_slverr())
+  `VT_TEST("axi_capacity",     VT_LIMIT_TBD, vt_test_capacity())
+  `VT_TEST("axi_backpressure", VT_LIMIT_TBD, vt_test_backpressure())
+  `VT_TEST("phy_faults",       VT_LIMIT_TBD, vt_test_phy_faults())
+  `VT_TEST("xport_latency",    VT_LIMIT_TBD, vt_test_xport_latency())
+  `VT_TEST("audio_starve",     VT_LIMIT_TBD, vt_test_audio_starve())

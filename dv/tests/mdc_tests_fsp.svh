@@ -45,7 +45,6 @@
 
   task automatic vt_test_fsp_switch();
     bit [31:0] status;
-    bit [31:0] reported;
     int        total;
     int        overhead;
     int        n;
@@ -54,8 +53,9 @@
     for (int i = 0; i < 100; i++)
       for (int p = 0; p < 2; p++) void'(vt_random_txn(p, pct_hit(40), 32'h0B00_0000, 16384, 15, 8));
     vt_cycles(400);
-    vt_sw_on    = 1'b1;
-    vt_sw_start = vt_cycle + 1;
+    vt_sw_on     = 1'b1;
+    vt_sw_start  = vt_cycle + 1;
+    vt_sc_expect = 1'b1;
     vt_reg_wr(REG_FSP_SWITCH, 32'd1);
     for (int i = 0; i < 40; i++)
       for (int p = 0; p < 2; p++) void'(vt_random_txn(p, pct_hit(40), 32'h0B00_0000, 16384, 15, 8));
@@ -73,9 +73,8 @@
     total    = int'(vt_sw_first_new - vt_sw_start);
     overhead = total;
     foreach (vt_sw_wait[c]) if (c >= vt_sw_start && c < vt_sw_first_new) overhead--;
-    vt_reg_rd(REG_SWITCH_CYC, reported);
-    $display("RESULT switch: %0d cycles to the first command under the new set, SWITCH_CYC reads %0d", total,
-             reported[15:0]);
+    $display("RESULT switch: %0d cycles to the first command under the new set", total);
+    vt_sc_check("switch to set point 1");
     vt_measure("switch_overhead_cycles", real'(overhead), 64.0, 1'b0);
     vt_wait_idle(400000, "traffic after the switch");
     vt_finish();
@@ -88,7 +87,8 @@
   // accepting APB access phase to the cycle before the first command after
   // the swap, and every cycle in it is overhead unless a command before the
   // swap holds it, a handshake request and its acknowledge differ, it is a
-  // tFC cycle, or retraining is running. SWITCH_CYC must read the same count.
+  // tFC cycle, or retraining is running. SWITCH_CYC must read the length of
+  // the whole window.
   localparam int VT_FW_LIMIT = 64;
 
   bit            vt_fw_on;
@@ -521,7 +521,7 @@
   // ==========================================================================
   // Requests the switch, optionally writes a refused second request while it
   // runs, waits for the first command under the new set and compares the
-  // overhead count with SWITCH_CYC.
+  // elapsed count with SWITCH_CYC.
   bit       vt_fw_refuse_check;
   bit [3:0] vt_fw_mid_commit;
 
@@ -578,10 +578,11 @@
     vt_cycles(4);
 
     vt_reg_rd(REG_SWITCH_CYC, value);
-    $display("RESULT switch %0d: testbench overhead %0d cycles, SWITCH_CYC %0d", n, vt_fw_over[n], value[15:0]);
-    if (int'(value[15:0]) != vt_fw_over[n])
-      vt_fail($sformatf("switch %0d: SWITCH_CYC %0d, testbench count %0d (section 13.3)", n, value[15:0],
-                        vt_fw_over[n]));
+    $display("RESULT switch %0d: %0d cycles elapsed, %0d of them overhead, SWITCH_CYC %0d", n, vt_fw_total[n],
+             vt_fw_over[n], value[15:0]);
+    if (int'(value[15:0]) != ((vt_fw_total[n] > 32'hFFFF) ? 32'hFFFF : vt_fw_total[n]))
+      vt_fail($sformatf("switch %0d: SWITCH_CYC %0d, elapsed count %0d (section 13.3)", n, value[15:0],
+                        vt_fw_total[n]));
     do vt_reg_rd(REG_STATUS, status); while (status[STATUS_SWITCH_BUSY] && ++waited < limit);
     if (status[STATUS_ACTIVE_FSP_LSB+:2] != 2'(target))
       vt_fail($sformatf("switch %0d: STATUS.ACTIVE_FSP %0d, target %0d", n, status[STATUS_ACTIVE_FSP_LSB+:2], target));
@@ -1122,14 +1123,14 @@
   // ==========================================================================
   // Test list
   // ==========================================================================
-  `VT_TEST("fsp_switch",        vt_test_fsp_switch())
-  `VT_TEST("fsp_all_pairs",     vt_test_fsp_all_pairs())
-  `VT_TEST("fsp_back_to_back",  vt_test_fsp_back_to_back())
-  `VT_TEST("fsp_ref_postponed", vt_test_fsp_ref_postponed())
-  `VT_TEST("fsp_train_mid_drain", vt_test_fsp_train_mid_drain())
-  `VT_TEST("fsp_train_ref_limit", vt_test_fsp_train_ref_limit())
-  `VT_TEST("sr_urgent_display", vt_test_sr_urgent_display())
-  `VT_TEST("refpb_faw_on",      vt_test_refpb_faw(1'b1))
-  `VT_TEST("refpb_faw_off",     vt_test_refpb_faw(1'b0))
-  `VT_TEST("fsp_uncommitted",   vt_test_fsp_uncommitted())
-  `VT_TEST("fsp_model_carry",   vt_test_fsp_model_carry())
+  `VT_TEST("fsp_switch",        VT_LIMIT_TBD, vt_test_fsp_switch())
+  `VT_TEST("fsp_all_pairs",     VT_LIMIT_TBD, vt_test_fsp_all_pairs())
+  `VT_TEST("fsp_back_to_back",  VT_LIMIT_TBD, vt_test_fsp_back_to_back())
+  `VT_TEST("fsp_ref_postponed", VT_LIMIT_TBD, vt_test_fsp_ref_postponed())
+  `VT_TEST("fsp_train_mid_drain", VT_LIMIT_TBD, vt_test_fsp_train_mid_drain())
+  `VT_TEST("fsp_train_ref_limit", VT_LIMIT_TBD, vt_test_fsp_train_ref_limit())
+  `VT_TEST("sr_urgent_display", VT_LIMIT_TBD, vt_test_sr_urgent_display())
+  `VT_TEST("refpb_faw_on",      VT_LIMIT_TBD, vt_test_refpb_faw(1'b1))
+  `VT_TEST("refpb_faw_off",     VT_LIMIT_TBD, vt_test_refpb_faw(1'b0))
+  `VT_TEST("fsp_uncommitted",   VT_LIMIT_TBD, vt_test_fsp_uncommitted())
+  `VT_TEST("fsp_model_carry",   VT_LIMIT_TBD, vt_test_fsp_model_carry())

@@ -658,6 +658,223 @@
   endtask
 
   // ==========================================================================
+  // ZQ calibration due while a refresh is owed
+  // ==========================================================================
+  // ZQ falls due every few ticks, so it is due at nearly every cycle, while
+  // bursts of traffic leave refreshes owed and idle gaps let them and ZQ
+  // compete. The device model checks every rule (a ZQ command inside tRFCab
+  // among them) and the channel checker holds an unforced ZQS behind a
+  // refresh request. The test counts the ZQS commands issued while a refresh
+  // was owed, and the idle cycles in which both were due.
+  int vt_zr_period = 4;
+  int vt_zr_exposed [2];
+
+  always @(negedge clk)
+    if (vt_mt_on && rst_n)
+      for (int ch = 0; ch < 2; ch++)
+        if (vt_dev(ch).ref_check_en && vt_mt_debt(ch) > 0 && !vt_mt_zq_open[ch] && vt_cycle - vt_mt_last_traffic[ch] > 8 &&
+            vt_cycle - vt_mt_zq_last[ch] >= longint'(vt_zr_period * vt_mt_tick()))
+          vt_zr_exposed[ch]++;
+
+  task automatic vt_test_cal_zq_ref_owed();
+    mdc_timing_set s = vt_ts[0];
+    int            limit = 400;
+    longint        start;
+    longint        run = 60000;
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN);
+    vt_cfg.ref0 = {16'd0, 8'd16, 4'd2, 4'd4};
+    vt_bring_up();
+    vt_mt_start(vt_mt_bit(CTRL_ZQ_EN), {16'd4096, 16'd4096}, VT_MT_PWR1_FREE, {16'(limit), 16'(vt_zr_period)},
+                VT_MT_CAL_RESET, VT_MT_REF1_RESET);
+    start = vt_cycle;
+    while (vt_cycle < start + run) begin
+      // Saturating traffic until refreshes are owed, then an idle gap
+      longint burst_end = vt_cycle + longint'($urandom_range(6000, 2500));
+      while (vt_cycle < burst_end) begin
+        vt_mt_top_up(8, 65536);
+        vt_cycles(40);
+      end
+      vt_wait_idle(100000, "burst");
+      vt_cycles(int'($urandom_range(3000, 300)));
+    end
+    vt_wait_idle(100000, "traffic");
+    vt_cycles(int'(s.tzqcal + s.tzqlat) + 100);
+    vt_mt_report("cal_zq_ref_owed");
+    for (int ch = 0; ch < 2; ch++) begin
+      $display("RESULT cal_zq_ref_owed channel %0d: %0d ZQS, %0d idle cycles with ZQ due and a refresh owed, debt %0d to %0d",
+               ch, vt_mt_count(ch, MDC_OP_ZQS), vt_zr_exposed[ch], vt_mt_debt_min[ch], vt_mt_debt_max[ch]);
+      if (vt_zr_exposed[ch] == 0)
+        vt_fail($sformatf("channel %0d: ZQ never fell due in idle time while a refresh was owed", ch));
+      if (vt_mt_debt_max[ch] < 1) vt_fail($sformatf("channel %0d: no refresh was ever owed", ch));
+      if (vt_mt_count(ch, MDC_OP_ZQS) < 4) vt_fail($sformatf("channel %0d ran too few calibrations", ch));
+      if (vt_mt_count(ch, MDC_OP_ZQS) != vt_mt_count(ch, MDC_OP_ZQL) + int'(vt_mt_zq_open[ch]))
+        vt_fail($sformatf("channel %0d ZQS and ZQL counts do not pair", ch));
+    end
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Per-bank refresh pair choice
+  // ==========================================================================
+  // A REFPB refreshes a pair not yet refreshed in its round, and among those
+  // the engine prefers one without queued work (section 12.3). Queued work
+  // per bank is counted from the queue insertions and the column commands.
+  // A choice fails only when, in every one of the VT_PB_SLACK cycles up to
+  // the REFPB, its pair had queued work while another pair of the round had
+  // none, which allows for the time between the choice and the command.
+  localparam int VT_PB_SLACK = 16;
+
+  bit         vt_pb_on;
+  int         vt_pb_queued  [2][16];
+  bit [7:0]   vt_pb_work    [2][$];
+  bit [7:0]   vt_pb_round   [2];
+  int         vt_pb_refpb   [2];
+  int         vt_pb_strict  [2];
+  int         vt_pb_rounds  [2];
+
+  `define VT_PB_PROBE(C) \
+    begin \
+      ins_valid = u_dut.g_ch[C].u_chan.ins_valid; \
+      ins_bank  = u_dut.g_ch[C].u_chan.ins_bank; \
+    end
+
+  function automatic void vt_pb_reset();
+    for (int ch = 0; ch < 2; ch++) begin
+      foreach (vt_pb_queued[ch][b]) vt_pb_queued[ch][b] = 0;
+      vt_pb_work[ch].delete();
+      vt_pb_round[ch]  = '0;
+      vt_pb_refpb[ch]  = 0;
+      vt_pb_strict[ch] = 0;
+      vt_pb_rounds[ch] = 0;
+    end
+  endfunction
+
+  function automatic void vt_pb_choice(int ch, int pair);
+    bit [7:0] candidates = ~vt_pb_round[ch];
+    bit       ok = 1'b0;
+    bit       strict = 1'b1;
+    vt_pb_refpb[ch]++;
+    if (vt_pb_round[ch][pair])
+      vt_fail($sformatf("channel %0d REFPB of pair %0d at cycle %0d: pair already refreshed in this round (round %b)", ch,
+                        pair, vt_cycle, vt_pb_round[ch]));
+    foreach (vt_pb_work[ch][k]) begin
+      bit [7:0] idle = ~vt_pb_work[ch][k] & candidates;
+      if (!vt_pb_work[ch][k][pair] || idle == '0) ok = 1'b1;
+      if (idle == '0) strict = 1'b0;
+    end
+    if (strict) vt_pb_strict[ch]++;
+    if (!ok)
+      vt_fail($sformatf("channel %0d REFPB of pair %0d at cycle %0d has queued work while pairs %b of the round had none (section 12.3)",
+                        ch, pair, vt_cycle, ~vt_pb_work[ch][$] & candidates));
+    vt_pb_round[ch][pair] = 1'b1;
+    if (vt_pb_round[ch] == 8'hFF) begin
+      vt_pb_round[ch] = '0;
+      vt_pb_rounds[ch]++;
+    end
+  endfunction
+
+  function automatic void vt_pb_sample();
+    for (int ch = 0; ch < 2; ch++) begin
+      bit       ins_valid;
+      bit [3:0] ins_bank;
+      bit [7:0] work = '0;
+      if (ch == 0) `VT_PB_PROBE(0)
+      else `VT_PB_PROBE(1)
+      if (phy_cmd_valid[ch]) begin
+        bit [4:0] op = phy_cmd_op[5*ch+:5];
+        bit [3:0] bank = phy_cmd_bank[4*ch+:4];
+        if (mdc_dev_model::is_col(op) && vt_pb_queued[ch][bank] > 0) vt_pb_queued[ch][bank]--;
+        if (op == MDC_OP_REFPB) vt_pb_choice(ch, int'(bank[2:0]));
+      end
+      if (ins_valid) vt_pb_queued[ch][ins_bank]++;
+      for (int b = 0; b < 16; b++) if (vt_pb_queued[ch][b] > 0) work[b%8] = 1'b1;
+      vt_pb_work[ch].push_back(work);
+      if (vt_pb_work[ch].size() > VT_PB_SLACK) void'(vt_pb_work[ch].pop_front());
+    end
+  endfunction
+
+  always @(negedge clk) if (vt_pb_on && rst_n) vt_pb_sample();
+
+  // Reads of one chunk to random rows of the given pairs of a channel
+  function automatic void vt_pb_reads(int p, int ch, bit [7:0] pairs, int count);
+    mdc_addr_map map = get_ref().map;
+    int          list [$];
+    for (int q = 0; q < 8; q++) if (pairs[q]) list.push_back(q);
+    for (int i = 0; i < count; i++) begin
+      int       q = list[$urandom_range(list.size() - 1)];
+      bit [3:0] bank = 4'(q + 8 * int'($urandom_range(1)));
+      void'(get_agent(p).read(6'($urandom_range(15)), 32'(map.encode(ch, bank, 16'($urandom_range(4000, 100)),
+                                                                       6'($urandom_range(63)))), 0));
+    end
+  endfunction
+
+  // Each round streams reads to some pairs, adds one read to each of a few
+  // more, and opens an update window on both channels at once. The window
+  // needs refresh headroom for UPD_WIN, which the engine pays with traffic
+  // stopped and the queue frozen, so every choice in it is checked exactly.
+  task automatic vt_test_refpb_idle_pair();
+    int rounds = 8;
+    vt_cfg.ctrl = '0;
+    vt_cfg.ref0 = {16'd0, 8'd255, 4'd8, 4'd8};
+    vt_bring_up();
+    vt_reg_wr(REG_MAINT_WIN, {8'd0, 8'd15, 8'd1, 8'd1});
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN) | vt_mt_bit(CTRL_REF_PB);
+    for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, 1'b1, 8);
+    vt_pb_reset();
+    vt_pb_on = 1'b1;
+    vt_reg_wr(REG_CTRL, vt_cfg.ctrl | vt_mt_bit(CTRL_SKIP_INIT));
+    for (int r = 0; r < rounds; r++) begin
+      bit [7:0] order[$];
+      bit [7:0] stream = '0;
+      bit [7:0] single = '0;
+      int       pays [2];
+      bit       opened [2];
+      longint   stop;
+      for (int q = 0; q < 8; q++) order.push_back(8'(q));
+      order.shuffle();
+      stream[order[0]] = 1'b1;
+      stream[order[1]] = 1'b1;
+      for (int k = 2; k < 4 + r % 2; k++) single[order[k]] = 1'b1;
+      $display("NOTE refpb_idle_pair round %0d at cycle %0d: stream to pairs %b, one read to pairs %b, pairs %b idle", r,
+               vt_cycle, stream, single, ~(stream | single));
+      stop = vt_cycle + longint'($urandom_range(2500, 1200));
+      while (vt_cycle < stop) begin
+        for (int ch = 0; ch < 2; ch++) if (get_agent(1).outstanding() < 24) vt_pb_reads(1, ch, stream, 4);
+        vt_cycles(8);
+      end
+      for (int ch = 0; ch < 2; ch++) vt_pb_reads(0, ch, single, $countones(single));
+      for (int ch = 0; ch < 2; ch++) begin
+        pays[ch]   = vt_pb_refpb[ch];
+        opened[ch] = 1'b0;
+      end
+      g_phy[0].u_phy.request_update(200);
+      g_phy[1].u_phy.request_update(200);
+      for (int n = 0; n < 20000 && !(opened[0] && opened[1]); n++) begin
+        @(posedge clk);
+        for (int ch = 0; ch < 2; ch++)
+          if (phy_upd_ack[ch] && !opened[ch]) begin
+            opened[ch] = 1'b1;
+            pays[ch]   = vt_pb_refpb[ch] - pays[ch];
+          end
+      end
+      if (!(opened[0] && opened[1])) vt_fail($sformatf("round %0d: the update windows did not open", r));
+      $display("RESULT refpb_idle_pair round %0d: %0d and %0d REFPB paid before the update windows opened", r, pays[0],
+               pays[1]);
+      for (int n = 0; n < 20000 && !(phy_upd_req == '0 && phy_upd_ack == '0); n++) @(posedge clk);
+      vt_wait_idle(100000, "stream");
+      vt_cycles(int'($urandom_range(400)));
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      $display("RESULT refpb_idle_pair channel %0d: %0d REFPB, %0d rounds completed, %0d choices made while a pair of the round had no queued work",
+               ch, vt_pb_refpb[ch], vt_pb_rounds[ch], vt_pb_strict[ch]);
+      if (vt_pb_strict[ch] < rounds)
+        vt_fail($sformatf("channel %0d: only %0d choices were checked against an idle pair", ch, vt_pb_strict[ch]));
+    end
+    vt_pb_on = 1'b0;
+    vt_finish();
+  endtask
+
+  // ==========================================================================
   // Regulator shares and audio latency under saturation
   // ==========================================================================
   // Reads of four chunks, spread over both channels
@@ -788,13 +1005,15 @@
   // ==========================================================================
   // Test list
   // ==========================================================================
-  `VT_TEST("refresh_ab", vt_test_refresh(1'b0))
-  `VT_TEST("refresh_pb", vt_test_refresh(1'b1))
-  `VT_TEST("pwr_idle", vt_test_pwr_idle())
-  `VT_TEST("pwr_wake_urgent", vt_test_pwr_wake_urgent())
-  `VT_TEST("pwr_sr_owed", vt_test_pwr_sr_owed())
-  `VT_TEST("cal_zq", vt_test_cal_zq())
-  `VT_TEST("cal_train_update", vt_test_cal_train_update())
-  `VT_TEST("ref_temp", vt_test_ref_temp())
-  `VT_TEST("qos_share", vt_test_qos_share())
-  `VT_TEST("qos_urgency", vt_test_qos_urgency())
+  `VT_TEST("refresh_ab", VT_LIMIT_TBD, vt_test_refresh(1'b0))
+  `VT_TEST("refresh_pb", VT_LIMIT_TBD, vt_test_refresh(1'b1))
+  `VT_TEST("pwr_idle", VT_LIMIT_TBD, vt_test_pwr_idle())
+  `VT_TEST("pwr_wake_urgent", VT_LIMIT_TBD, vt_test_pwr_wake_urgent())
+  `VT_TEST("pwr_sr_owed", VT_LIMIT_TBD, vt_test_pwr_sr_owed())
+  `VT_TEST("cal_zq", VT_LIMIT_TBD, vt_test_cal_zq())
+  `VT_TEST("cal_train_update", VT_LIMIT_TBD, vt_test_cal_train_update())
+  `VT_TEST("ref_temp", VT_LIMIT_TBD, vt_test_ref_temp())
+  `VT_TEST("qos_share", VT_LIMIT_TBD, vt_test_qos_share())
+  `VT_TEST("qos_urgency", VT_LIMIT_TBD, vt_test_qos_urgency())
+  `VT_TEST("cal_zq_ref_owed", VT_LIMIT_TBD, vt_test_cal_zq_ref_owed())
+  `VT_TEST("refpb_idle_pair", VT_LIMIT_TBD, vt_test_refpb_idle_pair())

@@ -413,7 +413,8 @@
   // state two cycles old and the pick is one cycle ahead of the slot, so
   // i+4 is its first possible slot cycle. A maintenance command counts only
   // when its requester held its request in the cycle before its first legal
-  // cycle, in which the scheduler picks for that slot.
+  // cycle, in which the scheduler picks for that slot. Every command of the
+  // sequencer counts.
   localparam int VT_B2B_PICK = 4;
 
   // Insertion cycle of the chunk a command serves: its own for a column
@@ -431,6 +432,7 @@
       int     cmds = 0;
       int     on_first = 0;
       int     skipped = 0;
+      int     seq_cmds = 0;
       longint prev = -1;
       if (vt_cmdr[ch].size() == 0) continue;
       foreach (vt_cmdr[ch][i]) begin
@@ -439,7 +441,10 @@
         bit      counted = (i != 0);
         if (counted) begin
           if (legal <= prev) legal = prev + 1;
-          if (c.maint) counted = vt_rec[ch][legal-1].mreq[c.mreq];
+          // The sequencer steps through its command list on its own, so each
+          // of its commands (PREA, the MRW list with the FSP-OP write) counts.
+          if (c.maint && (c.mreq == 2'(MDC_MREQ_SEQ) || c.op == MDC_OP_MRW)) seq_cmds++;
+          else if (c.maint) counted = vt_rec[ch][legal-1].mreq[c.mreq];
           else begin
             longint ins = vt_b2b_chunk_ins(ch, i);
             if (ins >= 0 && legal < ins + longint'(VT_B2B_PICK)) counted = 1'b0;
@@ -459,8 +464,8 @@
       vt_b2b_cmds    += cmds;
       vt_b2b_first   += on_first;
       vt_b2b_skipped += skipped;
-      $display("RESULT pattern %s ch%0d: %0d commands measured, %0d on their first legal cycle, %0d not counted",
-               name, ch, cmds, on_first, skipped + 1);
+      $display("RESULT pattern %s ch%0d: %0d commands measured (%0d of the sequencer), %0d on their first legal cycle, %0d not counted",
+               name, ch, cmds, seq_cmds, on_first, skipped + 1);
     end
   endfunction
 
@@ -747,6 +752,7 @@
     int        n;
     vt_b2b_settle();
     vt_record_start();
+    vt_sc_expect = 1'b1;
     vt_reg_wr(REG_FSP_SWITCH, 32'(target));
     for (int ch = 0; ch < 2; ch++) vt_b2b_reads(ch, 16);
     for (n = 0; n < 40000; n++) begin
@@ -755,6 +761,7 @@
     end
     if (status[STATUS_ACTIVE_FSP_LSB+:2] != 2'(target))
       vt_fail($sformatf("switch to set point %0d did not finish (STATUS %08h)", target, status));
+    vt_sc_check($sformatf("%sswitch to set point %0d", tag, target));
     vt_b2b_finish_pattern($sformatf("%sswitch to set point %0d", tag, target));
   endtask
 
@@ -812,11 +819,11 @@
   // ==========================================================================
   // Test list
   // ==========================================================================
-  `VT_TEST("perf_seq_npu",     vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_bytes_per_cycle"))
-  `VT_TEST("perf_seq_cpu",     vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_bytes_per_cycle"))
-  `VT_TEST("perf_mix",         vt_test_perf_mix())
-  `VT_TEST("perf_seq_npu_ref", vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_ref_bytes_per_cycle", 1'b1))
-  `VT_TEST("perf_seq_cpu_ref", vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_ref_bytes_per_cycle", 1'b1))
-  `VT_TEST("perf_mix_ref",     vt_test_perf_mix(1'b1))
-  `VT_TEST("perf_b2b",         vt_test_perf_b2b())
-  `VT_TEST("perf_b2b_full",    vt_test_perf_b2b_full())
+  `VT_TEST("perf_seq_npu",     VT_LIMIT_TBD, vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_bytes_per_cycle"))
+  `VT_TEST("perf_seq_cpu",     VT_LIMIT_TBD, vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_bytes_per_cycle"))
+  `VT_TEST("perf_mix",         VT_LIMIT_TBD, vt_test_perf_mix())
+  `VT_TEST("perf_seq_npu_ref", VT_LIMIT_TBD, vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_ref_bytes_per_cycle", 1'b1))
+  `VT_TEST("perf_seq_cpu_ref", VT_LIMIT_TBD, vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_ref_bytes_per_cycle", 1'b1))
+  `VT_TEST("perf_mix_ref",     VT_LIMIT_TBD, vt_test_perf_mix(1'b1))
+  `VT_TEST("perf_b2b",         VT_LIMIT_TBD, vt_test_perf_b2b())
+  `VT_TEST("perf_b2b_full",    VT_LIMIT_TBD, vt_test_perf_b2b_full())

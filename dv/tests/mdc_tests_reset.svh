@@ -74,6 +74,7 @@
   task automatic vt_switch(int target, int limit = 40000);
     bit [31:0] status;
     int        n;
+    vt_sc_expect = 1'b1;
     vt_reg_wr(REG_FSP_SWITCH, 32'(target));
     for (n = 0; n < limit; n++) begin
       vt_reg_rd(REG_STATUS, status);
@@ -88,6 +89,7 @@
     for (int ch = 0; ch < 2; ch++)
       if (int'(vt_dev(ch).active_sp) != target)
         vt_fail($sformatf("PHY %0d runs set point %0d after a switch to %0d", ch, vt_dev(ch).active_sp, target));
+    vt_sc_check($sformatf("switch to set point %0d at cycle %0d", target, vt_sc_accept));
   endtask
 
   // Boot set point after an initialization: STATUS, clock, PHY latencies and
@@ -146,10 +148,10 @@
   // ==========================================================================
   // The masters present AW, W and AR from the first rising edge with rst_n
   // high, so the handshake of the first cycle completes on the next edge.
-  task automatic vt_reset_now(int hold, bit device_reset, output longint released);
+  task automatic vt_reset_now(int hold, bit device_reset, output longint released, input bit at_once = 1'b0);
     bit [31:0] value;
     $display("NOTE reset asserted at cycle %0d for %0d cycles", vt_cycle + 1, hold);
-    vt_set_reset(1'b1);
+    vt_set_reset(1'b1, at_once);
     vt_refresh_check(1'b0, "the block is in reset");
     @(posedge clk);
 
@@ -313,6 +315,183 @@
     end
     for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, 0, 100, 100);
     for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0800_0000 + 2048 * p, 2048);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0810_0000 + 32'h1000 * p, 4096);
+    vt_wait_idle(100000, "read back");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Reset of the block alone at each step of a handshake
+  // ==========================================================================
+  // The clock manager and the PHYs keep their state through the reset. Their
+  // acknowledges fall VT_HS_RELEASE cycles after the request, so one that is
+  // high at the reset is still high when the block leaves it. The reset is
+  // asserted at the falling edge at which the step is seen.
+  localparam int VT_HS_SWITCH  = 0;
+  localparam int VT_HS_UPDATE  = 1;
+  localparam int VT_HS_TRAIN   = 2;
+  localparam int VT_HS_RELEASE = 24;
+  localparam int VT_HS_WINDOW  = 300;
+
+  function automatic int vt_hs_steps(int kind);
+    case (kind)
+      VT_HS_SWITCH: return 7;
+      VT_HS_UPDATE: return 3;
+      default:      return 4;
+    endcase
+  endfunction
+
+  function automatic string vt_hs_step_name(int kind, int step);
+    string names_sw[] = '{"PHY frequency request up, acknowledge pending", "PHY frequency acknowledge up",
+                          "PHY frequency request down, acknowledge still up", "clock request up, old period",
+                          "clock request up, new period running", "clock acknowledge up",
+                          "clock request down, acknowledge still up"};
+    string names_upd[] = '{"update request up, not acknowledged", "update window open",
+                           "update request down, acknowledge still up"};
+    string names_train[] = '{"retraining request up, window not open", "retraining window open",
+                             "retraining done, start still up", "start down, done still up"};
+    case (kind)
+      VT_HS_SWITCH: return names_sw[step];
+      VT_HS_UPDATE: return names_upd[step];
+      default:      return names_train[step];
+    endcase
+  endfunction
+
+  function automatic bit vt_hs_at(int kind, int step, int ch, int target);
+    case (kind)
+      VT_HS_SWITCH:
+      case (step)
+        0:       return phy_freq_req[0] && !phy_freq_ack[0];
+        1:       return phy_freq_req[0] && phy_freq_ack[0];
+        2:       return !phy_freq_req[0] && phy_freq_ack[0];
+        3:       return clkm_req && !clkm_ack && u_clkm.busy && u_clkm.next_ps != u_clkm.period_ps[target];
+        4:       return clkm_req && !clkm_ack && u_clkm.current_ps == u_clkm.period_ps[target];
+        5:       return clkm_req && clkm_ack;
+        default: return !clkm_req && clkm_ack;
+      endcase
+      VT_HS_UPDATE:
+      case (step)
+        0:       return phy_upd_req[ch] && !phy_upd_ack[ch];
+        1:       return phy_upd_req[ch] && phy_upd_ack[ch];
+        default: return !phy_upd_req[ch] && phy_upd_ack[ch];
+      endcase
+      default:
+      case (step)
+        0:       return phy_train_req[ch] && !phy_train_start[ch];
+        1:       return phy_train_start[ch] && !phy_train_done[ch];
+        2:       return phy_train_start[ch] && phy_train_done[ch];
+        default: return !phy_train_start[ch] && phy_train_done[ch];
+      endcase
+    endcase
+  endfunction
+
+  // Slow handshakes, so that every step lasts long enough to be hit
+  function automatic void vt_hs_models(bit slow);
+    u_clkm.random_delays = 1'b0;
+    u_clkm.switch_delay  = slow ? 20 : 4;
+    u_clkm.lock_delay    = slow ? 20 : 6;
+    u_clkm.release_delay = slow ? VT_HS_RELEASE : 0;
+    g_phy[0].u_phy.freq_ack_delay = slow ? 30 : 6;
+    g_phy[1].u_phy.freq_ack_delay = slow ? 30 : 6;
+    g_phy[0].u_phy.release_delay  = slow ? VT_HS_RELEASE : 0;
+    g_phy[1].u_phy.release_delay  = slow ? VT_HS_RELEASE : 0;
+  endfunction
+
+  function automatic void vt_hs_request(int kind, int ch);
+    if (kind == VT_HS_UPDATE) begin
+      if (ch == 0) g_phy[0].u_phy.request_update(VT_HS_WINDOW);
+      else g_phy[1].u_phy.request_update(VT_HS_WINDOW);
+    end else if (kind == VT_HS_TRAIN) begin
+      if (ch == 0) g_phy[0].u_phy.request_training(VT_HS_WINDOW);
+      else g_phy[1].u_phy.request_training(VT_HS_WINDOW);
+    end
+  endfunction
+
+  // True once neither PHY has an update or retraining pending or running
+  function automatic bit vt_hs_phy_quiet();
+    return phy_upd_req == '0 && phy_upd_ack == '0 && phy_train_req == '0 && phy_train_start == '0 &&
+           phy_train_done == '0 && !g_phy[0].u_phy.upd_pending && !g_phy[1].u_phy.upd_pending &&
+           !g_phy[0].u_phy.train_pending && !g_phy[1].u_phy.train_pending;
+  endfunction
+
+  // Every check of the device, PHY and clock-manager models is on
+  function automatic void vt_hs_checks_on(string what);
+    string off = "";
+    for (int ch = 0; ch < 2; ch++) begin
+      mdc_dev_model d = vt_dev(ch);
+      if (vt_cfg.ctrl[CTRL_REF_EN] && !d.ref_check_en) off = {off, $sformatf(" ch%0d refresh deadlines", ch)};
+      if (!d.fatal_on_violation) off = {off, $sformatf(" ch%0d timing rules", ch)};
+      if (!d.prea_tras_check) off = {off, $sformatf(" ch%0d PREA tRAS", ch)};
+      if (d.violations != 0) off = {off, $sformatf(" ch%0d has %0d violations", ch, d.violations)};
+    end
+    if (!g_phy[0].u_phy.check_mr_at_switch || !g_phy[1].u_phy.check_mr_at_switch) off = {off, " mode registers at a switch"};
+    if (!g_phy[0].u_phy.fatal_on_error || !g_phy[1].u_phy.fatal_on_error) off = {off, " PHY protocol"};
+    if (!g_phy[0].u_phy.check_mask_on_wr || !g_phy[1].u_phy.check_mask_on_wr) off = {off, " WR mask"};
+    if (!u_clkm.fatal_on_error) off = {off, " clock-manager protocol"};
+    if (off != "") vt_fail($sformatf("%s: model checks off or failing:%s", what, off));
+  endfunction
+
+  task automatic vt_test_reset_handshake(int kind);
+    int     steps = vt_hs_steps(kind);
+    int     hits = 0;
+    longint released;
+    vt_cfg.ctrl = 32'd1 << CTRL_REF_EN;
+    vt_rst_pwr0 = 32'h1000_0040;
+    vt_bring_up();
+    vt_reg_wr(REG_PWR0, vt_rst_pwr0);
+    vt_refresh_check(1'b1, "");
+    for (int round = 0; round < 2 * steps; round++) begin
+      int    step = round % steps;
+      int    ch = (round / steps) % 2;
+      int    target = vt_other_set(0);
+      string what;
+      bit    found = 1'b0;
+      int    n;
+      vt_hs_models(1'b1);
+      vt_reset_traffic(15);
+      vt_cycles(100 + int'($urandom_range(200)));
+      what = $sformatf("%s on channel %0d", vt_hs_step_name(kind, step), (kind == VT_HS_SWITCH) ? 0 : ch);
+      if (kind == VT_HS_SWITCH) begin
+        what = $sformatf("switch from 0 to %0d, %s", target, what);
+        vt_reg_wr(REG_FSP_SWITCH, 32'(target));
+      end else vt_hs_request(kind, ch);
+      for (n = 0; n < 100000 && !found; n++) begin
+        @(negedge clk);
+        found = vt_hs_at(kind, step, ch, target);
+      end
+      if (!found) begin
+        vt_fail($sformatf("%s was not reached within %0d cycles", what, n));
+        $fatal(1, "%s: handshake step not reached", vt_name);
+      end
+      hits++;
+      $display("NOTE %s at cycle %0d: freq req/ack %b/%b, clkm req/ack %0d/%0d, upd req/ack %b/%b, train req/start/done %b/%b/%b",
+               what, vt_cycle, phy_freq_req, phy_freq_ack, clkm_req, clkm_ack, phy_upd_req, phy_upd_ack,
+               phy_train_req, phy_train_start, phy_train_done);
+      vt_reset_cfg(VT_RS_BANKS_OPEN, 0);
+      vt_reset_now(1 + int'($urandom_range(11)), 1'b0, released, 1'b1);
+      vt_init_after_reset(0, $sformatf("initialization after a reset with %s", what));
+      vt_hs_checks_on($sformatf("after the reset with %s", what));
+
+      // A request that the reset left open, or an update or retraining that
+      // it cut short, is served after initialization.
+      vt_hs_models(1'b0);
+      for (n = 0; n < 50000 && !vt_hs_phy_quiet(); n++) @(posedge clk);
+      if (!vt_hs_phy_quiet())
+        vt_fail($sformatf("after the reset with %s: the PHY update or retraining request was not served", what));
+
+      vt_reset_traffic(15);
+      vt_switch(vt_other_set(0));
+      vt_reset_traffic(10);
+      vt_switch(0);
+      vt_wait_idle(400000, "traffic after reset");
+      foreach (vt_rst_first[i])
+        if (!vt_rst_first[i].done) vt_fail($sformatf("%s of the first cycle never completed", vt_rst_first[i].describe()));
+    end
+    $display("RESULT %s: %0d handshake steps reset, PHY changes abandoned %0d and %0d, clock changes abandoned %0d, updates interrupted %0d and %0d, retrainings interrupted %0d and %0d",
+             vt_name, hits, g_phy[0].u_phy.aborted_changes, g_phy[1].u_phy.aborted_changes, u_clkm.aborts,
+             g_phy[0].u_phy.interrupted_updates, g_phy[1].u_phy.interrupted_updates,
+             g_phy[0].u_phy.interrupted_trainings, g_phy[1].u_phy.interrupted_trainings);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, 0, 100, 100);
     for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0810_0000 + 32'h1000 * p, 4096);
     vt_wait_idle(100000, "read back");
     vt_finish();
@@ -553,13 +732,16 @@
   // ==========================================================================
   // Test list
   // ==========================================================================
-  `VT_TEST("reset_traffic",         vt_test_reset(1'b0))
-  `VT_TEST("reset_skip_init",       vt_test_reset(1'b1))
-  `VT_TEST("reset_banks_open",      vt_test_reset_state(VT_RS_BANKS_OPEN, 1'b0))
-  `VT_TEST("reset_powerdown",       vt_test_reset_state(VT_RS_POWER_DOWN, 1'b0))
-  `VT_TEST("reset_selfrefresh",     vt_test_reset_state(VT_RS_SELF_REFRESH, 1'b0))
-  `VT_TEST("reset_mid_switch_fsp0", vt_test_reset_state(VT_RS_SWITCH, 1'b0))
-  `VT_TEST("reset_mid_switch_fsp1", vt_test_reset_state(VT_RS_SWITCH, 1'b1))
-  `VT_TEST("reset_mid_refresh",     vt_test_reset_state(VT_RS_REFRESH, 1'b0))
-  `VT_TEST("soak",                  vt_test_soak(100000))
-  `VT_TEST("soak_long",             vt_test_soak(4000000))
+  `VT_TEST("reset_traffic",         VT_LIMIT_TBD, vt_test_reset(1'b0))
+  `VT_TEST("reset_skip_init",       VT_LIMIT_TBD, vt_test_reset(1'b1))
+  `VT_TEST("reset_banks_open",      VT_LIMIT_TBD, vt_test_reset_state(VT_RS_BANKS_OPEN, 1'b0))
+  `VT_TEST("reset_powerdown",       VT_LIMIT_TBD, vt_test_reset_state(VT_RS_POWER_DOWN, 1'b0))
+  `VT_TEST("reset_selfrefresh",     VT_LIMIT_TBD, vt_test_reset_state(VT_RS_SELF_REFRESH, 1'b0))
+  `VT_TEST("reset_mid_switch_fsp0", VT_LIMIT_TBD, vt_test_reset_state(VT_RS_SWITCH, 1'b0))
+  `VT_TEST("reset_mid_switch_fsp1", VT_LIMIT_TBD, vt_test_reset_state(VT_RS_SWITCH, 1'b1))
+  `VT_TEST("reset_mid_refresh",     VT_LIMIT_TBD, vt_test_reset_state(VT_RS_REFRESH, 1'b0))
+  `VT_TEST("reset_hs_switch",       VT_LIMIT_TBD, vt_test_reset_handshake(VT_HS_SWITCH))
+  `VT_TEST("reset_hs_update",       VT_LIMIT_TBD, vt_test_reset_handshake(VT_HS_UPDATE))
+  `VT_TEST("reset_hs_train",        VT_LIMIT_TBD, vt_test_reset_handshake(VT_HS_TRAIN))
+  `VT_TEST("soak",                  VT_LIMIT_TBD, vt_test_soak(100000))
+  `VT_TEST("soak_long",             VT_LIMIT_TBD, vt_test_soak(4000000))

@@ -40,8 +40,9 @@ module tb_models;
   // Models under test
   // ==========================================================================
   mdc_clkm_model u_clkm (
-      .clk     (clk),
-      .rst_n   (rst_n),
+      .clk        (clk),
+      .model_rst_n(rst_n),
+      .rst_n      (rst_n),
       .clkm_req(clkm_req),
       .clkm_fsp(clkm_fsp),
       .clkm_ack(clkm_ack)
@@ -51,6 +52,7 @@ module tb_models;
       .CH(0)
   ) u_phy (
       .clk            (clk),
+      .model_rst_n    (rst_n),
       .rst_n          (rst_n),
       .phy_cmd_valid  (cmd_valid),
       .phy_cmd_op     (cmd_op),

@@ -17,7 +17,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -I. mdc_hazard_rdq.v mdc_hazard_wrq.v mdc_hazard.v hazard_formal.sv --top hazard_formal
+read_slang -I. mdc_hazard_rdq.v mdc_hazard_wrq.v mdc_hazard.v hazard_formal.sv formal_reset.sv --top hazard_formal
 prep -top hazard_formal
 flatten
 memory_map
@@ -33,3 +33,4 @@ opt_clean
 ../../../rtl/mdc_hazard_wrq.v
 ../../../rtl/mdc_hazard.v
 hazard_formal.sv
+../common/formal_reset.sv

@@ -22,14 +22,12 @@ module hazard_formal #(
   // Reset in the first cycle only
   // ==========================================================================
 
-  /* verilator lint_off PROCASSINIT */
-  reg  rst_n_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  wire rst_n = rst_n_q;
+  wire rst_n;
 
-  always @(posedge clk) begin
-    rst_n_q <= 1'b1;
-  end
+  formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // ==========================================================================
   // Sources

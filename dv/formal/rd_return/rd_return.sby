@@ -20,7 +20,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -I. mdc_ram_1r1w.v mdc_port_slots.v mdc_port_burst.v mdc_port_fifo.v mdc_rd_return_bank.v mdc_rd_return.v rd_return_formal.sv --top rd_return_formal
+read_slang -I. mdc_ram_1r1w.v mdc_port_slots.v mdc_port_burst.v mdc_port_fifo.v mdc_rd_return_bank.v mdc_rd_return.v rd_return_formal.sv formal_reset.sv formal_first_free.sv --top rd_return_formal
 prep -top rd_return_formal
 flatten
 memory_map
@@ -39,3 +39,5 @@ opt_clean
 ../../../rtl/mdc_rd_return_bank.v
 ../../../rtl/mdc_rd_return.v
 rd_return_formal.sv
+../common/formal_reset.sv
+../common/formal_first_free.sv

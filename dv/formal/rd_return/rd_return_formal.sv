@@ -34,14 +34,12 @@ module rd_return_formal #(
   // Reset in the first cycle only
   // ==========================================================================
 
-  /* verilator lint_off PROCASSINIT */
-  reg  rst_n_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  wire rst_n = rst_n_q;
+  wire rst_n;
 
-  always @(posedge clk) begin
-    rst_n_q <= 1'b1;
-  end
+  formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // ==========================================================================
   // Unit
@@ -122,19 +120,17 @@ module rd_return_formal #(
   reg  [1:0]       rec_dec_q   [0:RECS-1];
 
   // First free record
-  reg  [REC_W-1:0] rec_free;
-  reg              rec_full;
-  integer f;
-  always @(*) begin
-    rec_free = {REC_W{1'b0}};
-    rec_full = 1'b1;
-    for (f = RECS - 1; f >= 0; f = f - 1) begin
-      if (!rec_live_q[f]) begin
-        rec_free = f[REC_W-1:0];
-        rec_full = 1'b0;
-      end
-    end
-  end
+  wire [REC_W-1:0] rec_free;
+  wire             rec_full;
+
+  formal_first_free #(
+      .NUM  (RECS),
+      .IDX_W(REC_W)
+  ) u_rec_free (
+      .used (rec_live_q),
+      .index(rec_free),
+      .full (rec_full)
+  );
 
   assign ins_valid = rst_n && ar_valid && txn_avail && !rec_full;
 

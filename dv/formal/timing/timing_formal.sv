@@ -3,9 +3,10 @@
 // ============================================================================
 
 module timing_formal #(
-    parameter CNT_W = 3,
-    parameter GROUP = 0,
-    parameter SWAP  = 1,
+    parameter  CNT_W    = 3,
+    parameter  GROUP    = 0,
+    parameter  SWAP     = 1,
+    parameter  SWAP_GAP = 0,
     localparam SET_BITS = 30 * CNT_W + 12
 ) (
     input wire                   clk,
@@ -37,24 +38,19 @@ module timing_formal #(
   localparam CHECK_PWR = (GROUP == GROUP_ALL) || (GROUP == GROUP_PWR);
   localparam CHECK_SRE = (GROUP == GROUP_ALL) || (GROUP == GROUP_SRE);
   localparam GAP_W = CNT_W + 1;
+  localparam [2:0] QUIET_LOAD = SWAP_GAP;
   localparam [GAP_W-1:0] GAP_ONE = {{(GAP_W - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
   // Reset in the first cycle only
   // ==========================================================================
 
-  // The harness alone starts from an initial value, and its reset also
-  // qualifies the properties.
-  /* verilator lint_off PROCASSINIT */
-  /* verilator lint_off SYNCASYNCNET */
-  reg  rst_n_q = 1'b0;
-  /* verilator lint_on SYNCASYNCNET */
-  /* verilator lint_on PROCASSINIT */
-  wire rst_n = rst_n_q;
+  wire rst_n;
 
-  always @(posedge clk) begin
-    rst_n_q <= 1'b1;
-  end
+  formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // ==========================================================================
   // Symbolic sets, swap points and checked bank
@@ -74,20 +70,21 @@ module timing_formal #(
     if (swap_next) set_q <= swap_set;
   end
 
-  // The engine takes a swap followed by four empty slot cycles, as its bound
-  // checker requires. Assertions whose next cycle falls in that gap are off.
+  // The slot is empty in the swap cycle, because tFC of at least one cycle
+  // follows every swap, and in SWAP_GAP cycles after it. Assertions whose next
+  // cycle falls in the gap are off.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       swap_q  <= 1'b0;
       quiet_q <= 3'd0;
     end else begin
       swap_q  <= swap_next;
-      quiet_q <= swap_q ? 3'd4 : (quiet_q != 3'd0) ? quiet_q - 3'd1 : 3'd0;
+      quiet_q <= swap_q ? QUIET_LOAD : (quiet_q != 3'd0) ? quiet_q - 3'd1 : 3'd0;
     end
   end
 
   wire slot_quiet = swap_q || (quiet_q != 3'd0);
-  wire check_en = rst_n && !swap_q && (quiet_q < 3'd2);
+  wire check_en = rst_n && !(swap_q && (SWAP_GAP != 0)) && (quiet_q < 3'd2);
 
   always @(*) begin
     if (!rst_n || slot_quiet) assume (!slot_valid);

@@ -20,7 +20,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -I. mdc_txq.v txq_formal.sv --top txq_formal
+read_slang -I. mdc_txq.v txq_formal.sv formal_reset.sv formal_first_free.sv --top txq_formal
 prep -top txq_formal
 flatten
 memory_map
@@ -34,3 +34,5 @@ opt_clean
 ../../../rtl/include/mdc_regmap.vh
 ../../../rtl/mdc_txq.v
 txq_formal.sv
+../common/formal_reset.sv
+../common/formal_first_free.sv

@@ -28,14 +28,12 @@ module txq_formal #(
   // Reset in the first cycle only
   // ==========================================================================
 
-  /* verilator lint_off PROCASSINIT */
-  reg  rst_n_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  wire rst_n = rst_n_q;
+  wire rst_n;
 
-  always @(posedge clk) begin
-    rst_n_q <= 1'b1;
-  end
+  formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Symbolic admission settings, held for the run
   reg [31:0] cfg_txq;
@@ -70,20 +68,18 @@ module txq_formal #(
   reg  [TAG_W-1:0]       slot_tag_q;
 
   // Free tag for a new chunk
-  reg  [TAGS-1:0]        live_q;
-  reg  [TAG_W-1:0]       tag_free;
-  reg                    tag_full;
-  integer f;
-  always @(*) begin
-    tag_free = {TAG_W{1'b0}};
-    tag_full = 1'b1;
-    for (f = TAGS - 1; f >= 0; f = f - 1) begin
-      if (!live_q[f]) begin
-        tag_free = f[TAG_W-1:0];
-        tag_full = 1'b0;
-      end
-    end
-  end
+  reg  [TAGS-1:0]  live_q;
+  wire [TAG_W-1:0] tag_free;
+  wire             tag_full;
+
+  formal_first_free #(
+      .NUM  (TAGS),
+      .IDX_W(TAG_W)
+  ) u_tag_free (
+      .used (live_q),
+      .index(tag_free),
+      .full (tag_full)
+  );
 
   wire ins_admit = ins_write ? txq_acc_wr : txq_acc_rd;
   wire ins_valid = rst_n && ins_req && ins_admit && !tag_full;

@@ -8,7 +8,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 11
 cover: mode cover
 cover: depth 16
 

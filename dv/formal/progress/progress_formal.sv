@@ -94,7 +94,6 @@ module progress_formal #(
   wire                   pick_ap;
   wire [IDX_W-1:0]       pick_qidx;
   wire                   pick_maint;
-  wire [6:0]             pick_bslot;
 
   reg                    slot_valid_q;
   reg  [4:0]             slot_op_q;
@@ -104,6 +103,22 @@ module progress_formal #(
   reg  [IDX_W-1:0]       slot_qidx_q;
   reg                    slot_maint_q;
   reg  [TAG_W-1:0]       slot_tag_q;
+
+  // The tag is read from the queue entry that the pick names
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= 1'b0;
+    end else begin
+      slot_valid_q <= pick_valid;
+      slot_op_q    <= pick_op;
+      slot_bank_q  <= pick_bank;
+      slot_row_q   <= pick_row;
+      slot_ap_q    <= pick_ap;
+      slot_qidx_q  <= pick_qidx;
+      slot_maint_q <= pick_maint;
+      slot_tag_q   <= txq_bslot[pick_qidx*7+:TAG_W];
+    end
+  end
 
   // Free tag for a new chunk
   reg  [TAGS-1:0]  live_q;
@@ -251,7 +266,7 @@ module progress_formal #(
       .pick_mrop      (),
       .pick_qidx      (pick_qidx),
       .pick_port      (),
-      .pick_bslot     (pick_bslot),
+      .pick_bslot     (),
       .pick_maint     (pick_maint),
       .pick_mreq      (),
       .sched_bank_open(sched_bank_open),
@@ -290,12 +305,13 @@ module progress_formal #(
   // ==========================================================================
 
   // A chunk issues its column command within BOUND cycles after its
-  // starvation limit
+  // starvation limit, so it is in the slot by age STARVE + BOUND
   genvar g;
   generate
     for (g = 0; g < TAGS; g = g + 1) begin : g_tag
       wire [5:0] age = age_q[g];
-      wire       late = live_q[g] && ({10'd0, age} >= cfg_starve + BOUND);
+      wire       issued = depart && (slot_tag_q == g);
+      wire       late = live_q[g] && !issued && ({10'd0, age} >= cfg_starve + BOUND);
       a_progress: assert property (@(posedge clk) !rst_n || !late);
     end
   endgenerate

@@ -3,8 +3,12 @@
 // ============================================================================
 
 module rd_return_formal #(
-    parameter DRAIN = 48,
-    parameter GAP   = 16
+    parameter TXNS    = 4,
+    parameter TXN_W   = 2,
+    parameter SLOTS   = 4,
+    parameter SLOT_IW = 2,
+    parameter DRAIN   = 48,
+    parameter GAP     = 16
 ) (
     input wire       clk,
     input wire       ar_valid,
@@ -19,14 +23,10 @@ module rd_return_formal #(
 );
 
   localparam NUM_CH = 2;
-  localparam TXNS = 4;
-  localparam TXN_W = 2;
-  localparam SLOTS = 4;
-  localparam SLOT_IW = 2;
   localparam DATA_W = 64;
   localparam TAG_W = 5;
-  localparam RECS = 8;
-  localparam REC_W = 3;
+  localparam RECS = 2 * TXNS;
+  localparam REC_W = TXN_W + 1;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_DECERR = 2'b11;
 
@@ -157,7 +157,7 @@ module rd_return_formal #(
   genvar ch;
   generate
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_deliver
-      wire [SLOT_IW-1:0] slot = deliver_slot[ch*2+:2];
+      wire [SLOT_IW-1:0] slot = deliver_slot[ch*2+:SLOT_IW];
       wire [TAG_W-1:0]   tag = tag_q[ch*SLOTS+slot];
       wire [63:0]        lane = {{(64 - TAG_W) {1'b0}}, tag};
       assign rb_wr_valid[ch] = rst_n && deliver_valid[ch] && pend_q[ch][slot];

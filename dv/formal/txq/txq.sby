@@ -4,19 +4,15 @@
 
 [tasks]
 prove
-bmc
 cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 24
 cover: mode cover
 cover: depth 16
 
 [engines]
 prove: abc pdr
-bmc: abc bmc3
 cover: smtbmc yices
 
 [script]

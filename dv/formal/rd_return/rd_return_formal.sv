@@ -3,8 +3,12 @@
 // ============================================================================
 
 module rd_return_formal #(
-    parameter DRAIN = 48,
-    parameter GAP   = 16
+    parameter TXNS    = 4,
+    parameter TXN_W   = 2,
+    parameter SLOTS   = 4,
+    parameter SLOT_IW = 2,
+    parameter DRAIN   = 48,
+    parameter GAP     = 16
 ) (
     input wire       clk,
     input wire       ar_valid,
@@ -19,14 +23,10 @@ module rd_return_formal #(
 );
 
   localparam NUM_CH = 2;
-  localparam TXNS = 4;
-  localparam TXN_W = 2;
-  localparam SLOTS = 4;
-  localparam SLOT_IW = 2;
   localparam DATA_W = 64;
   localparam TAG_W = 5;
-  localparam RECS = 8;
-  localparam REC_W = 3;
+  localparam RECS = 2 * TXNS;
+  localparam REC_W = TXN_W + 1;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_DECERR = 2'b11;
 
@@ -34,14 +34,12 @@ module rd_return_formal #(
   // Reset in the first cycle only
   // ==========================================================================
 
-  /* verilator lint_off PROCASSINIT */
-  reg  rst_n_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  wire rst_n = rst_n_q;
+  wire rst_n;
 
-  always @(posedge clk) begin
-    rst_n_q <= 1'b1;
-  end
+  formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // ==========================================================================
   // Unit
@@ -122,19 +120,17 @@ module rd_return_formal #(
   reg  [1:0]       rec_dec_q   [0:RECS-1];
 
   // First free record
-  reg  [REC_W-1:0] rec_free;
-  reg              rec_full;
-  integer f;
-  always @(*) begin
-    rec_free = {REC_W{1'b0}};
-    rec_full = 1'b1;
-    for (f = RECS - 1; f >= 0; f = f - 1) begin
-      if (!rec_live_q[f]) begin
-        rec_free = f[REC_W-1:0];
-        rec_full = 1'b0;
-      end
-    end
-  end
+  wire [REC_W-1:0] rec_free;
+  wire             rec_full;
+
+  formal_first_free #(
+      .NUM  (RECS),
+      .IDX_W(REC_W)
+  ) u_rec_free (
+      .used (rec_live_q),
+      .index(rec_free),
+      .full (rec_full)
+  );
 
   assign ins_valid = rst_n && ar_valid && txn_avail && !rec_full;
 
@@ -161,7 +157,7 @@ module rd_return_formal #(
   genvar ch;
   generate
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_deliver
-      wire [SLOT_IW-1:0] slot = deliver_slot[ch*2+:2];
+      wire [SLOT_IW-1:0] slot = deliver_slot[ch*2+:SLOT_IW];
       wire [TAG_W-1:0]   tag = tag_q[ch*SLOTS+slot];
       wire [63:0]        lane = {{(64 - TAG_W) {1'b0}}, tag};
       assign rb_wr_valid[ch] = rst_n && deliver_valid[ch] && pend_q[ch][slot];

@@ -4,23 +4,19 @@
 
 [tasks]
 prove
-bmc
 cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 24
 cover: mode cover
 cover: depth 16
 
 [engines]
 prove: abc pdr
-bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -I. mdc_txq.v txq_formal.sv --top txq_formal
+read_slang -I. mdc_txq.v txq_formal.sv formal_reset.sv formal_first_free.sv --top txq_formal
 prep -top txq_formal
 flatten
 memory_map
@@ -34,3 +30,5 @@ opt_clean
 ../../../rtl/include/mdc_regmap.vh
 ../../../rtl/mdc_txq.v
 txq_formal.sv
+../common/formal_reset.sv
+../common/formal_first_free.sv

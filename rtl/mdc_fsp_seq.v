@@ -241,15 +241,10 @@ module mdc_fsp_seq #(
               step_next = STEP_MR16_OP;
             end
           end
-          STEP_MR16_OP: begin
-            step_next = STEP_ZQS;
-            op_next   = MDC_OP_ZQS;
-            mra_next  = {MDC_MRA_W{1'b0}};
-            mrop_next = {MDC_MROP_W{1'b0}};
-          end
+          // ZQS after the last MR16 of initialization, then ZQL
           default: begin
-            step_next = STEP_ZQL;
-            op_next   = MDC_OP_ZQL;
+            step_next = (step_q == STEP_MR16_OP) ? STEP_ZQS : STEP_ZQL;
+            op_next   = (step_q == STEP_MR16_OP) ? MDC_OP_ZQS : MDC_OP_ZQL;
             mra_next  = {MDC_MRA_W{1'b0}};
             mrop_next = {MDC_MROP_W{1'b0}};
           end

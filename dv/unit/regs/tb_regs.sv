@@ -1041,12 +1041,7 @@ module tb_regs;
     read_set(other);
     check_target();
     // The sequencer loads the new set
-    @(negedge clk);
-    seq_swap = 1'b1;
-    seq_swap_fsp = target;
-    @(negedge clk);
-    seq_swap = 1'b0;
-    m_load_active(target);
+    pulse_swap(target);
     check1("tset_swap after seq_swap", tset_swap, 1'b1);
     check_active();
     @(negedge clk);

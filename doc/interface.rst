@@ -1503,6 +1503,24 @@ A traffic PRE is not issued to a row while an eligible row hit of the current
 direction is queued for it. Hits of the other direction and hits blocked by a
 dependency do not keep a row open.
 
+In the bank-group organization (CTRL.BANK16 at 0) two further rules order
+the commands inside classes 4 and 6, because two column commands in a row to
+one group are spaced by tCCD_L rather than tCCD_S. In class 4 a column command
+to a group other than that of the last column command issued on the channel
+is picked before one to that group. In class 6 an ACT or PRE to a group in
+which no head holds a column command of the current direction is picked
+before the others. A head counts as holding a column command from the cycle
+after its ACT issued. Age decides within each part. Classes 2 and 3 are not
+split, so a starved head or an urgent display read can still follow a column
+command to its own group. With CTRL.BANK16 at 1 neither rule applies.
+
+An ACT in classes 6 and 7 is not picked for the cycle right after a column
+command when, in the cycle before that column command, column commands of
+class 4 were legal in two or more groups (two or more banks with CTRL.BANK16
+at 1). An ACT occupies the command bus for CAACT cycles, so it would delay the
+column command that is then still legal in another group. A head past its
+starvation limit is not held.
+
 11.3 Read and write batching
 ----------------------------
 

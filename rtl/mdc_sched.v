@@ -119,9 +119,10 @@ module mdc_sched #(
   `include "mdc_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // The scheduler keeps no timing state, and the bank organization only
-  // matters to the timing engine.
-  wire unused_inputs = &{1'b0, cfg_ctrl, cfg_sched1[31:2], tset_swap};
+  // The scheduler keeps no timing state. The bank organization only decides
+  // whether the pick spreads column commands over bank groups.
+  wire unused_inputs = &{1'b0, cfg_ctrl[31:CTRL_BANK16+1], cfg_ctrl[CTRL_BANK16-1:0],
+                         cfg_sched1[31:2], tset_swap};
 
   wire [1:0] cfg_page = cfg_sched1[SCHED_PAGE_LSB+:2];
 
@@ -303,6 +304,9 @@ module mdc_sched #(
   mdc_sched_s2 #(
       .IDX_W(IDX_W)
   ) u_s2 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_bank16     (cfg_ctrl[CTRL_BANK16]),
       .init_done      (init_done),
       .sched_hold     (sched_hold),
       .pif_rd_block   (pif_rd_block),

@@ -325,6 +325,7 @@ module tb_sched;
     ca_oth = 1;
     bank16 = 1'($urandom % 2);
     refpb_faw = 1'($urandom % 2);
+    cfg_ctrl[CTRL_BANK16] = bank16;
   endtask
 
   // Smallest spacings: ACT on one bank, ACT on another one cycle later, and
@@ -344,6 +345,7 @@ module tb_sched;
     ca_act = 1;
     bank16 = 1'b0;
     refpb_faw = 1'b0;
+    cfg_ctrl[CTRL_BANK16] = 1'b0;
   endtask
 
   // LPDDR5-4800 in 600 MHz controller cycles, bank-group organization
@@ -372,6 +374,7 @@ module tb_sched;
     ca_pre = 1;
     bank16 = 1'b0;
     refpb_faw = 1'b0;
+    cfg_ctrl[CTRL_BANK16] = 1'b0;
   endtask
 
   // ==========================================================================
@@ -911,6 +914,7 @@ module tb_sched;
       {tm_sre_ok, tm_srx_ok, tm_zqs_ok, tm_zql_ok} <= '0;
     end else begin
       check_pick();
+      check_group_spread();
       measure_heads();
       if (ins_valid) begin
         chunk_t c;
@@ -1004,14 +1008,74 @@ module tb_sched;
     end
   endtask
 
-  // A head that the scheduler would issue, legal by the rules, in a cycle
-  // with no pick is a missed first legal cycle.
-  task automatic measure_heads();
-    bit any_ready = 1'b0;
+  // Column commands of class 4 go to another bank group than the last column
+  // command whenever such a head is legal (Interface Specification, section
+  // 11.2). Starved and urgent heads are exempt.
+  int last_col_group = 0;
+  longint spread_checks = 0;
+  longint spread_far = 0;
+
+  task automatic check_group_spread();
     bit [15:0] masked_banks = 16'd0;
+    bit picked_col = pick_valid && !pick_maint &&
+        ((pick_op == MDC_OP_RD) || (pick_op == MDC_OP_WR) || (pick_op == MDC_OP_MWR));
+    int pick_group = int'(pick_bank) / 4;
+    if (!picked_col) return;
     for (int r = 0; r < NREQ; r++) begin
       if (mreq_valid[r] && mreq_force[r]) masked_banks |= mreq_banks[r*16+:16];
     end
+    if (!bank16 && !u_sched.head_starve_h[pick_bank] &&
+        !u_sched.head_urg_h[pick_bank]) begin
+      spread_checks++;
+      if (pick_group != last_col_group) spread_far++;
+      else begin
+        for (int b = 0; b < 16; b++) begin
+          int op = int'(u_sched.u_head.head_op_h[b]);
+          bit cur = sched_dir_write ? u_sched.head_wr_eff_h[b] : u_sched.head_rd_eff_h[b];
+          bit is_col = (op == MDC_OP_RD) || (op == MDC_OP_WR) || (op == MDC_OP_MWR);
+          if ((b / 4 != last_col_group) && is_col && cur && u_sched.head_usable[b] &&
+              !u_sched.head_depblk_h[b] && !masked_banks[b] &&
+              !(op == MDC_OP_RD && pif_rd_block) && sb_legal(op, b, cyc + 1) &&
+              state_ok(op, b, u_sched.u_head.head_row_h[b], 1'b0))
+            $fatal(1, "cycle %0d: column to bank %0d in the last group while bank %0d was legal",
+                   cyc, pick_bank, b);
+        end
+      end
+    end
+    last_col_group = pick_group;
+  endtask
+
+  // A head that the scheduler would issue, legal by the rules, in a cycle
+  // with no pick is a missed first legal cycle.
+  // An ACT right after a column command is held while column commands were
+  // legal in two or more groups (banks in 16-bank mode) one cycle earlier.
+  bit col_span_prev = 1'b0;
+
+  task automatic measure_heads();
+    bit any_ready = 1'b0;
+    bit [15:0] masked_banks = 16'd0;
+    bit [3:0] col_groups = 4'd0;
+    bit [15:0] col_banks = 16'd0;
+    bit slot_column = slot_valid && ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) ||
+                                  (slot_op == MDC_OP_MWR));
+    bit act_hold = slot_column && col_span_prev;
+    for (int r = 0; r < NREQ; r++) begin
+      if (mreq_valid[r] && mreq_force[r]) masked_banks |= mreq_banks[r*16+:16];
+    end
+    if (init_done && !sched_hold && lp_state == 0) begin
+      for (int b = 0; b < 16; b++) begin
+        int op = int'(u_sched.u_head.head_op_h[b]);
+        bit cur = sched_dir_write ? u_sched.head_wr_eff_h[b] : u_sched.head_rd_eff_h[b];
+        bit is_col = (op == MDC_OP_RD) || (op == MDC_OP_WR) || (op == MDC_OP_MWR);
+        if (is_col && cur && u_sched.head_usable[b] && !u_sched.head_depblk_h[b] &&
+            !masked_banks[b] && !(op == MDC_OP_RD && pif_rd_block) && sb_legal(op, b, cyc + 1) &&
+            state_ok(op, b, u_sched.u_head.head_row_h[b], 1'b0)) begin
+          col_banks[b] = 1'b1;
+          col_groups[b/4] = 1'b1;
+        end
+      end
+    end
+    col_span_prev = bank16 ? ($countones(col_banks) >= 2) : ($countones(col_groups) >= 2);
     if (!init_done || sched_hold || lp_state != 0 || |(mreq_valid & mreq_force)) return;
     for (int b = 0; b < 16; b++) begin
       int op = int'(u_sched.u_head.head_op_h[b]);
@@ -1022,6 +1086,7 @@ module tb_sched;
                                 (is_col && u_sched.head_urg_h[b]));
       if (is_col) intended &= !u_sched.head_depblk_h[b] && !(op == MDC_OP_RD && pif_rd_block);
       if (op == MDC_OP_PRE) intended &= u_sched.head_starve_h[b] || !u_sched.s1_hitsum_a[b];
+      if (op == MDC_OP_ACT) intended &= u_sched.head_starve_h[b] || !act_hold;
       if (intended && sb_legal(
               op, b, cyc + 1
           ) && state_ok(
@@ -1053,6 +1118,8 @@ module tb_sched;
     rst_n = 1'b0;
     init_done = 1'b0;
     sb_reset();
+    last_col_group = 0;
+    col_span_prev = 1'b0;
     pending.delete();
     queued.delete();
     for (int p = 0; p < 4; p++) for (int s = 0; s < 128; s++) slot_used[p][s] = 1'b0;
@@ -1254,11 +1321,12 @@ module tb_sched;
     do_reset();
     init_done = 1'b1;
     urgent_active = 1'b1;
-    add_chunk(1'b1, 1'b0, 1, 6, 12, 1, w);
+    // Reads queue ahead of the write and arrive faster than they drain, so
+    // a read is eligible throughout and only starvation can turn the batch.
     urg_held = 0;
     for (int k = 0; k < 60; k++) begin
+      if (k == 4) add_chunk(1'b1, 1'b0, 1, 6, 12, 1, w);
       add_chunk(1'b0, 1'b0, 2, k % 16, 500 + k % 3, k % 64, id);
-      repeat (8) @(posedge clk);
     end
     bound = 96 + 4 * (t_rc + t_rtw + t_wtp + t_rcd) + 80;
     wait_drain(8000, "urgent reads against a starved write");
@@ -1490,6 +1558,9 @@ module tb_sched;
     $display("missed first legal cycle: %0d of %0d opportunities (%0.3f%%)", missed, opportunities,
              (opportunities == 0) ? 0.0 : 100.0 * missed / opportunities);
     if (missed != 0) $fatal(1, "a ready head was left without a pick");
+    $display("group spread: %0d column picks checked, %0d to another group", spread_checks,
+             spread_far);
+    if (spread_far == 0) $fatal(1, "the group spread check never saw a choice");
     $display("PASS tb_sched seed %0d", seed);
     $finish;
   end

@@ -860,8 +860,13 @@ no test records it yet.
      - Enforced
 
 The ``cover property`` statements of the checkers are collected by
-``make coverage``. In its last run 15 of the 16 were hit. The one at
-``mdc_rd_return_chk`` line 76 was never hit.
+``make coverage``. In its last run 15 of the 16 were hit. The one that was
+never hit, in ``mdc_rd_return_chk``, asked for a stream that waits for the
+link to its next chunk. Chunks are split and streamed in order and every bank
+has at least two slots, so the splitter stays ahead of the stream and the
+case cannot occur. It was replaced by a read that starts to stream while it
+is still being split, which unit-port hits on the NPU port in every seed.
+``make coverage`` has not been run since.
 
 4. Sign-off runs
 ================

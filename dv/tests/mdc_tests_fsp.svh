@@ -684,8 +684,17 @@
   // ==========================================================================
   // Refresh debt of the model
   // ==========================================================================
+  // The model counts a refresh as due one tick late, so the debt includes
+  // the tick in progress (as in the maintenance tests).
   function automatic int vt_fw_debt(int ch);
-    return int'(vt_dev(ch).ref_due - vt_dev(ch).ref_issued);
+    return vt_mt_debt(ch);
+  endfunction
+
+  // Under saturating traffic the debt reaches POSTPONE after POSTPONE+1
+  // refresh intervals at most, so a wait of four times that is ample.
+  function automatic int vt_fw_debt_limit(int postpone);
+    mdc_timing_set s = vt_ts[vt_fw_active];
+    return 4 * (postpone + 1) * int'(s.refiab) * ((s.tick == 0) ? 1 : int'(s.tick));
   endfunction
 
   // Wait under traffic until the channel's debt reaches the postponement limit
@@ -721,7 +730,7 @@
       bit     reached;
       int     n = vt_fw_count;
       vt_reg_wr(REG_MAINT_WIN, {8'd0, 8'd1, 8'd1, 8'(windows[k])});
-      vt_fw_wait_debt(ch, 40 * 2400 * (postpone + 1), reached);
+      vt_fw_wait_debt(ch, vt_fw_debt_limit(postpone), reached);
       if (!reached) begin
         vt_fail($sformatf("channel %0d debt stayed at %0d under traffic, POSTPONE %0d", ch, vt_fw_debt(ch), postpone));
         continue;
@@ -845,7 +854,7 @@
       int trains_before = vt_fw_train_cnt[ch];
       bit reached;
       vt_reg_wr(REG_MAINT_WIN, {8'd0, 8'd1, 8'(window), 8'd1});
-      vt_fw_wait_debt(ch, 40 * interval * (postpone + 1), reached);
+      vt_fw_wait_debt(ch, vt_fw_debt_limit(postpone), reached);
       if (!reached) begin
         vt_fail($sformatf("channel %0d debt stayed at %0d under traffic, POSTPONE %0d", ch, vt_fw_debt(ch), postpone));
         continue;
@@ -878,7 +887,7 @@
     begin
       bit reached;
       vt_reg_wr(REG_MAINT_WIN, 32'h0001_0101);
-      vt_fw_wait_debt(0, 40 * interval * (postpone + 1), reached);
+      vt_fw_wait_debt(0, vt_fw_debt_limit(postpone), reached);
       if (!reached) vt_fail("channel 0 never reached the postponement limit before the switch");
       vt_fw_train_during(2, 2'b11, 1'b0, interval / 4);
     end

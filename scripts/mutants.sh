@@ -202,6 +202,11 @@ repoint() {
         ref=$1
         shift
     else
+        # The table's lines refer to its last commit only while it is unchanged
+        if ! git diff --quiet HEAD -- "$table"; then
+            echo "$table has uncommitted changes; commit them or name REF"
+            return 1
+        fi
         ref=$(git log -1 --format=%H -- "$table")
     fi
     local tmp gone=0

@@ -42,6 +42,7 @@ module hazard_formal #(
   reg  [CHUNKS-1:0] live_q;
   reg  [CHUNKS-1:0] row_q;
   reg  [CHUNKS-1:0] before_q   [0:CHUNKS-1];
+  reg  [CHUNKS-1:0] waited_q;
 
   wire [SRCS-1:0]   offer;
   wire [SRCS-1:0]   offer_row;
@@ -115,7 +116,8 @@ module hazard_formal #(
       .hz_wr_caddr (),
       .hz_wr_masked(),
       .arb_rd_take (arb_rd_take),
-      .arb_wr_take (arb_wr_take)
+      .arb_wr_take (arb_wr_take),
+      .hz_chunk_pend()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -163,6 +165,8 @@ module hazard_formal #(
           next_tag_q[i] <= next_tag_q[i] + 2'd1;
           live_q[i*TAGS+next_tag_q[i]] <= 1'b1;
           row_q[i*TAGS+next_tag_q[i]] <= offer_row[i];
+          waited_q[i*TAGS+next_tag_q[i]] <= |(live_q & write_mask & ~(take ? (16'd1 << take_chunk) : 16'd0) &
+                                               ~(row_q ^ {CHUNKS{offer_row[i]}}));
           // Writes to the same chunk that are pending at arrival must go first
           for (j = 0; j < CHUNKS; j = j + 1) begin
             before_q[i*TAGS+next_tag_q[i]][j] <= live_q[j] && write_mask[j] && (row_q[j] == offer_row[i]) &&
@@ -214,8 +218,9 @@ module hazard_formal #(
     end
   endgenerate
 
-  // Reachability: a read held behind a write of the other port, then taken
-  wire take_after_write = take && !take_sel[0] && (take_before != {CHUNKS{1'b0}});
+  // Reachability: a read that arrived behind a pending write to its address,
+  // taken once that write has gone
+  wire take_after_write = take && !take_sel[0] && waited_q[take_chunk];
   c_ordered: cover property (@(posedge clk) rst_n && take_after_write);
   c_full: cover property (@(posedge clk) rst_n && (live_q[7:4] == 4'hf));
 

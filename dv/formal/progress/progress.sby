@@ -8,7 +8,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 28
+bmc: depth 30
 cover: mode cover
 cover: depth 20
 

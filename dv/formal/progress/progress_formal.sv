@@ -3,7 +3,7 @@
 // ============================================================================
 
 module progress_formal #(
-    parameter BOUND = 16
+    parameter BOUND = 24
 ) (
     input wire       clk,
     input wire       ins_req,

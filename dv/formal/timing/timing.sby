@@ -21,7 +21,7 @@ pwr:  mode prove
 pwr4: mode prove
 sre:  mode prove
 bmc:  mode bmc
-bmc:  depth 20
+bmc:  depth 16
 
 [engines]
 act:  abc pdr

@@ -1550,13 +1550,6 @@ after its ACT issued. Age decides within each part. Classes 2 and 3 are not
 split, so a starved head or an urgent display read can still follow a column
 command to its own group. With CTRL.BANK16 at 1 neither rule applies.
 
-An ACT in classes 6 and 7 is not picked for the cycle right after a column
-command when, in the cycle before that column command, column commands of
-class 4 were legal in two or more groups (two or more banks with CTRL.BANK16
-at 1). An ACT occupies the command bus for CAACT cycles, so it would delay the
-column command that is then still legal in another group. A head past its
-starvation limit is not held.
-
 11.3 Read and write batching
 ----------------------------
 

@@ -178,7 +178,6 @@ module mdc_sched_s2 #(
   wire traffic_on = init_done && !sched_hold && !lowpower;
   wire [15:0] head_legal;
   wire [15:0] head_is_col;
-  wire [15:0] head_is_act;
   wire [15:0] head_cur = dir_write ? head_wr_eff_h : head_rd_eff_h;
 
   genvar b;
@@ -200,7 +199,6 @@ module mdc_sched_s2 #(
       wire pre_ok = !is_pre || head_starve_h[b] || !s1_hitsum_a[b];
 
       assign head_is_col[b] = is_col;
-      assign head_is_act[b] = is_act;
       assign head_legal[b] = head_usable[b] && traffic_on && timing_ok && state_ok &&
           mask_ok && col_ok && pre_ok;
     end
@@ -247,44 +245,12 @@ module mdc_sched_s2 #(
   wire [15:0] class_row_all = head_legal & ~head_is_col & head_cur;
   wire [15:0] class_row_other = head_legal & ~head_is_col & ~head_cur;
 
-  // Column commands to another group than the last one go first. Row
-  // commands that open a group without column work go first (below).
+  // Column commands to another group than the last one go first, and row
+  // commands that open a group without column work go first.
   wire [15:0] col_far = class_col_all & ~near_group;
+  wire [15:0] row_idle = class_row_all & idle_group;
   wire [15:0] class_col = (|col_far) ? col_far : class_col_all;
-
-  // ==========================================================================
-  // ACT behind a column command
-  // ==========================================================================
-
-  // An ACT right after a column command holds the command bus into the
-  // cycle where the next column command of another group could go. It is
-  // held back when column commands were legal in two or more groups (two or
-  // more banks with CTRL.BANK16 set) in the cycle before, because one of
-  // them is then still legal after the slot command.
-  reg s2_col_follow_q;
-  wire [MDC_NUM_BGS-1:0] group_col_legal;
-  generate
-    for (g = 0; g < MDC_NUM_BGS; g = g + 1) begin : g_follow
-      localparam BANKS = MDC_NUM_BANKS / MDC_NUM_BGS;
-      assign group_col_legal[g] = |class_col_all[g*BANKS+:BANKS];
-    end
-  endgenerate
-
-  wire [15:0] col_legal_rest = class_col_all & (class_col_all - 16'd1);
-  wire [MDC_NUM_BGS-1:0] group_legal_rest = group_col_legal & (group_col_legal - 1'b1);
-  wire col_follow = cfg_bank16 ? (|col_legal_rest) : (|group_legal_rest);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s2_col_follow_q <= 1'b0;
-    else s2_col_follow_q <= col_follow;
-  end
-
-  wire hold_act = slot_is_col && s2_col_follow_q;
-  wire [15:0] act_held = {16{hold_act}} & head_is_act & ~head_starve_h;
-  wire [15:0] row_cur_free = class_row_all & ~act_held;
-  wire [15:0] row_idle = row_cur_free & idle_group;
-  wire [15:0] class_row_cur = (|row_idle) ? row_idle : row_cur_free;
-  wire [15:0] class_row_late = class_row_other & ~act_held;
+  wire [15:0] class_row_cur = (|row_idle) ? row_idle : class_row_all;
 
   // ==========================================================================
   // Class priority and oldest head
@@ -294,7 +260,7 @@ module mdc_sched_s2 #(
   wire any_urgent = |class_urgent;
   wire any_col = |class_col;
   wire any_row_cur = |class_row_cur;
-  wire any_row_other = |class_row_late;
+  wire any_row_other = |class_row_other;
 
   wire take_forced = |mreq_forced;
   wire take_starve = !take_forced && any_starve;
@@ -307,7 +273,7 @@ module mdc_sched_s2 #(
 
   wire [15:0] class_set = ({16{take_starve}} & class_starve) |
       ({16{take_urgent}} & class_urgent) | ({16{take_col}} & class_col) |
-      ({16{take_row_cur}} & class_row_cur) | ({16{take_row_other}} & class_row_late);
+      ({16{take_row_cur}} & class_row_cur) | ({16{take_row_other}} & class_row_other);
 
   generate
     for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_oldest

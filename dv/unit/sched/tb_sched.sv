@@ -1047,35 +1047,12 @@ module tb_sched;
 
   // A head that the scheduler would issue, legal by the rules, in a cycle
   // with no pick is a missed first legal cycle.
-  // An ACT right after a column command is held while column commands were
-  // legal in two or more groups (banks in 16-bank mode) one cycle earlier.
-  bit col_span_prev = 1'b0;
-
   task automatic measure_heads();
     bit any_ready = 1'b0;
     bit [15:0] masked_banks = 16'd0;
-    bit [3:0] col_groups = 4'd0;
-    bit [15:0] col_banks = 16'd0;
-    bit slot_column = slot_valid && ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) ||
-                                  (slot_op == MDC_OP_MWR));
-    bit act_hold = slot_column && col_span_prev;
     for (int r = 0; r < NREQ; r++) begin
       if (mreq_valid[r] && mreq_force[r]) masked_banks |= mreq_banks[r*16+:16];
     end
-    if (init_done && !sched_hold && lp_state == 0) begin
-      for (int b = 0; b < 16; b++) begin
-        int op = int'(u_sched.u_head.head_op_h[b]);
-        bit cur = sched_dir_write ? u_sched.head_wr_eff_h[b] : u_sched.head_rd_eff_h[b];
-        bit is_col = (op == MDC_OP_RD) || (op == MDC_OP_WR) || (op == MDC_OP_MWR);
-        if (is_col && cur && u_sched.head_usable[b] && !u_sched.head_depblk_h[b] &&
-            !masked_banks[b] && !(op == MDC_OP_RD && pif_rd_block) && sb_legal(op, b, cyc + 1) &&
-            state_ok(op, b, u_sched.u_head.head_row_h[b], 1'b0)) begin
-          col_banks[b] = 1'b1;
-          col_groups[b/4] = 1'b1;
-        end
-      end
-    end
-    col_span_prev = bank16 ? ($countones(col_banks) >= 2) : ($countones(col_groups) >= 2);
     if (!init_done || sched_hold || lp_state != 0 || |(mreq_valid & mreq_force)) return;
     for (int b = 0; b < 16; b++) begin
       int op = int'(u_sched.u_head.head_op_h[b]);
@@ -1086,7 +1063,6 @@ module tb_sched;
                                 (is_col && u_sched.head_urg_h[b]));
       if (is_col) intended &= !u_sched.head_depblk_h[b] && !(op == MDC_OP_RD && pif_rd_block);
       if (op == MDC_OP_PRE) intended &= u_sched.head_starve_h[b] || !u_sched.s1_hitsum_a[b];
-      if (op == MDC_OP_ACT) intended &= u_sched.head_starve_h[b] || !act_hold;
       if (intended && sb_legal(
               op, b, cyc + 1
           ) && state_ok(
@@ -1119,7 +1095,6 @@ module tb_sched;
     init_done = 1'b0;
     sb_reset();
     last_col_group = 0;
-    col_span_prev = 1'b0;
     pending.delete();
     queued.delete();
     for (int p = 0; p < 4; p++) for (int s = 0; s < 128; s++) slot_used[p][s] = 1'b0;

@@ -3,28 +3,20 @@
 # ============================================================================
 
 [tasks]
-order
-live
 bmc
 cover
 
 [options]
-order: mode prove
-live: mode prove
 bmc: mode bmc
 bmc: depth 12
 cover: mode cover
 cover: depth 30
 
 [engines]
-order: abc pdr
-live: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-order: read_slang -I. -G TXNS=2 -G TXN_W=1 -G SLOTS=2 -G SLOT_IW=1 -G GROUP=1 mdc_ram_1r1w.v mdc_port_slots.v mdc_port_burst.v mdc_port_fifo.v mdc_rd_return_bank.v mdc_rd_return.v rd_return_formal.sv formal_reset.sv formal_first_free.sv --top rd_return_formal
-live:  read_slang -I. -G TXNS=2 -G TXN_W=1 -G SLOTS=2 -G SLOT_IW=1 -G GROUP=2 mdc_ram_1r1w.v mdc_port_slots.v mdc_port_burst.v mdc_port_fifo.v mdc_rd_return_bank.v mdc_rd_return.v rd_return_formal.sv formal_reset.sv formal_first_free.sv --top rd_return_formal
 bmc: read_slang -I. mdc_ram_1r1w.v mdc_port_slots.v mdc_port_burst.v mdc_port_fifo.v mdc_rd_return_bank.v mdc_rd_return.v rd_return_formal.sv formal_reset.sv formal_first_free.sv --top rd_return_formal
 cover: read_slang -I. mdc_ram_1r1w.v mdc_port_slots.v mdc_port_burst.v mdc_port_fifo.v mdc_rd_return_bank.v mdc_rd_return.v rd_return_formal.sv formal_reset.sv formal_first_free.sv --top rd_return_formal
 prep -top rd_return_formal

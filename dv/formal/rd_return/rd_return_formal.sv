@@ -8,8 +8,7 @@ module rd_return_formal #(
     parameter SLOTS   = 4,
     parameter SLOT_IW = 2,
     parameter DRAIN   = 48,
-    parameter GAP     = 16,
-    parameter GROUP   = 0
+    parameter GAP     = 16
 ) (
     input wire       clk,
     input wire       ar_valid,
@@ -310,34 +309,27 @@ module rd_return_formal #(
   // Properties
   // ==========================================================================
 
-  // Group 1 holds the order properties and group 2 the progress properties
-  generate
-    if (GROUP != 2) begin : g_order
-      // Exactly once: every burst answers an accepted read that has not finished
-      a_known: assert property (@(posedge clk) !rst_n || !r_beat || exp_found);
+  // Exactly once: every burst answers an accepted read that has not finished
+  a_known: assert property (@(posedge clk) !rst_n || !r_beat || exp_found);
 
-      // No interleaving within a burst
-      a_whole: assert property (@(posedge clk) !rst_n || !r_beat || !in_burst_q || (r_id == burst_id_q));
+  // No interleaving within a burst
+  a_whole: assert property (@(posedge clk) !rst_n || !r_beat || !in_burst_q || (r_id == burst_id_q));
 
-      // ID order, and each beat from its own chunk
-      a_resp: assert property (@(posedge clk) !rst_n || !r_beat || (s_rresp == (exp_dec ? RESP_DECERR : RESP_OKAY)));
-      a_data: assert property (@(posedge clk) !rst_n || !r_beat || exp_dec || (s_rdata[TAG_W-1:0] == exp_tag));
-      a_last: assert property (@(posedge clk) !rst_n || !r_beat || (s_rlast == exp_last));
+  // ID order, and each beat from its own chunk
+  a_resp: assert property (@(posedge clk) !rst_n || !r_beat || (s_rresp == (exp_dec ? RESP_DECERR : RESP_OKAY)));
+  a_data: assert property (@(posedge clk) !rst_n || !r_beat || exp_dec || (s_rdata[TAG_W-1:0] == exp_tag));
+  a_last: assert property (@(posedge clk) !rst_n || !r_beat || (s_rlast == exp_last));
 
-      // AXI: a stalled beat is held
-      a_hold: assert property (@(posedge clk) !rst_n || !stall_q ||
-                               (s_rvalid && (s_rid == stall_id_q) && (s_rdata[4:0] == stall_data_q) &&
-                                (s_rresp == stall_resp_q) && (s_rlast == stall_last_q)));
-    end
+  // AXI: a stalled beat is held
+  a_hold: assert property (@(posedge clk) !rst_n || !stall_q ||
+                           (s_rvalid && (s_rid == stall_id_q) && (s_rdata[4:0] == stall_data_q) &&
+                            (s_rresp == stall_resp_q) && (s_rlast == stall_last_q)));
 
-    if (GROUP != 1) begin : g_live
-      // Progress: with every chunk in and R open, a beat goes out within GAP cycles
-      a_progress: assert property (@(posedge clk) !rst_n || (wait_q < GAP));
+  // Progress: with every chunk in and R open, a beat goes out within GAP cycles
+  a_progress: assert property (@(posedge clk) !rst_n || (wait_q < GAP));
 
-      // Nothing is lost: with all data in and R open, every read finishes in DRAIN cycles
-      a_drain: assert property (@(posedge clk) !rst_n || (quiet_q < DRAIN) || (rec_live_q == {RECS{1'b0}}));
-    end
-  endgenerate
+  // Nothing is lost: with all data in and R open, every read finishes in DRAIN cycles
+  a_drain: assert property (@(posedge clk) !rst_n || (quiet_q < DRAIN) || (rec_live_q == {RECS{1'b0}}));
 
   // Reachability: reordering across IDs, a two-chunk burst, DECERR, a full table
   c_pass: cover property (@(posedge clk) rst_n && r_beat && s_rlast && (r_k != acc_count_q[r_id]) &&

@@ -228,6 +228,10 @@ repoint() {
             text=$(sed -n "${line}p" "$tmp.ref")
             if [ -z "$(echo "$text" | trim)" ]; then
                 echo "$id no reference text at $ref $file:$line"
+            elif [[ "$text" != *"$old"* ]]; then
+                # The row was already stale at REF, so its statement is unknown
+                echo "$id GONE $file:$line does not hold '$old' at $ref either"
+                gone=$((gone + 1))
             elif [ "$(sed -n "${line}p" "$file" | trim)" != "$(echo "$text" | trim)" ]; then
                 found=$(awk -v l="$line" '
                     function trim(s) { gsub(/^[ \t]+|[ \t]+$/, "", s); return s }

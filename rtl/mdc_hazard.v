@@ -320,23 +320,14 @@ module mdc_hazard #(
           .head_bslot  (wr_head_bslot)
       );
 
-      // Each head reads through a mux over its own port's entries only. An
-      // index computed into the whole pool would build a 68-way mux per port.
-      wire [WR_PTR_W-1:0] head_slot = wr_head_bslot[WR_PTR_W-1:0];
-      wire [WR_DEPTH-1:0] own_dep_valid = hz_pool_dep_valid_q[WR_BASE+:WR_DEPTH];
-      wire [WR_DEPTH-1:0] own_masked = hz_pool_masked_q[WR_BASE+:WR_DEPTH];
-      wire [ CADDR_W-1:0] own_caddr     [0:WR_DEPTH-1];
-      genvar go;
-      for (go = 0; go < WR_DEPTH; go = go + 1) begin : g_own
-        assign own_caddr[go] = hz_pool_caddr_q[WR_BASE+go];
-      end
-
-      assign head_index = WR_BASE + {{(IDX_W - WR_PTR_W) {1'b0}}, head_slot};
+      // Only the slot bits of this port index the pool, so each head reads
+      // through a mux over its own entries rather than all of them.
+      assign head_index = WR_BASE + {{(IDX_W - WR_PTR_W) {1'b0}}, wr_head_bslot[WR_PTR_W-1:0]};
       assign hz_wr_head_index[gp*IDX_W+:IDX_W] = head_index;
-      assign hz_wr_valid[gp] = hz_wr_head_present[gp] && !own_dep_valid[head_slot];
+      assign hz_wr_valid[gp] = hz_wr_head_present[gp] && !hz_pool_dep_valid_q[head_index];
       assign hz_wr_bslot[gp*SLOT_W+:SLOT_W] = wr_head_bslot;
-      assign hz_wr_caddr[gp*CADDR_W+:CADDR_W] = own_caddr[head_slot];
-      assign hz_wr_masked[gp] = own_masked[head_slot];
+      assign hz_wr_caddr[gp*CADDR_W+:CADDR_W] = hz_pool_caddr_q[head_index];
+      assign hz_wr_masked[gp] = hz_pool_masked_q[head_index];
     end
   endgenerate
 

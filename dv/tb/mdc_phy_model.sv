@@ -608,28 +608,23 @@ module mdc_phy_model
     last_edge = now;
 
     if (!model_rst_n) model_reset();
-    else if (!rst_n) begin
-      if (phy_cmd_valid) error("reset", "phy_cmd_valid high in reset");
-      if (phy_wr_valid) error("reset", "phy_wr_valid high in reset");
-      if (phy_freq_req || phy_upd_ack || phy_train_start || phy_init_req)
-        error("reset", "handshake output high in reset");
-      wq.delete();
-      spurious_left = 0;
+    else begin
+      if (!rst_n) begin
+        if (phy_cmd_valid) error("reset", "phy_cmd_valid high in reset");
+        if (phy_wr_valid) error("reset", "phy_wr_valid high in reset");
+        if (phy_freq_req || phy_upd_ack || phy_train_start || phy_init_req)
+          error("reset", "handshake output high in reset");
+        wq.delete();
+        spurious_left = 0;
+      end
       if (period > 0) dev.tick(now, period);
       if (!clkm_ack && clkm_ack_q) dev.mark_swap(now);
       clkm_ack_q = clkm_ack;
-      freq_handshake();
-      init_handshake();
-      upd_handshake();
-      train_handshake();
-      drive_read_data();
-    end else begin
-      if (period > 0) dev.tick(now, period);
-      if (!clkm_ack && clkm_ack_q) dev.mark_swap(now);
-      clkm_ack_q = clkm_ack;
-      if (phy_cmd_valid) take_command();
-      take_write_data();
-      random_requests();
+      if (rst_n) begin
+        if (phy_cmd_valid) take_command();
+        take_write_data();
+        random_requests();
+      end
       freq_handshake();
       init_handshake();
       upd_handshake();

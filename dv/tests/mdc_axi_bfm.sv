@@ -89,6 +89,13 @@ module mdc_axi_bfm
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // AxLOCK, AxCACHE, AxPROT and AxQOS of one transaction
+  function automatic bit [11:0] draw_sideband();
+    if (!pct_hit(port_agent.sideband_pct)) return 12'd0;
+    port_agent.locked_sent++;
+    return {1'b1, 11'($urandom)};
+  endfunction
+
   function automatic bit [255:0] wide(logic [8*DATA_BYTES-1:0] value);
     bit [255:0] w = '0;
     w[8*DATA_BYTES-1:0] = value;
@@ -161,14 +168,7 @@ module mdc_axi_bfm
         awsize  <= 3'(cur_aw.size);
         awburst <= 2'(cur_aw.burst);
       end
-      if (cur_aw != null && !awvalid) begin
-        bit side = pct_hit(port_agent.sideband_pct);
-        awlock  <= side;
-        awcache <= side ? 4'($urandom) : 4'd0;
-        awprot  <= side ? 3'($urandom) : 3'd0;
-        awqos   <= side ? 4'($urandom) : 4'd0;
-        if (side) port_agent.locked_sent++;
-      end
+      if (cur_aw != null && !awvalid) {awlock, awcache, awprot, awqos} <= draw_sideband();
 
       // Write data, in AW order
       if (wvalid && wready) begin
@@ -216,14 +216,7 @@ module mdc_axi_bfm
         arsize  <= 3'(cur_ar.size);
         arburst <= 2'(cur_ar.burst);
       end
-      if (cur_ar != null && !arvalid) begin
-        bit side = pct_hit(port_agent.sideband_pct);
-        arlock  <= side;
-        arcache <= side ? 4'($urandom) : 4'd0;
-        arprot  <= side ? 3'($urandom) : 3'd0;
-        arqos   <= side ? 4'($urandom) : 4'd0;
-        if (side) port_agent.locked_sent++;
-      end
+      if (cur_ar != null && !arvalid) {arlock, arcache, arprot, arqos} <= draw_sideband();
 
       // Read data
       if (rvalid && rready) port_agent.r_beat(rid, wide(rdata), rresp, rlast, cycle);

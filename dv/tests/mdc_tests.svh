@@ -828,7 +828,6 @@
   // ==========================================================================
   // Every test runs from its own initial block, so that Verilator builds each
   // one as its own coroutine instead of inlining the whole suite into one.
-  localparam longint VT_LIMIT_TBD = 100000000;
   bit vt_go;
   bit vt_claimed;
   bit vt_done;
@@ -865,16 +864,16 @@
   // ==========================================================================
   // Test list
   // ==========================================================================
-  `VT_TEST("axi_smoke",        VT_LIMIT_TBD, vt_test_smoke())
-  `VT_TEST("rand_init",        VT_LIMIT_TBD, vt_test_smoke())
-  `VT_TEST("axi_random",       VT_LIMIT_TBD, vt_test_random(120, 20, 70, 70))
-  `VT_TEST("axi_order",        VT_LIMIT_TBD, vt_test_order())
-  `VT_TEST("axi_sideband",     VT_LIMIT_TBD, vt_test_sideband())
-  `VT_TEST("axi_xport",        VT_LIMIT_TBD, vt_test_xport())
-  `VT_TEST("axi_bursts",       VT_LIMIT_TBD, vt_test_bursts())
-  `VT_TEST("axi_slverr",       VT_LIMIT_TBD, vt_test_slverr())
-  `VT_TEST("axi_capacity",     VT_LIMIT_TBD, vt_test_capacity())
-  `VT_TEST("axi_backpressure", VT_LIMIT_TBD, vt_test_backpressure())
-  `VT_TEST("phy_faults",       VT_LIMIT_TBD, vt_test_phy_faults())
-  `VT_TEST("xport_latency",    VT_LIMIT_TBD, vt_test_xport_latency())
-  `VT_TEST("audio_starve",     VT_LIMIT_TBD, vt_test_audio_starve())
+  `VT_TEST("axi_smoke",        200000, vt_test_smoke())
+  `VT_TEST("rand_init",        200000, vt_test_smoke())
+  `VT_TEST("axi_random",       1500000, vt_test_random(120, 20, 70, 70))
+  `VT_TEST("axi_order",        400000, vt_test_order())
+  `VT_TEST("axi_sideband",     400000, vt_test_sideband())
+  `VT_TEST("axi_xport",        500000, vt_test_xport())
+  `VT_TEST("axi_bursts",       1500000, vt_test_bursts())
+  `VT_TEST("axi_slverr",       400000, vt_test_slverr())
+  `VT_TEST("axi_capacity",     500000, vt_test_capacity())
+  `VT_TEST("axi_backpressure", 1500000, vt_test_backpressure())
+  `VT_TEST("phy_faults",       1500000, vt_test_phy_faults())
+  `VT_TEST("xport_latency",    1000000, vt_test_xport_latency())
+  `VT_TEST("audio_starve",     600000, vt_test_audio_starve())

@@ -713,13 +713,15 @@
   // The refresh deadline check runs throughout. Step 5 of the switch must pay
   // refreshes until the debt plus SWITCH_WIN is within POSTPONE, and no more
   // than that plus the refreshes that fall due meanwhile (section 12.4).
+  // Deep traffic and the longest idle time before a pull-in keep the
+  // channels busy, so the debt reaches the limit within a few intervals.
   task automatic vt_test_fsp_ref_postponed();
     int targets[] = '{1, 3, 0, 2};
     int windows[] = '{1, 1, 2, 2};
     int postpone = 4;
     vt_cfg.ctrl = vt_fw_bit(CTRL_REF_EN);
-    vt_cfg.ref0 = 32'h0000_2084;
-    vt_fw_depth = 12;
+    vt_cfg.ref0 = 32'h0000_FF84;
+    vt_fw_depth = 24;
     vt_fw_start(0);
     vt_fw_traffic_start();
     foreach (targets[k]) begin
@@ -840,8 +842,8 @@
     int postpone = 4;
     int interval;
     vt_cfg.ctrl = vt_fw_bit(CTRL_REF_EN);
-    vt_cfg.ref0 = 32'h0000_2084;
-    vt_fw_depth = 12;
+    vt_cfg.ref0 = 32'h0000_FF84;
+    vt_fw_depth = 24;
     vt_fw_start(0);
     interval = int'(vt_ts[0].refiab * vt_ts[0].tick);
     vt_fw_traffic_start();
@@ -1132,14 +1134,14 @@
   // ==========================================================================
   // Test list
   // ==========================================================================
-  `VT_TEST("fsp_switch",        VT_LIMIT_TBD, vt_test_fsp_switch())
-  `VT_TEST("fsp_all_pairs",     VT_LIMIT_TBD, vt_test_fsp_all_pairs())
-  `VT_TEST("fsp_back_to_back",  VT_LIMIT_TBD, vt_test_fsp_back_to_back())
-  `VT_TEST("fsp_ref_postponed", VT_LIMIT_TBD, vt_test_fsp_ref_postponed())
-  `VT_TEST("fsp_train_mid_drain", VT_LIMIT_TBD, vt_test_fsp_train_mid_drain())
-  `VT_TEST("fsp_train_ref_limit", VT_LIMIT_TBD, vt_test_fsp_train_ref_limit())
-  `VT_TEST("sr_urgent_display", VT_LIMIT_TBD, vt_test_sr_urgent_display())
-  `VT_TEST("refpb_faw_on",      VT_LIMIT_TBD, vt_test_refpb_faw(1'b1))
-  `VT_TEST("refpb_faw_off",     VT_LIMIT_TBD, vt_test_refpb_faw(1'b0))
-  `VT_TEST("fsp_uncommitted",   VT_LIMIT_TBD, vt_test_fsp_uncommitted())
-  `VT_TEST("fsp_model_carry",   VT_LIMIT_TBD, vt_test_fsp_model_carry())
+  `VT_TEST("fsp_switch",        300000, vt_test_fsp_switch())
+  `VT_TEST("fsp_all_pairs",     1200000, vt_test_fsp_all_pairs())
+  `VT_TEST("fsp_back_to_back",  600000, vt_test_fsp_back_to_back())
+  `VT_TEST("fsp_ref_postponed", 600000, vt_test_fsp_ref_postponed())
+  `VT_TEST("fsp_train_mid_drain", 1000000, vt_test_fsp_train_mid_drain())
+  `VT_TEST("fsp_train_ref_limit", 600000, vt_test_fsp_train_ref_limit())
+  `VT_TEST("sr_urgent_display", 600000, vt_test_sr_urgent_display())
+  `VT_TEST("refpb_faw_on",      500000, vt_test_refpb_faw(1'b1))
+  `VT_TEST("refpb_faw_off",     500000, vt_test_refpb_faw(1'b0))
+  `VT_TEST("fsp_uncommitted",   600000, vt_test_fsp_uncommitted())
+  `VT_TEST("fsp_model_carry",   600000, vt_test_fsp_model_carry())

@@ -64,6 +64,7 @@
   longint vt_mt_mark;
   longint vt_mt_srx_after    [2];
   longint vt_mt_zqs_after    [2];
+  longint vt_mt_pullin_t     [2];
 
   // Refresh debt against the due times of the device model. The model counts
   // a refresh as due one tick late, so the tick in progress is added here.
@@ -100,6 +101,7 @@
       vt_mt_upd_acks[ch]     = 0;
       vt_mt_train_starts[ch] = 0;
       vt_mt_srx_after[ch]    = -1;
+      vt_mt_pullin_t[ch]     = -1;
       vt_mt_zqs_after[ch]    = -1;
     end
     vt_mt_mark = vt_cycle;
@@ -111,6 +113,9 @@
     int     debt;
     vt_mt_ops[ch][op]++;
     vt_mt_last_op[ch][op] = vt_cycle;
+    // A refresh issued with no debt is pulled in.
+    if ((op == MDC_OP_REFAB || op == MDC_OP_REFPB) && vt_dev(ch).ref_check_en && vt_mt_debt(ch) <= 0)
+      vt_mt_pullin_t[ch] = vt_cycle;
     case (op)
       MDC_OP_ACT, MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR, MDC_OP_PRE: begin
         vt_mt_last_traffic[ch] = vt_cycle;
@@ -180,6 +185,7 @@
   localparam bit [31:0] VT_MT_PWR1_FREE = 32'hFFFF_FFFF;
   localparam bit [31:0] VT_MT_CAL_RESET = 32'h0100_0400;
   localparam bit [31:0] VT_MT_REF1_RESET = 32'h0006_0010;
+  localparam int        VT_MT_PULLIN_BOUND = -1;
 
   function automatic bit [31:0] vt_mt_bit(int n);
     return 32'd1 << n;
@@ -585,6 +591,41 @@
   // ==========================================================================
   // Refresh rate that follows the device temperature
   // ==========================================================================
+  // Cycles after the AR handshake of a read for a channel within which that
+  // channel stops pulling in refreshes (section 12.2)
+  function automatic int vt_mt_pullin_bound();
+    return VT_MT_PULLIN_BOUND;
+  endfunction
+
+  // Once both channels have pulled in one refresh, one read per channel
+  // arrives. No refresh may be pulled in later than the bound after it.
+  task automatic vt_mt_pullin_stop(int code, ref int worst);
+    mdc_addr_map map = get_ref().map;
+    mdc_axi_txn  r [2];
+    int          n;
+    for (n = 0; n < 40000 && !(vt_mt_debt(0) < 0 && vt_mt_debt(1) < 0); n++) @(negedge clk);
+    if (!(vt_mt_debt(0) < 0 && vt_mt_debt(1) < 0)) begin
+      vt_fail($sformatf("code %0d: no refresh pulled in on both channels in idle time", code));
+      return;
+    end
+    for (int ch = 0; ch < 2; ch++)
+      r[ch] = get_agent(0).read(6'(60 + ch), 32'(map.encode(ch, 4'($urandom_range(15)), 16'($urandom_range(4000, 100)),
+                                                           6'($urandom_range(63)))), 1);
+    for (int ch = 0; ch < 2; ch++) vt_wait_txn(r[ch], 20000);
+    vt_cycles(vt_mt_pullin_bound() + 200);
+    for (int ch = 0; ch < 2; ch++) begin
+      longint late = vt_mt_pullin_t[ch] - r[ch].t_addr;
+      $display("RESULT ref_temp code %0d channel %0d: read arrived at cycle %0d with debt %0d, last pulled-in refresh %0d cycles after it (bound %0d)",
+               code, ch, r[ch].t_addr, vt_mt_debt(ch), late, vt_mt_pullin_bound());
+      if (late > longint'(worst)) worst = int'(late);
+      if (vt_mt_pullin_bound() < 0)
+        vt_fail("the specification gives no bound for a pull-in to stop once traffic arrives, so it is not checked");
+      else if (late > longint'(vt_mt_pullin_bound()))
+        vt_fail($sformatf("code %0d channel %0d: refresh pulled in %0d cycles after a read arrived, bound %0d (section 12.2)",
+                          code, ch, late, vt_mt_pullin_bound()));
+    end
+  endtask
+
   task automatic vt_test_ref_temp();
     int        tick;
     int        postpone = 3;
@@ -592,6 +633,7 @@
     bit [31:0] rate = 32'h1112_4888;
     bit [31:0] temp;
     bit [31:0] irq_bits;
+    int        pullin_late = -1000000;
     // A short interval and tRFCab keep all eight rate steps within one run.
     vt_ts[0].refiab = 24;
     vt_ts[0].trfcab = 60;
@@ -627,6 +669,8 @@
         vt_cycles(40);
       end
       vt_wait_idle(200000, "traffic");
+      vt_mt_pullin_stop(code, pullin_late);
+      vt_wait_idle(200000, "reads during pull-in");
 
       // Pull-in to its limit in idle time
       vt_cycles((pullin + 2) * interval);
@@ -654,6 +698,8 @@
         vt_fail("code 6 did not set IRQ_STATUS.TEMP of both channels");
     end
     vt_mt_report("ref_temp");
+    $display("RESULT ref_temp: latest pulled-in refresh %0d cycles after a read arrived, bound %0d", pullin_late,
+             vt_mt_pullin_bound());
     vt_finish();
   endtask
 
@@ -1005,15 +1051,15 @@
   // ==========================================================================
   // Test list
   // ==========================================================================
-  `VT_TEST("refresh_ab", VT_LIMIT_TBD, vt_test_refresh(1'b0))
-  `VT_TEST("refresh_pb", VT_LIMIT_TBD, vt_test_refresh(1'b1))
-  `VT_TEST("pwr_idle", VT_LIMIT_TBD, vt_test_pwr_idle())
-  `VT_TEST("pwr_wake_urgent", VT_LIMIT_TBD, vt_test_pwr_wake_urgent())
-  `VT_TEST("pwr_sr_owed", VT_LIMIT_TBD, vt_test_pwr_sr_owed())
-  `VT_TEST("cal_zq", VT_LIMIT_TBD, vt_test_cal_zq())
-  `VT_TEST("cal_train_update", VT_LIMIT_TBD, vt_test_cal_train_update())
-  `VT_TEST("ref_temp", VT_LIMIT_TBD, vt_test_ref_temp())
-  `VT_TEST("qos_share", VT_LIMIT_TBD, vt_test_qos_share())
-  `VT_TEST("qos_urgency", VT_LIMIT_TBD, vt_test_qos_urgency())
-  `VT_TEST("cal_zq_ref_owed", VT_LIMIT_TBD, vt_test_cal_zq_ref_owed())
-  `VT_TEST("refpb_idle_pair", VT_LIMIT_TBD, vt_test_refpb_idle_pair())
+  `VT_TEST("refresh_ab", 300000, vt_test_refresh(1'b0))
+  `VT_TEST("refresh_pb", 300000, vt_test_refresh(1'b1))
+  `VT_TEST("pwr_idle", 1000000, vt_test_pwr_idle())
+  `VT_TEST("pwr_wake_urgent", 1000000, vt_test_pwr_wake_urgent())
+  `VT_TEST("pwr_sr_owed", 1000000, vt_test_pwr_sr_owed())
+  `VT_TEST("cal_zq", 500000, vt_test_cal_zq())
+  `VT_TEST("cal_train_update", 1000000, vt_test_cal_train_update())
+  `VT_TEST("ref_temp", 1000000, vt_test_ref_temp())
+  `VT_TEST("qos_share", 400000, vt_test_qos_share())
+  `VT_TEST("qos_urgency", 600000, vt_test_qos_urgency())
+  `VT_TEST("cal_zq_ref_owed", 600000, vt_test_cal_zq_ref_owed())
+  `VT_TEST("refpb_idle_pair", 500000, vt_test_refpb_idle_pair())

@@ -819,11 +819,11 @@
   // ==========================================================================
   // Test list
   // ==========================================================================
-  `VT_TEST("perf_seq_npu",     VT_LIMIT_TBD, vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_bytes_per_cycle"))
-  `VT_TEST("perf_seq_cpu",     VT_LIMIT_TBD, vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_bytes_per_cycle"))
-  `VT_TEST("perf_mix",         VT_LIMIT_TBD, vt_test_perf_mix())
-  `VT_TEST("perf_seq_npu_ref", VT_LIMIT_TBD, vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_ref_bytes_per_cycle", 1'b1))
-  `VT_TEST("perf_seq_cpu_ref", VT_LIMIT_TBD, vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_ref_bytes_per_cycle", 1'b1))
-  `VT_TEST("perf_mix_ref",     VT_LIMIT_TBD, vt_test_perf_mix(1'b1))
-  `VT_TEST("perf_b2b",         VT_LIMIT_TBD, vt_test_perf_b2b())
-  `VT_TEST("perf_b2b_full",    VT_LIMIT_TBD, vt_test_perf_b2b_full())
+  `VT_TEST("perf_seq_npu",     300000, vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_bytes_per_cycle"))
+  `VT_TEST("perf_seq_cpu",     300000, vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_bytes_per_cycle"))
+  `VT_TEST("perf_mix",         600000, vt_test_perf_mix())
+  `VT_TEST("perf_seq_npu_ref", 300000, vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_ref_bytes_per_cycle", 1'b1))
+  `VT_TEST("perf_seq_cpu_ref", 300000, vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_ref_bytes_per_cycle", 1'b1))
+  `VT_TEST("perf_mix_ref",     600000, vt_test_perf_mix(1'b1))
+  `VT_TEST("perf_b2b",         400000, vt_test_perf_b2b())
+  `VT_TEST("perf_b2b_full",    2000000, vt_test_perf_b2b_full())

@@ -860,7 +860,8 @@
   // stopped and the queue frozen, so every choice in it is checked exactly.
   task automatic vt_test_refpb_idle_pair();
     int rounds = 8;
-    vt_cfg.ctrl = '0;
+    // REF_PB is set before INIT_START and REF_EN only after the monitor starts
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_PB);
     vt_cfg.ref0 = {16'd0, 8'd255, 4'd8, 4'd8};
     vt_bring_up();
     vt_reg_wr(REG_MAINT_WIN, {8'd0, 8'd15, 8'd1, 8'd1});

@@ -773,8 +773,9 @@ soak                  Every feature at once, short seed                         
 A cover point is a named event that a run must hit. The table below gives
 where each one is observed and how. "Enforced" means the run fails when the
 event is not hit, "directed" means a directed case fails unless the event
-occurs, and "counted" means the count is printed only. Every cover point is
-hit by the test named for it.
+occurs, and "counted" means the count is printed only. Every cover point
+names a test that must hit it. The points observed by the tests added in this
+revision have not yet been run.
 
 .. list-table:: Cover points
    :header-rows: 1

@@ -356,7 +356,9 @@ module mdc_fsp_seq #(
         if (&seq_idle_q) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_CMD;
       end
       st_cmd: begin
-        if (cmd_all_done) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_SETTLE;
+        if (cmd_all_done) begin
+          seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_SETTLE;
+        end
       end
       st_settle: begin
         // Initialization ends here once tZQLAT has passed

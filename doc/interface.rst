@@ -1215,6 +1215,42 @@ never dropped. Backpressure on ``rready`` or ``bready`` holds the response
 and, once the read buffers fill, the reads of that port, but it never blocks
 another port.
 
+7.7 Pending work
+----------------
+
+Each channel sees two terms from the port side, which its power-state manager
+and refresh engine use to judge whether the channel is idle (sections 12.2
+and 15). A chunk waits for its channel from the first cycle in which the
+splitter of its port presents it with its channel until the cycle in which it
+is inserted into the queue of that channel, both included. A write chunk is
+presented before its data has arrived, so it waits while its W beats are
+still coming. A read or write that has been accepted at a port but not yet
+split belongs to no channel yet, and a chunk with a decode error or a
+protocol error never waits. A read counts as accepted from the cycle after its
+AR handshake.
+
+Both terms are registered twice on their way from the ports to the channels,
+once where they are formed and once next to the channels. In cycle t a
+channel sees the state of cycle t-2, as listed below.
+
+================= ============================================================
+Term              Set in cycle t when, in cycle t-2
+================= ============================================================
+Port-side work    a chunk for the channel waited at any port, hazard tracker
+                  or arbiter
+Unsplit display   port 2 held a read that had been accepted and whose last
+read              chunk the splitter had not yet presented
+================= ============================================================
+
+A chunk waits at least four cycles, so the port-side work term is set in the
+cycle in which the chunk is inserted, and the queue holds the chunk from the
+next cycle. A channel that watches the port-side work term and its own queue
+therefore sees every chunk without a gap, from two cycles after the chunk
+starts to wait until it leaves the queue, and need not watch the insertion
+itself. The unsplit display read term covers the last chunk of the read until
+the port-side work term of that chunk's channel takes over, with no gap
+either. The switch drain of section 13.1 does not use these terms.
+
 8. Ordering
 ===========
 
@@ -1301,7 +1337,8 @@ accept any order.
      - The switch runs first and the request waits (section 13.4).
    * - Refresh against ZQ calibration and retraining
      - Calibration and retraining are placed after a refresh or in idle time.
-       At a deadline the fixed maintenance order applies.
+       Before its deadline a ZQS waits while refresh has a request pending
+       (section 16). At a deadline the fixed maintenance order applies.
    * - IRQ_STATUS, hardware event against a clearing write in one cycle
      - The bit stays set.
    * - Event counter, event against CNT_CTRL.CLEAR in one cycle
@@ -1502,6 +1539,24 @@ A traffic PRE is not issued to a row while an eligible row hit of the current
 direction is queued for it. Hits of the other direction and hits blocked by a
 dependency do not keep a row open.
 
+In the bank-group organization (CTRL.BANK16 at 0) two further rules order
+the commands inside classes 4 and 6, because two column commands in a row to
+one group are spaced by tCCD_L rather than tCCD_S. In class 4 a column command
+to a group other than that of the last column command issued on the channel
+is picked before one to that group. In class 6 an ACT or PRE to a group in
+which no head holds a column command of the current direction is picked
+before the others. A head counts as holding a column command from the cycle
+after its ACT issued. Age decides within each part. Classes 2 and 3 are not
+split, so a starved head or an urgent display read can still follow a column
+command to its own group. With CTRL.BANK16 at 1 neither rule applies.
+
+An ACT in classes 6 and 7 is not picked for the cycle right after a column
+command when, in the cycle before that column command, column commands of
+class 4 were legal in two or more groups (two or more banks with CTRL.BANK16
+at 1). An ACT occupies the command bus for CAACT cycles, so it would delay the
+column command that is then still legal in another group. A head past its
+starvation limit is not held.
+
 11.3 Read and write batching
 ----------------------------
 
@@ -1609,8 +1664,8 @@ when a bank approaches the deadline of section 12.6, the refresh request
 reaches its deadline. Column commands and ACTs to its banks are then masked,
 its PRE or PREA ignores the row-hit rule, and the refresh goes out as soon as
 its banks are closed and the timing rules allow. When the channel has been
-idle for REF0.IDLE cycles, refreshes are pulled in ahead of time while the
-debt is above -REF0.PULLIN. In all-bank mode the two channels issue their
+idle (section 15) for REF0.IDLE cycles, refreshes are pulled in ahead of time
+while the debt is above -REF0.PULLIN. In all-bank mode the two channels issue their
 REFAB commands together (section 12.7).
 
 12.3 Per-bank refresh
@@ -1892,25 +1947,28 @@ Traffic commands issue only once INIT_DONE is set.
 ================
 
 The power-state manager of a channel enters power-down and self-refresh after
-idle time. A channel is idle while its queue is empty, no chunk for it waits
-at any port, hazard tracker or arbiter, no maintenance request is pending, no
-data is in flight and no handshake is in progress. The idle time counts
-consecutive idle cycles.
-
-A chunk waits for its channel from the first cycle in which the splitter of
-its port presents it with its channel until the cycle in which it is inserted
-into the queue of that channel. A write chunk is presented before its data
-has arrived, so it waits while its W beats are still coming. A read or write
-that has been accepted at a port but not yet split belongs to no channel yet.
-A read counts as accepted from the cycle after its AR handshake, so an entry
-command picked in the cycle of that handshake still goes out.
+idle time. A channel is idle while its queue is empty, its port-side work
+term (section 7.7) is clear, no maintenance request is pending, no data is in
+flight and no handshake is in progress. The idle time counts consecutive idle
+cycles.
 
 An urgent display read is pending while the display urgency is active
-(section 10.2) and port 2 holds a read that has been accepted but whose last
-chunk the splitter has not yet presented. The channel of its remaining chunks
-is not known then, so
-such a read blocks entry on every channel. Once split, its chunks wait for
-their channel like any other chunk.
+(section 10.2) and the unsplit display read term of section 7.7 is set. The
+channel of the remaining chunks of such a read is not known, so it blocks
+entry on every channel. Once split, its chunks wait for their channel like
+any other chunk.
+
+Both terms show the port side two cycles late. A chunk that starts to wait
+for the channel in cycle t, or a display read accepted in cycle t (the cycle
+after its AR handshake), is seen from cycle t+2, so an entry command (PREA,
+PDE or SRE) picked in cycle t+1 or earlier still goes out. The channel then
+leaves the state again by the exit rule below, as soon as the timing rules
+allow, so such a request waits for at most one entry and one exit. A chunk
+that reaches the queue in that time is held there, because the queue is
+never emptied by a power state.
+
+Every other cause below holds off an entry command from the cycle in which it
+appears.
 
 The channel enters power-down when all of the following hold:
 
@@ -1921,13 +1979,20 @@ The channel enters power-down when all of the following hold:
 
 It enters self-refresh under the same conditions with CTRL.SR_EN, PWR0.SR_IDLE
 and the wake latency tSR + tXSR. To enter self-refresh from power-down, the
-channel first leaves power-down with PDX. Before PDE or SRE the manager issues PREA if any bank is open, and before
-SRE the refresh debt is brought to 0 or below.
+channel first leaves power-down with PDX. Before PDE or SRE the manager
+issues PREA if any bank is open, and before SRE the refresh debt is brought
+to 0 or below.
+
+No entry command is issued while the refresh engine, the calibration manager
+or the sequencer has a request pending for the channel. A request that
+appears during an entry ends it before its next command, including a refresh
+that falls due after the debt has been brought down for SRE. The entry then
+starts again once the idle time has reached its threshold anew.
 
 The channel leaves its power state with PDX or SRX, as soon as the timing
 rules allow, when any of the following happens:
 
-- a chunk starts to wait for the channel at any port,
+- the port-side work term of the channel is set (section 7.7),
 - in power-down, a refresh, a ZQ calibration or a periodic retraining falls
   due, or the all-bank refresh of the other channel needs this channel to
   join it (section 12.2),
@@ -1946,6 +2011,14 @@ it right after a refresh of the channel or in idle time, and at CAL0.LIMIT
 ticks after it fell due the request reaches its deadline. It issues ZQS and,
 after tZQCAL, ZQL. Traffic continues between the two, and no command follows
 ZQL within tZQLAT.
+
+Before its deadline a ZQS is never requested in a cycle in which the refresh
+engine or the sequencer has a request pending. A ZQS request that meets such
+a request is withdrawn and placed again by the rules above, so a ZQS never
+goes out between the PRE or PREA step of a refresh and its REFAB or REFPB. At
+its deadline the ZQS is requested regardless, and the fixed maintenance order
+of section 11.2 applies. Idle time for placement is taken one cycle late
+from a registered idle term.
 
 With CTRL.TRAIN_EN at 1, retraining falls due CAL1.PERIOD ticks after the last
 retraining of the channel and is forced CAL1.LIMIT ticks later. It is placed

@@ -74,7 +74,9 @@ def percent(hit, total):
 
 def main():
     build = sys.argv[1]
-    inputs = sorted(glob.glob(os.path.join(build, "**", "cov_*.dat"), recursive=True))
+    # Test runs only, not the models of the mutant copies
+    inputs = sorted(glob.glob(os.path.join(build, "unit", "*", "cov_*.dat")) +
+                    glob.glob(os.path.join(build, "top", "cov_*.dat")))
     if not inputs:
         print(f"FAIL no coverage data under {build}")
         return 1
@@ -115,7 +117,12 @@ def main():
     for name in rtl_files:
         lines = line_hit.get(name)
         if lines is None and not branches[name][1]:
-            print(f"{os.path.basename(name):28} no procedural code, no coverage points")
+            # A file with procedural code must have coverage points
+            with open(name) as handle:
+                procedural = re.search(r"\b(always|initial)\b", handle.read())
+            if procedural:
+                errors.append(f"no coverage data for {name}")
+            print(f"{os.path.basename(name):28} no coverage points")
             continue
         lines = lines or {}
         hit = sum(lines.values())

@@ -1773,10 +1773,9 @@ queues and run under the new set.
    FSP-WR set to the inactive device FSP and FSP-OP to the current one, the
    entries 0 to MRCNT-1 of the mode-register table of the target set, and MR16
    with FSP-WR and FSP-OP both set to the inactive device FSP. Each channel
-   steps through this list on its own. Each MRW, and the first MRW after tRPab,
-   is requested in the cycle after the command before it went out on the
-   same channel and goes out on the earliest cycle that meets the timing rules
-   on its channel. The other channel never delays it.
+   steps through this list on its own. Each MRW goes out on the earliest cycle
+   that meets the timing rules on its channel, counting tRPab after the PREA
+   for the first one, and the other channel never delays it.
 8. The sequencer waits until both channels have sent their lists and every
    timing constraint of the issued commands has expired on both channels.
 9. The frequency-change handshake runs with both PHYs (section 4.5), then the

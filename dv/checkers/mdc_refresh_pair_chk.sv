@@ -21,6 +21,9 @@ module mdc_refresh_pair_chk #(
 
   `include "mdc_defs.vh"
 
+  default clocking pair_cb @(posedge clk);
+  endclocking
+
   // --------------------------------------------------------------------------
   // Queued work per bank pair, from the queue entries themselves
   // --------------------------------------------------------------------------

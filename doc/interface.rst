@@ -1229,6 +1229,9 @@ split belongs to no channel yet, and a chunk with a decode error or a
 protocol error never waits. A read counts as accepted from the cycle after its
 AR handshake.
 
+The front end presents the first chunk of a read in the fifth cycle after its
+AR handshake when the port holds no earlier read that is still being split.
+
 Both terms are registered twice on their way from the ports to the channels,
 once where they are formed and once next to the channels. In cycle t a
 channel sees the state of cycle t-2, as listed below.

@@ -185,7 +185,9 @@
   localparam bit [31:0] VT_MT_PWR1_FREE = 32'hFFFF_FFFF;
   localparam bit [31:0] VT_MT_CAL_RESET = 32'h0100_0400;
   localparam bit [31:0] VT_MT_REF1_RESET = 32'h0006_0010;
-  localparam int        VT_MT_PULLIN_BOUND = -1;
+  // A chunk waits from the fifth cycle after its AR handshake (section 7.7),
+  // and no pull-in goes out later than four cycles after that (section 12.2).
+  localparam int        VT_MT_PULLIN_BOUND = 5 + 4;
 
   function automatic bit [31:0] vt_mt_bit(int n);
     return 32'd1 << n;

@@ -18,6 +18,9 @@ endif
 UNITS        := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS    := $(shell grep -v '^\#' dv/tb/tests.txt 2>/dev/null | awk '{print $$1}')
 SEEDS        ?= 1 2 3
+MUTANTS      := $(shell awk -F'\t' 'NR > 1 {print $$1}' dv/mutants/mutants.tsv)
+FORMAL_TASKS := $(foreach f,$(wildcard dv/formal/*/*.sby),$(addprefix $(basename $(notdir $(f)))_, \
+                $(or $(shell awk '/^\[tasks\]/{t=1;next} /^\[/{t=0} t&&NF{print $$1}' $(f)),default)))
 
 export TMPDIR := /tmp
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
@@ -27,11 +30,20 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 # ----------------------------------------------------------------------------
 # CI entry
 # ----------------------------------------------------------------------------
-# Every target below runs as one job of scripts/run_tests.sh, so that the
-# top-level build overlaps lint, elaboration, unit tests and mutants.
+# Every check below runs as one job of scripts/run_tests.sh, so that the
+# top-level build overlaps lint, elaboration, formal tasks, unit tests and
+# mutants. The tests run once, on models built for coverage, and the coverage
+# report follows from the same run. A failed job fails CI before the report
+# is read, and a failed report fails it as well.
+CI_BUILD     := $(BUILD)/ci
+
 ci:
-	BUILD=$(BUILD) scripts/run_tests.sh lint elab $(addprefix unit-,$(UNITS)) \
-	    $(addprefix top-,$(TOP_TESTS)) $(addprefix mutant-,$(shell BUILD=$(BUILD) scripts/mutants.sh list ci))
+	@rm -f $(CI_BUILD)/unit/*/cov_*.dat $(CI_BUILD)/top/cov_*.dat
+	@COVERAGE=1 BUILD=$(CI_BUILD) scripts/run_tests.sh lint elab \
+	    $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix unit-,$(UNITS)) \
+	    $(addprefix top-,$(TOP_TESTS)) $(addprefix mutant-,$(MUTANTS)) ; jobs=$$? ; \
+	python3 scripts/coverage.py $(CI_BUILD) ; report=$$? ; \
+	[ $$jobs -eq 0 ] && [ $$report -eq 0 ]
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
@@ -69,7 +81,15 @@ unit-%:
 
 top-build: $(BUILD)/top/sim
 
-$(BUILD)/top/sim: $(wildcard rtl/*.v rtl/include/*.vh dv/tb/* dv/tests/* dv/checkers/*.sv)
+# The model is rebuilt when COVERAGE changes, so that a coverage run never
+# reuses a model built without it
+$(BUILD)/top/coverage_$(COVERAGE).flag:
+	@mkdir -p $(BUILD)/top
+	@rm -f $(BUILD)/top/coverage_*.flag
+	@touch $@
+
+$(BUILD)/top/sim: $(wildcard rtl/*.v rtl/include/*.vh dv/tb/* dv/tests/* dv/checkers/*.sv) \
+                  $(BUILD)/top/coverage_$(COVERAGE).flag
 	@mkdir -p $(BUILD)/top
 	@$(VERILATOR) --binary $(VFLAGS) -f dv/tb/tb.f --top-module tb_top \
 	    -Mdir $(BUILD)/top -o sim > $(BUILD)/top/build.log 2>&1 || \
@@ -102,29 +122,79 @@ coverage:
 model:
 	dv/model/run.sh
 
-FORMAL_TASKS := $(foreach f,$(wildcard dv/formal/*/*.sby),$(addprefix $(basename $(notdir $(f)))_, \
-                $(or $(shell awk '/^\[tasks\]/{t=1;next} /^\[/{t=0} t&&NF{print $$1}' $(f)),default)))
+# A task that has not ended in PASS within the limit fails
+FORMAL_LIMIT ?= 600
 
 formal:
-	@fail="" ; for t in $(FORMAL_TASKS) ; do \
-	    $(MAKE) --no-print-directory formal-$$t || fail="$$fail $$t" ; done ; \
-	[ -z "$$fail" ] || { echo "formal tasks failed:$$fail" ; exit 1 ; }
+	BUILD=$(BUILD) scripts/run_tests.sh $(addprefix formal-,$(FORMAL_TASKS))
 
 formal-%:
 	@mkdir -p $(BUILD)/formal
 	@t=$* ; base=$${t%_*} ; task=$${t##*_} ; dir=$$(dirname dv/formal/*/$$base.sby) ; \
 	echo "sby $$base $$task" ; \
-	(cd $$dir && sby -f -d $(abspath $(BUILD))/formal/$$t $$base.sby $$( [ "$$task" != default ] && echo $$task )) \
-	    > $(BUILD)/formal/$$t.log 2>&1 ; rc=$$? ; \
+	(cd $$dir && timeout $(FORMAL_LIMIT) sby -f -d $(abspath $(BUILD))/formal/$$t $$base.sby \
+	    $$( [ "$$task" != default ] && echo $$task )) > $(BUILD)/formal/$$t.log 2>&1 ; rc=$$? ; \
+	[ $$rc -eq 124 ] && echo "time-out after $(FORMAL_LIMIT) s" >> $(BUILD)/formal/$$t.log ; \
 	tail -1 $(BUILD)/formal/$$t.log ; \
 	if [ $$rc -ne 0 ] || ! tail -1 $(BUILD)/formal/$$t.log | grep -q 'DONE (PASS'; then \
 	    tail -5 $(BUILD)/formal/$$t.log ; echo "FAIL formal $$t" ; exit 1 ; fi
 
 synth:
-	$(MAKE) -C syn synth
+	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))
 
 pnr:
-	$(MAKE) -C syn pnr
+	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))
+
+# ----------------------------------------------------------------------------
+# Gate level: synthesized netlists in the top-level smoke test and the
+# X-start reset check
+# ----------------------------------------------------------------------------
+# The smoke test runs the top-level testbench with the units below replaced
+# by their synthesized netlists (flattened, one module each) and without their
+# bound checkers, which look at internal signals. The reset check runs the
+# full mdc_top netlist of make synth in Icarus.
+GATE_UNITS   ?= mdc_timing mdc_refresh mdc_power mdc_calib mdc_phy_if mdc_hazard mdc_qos_arb
+CELL_DIR     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+RAM_MODELS   := $(wildcard dv/models/fakeregfile_*.v)
+GATE_DIR      = $(BUILD)/gate
+GATE_SMOKE   ?= smoke
+TOP_NETLIST   = $(BUILD)/syn/results/asap7/mdc_top/base/1_2_yosys.v
+
+.PHONY: gate gate-smoke gate-reset
+
+gate: gate-smoke gate-reset
+
+gate-smoke:
+	$(MAKE) -C syn gate-netlists GATE_UNITS="$(GATE_UNITS)" BUILD=$(abspath $(BUILD))
+	@mkdir -p $(GATE_DIR)/smoke
+	@grep -v -E '/($(subst $(eval) ,|,$(strip $(GATE_UNITS))))\.v$$' rtl/mdc.f > $(GATE_DIR)/smoke/tb.f
+	@grep -v -E '^-f rtl/mdc.f|/($(subst $(eval) ,|,$(strip $(GATE_UNITS))))_chk\.sv$$' dv/tb/tb.f \
+	    >> $(GATE_DIR)/smoke/tb.f
+	@for unit in $(GATE_UNITS) ; do \
+	    echo $(abspath $(BUILD))/syn/results/asap7/gate_$$unit/base/1_2_yosys.v ; done >> $(GATE_DIR)/smoke/tb.f
+	@echo "$(CELL_MODELS)" | tr ' ' '\n' >> $(GATE_DIR)/smoke/tb.f
+	$(VERILATOR) --binary $(VFLAGS) -Wno-lint -Wno-style -f $(GATE_DIR)/smoke/tb.f \
+	    --top-module tb_top -Mdir $(GATE_DIR)/smoke -o sim > $(GATE_DIR)/smoke/build.log 2>&1 || \
+	    { tail -30 $(GATE_DIR)/smoke/build.log ; exit 1 ; }
+	@log=$(GATE_DIR)/smoke/$(GATE_SMOKE).log ; \
+	timeout 1800 $(GATE_DIR)/smoke/sim +test=$(GATE_SMOKE) +seed=1 +verilator+rand+reset+2 \
+	    +verilator+seed+1 > $$log 2>&1 ; rc=$$? ; \
+	grep -E '^(PASS|FAIL)' $$log | tail -5 ; \
+	if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log ; then \
+	    tail -20 $$log ; echo "FAIL gate-level $(GATE_SMOKE) with $(GATE_UNITS)" ; exit 1 ; fi
+
+gate-reset:
+	@[ -f $(TOP_NETLIST) ] || $(MAKE) synth
+	@mkdir -p $(GATE_DIR)/reset
+	iverilog -g2005 -o $(GATE_DIR)/reset/sim.vvp dv/gate/tb_gate_reset.v $(TOP_NETLIST) \
+	    $(RAM_MODELS) $(CELL_MODELS) > $(GATE_DIR)/reset/build.log 2>&1 || \
+	    { grep -v sorry $(GATE_DIR)/reset/build.log | tail -30 ; exit 1 ; }
+	@log=$(GATE_DIR)/reset/run.log ; \
+	vvp -n $(GATE_DIR)/reset/sim.vvp > $$log 2>&1 ; rc=$$? ; \
+	tail -3 $$log ; \
+	if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log ; then \
+	    grep -c 'control bit' $$log ; echo "FAIL gate-level reset" ; exit 1 ; fi
 
 mutants:
 	BUILD=$(BUILD) scripts/mutants.sh run all

@@ -738,8 +738,8 @@ A write to FSP_SWITCH requests a switch to FSP_SWITCH.TARGET. It is accepted
 when STATUS.INIT_DONE is 1 and no switch is in progress. Otherwise it is
 refused. Nothing changes and IRQ_STATUS.SWITCH_REFUSED is set. FSP_SWITCH
 reads the target of the last accepted switch (0 before the first one) and
-BUSY. SWITCH_CYC reads the controller overhead of the last
-switch in cycles, as defined in section 13.3.
+BUSY. SWITCH_CYC reads the length of the last switch in cycles, as defined in
+section 13.3.
 
 6. Register map
 ===============
@@ -804,7 +804,7 @@ Offset   Name           Access Reset        Content
 0x058    CAL1           RW     0x01000400   Retraining interval
 0x05C    MAINT_WIN      RW     0x00010101   Maximum maintenance window lengths
 0x060    TEMP_STATUS    RO     0x00000000   Last refresh-rate code per channel
-0x064    SWITCH_CYC     RO     0x00000000   Overhead of the last switch
+0x064    SWITCH_CYC     RO     0x00000000   Cycles of the last switch
 0x080    QOS_P0         RW     0x02001040   QoS settings of port 0
 0x084    QOS_P1         RW     0x02001040   QoS settings of port 1
 0x088    QOS_P2         RW     0x02001040   QoS settings of port 2
@@ -1065,10 +1065,9 @@ Bits   Field        Access Reset Meaning
 **TEMP_STATUS (0x060).** Bits [3c+2:3c] hold the refresh-rate code (MR4
 OP[2:0]) of the last valid MR4 result of channel c. The reset value is 0.
 
-**SWITCH_CYC (0x064).** Bits [15:0] hold the controller overhead of the last
-switch in cycles, counted as defined in section 13.3 and saturating at
-0xFFFF. The value is loaded in the cycle after the first command under the
-new set. The reset value is 0.
+**SWITCH_CYC (0x064).** Bits [15:0] hold the cycles from the acceptance of
+the last FSP_SWITCH write to the first command under the new set, as defined
+in section 13.3, saturating at 0xFFFF. The reset value is 0.
 
 **QOS_P0 to QOS_P3 (0x080 to 0x08C).** Each port has the QoS settings below
 (section 10).
@@ -1216,6 +1215,45 @@ never dropped. Backpressure on ``rready`` or ``bready`` holds the response
 and, once the read buffers fill, the reads of that port, but it never blocks
 another port.
 
+7.7 Pending work
+----------------
+
+Each channel sees two terms from the port side, which its power-state manager
+and refresh engine use to judge whether the channel is idle (sections 12.2
+and 15). A chunk waits for its channel from the first cycle in which the
+splitter of its port presents it with its channel until the cycle in which it
+is inserted into the queue of that channel, both included. A write chunk is
+presented before its data has arrived, so it waits while its W beats are
+still coming. A read or write that has been accepted at a port but not yet
+split belongs to no channel yet, and a chunk with a decode error or a
+protocol error never waits. A read counts as accepted from the cycle after its
+AR handshake.
+
+The front end presents the first chunk of a read in the fifth cycle after its
+AR handshake when the port holds no earlier read that is still being split.
+
+Both terms are registered twice on their way from the ports to the channels,
+once where they are formed and once next to the channels. In cycle t a
+channel sees the state of cycle t-2, as listed below.
+
+================= ============================================================
+Term              Set in cycle t when, in cycle t-2
+================= ============================================================
+Port-side work    a chunk for the channel waited at any port, hazard tracker
+                  or arbiter
+Unsplit display   port 2 held a read that had been accepted and whose last
+read              chunk the splitter had not yet presented
+================= ============================================================
+
+A chunk waits at least four cycles, so the port-side work term is set in the
+cycle in which the chunk is inserted, and the queue holds the chunk from the
+next cycle. A channel that watches the port-side work term and its own queue
+therefore sees every chunk without a gap, from two cycles after the chunk
+starts to wait until it leaves the queue, and need not watch the insertion
+itself. The unsplit display read term covers the last chunk of the read until
+the port-side work term of that chunk's channel takes over, with no gap
+either. The switch drain of section 13.1 does not use these terms.
+
 8. Ordering
 ===========
 
@@ -1302,7 +1340,8 @@ accept any order.
      - The switch runs first and the request waits (section 13.4).
    * - Refresh against ZQ calibration and retraining
      - Calibration and retraining are placed after a refresh or in idle time.
-       At a deadline the fixed maintenance order applies.
+       Before its deadline a ZQS waits while refresh has a request pending
+       (section 16). At a deadline the fixed maintenance order applies.
    * - IRQ_STATUS, hardware event against a clearing write in one cycle
      - The bit stays set.
    * - Event counter, event against CNT_CTRL.CLEAR in one cycle
@@ -1502,6 +1541,17 @@ misses, which have no deadline of their own.
 A traffic PRE is not issued to a row while an eligible row hit of the current
 direction is queued for it. Hits of the other direction and hits blocked by a
 dependency do not keep a row open.
+
+In the bank-group organization (CTRL.BANK16 at 0) two further rules order
+the commands inside classes 4 and 6, because two column commands in a row to
+one group are spaced by tCCD_L rather than tCCD_S. In class 4 a column command
+to a group other than that of the last column command issued on the channel
+is picked before one to that group. In class 6 an ACT or PRE to a group in
+which no head holds a column command of the current direction is picked
+before the others. A head counts as holding a column command from the cycle
+after its ACT issued. Age decides within each part. Classes 2 and 3 are not
+split, so a starved head or an urgent display read can still follow a column
+command to its own group. With CTRL.BANK16 at 1 neither rule applies.
 
 11.3 Read and write batching
 ----------------------------
@@ -1726,7 +1776,8 @@ both could join.
 --------------------
 
 A switch is requested by a write to FSP_SWITCH (section 5.5). The sequencer
-serves both channels together and runs the steps below. The AXI ports keep
+runs the steps below. The drain, the handshakes and the swap are common to
+both channels, while steps 6 and 7 run on each channel on its own. The AXI ports keep
 accepting requests during a switch, and queued transactions stay in the
 queues and run under the new set.
 
@@ -1734,20 +1785,24 @@ queues and run under the new set.
    and the target is latched.
 2. New traffic commands stop on both channels.
 3. The sequencer waits until every issued write beat has been sent and every
-   outstanding read has returned.
+   outstanding read has returned on both channels. It registers the idle
+   state of each channel before acting on it, and only idle states sampled
+   while new traffic commands are stopped count, so step 3 ends one cycle
+   after the first cycle in which both channels are idle.
 4. A channel in power-down or self-refresh leaves it.
 5. The refresh engines restore headroom for MAINT_WIN.SWITCH_WIN (section
    12.4).
-6. PREA is issued on each channel.
+6. On each channel, PREA is requested once step 3 has ended and the refresh
+   engine of that channel has restored its headroom.
 7. After tRPab, MRW commands go out on each channel in this order: MR16 with
    FSP-WR set to the inactive device FSP and FSP-OP to the current one, the
    entries 0 to MRCNT-1 of the mode-register table of the target set, and MR16
-   with FSP-WR and FSP-OP both set to the inactive device FSP. The channels
-   step through this list together. Each MRW goes out on the earliest cycle
-   that meets the timing rules on its channel and comes after the cycle in
-   which the command before it in the list went out on every channel.
-8. The sequencer waits until every timing constraint of the issued commands
-   has expired on both channels.
+   with FSP-WR and FSP-OP both set to the inactive device FSP. Each channel
+   steps through this list on its own. Each MRW goes out on the earliest cycle
+   that meets the timing rules on its channel, counting tRPab after the PREA
+   for the first one, and the other channel never delays it.
+8. The sequencer waits until both channels have sent their lists and every
+   timing constraint of the issued commands has expired on both channels.
 9. The frequency-change handshake runs with both PHYs (section 4.5), then the
    clock-manager handshake (section 4.6).
 10. The active copy is loaded from the committed copy of the target in one
@@ -1782,8 +1837,7 @@ the controller uses of its own. All other addresses come from the tables.
 The controller overhead of a switch is the number of cycles from the
 acceptance of the FSP_SWITCH write to the first command under the new set,
 less the programmed device and PHY waits. It must not exceed 64 cycles, with
-traffic pending on both channels. SWITCH_CYC reports it, and a testbench can
-compute the same number from the ports as follows.
+traffic pending on both channels. It is measured at the ports as follows.
 
 The count runs over a window of cycles. The window starts with the cycle in
 which the FSP_SWITCH write is accepted (its APB access phase) and ends with
@@ -1842,11 +1896,21 @@ and the clock manager, tFC and the retraining. Every other cycle of the
 window is controller overhead, including the cycles the controller takes to
 react to the end of a wait.
 
-SWITCH_CYC is loaded with the count in the cycle after the first command
-under the new set, which can come before or after SWITCH_BUSY falls. It
-saturates at 0xFFFF. A switch that is accepted before the first command under
-the set of the previous switch ends the count of that switch without loading
-SWITCH_CYC. Initialization does not change SWITCH_CYC.
+SWITCH_CYC counts the whole time of the last switch in cycles, waits
+included. Let a be the cycle of the APB access phase that accepts the
+FSP_SWITCH write, and f the first cycle after the swap in which
+``phy_cmd_valid`` of either channel is high. No command goes out between the
+cycle in which ``clkm_ack`` falls at the end of the clock-manager handshake of
+the switch and the swap, so f is also the first cycle after that fall with a
+command on either slot. The count is 0 in cycle a and rises by one in every
+cycle after it, so it is f-a in cycle f. SWITCH_CYC is loaded with that value
+at the rising clock edge that ends cycle f, and a read whose access phase is
+in cycle f+1 or later returns it. The count saturates at 0xFFFF.
+
+The cycle f can come before or after SWITCH_BUSY falls. A switch that is
+accepted before cycle f of the previous switch restarts the count, and
+SWITCH_CYC keeps its value until the new switch reaches its own cycle f.
+Initialization does not change SWITCH_CYC, and a reset clears it.
 
 13.4 Interactions
 -----------------
@@ -1886,8 +1950,8 @@ below on both channels together.
 4. PREA is issued on each channel, as in a switch.
 5. After tRPab, MRW commands go out on each channel: MR16 with operand 0
    (FSP-WR and FSP-OP both 0), the entries 0 to MRCNT-1 of the boot set, and
-   MR16 with operand 0 again. The channels step through these commands
-   together, as in step 7 of section 13.1.
+   MR16 with operand 0 again. Each channel steps through these commands on
+   its own, as in step 7 of section 13.1.
    The first MR16 makes the table land in FSP 0 even when a reset left the
    device writing into FSP 1 or running in it.
 6. ZQS is issued on each channel, and ZQL after tZQCAL.
@@ -1907,25 +1971,28 @@ Traffic commands issue only once INIT_DONE is set.
 ================
 
 The power-state manager of a channel enters power-down and self-refresh after
-idle time. A channel is idle while its queue is empty, no chunk for it waits
-at any port, hazard tracker or arbiter, no maintenance request is pending, no
-data is in flight and no handshake is in progress. The idle time counts
-consecutive idle cycles.
-
-A chunk waits for its channel from the first cycle in which the splitter of
-its port presents it with its channel until the cycle in which it is inserted
-into the queue of that channel. A write chunk is presented before its data
-has arrived, so it waits while its W beats are still coming. A read or write
-that has been accepted at a port but not yet split belongs to no channel yet.
-A read counts as accepted from the cycle after its AR handshake, so an entry
-command picked in the cycle of that handshake still goes out.
+idle time. A channel is idle while its queue is empty, its port-side work
+term (section 7.7) is clear, no maintenance request is pending, no data is in
+flight and no handshake is in progress. The idle time counts consecutive idle
+cycles.
 
 An urgent display read is pending while the display urgency is active
-(section 10.2) and port 2 holds a read that has been accepted but whose last
-chunk the splitter has not yet presented. The channel of its remaining chunks
-is not known then, so
-such a read blocks entry on every channel. Once split, its chunks wait for
-their channel like any other chunk.
+(section 10.2) and the unsplit display read term of section 7.7 is set. The
+channel of the remaining chunks of such a read is not known, so it blocks
+entry on every channel. Once split, its chunks wait for their channel like
+any other chunk.
+
+Both terms show the port side two cycles late. A chunk that starts to wait
+for the channel in cycle t, or a display read accepted in cycle t (the cycle
+after its AR handshake), is seen from cycle t+2, so an entry command (PREA,
+PDE or SRE) picked in cycle t+1 or earlier still goes out. The channel then
+leaves the state again by the exit rule below, as soon as the timing rules
+allow, so such a request waits for at most one entry and one exit. A chunk
+that reaches the queue in that time is held there, because the queue is
+never emptied by a power state.
+
+Every other cause below holds off an entry command from the cycle in which it
+appears.
 
 The channel enters power-down when all of the following hold:
 
@@ -1936,13 +2003,20 @@ The channel enters power-down when all of the following hold:
 
 It enters self-refresh under the same conditions with CTRL.SR_EN, PWR0.SR_IDLE
 and the wake latency tSR + tXSR. To enter self-refresh from power-down, the
-channel first leaves power-down with PDX. Before PDE or SRE the manager issues PREA if any bank is open, and before
-SRE the refresh debt is brought to 0 or below.
+channel first leaves power-down with PDX. Before PDE or SRE the manager
+issues PREA if any bank is open, and before SRE the refresh debt is brought
+to 0 or below.
+
+No entry command is issued while the refresh engine, the calibration manager
+or the sequencer has a request pending for the channel. A request that
+appears during an entry ends it before its next command, including a refresh
+that falls due after the debt has been brought down for SRE. The entry then
+starts again once the idle time has reached its threshold anew.
 
 The channel leaves its power state with PDX or SRX, as soon as the timing
 rules allow, when any of the following happens:
 
-- a chunk starts to wait for the channel at any port,
+- the port-side work term of the channel is set (section 7.7),
 - in power-down, a refresh, a ZQ calibration or a periodic retraining falls
   due, or the all-bank refresh of the other channel needs this channel to
   join it (section 12.2),
@@ -1961,6 +2035,14 @@ it right after a refresh of the channel or in idle time, and at CAL0.LIMIT
 ticks after it fell due the request reaches its deadline. It issues ZQS and,
 after tZQCAL, ZQL. Traffic continues between the two, and no command follows
 ZQL within tZQLAT.
+
+Before its deadline a ZQS is never requested in a cycle in which the refresh
+engine or the sequencer has a request pending. A ZQS request that meets such
+a request is withdrawn and placed again by the rules above, so a ZQS never
+goes out between the PRE or PREA step of a refresh and its REFAB or REFPB. At
+its deadline the ZQS is requested regardless, and the fixed maintenance order
+of section 11.2 applies. Idle time for placement is taken one cycle late
+from a registered idle term.
 
 With CTRL.TRAIN_EN at 1, retraining falls due CAL1.PERIOD ticks after the last
 retraining of the channel and is forced CAL1.LIMIT ticks later. It is placed

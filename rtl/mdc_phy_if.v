@@ -122,9 +122,10 @@ module mdc_phy_if #(
   localparam [TS_WDLY_W-1:0] LAUNCH_LEAD = MDC_WB_RD_LAT + 1;
   localparam LAUNCH_LINE = (1 << TS_WDLY_W) - MDC_WB_RD_LAT - 2;
 
-  // Read admission stops two entries short of full so that a pick made in the
-  // same cycle as the slot command still finds room.
-  localparam [CAPTURE_CNT_W-1:0] CAPTURE_HIGH = CAPTURE_DEPTH - 2;
+  // Read admission looks at the count of the cycle before and stops three
+  // entries short of full, so that the reads in the slot and in the pick of
+  // that cycle still find room.
+  localparam [CAPTURE_CNT_W-1:0] CAPTURE_HIGH = CAPTURE_DEPTH - 3;
 
   // Launch entry fields
   localparam LQ_BSLOT_LSB = 0;
@@ -526,21 +527,40 @@ module mdc_phy_if #(
   // Consecutive reads are kept more than RWIN cycles apart, so that no two
   // windows overlap and a dropped burst cannot be taken for the next one.
   reg [TS_RWIN_W-1:0] read_gap_q;
+  reg pif_rwin_on_q;
+  reg pif_gap_busy_q;
+
+  // The set changes only at a swap, after the drain, when no read is in the
+  // slot, so the registered RWIN flag is never stale for a read.
+  wire read_gap_load = slot_read && pif_rwin_on_q;
+  wire [TS_RWIN_W-1:0] read_gap_next = read_gap_load ? cfg_rwin - 1'b1
+      : (read_gap_q != {TS_RWIN_W{1'b0}}) ? read_gap_q - 1'b1 : read_gap_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_gap_q <= {TS_RWIN_W{1'b0}};
-    end else if (slot_read && (cfg_rwin != {TS_RWIN_W{1'b0}})) begin
-      read_gap_q <= cfg_rwin - 1'b1;
-    end else if (read_gap_q != {TS_RWIN_W{1'b0}}) begin
-      read_gap_q <= read_gap_q - 1'b1;
+      read_gap_q     <= {TS_RWIN_W{1'b0}};
+      pif_rwin_on_q  <= 1'b0;
+      pif_gap_busy_q <= 1'b0;
+    end else begin
+      read_gap_q     <= read_gap_next;
+      pif_rwin_on_q  <= (cfg_rwin != {TS_RWIN_W{1'b0}});
+      pif_gap_busy_q <= (read_gap_next != {TS_RWIN_W{1'b0}});
     end
   end
 
-  wire read_gap_block = (slot_read && (cfg_rwin != {TS_RWIN_W{1'b0}}))
-      || (read_gap_q != {TS_RWIN_W{1'b0}});
+  wire read_gap_block = read_gap_load || pif_gap_busy_q;
 
-  assign pif_rd_block = oos_q || oos_train_req || read_gap_block || (capture_count >= CAPTURE_HIGH);
+  reg  pif_capture_high_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pif_capture_high_q <= 1'b0;
+    end else begin
+      pif_capture_high_q <= (capture_count >= CAPTURE_HIGH);
+    end
+  end
+
+  assign pif_rd_block = oos_q || oos_train_req || read_gap_block || pif_capture_high_q;
 
   // Occupancy flags are for the bound checker only
   wire pif_unused = ^{launch_full, launch_count, capture_full, tset_active};

@@ -5,9 +5,13 @@
 module mdc_sched_s2 #(
     parameter IDX_W = 6
 ) (
+    input wire clk,
+    input wire rst_n,
+
     // ------------------------------------------------------------------------
     // Control
     // ------------------------------------------------------------------------
+    input wire cfg_bank16,
     input wire init_done,
     input wire sched_hold,
     input wire pif_rd_block,
@@ -200,11 +204,53 @@ module mdc_sched_s2 #(
     end
   endgenerate
 
+  // ==========================================================================
+  // Bank groups
+  // ==========================================================================
+
+  wire slot_is_col = slot_valid &&
+      ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));
+  reg [MDC_BG_W-1:0] s2_col_group_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s2_col_group_q <= {MDC_BG_W{1'b0}};
+    else if (slot_is_col) s2_col_group_q <= slot_bank[MDC_BANK_W-1-:MDC_BG_W];
+  end
+
+  wire [MDC_BG_W-1:0] last_col_group = slot_is_col ? slot_bank[MDC_BANK_W-1-:MDC_BG_W] :
+      s2_col_group_q;
+
+  // A head counts as column work of its group from the moment its ACT has
+  // issued, so a group whose row is still in tRCD is not opened twice.
+  wire [15:0] head_col_work = head_usable & head_is_col & head_cur & ~head_depblk_h;
+  wire [15:0] near_group;
+  wire [15:0] idle_group;
+  genvar g;
+  generate
+    for (g = 0; g < MDC_NUM_BGS; g = g + 1) begin : g_group
+      localparam [MDC_BG_W-1:0] GROUP_ID = g;
+      localparam BANKS = MDC_NUM_BANKS / MDC_NUM_BGS;
+      assign near_group[g*BANKS+:BANKS] = {BANKS{!cfg_bank16 && (last_col_group == GROUP_ID)}};
+      assign idle_group[g*BANKS+:BANKS] = {BANKS{!cfg_bank16 && !(|head_col_work[g*BANKS+:BANKS])}};
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Classes
+  // ==========================================================================
+
   wire [15:0] class_starve = head_legal & head_starve_h;
   wire [15:0] class_urgent = head_legal & head_is_col & head_urg_h;
-  wire [15:0] class_col = head_legal & head_is_col & head_cur;
-  wire [15:0] class_row_cur = head_legal & ~head_is_col & head_cur;
+  wire [15:0] class_col_all = head_legal & head_is_col & head_cur;
+  wire [15:0] class_row_all = head_legal & ~head_is_col & head_cur;
   wire [15:0] class_row_other = head_legal & ~head_is_col & ~head_cur;
+
+  // Column commands to another group than the last one go first, and row
+  // commands that open a group without column work go first.
+  wire [15:0] col_far = class_col_all & ~near_group;
+  wire [15:0] row_idle = class_row_all & idle_group;
+  wire [15:0] class_col = (|col_far) ? col_far : class_col_all;
+  wire [15:0] class_row_cur = (|row_idle) ? row_idle : class_row_all;
 
   // ==========================================================================
   // Class priority and oldest head

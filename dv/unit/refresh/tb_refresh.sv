@@ -942,18 +942,12 @@ module tb_refresh;
     repeat (n) wait_cycles(dm_len * int'(tset_tick) + 2);
   endtask
 
-  task automatic dir_busy();
+  // Busy: queued work everywhere and only forced grants. Idle: the reverse.
+  task automatic dir_traffic(bit busy);
     @(negedge clk);
-    chan_idle = 1'b0;
-    txq_bank_work = 16'hFFFF;
-    grant_unforced = 1'b0;
-  endtask
-
-  task automatic dir_idle();
-    @(negedge clk);
-    chan_idle = 1'b1;
-    txq_bank_work = 16'd0;
-    grant_unforced = 1'b1;
+    chan_idle = !busy;
+    txq_bank_work = busy ? 16'hFFFF : 16'd0;
+    grant_unforced = !busy;
   endtask
 
   // Wait for the negedge before a due edge at the given debt
@@ -964,12 +958,12 @@ module tb_refresh;
   endtask
 
   task automatic dir_limits();
-    dir_busy();
+    dir_traffic(1'b1);
     dm_debt_max = -100;
     dir_intervals(int'(postpone) + 4);
     if (!per_bank && dm_debt_max != dm_limit())
       fail($sformatf("code %0d: debt reached %0d under traffic, limit %0d", dm_code, dm_debt_max, dm_limit()));
-    dir_idle();
+    dir_traffic(1'b0);
     dm_debt_min = 100;
     dir_intervals(int'(postpone + pullin) + 4);
     if (!per_bank && dm_debt_min != -pullin)
@@ -1018,31 +1012,31 @@ module tb_refresh;
 
   task automatic dir_meet();
     // Rate change in the cycle of a due at each limit
-    dir_busy();
+    dir_traffic(1'b1);
     dir_sync = 1'b1;
     dir_code = (dm_code + 3) % 8;
     dir_intervals(int'(postpone) + 3);
-    dir_idle();
+    dir_traffic(1'b0);
     dir_code = (dm_code + 5) % 8;
     dir_intervals(int'(postpone + pullin) + 3);
     dir_sync = 1'b0;
 
     // Switch, update and retraining windows at each limit
     for (int width = 1; width <= 3; width++) begin
-      dir_busy();
+      dir_traffic(1'b1);
       dir_intervals(int'(postpone) + 2);
       dir_window(dm_limit() - 1, width);
-      dir_idle();
+      dir_traffic(1'b0);
       dir_intervals(int'(postpone + pullin) + 2);
       dir_window(-pullin, width);
     end
 
     // Self-refresh entry and exit at each limit
-    dir_busy();
+    dir_traffic(1'b1);
     dir_intervals(int'(postpone) + 2);
     dir_self_refresh(dm_limit() - 1);
     dir_intervals(int'(postpone) + 3);
-    dir_idle();
+    dir_traffic(1'b0);
     dir_intervals(int'(postpone + pullin) + 3);
     if (!per_bank) dir_self_refresh(-pullin);
     dir_intervals(int'(postpone + pullin) + 3);
@@ -1050,7 +1044,7 @@ module tb_refresh;
 
   // Another channel's refresh is joined under traffic only at its deadline
   task automatic dir_join();
-    dir_idle();
+    dir_traffic(1'b0);
     dir_intervals(int'(postpone + pullin) + 2);
     @(negedge clk);
     grant_unforced = 1'b0;

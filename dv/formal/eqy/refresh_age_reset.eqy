@@ -5,6 +5,7 @@
 # register reset to all ones, the fault of mutant M33. Run from the
 # repository root:
 #   eqy -f -d <build>/eqy/refresh_age_reset dv/formal/eqy/refresh_age_reset.eqy
+# A full run on the engine has not been completed yet.
 # Both designs start in their reset state and rst_n stays free, so a reset in
 # mid-run is covered. age_rank_s2 and the live_s2 mask that hides it are left
 # unmatched, so they are proved inside one partition.

@@ -56,6 +56,17 @@ is installed. `make model` also needs the Debian package `rumur`, and
 `make synth DESIGN=<module>` synthesizes one unit with the same configuration
 and SDC.
 
+`make pnr` lays out the design unit by unit from the same configuration and
+SDC, one run per line of `syn/pnr_runs.txt`, because the whole block is far
+over 40,000 cells. The transaction queue is laid out at 16 entries and the
+scheduler at 8 (parameter overrides `DEPTH` and `IDX_W`), and the hazard
+tracker at 4 waiting reads per port (`RD_DEPTH`), against 48 and 16 in the
+product. The register block, the port front end, the channel wrapper and the
+top level have no run. `make gate` runs the top-level smoke test with seven
+units replaced by their synthesized netlists (Verilator) and the X-start
+reset check on the full synthesized netlist (Icarus), as described in the
+Design Description, section 9.4.
+
 ## Features
 
 The features below are built and run in the tests of this release.
@@ -132,7 +143,7 @@ units in `dv/mutants/ci_units.txt` also run in CI).
 | No command while the sequencer holds a PHY in a frequency change | proved unbounded (abc pdr) for 2 and 3 channels |
 | Ordering message model and scheduler pipeline model (rumur) | no error, no deadlock (824,304 and 76,720 states) |
 | Mutants (55 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | every row killed except M06 and M19 (waived with reasons in `dv/mutants/waived.txt`) and M33, M38, M40 and M57 to M60 (open, `dv/mutants/known_survivors.txt`) |
-| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 703,238 cells; worst slack -1562.8 ps, missed (see known issues) |
+| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 703,238 cells; worst slack -1563.2 ps, missed (see known issues) |
 | Line and branch coverage (`make coverage`) | 93.9% of lines and 98.7% of branches, no exclusions, measured before the last RTL changes of this release; 15 of 16 cover properties hit, so the target fails |
 
 ## Known issues

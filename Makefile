@@ -149,31 +149,31 @@ pnr:
 # Gate level: synthesized netlists in the top-level smoke test and the
 # X-start reset check
 # ----------------------------------------------------------------------------
-# The smoke test runs the top-level testbench with the units below replaced
-# by their synthesized netlists (flattened, one module each) and without their
-# bound checkers, which look at internal signals. The reset check runs the
-# full mdc_top netlist of make synth in Icarus.
+# Both checks run mdc_top with the units below replaced by their synthesized
+# netlists (flattened, one module each). The smoke test leaves out the units'
+# bound checkers, which look at internal signals. The full mdc_top netlist
+# needs more than 7 GB in the Icarus compiler, so it is not used.
 GATE_UNITS   ?= mdc_timing mdc_refresh mdc_power mdc_calib mdc_phy_if mdc_hazard mdc_qos_arb
 CELL_DIR     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
-RAM_MODELS   := $(wildcard dv/models/fakeregfile_*.v)
 GATE_DIR      = $(BUILD)/gate
 GATE_SMOKE   ?= smoke
-TOP_NETLIST   = $(BUILD)/syn/results/asap7/mdc_top/base/1_2_yosys.v
+GATE_RTL      = $(shell grep -v -E '/($(subst $(eval) ,|,$(strip $(GATE_UNITS))))\.v$$' rtl/mdc.f)
+GATE_NETLISTS = $(foreach unit,$(GATE_UNITS),$(abspath $(BUILD))/syn/results/asap7/gate_$(unit)/base/1_2_yosys.v)
 
-.PHONY: gate gate-smoke gate-reset
+.PHONY: gate gate-netlists gate-smoke gate-reset
 
 gate: gate-smoke gate-reset
 
-gate-smoke:
+gate-netlists:
 	$(MAKE) -C syn gate-netlists GATE_UNITS="$(GATE_UNITS)" BUILD=$(abspath $(BUILD))
+
+gate-smoke: gate-netlists
 	@mkdir -p $(GATE_DIR)/smoke
-	@grep -v -E '/($(subst $(eval) ,|,$(strip $(GATE_UNITS))))\.v$$' rtl/mdc.f > $(GATE_DIR)/smoke/tb.f
+	@echo "$(GATE_RTL)" | tr ' ' '\n' > $(GATE_DIR)/smoke/tb.f
 	@grep -v -E '^-f rtl/mdc.f|/($(subst $(eval) ,|,$(strip $(GATE_UNITS))))_chk\.sv$$' dv/tb/tb.f \
 	    >> $(GATE_DIR)/smoke/tb.f
-	@for unit in $(GATE_UNITS) ; do \
-	    echo $(abspath $(BUILD))/syn/results/asap7/gate_$$unit/base/1_2_yosys.v ; done >> $(GATE_DIR)/smoke/tb.f
-	@echo "$(CELL_MODELS)" | tr ' ' '\n' >> $(GATE_DIR)/smoke/tb.f
+	@echo "$(GATE_NETLISTS) $(CELL_MODELS)" | tr ' ' '\n' >> $(GATE_DIR)/smoke/tb.f
 	$(VERILATOR) --binary $(VFLAGS) -Wno-lint -Wno-style -f $(GATE_DIR)/smoke/tb.f \
 	    --top-module tb_top -Mdir $(GATE_DIR)/smoke -o sim > $(GATE_DIR)/smoke/build.log 2>&1 || \
 	    { tail -30 $(GATE_DIR)/smoke/build.log ; exit 1 ; }
@@ -184,17 +184,19 @@ gate-smoke:
 	if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log ; then \
 	    tail -20 $$log ; echo "FAIL gate-level $(GATE_SMOKE) with $(GATE_UNITS)" ; exit 1 ; fi
 
-gate-reset:
-	@[ -f $(TOP_NETLIST) ] || $(MAKE) synth
+# Icarus runs in SystemVerilog mode because mdc_hazard drives variables from
+# continuous assignments, which Verilog-2005 does not allow, when GATE_UNITS
+# leaves it in RTL.
+gate-reset: gate-netlists
 	@mkdir -p $(GATE_DIR)/reset
-	iverilog -g2005 -o $(GATE_DIR)/reset/sim.vvp dv/gate/tb_gate_reset.v $(TOP_NETLIST) \
-	    $(RAM_MODELS) $(CELL_MODELS) > $(GATE_DIR)/reset/build.log 2>&1 || \
+	iverilog -g2012 -Irtl/include -o $(GATE_DIR)/reset/sim.vvp dv/gate/tb_gate_reset.v \
+	    $(GATE_RTL) $(GATE_NETLISTS) $(CELL_MODELS) > $(GATE_DIR)/reset/build.log 2>&1 || \
 	    { grep -v sorry $(GATE_DIR)/reset/build.log | tail -30 ; exit 1 ; }
 	@log=$(GATE_DIR)/reset/run.log ; \
 	vvp -n $(GATE_DIR)/reset/sim.vvp > $$log 2>&1 ; rc=$$? ; \
 	tail -3 $$log ; \
 	if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log ; then \
-	    grep -c 'control bit' $$log ; echo "FAIL gate-level reset" ; exit 1 ; fi
+	    grep 'control bit' $$log | head ; echo "FAIL gate-level reset" ; exit 1 ; fi
 
 mutants:
 	BUILD=$(BUILD) scripts/mutants.sh run all

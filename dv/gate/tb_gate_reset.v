@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_gate_reset.v : X-start reset check of the mdc_top netlist
+// tb_gate_reset.v : X-start reset check of mdc_top
 // ============================================================================
 `timescale 1ps / 1ps
 

@@ -158,6 +158,7 @@ module mdc_axi_bfm
       if (cur_aw == null && port_agent.aw_q.size() > 0 && !pct_hit(port_agent.aw_gap_pct)) begin
         cur_aw = port_agent.aw_q.pop_front();
         cur_aw.presented = 1'b1;
+        {awlock, awcache, awprot, awqos} <= draw_sideband();
       end
       port_agent.aw_busy = (cur_aw != null);
       awvalid <= (cur_aw != null);
@@ -168,7 +169,6 @@ module mdc_axi_bfm
         awsize  <= 3'(cur_aw.size);
         awburst <= 2'(cur_aw.burst);
       end
-      if (cur_aw != null && !awvalid) {awlock, awcache, awprot, awqos} <= draw_sideband();
 
       // Write data, in AW order
       if (wvalid && wready) begin
@@ -206,6 +206,7 @@ module mdc_axi_bfm
       if (cur_ar == null && port_agent.ar_q.size() > 0 && !pct_hit(port_agent.ar_gap_pct)) begin
         cur_ar = port_agent.ar_q.pop_front();
         cur_ar.presented = 1'b1;
+        {arlock, arcache, arprot, arqos} <= draw_sideband();
       end
       port_agent.ar_busy = (cur_ar != null);
       arvalid <= (cur_ar != null);
@@ -216,7 +217,6 @@ module mdc_axi_bfm
         arsize  <= 3'(cur_ar.size);
         arburst <= 2'(cur_ar.burst);
       end
-      if (cur_ar != null && !arvalid) {arlock, arcache, arprot, arqos} <= draw_sideband();
 
       // Read data
       if (rvalid && rready) port_agent.r_beat(rid, wide(rdata), rresp, rlast, cycle);

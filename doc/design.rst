@@ -354,3 +354,155 @@ headroom with ``seq_ref_prep`` and waits for ``ref_prep_done``. The request is
 held until the window ends, and no refresh issues while ``ref_prep_done`` is
 high. Retraining after a switch is requested with ``seq_train_req`` and
 acknowledged with ``seq_train_done``.
+
+9. Synthesis and layout
+=======================
+
+9.1 Flow settings and constraints
+---------------------------------
+
+Every unit is synthesized and laid out by the OpenROAD flow scripts on the
+ASAP7 PDK from one flow configuration (``syn/config.mk``) and one constraint
+file (``syn/constraints.sdc``). Synthesis reads the RTL through the slang
+front end with the register-file macros enabled and keeps the hierarchy, so
+the reports give cells and paths per unit. The constraints are listed below.
+
+=============================  ==============================================
+Constraint                     Value
+=============================  ==============================================
+Clock ``clk``                  600 MHz (1,666.7 ps), 50 ps uncertainty
+Input delay, every data input  maximum 30% and minimum 5% of the period
+Output delay, every output     maximum 30% and minimum 5% of the period
+Corners                        WC (slow, setup and hold) and BC (fast, setup
+                               and hold)
+``rst_n``                      false path up to placement, timed (recovery
+                               and removal) from clock-tree synthesis on
+=============================  ==============================================
+
+``rst_n`` reaches every flop unbuffered until placement builds its buffer
+tree, so it is cut before then. After clock-tree synthesis the flow removes
+the exception (``syn/reset_timing.tcl``), and the repair steps and the final
+report time every reset pin. The timing after synthesis (``make synth``)
+therefore covers data pins only.
+
+9.2 Full-size synthesis
+-----------------------
+
+``make synth`` synthesizes ``mdc_top`` at full size and times the netlist
+at the slow corner with data pins only. The last completed full-size run was
+made on the source of commit f454eed. It took 2 h 9 min of wall-clock time on
+a shared eight-core machine and peaked at 3.0 GB (Yosys at 2.8 GB). Its
+totals are 703,238 cells over 102,346 endpoints, a worst slack of
+-1,563.2 ps and a total negative slack of -3,670 ns, so it misses 600 MHz.
+
+The table below folds that run's per-instance report into one row per
+module. Cells are summed over every instance, and the worst path is the worst
+endpoint inside the module.
+
+======================  =======  ==========  ==========================================
+Module                  Cells    Slack (ps)  Worst path (start to end)
+======================  =======  ==========  ==========================================
+``mdc_refresh``           8,355     -1563.2  hazard write-queue ``rd_ptr_q`` to
+                                             ``ref_req_own_q``
+``mdc_sched_head``       22,084     -1415.2  hazard write-queue ``rd_ptr_q`` to
+                                             ``head_age_h``
+``mdc_phy_if``           18,808     -1233.0  hazard write-queue ``rd_ptr_q`` to
+                                             ``phy_cmd_col``
+``mdc_calib``             2,025     -1193.4  hazard write-queue ``rd_ptr_q`` to
+                                             ``cal_tr_force_q``
+``mdc_fsp_seq``             740     -1122.8  hazard write-queue ``rd_ptr_q`` to
+                                             ``seq_mr_left_q``
+``mdc_power``             1,158     -1021.8  hazard write-queue ``rd_ptr_q`` to
+                                             ``pwr_state_q``
+``mdc_top``               4,820      -263.8  hazard write-queue ``rd_ptr_q`` to
+                                             ``hz_held``
+``mdc_txq``             118,582      -261.7  hazard write-queue ``rd_ptr_q`` to
+                                             ``txq_acc_wr``
+``mdc_port_wbuf``        20,999      -252.1  launch FIFO ``fifo_rd_ptr`` to slot
+                                             ``cand_idx``
+``mdc_port_slots``        2,122      -186.0  ``loc_slot`` to read slot ``cand_idx``
+``mdc_rd_return_bank``   49,849      -171.7  ``loc_slot`` to read slot ``cand_idx``
+``mdc_ram_1r1w``         66,432       -34.5  launch FIFO ``fifo_rd_ptr`` to audio
+                                             write buffer ``rd_data``
+``mdc_hazard``           43,114       136.7  write-queue ``rd_ptr_q`` to ``count_q``
+``mdc_rd_return``        43,321       138.6  ``loc_slot`` to ``cand_idx``
+``mdc_qos_arb``           5,845       145.3  write-queue ``rd_ptr_q`` to ``qos_rr_q``
+``mdc_hazard_rdq``       28,181       185.0  write-queue ``rd_ptr_q`` to ``count``
+``mdc_fsp_meter``         3,580       187.2  ``seq_state_q`` to ``cls_hold``
+``mdc_port_split``        4,385       355.8  ``axi2_wvalid`` to ``cur_addr``
+``mdc_port_bresp``        6,381       380.9  ``axi2_wvalid`` to ``pending``
+``mdc_port_fe``          10,221       446.2  ``axi3_wvalid`` to ``pending``
+``mdc_regs``             57,698       504.2  ``apb_paddr`` to ``apb_prdata``
+``mdc_addr_map``         24,661       530.4  ``axi3_wvalid`` to ``s1_decerr``
+``mdc_timing``           35,608       565.0  ``phy_cmd_op`` to a bank counter
+``mdc_sched_s1``         37,207       659.6  ``phy_cmd_op`` to ``s1_best_a``
+``mdc_port_fifo``         5,493       927.4  ``axi1_rready`` to ``count``
+``mdc_sched``             2,932      1032.8  ``phy_cmd_op`` to ``sched_bank_open``
+``mdc_chan``              2,545      1103.1  ``txq_valid_q`` to ``ref_bank_work_q``
+``mdc_sched_s1_bank``    69,664           -  no timed endpoint of its own
+``mdc_sched_s2``          6,428           -  no timed endpoint of its own
+======================  =======  ==========  ==========================================
+
+The six worst modules share one start point. The hazard tracker's write-queue
+read pointer feeds the port-pending and idle terms that reach the refresh,
+calibration, power and sequencer state and the scheduler heads in the same
+cycle. A second full-size run on the merged timing fixes (commit fe12884) was
+not finished when this table was written.
+
+9.3 Layout
+----------
+
+``make pnr`` lays out the runs of ``syn/pnr_runs.txt`` one after the other,
+each with ``DESIGN_NAME`` set to the run's module and its parameter overrides
+passed to the top module. A run passes when every signal net is routed, the
+detailed router leaves no violation, and the worst setup and hold slack is
+zero or more at both corners. ``syn/signoff.tcl`` writes these figures after
+the final report, and ``syn/pnr_report.py`` prints one row per run.
+``make pnr RUNS="<run> ..."`` lays out a subset.
+
+The design is far over 40,000 cells, so it is laid out unit by unit. A unit
+instantiated inside a run's module is laid out with it. Each run is kept near
+25,000 cells, so the transaction queue runs at 16 entries (``DEPTH=16``,
+``IDX_W=4``) and the scheduler at 8 (``DEPTH=8``, ``IDX_W=3``), against 48 in
+the product, and the hazard tracker at 4 waiting reads per port
+(``RD_DEPTH=4``) against 16. The register block (57,698 cells), the port
+front end, the channel wrapper and the top level are over that size and have
+no parameter that shrinks them, so no run covers them.
+
+On commit fe12884, ``make pnr RUNS="mdc_addr_map mdc_qos_arb mdc_timing"``
+was started. When this section was written, the first run
+(``mdc_addr_map``, 353 um2 of cells after placement at 43% utilization) was in
+detailed routing with 57 violations left after its fourth iteration, and the
+other two had not started. No run has yet produced sign-off figures, and the
+other runs of the list were not run. The flow took under 0.5 GB per step on
+that run.
+
+9.4 Gate-level check
+--------------------
+
+``make gate`` runs two checks on synthesized netlists. The netlists are made
+by the target and never kept in the repository.
+
+``make gate-smoke`` synthesizes ``mdc_timing``, ``mdc_refresh``,
+``mdc_power``, ``mdc_calib``, ``mdc_phy_if``, ``mdc_hazard`` and
+``mdc_qos_arb`` one by one, flattened to one module each, and builds the
+top-level testbench in Verilator with these netlists and the ASAP7 RVT cell
+models in place of the units' RTL. The units' bound checkers are left out,
+because they look at internal signals. The test is ``smoke`` (``GATE_SMOKE``
+selects another). The full ``mdc_top`` netlist of 700,000 cells is used in
+neither check, because its models do not fit the build machine.
+
+``make gate-reset`` runs ``mdc_top`` with the same unit netlists, and the RTL
+of every other unit, in Icarus Verilog. The harness
+(``dv/gate/tb_gate_reset.v``) starts every flop from X, holds ``rst_n`` low
+for 8 cycles with every input idle, and then checks for 64 cycles that every
+handshake, request and interrupt output is 0 or 1. Unknown payload bits are
+counted and printed but do not fail the check.
+
+Neither check has been run on this release. ``make gate`` was queued behind
+the layout runs. An earlier attempt to compile the full ``mdc_top`` netlist
+of commit f454eed in Icarus stopped with an allocation failure at 7 GB, which
+is why the reset check now uses the unit netlists. The harness itself was run
+on the RTL of ``mdc_top`` in Icarus (commit f454eed). That run passed, with
+all 36 control bits known for 64 cycles and 932 of 1,066 payload bits
+unknown, which shows only that the harness runs.

@@ -188,7 +188,15 @@ in `dv/known_failures.txt`.
   the read-return slot search (down to -185.7 ps) also fail. The first
   scheduler stage (+659.9 ps), timing engine (+565.3 ps), address map
   (+530.7 ps or better) and hazard tracker (+137.0 ps) meet the cycle.
-  `make pnr` and the gate-level check were not run.
+  A repeat on the same source gave -1563.2 ps, because the clock is now
+  exactly 1,666.7 ps. No full-size run on the merged timing fixes has
+  finished.
+- `make pnr` has produced no sign-off figures yet. Only `mdc_addr_map` had
+  reached detailed routing, and `mdc_qos_arb` and `mdc_timing` were queued.
+  The register block, the port front end, the channel wrapper and the top
+  level have no layout run.
+- `make gate` (gate-level smoke test and X-start reset check) has not run.
+  The full `mdc_top` netlist does not fit the Icarus compiler in 7 GB.
 - Coverage (`make coverage`) reaches 93.9% of lines and 98.7% of branches but
   fails, because the cover property of the read-return checker
   (`mdc_rd_return_chk`) is never hit. `make coverage` and `make formal` are not

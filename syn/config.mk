@@ -41,6 +41,10 @@ export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.55
 export MACRO_PLACE_HALO     = 2 2
 
+# Hold is repaired on global-route parasitics, and the extracted ones can move
+# a path by a few picoseconds, so hold is over-fixed by 20 ps.
+export HOLD_SLACK_MARGIN    = 20
+
 # ----------------------------------------------------------------------------
 # Reset timing and sign-off report
 # ----------------------------------------------------------------------------

@@ -191,10 +191,11 @@ in `dv/known_failures.txt`.
   A repeat on the same source gave -1563.2 ps, because the clock is now
   exactly 1,666.7 ps. No full-size run on the merged timing fixes has
   finished.
-- `make pnr` has produced no sign-off figures yet. Only `mdc_addr_map` had
-  reached detailed routing, and `mdc_qos_arb` and `mdc_timing` were queued.
-  The register block, the port front end, the channel wrapper and the top
-  level have no layout run.
+- `make pnr` fails on `mdc_addr_map` by 1.2 ps of hold at the fast corner
+  (3,051 cells, every net routed, no DRC violation, setup +463.4 ps).
+  `mdc_qos_arb` and `mdc_timing` were still running, and the other runs of
+  `syn/pnr_runs.txt` were not run. The register block, the port front end,
+  the channel wrapper and the top level have no layout run.
 - `make gate` (gate-level smoke test and X-start reset check) has not run.
   The full `mdc_top` netlist does not fit the Icarus compiler in 7 GB.
 - Coverage (`make coverage`) reaches 93.9% of lines and 98.7% of branches but

@@ -209,8 +209,8 @@ module mdc_hazard #(
   // The entry named by the clear broadcast of this cycle is masked, because
   // its clear is applied only to entries already installed.
   wire [ POOL-1:0] hz_searchable;
-  reg  [ POOL-1:0] hz_rd_match;
-  reg  [ POOL-1:0] hz_wr_match;
+  wire [ POOL-1:0] hz_rd_match;
+  wire [ POOL-1:0] hz_wr_match;
   wire             hz_rd_dep_valid;
   wire [IDX_W-1:0] hz_rd_dep_idx;
   wire             hz_wr_dep_valid;

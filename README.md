@@ -41,13 +41,16 @@ The test command, which CI runs, is
 make ci
 ```
 
-It runs `make lint` (Verilator -Wall and slang), `make elab` (Yosys
-elaboration with latch, loop and driver checks), every unit testbench and every
-listed top-level test on fixed seeds, and the mutants of the units listed in
-`dv/mutants/ci_units.txt`, all as jobs shared out over the machine's cores by
-`scripts/run_tests.sh`. Tests listed in `dv/known_failures.txt` still run, and
-their failure is printed as known. `make model`, `make formal`,
-`make coverage`, `make synth` and `make pnr` run outside CI.
+It runs, as jobs shared out over the machine's cores by
+`scripts/run_tests.sh`: `make lint` (Verilator -Wall and slang), `make elab`
+(Yosys elaboration with latch, loop and driver checks), every task of
+`make formal` (SymbiYosys), every unit testbench and every listed top-level
+test on fixed seeds, and every row of the mutant table. The tests run once, on
+models built with line and branch coverage, and `scripts/coverage.py` then
+checks the coverage figures of `make coverage` on that data, so `make ci`
+also fails on a missed coverage figure. Tests listed in
+`dv/known_failures.txt` still run, and their failure is printed as known.
+`make model`, `make synth`, `make pnr` and `make gate` run outside CI.
 
 A single command runs everything CI runs. It needs Verilator 5, slang, Yosys
 with `read_slang`, GNU make and a C++ compiler on PATH, and uses ccache when it
@@ -64,8 +67,8 @@ tracker at 4 waiting reads per port (`RD_DEPTH`), against 48 and 16 in the
 product. The register block, the port front end, the channel wrapper and the
 top level have no run. `make gate` runs the top-level smoke test with seven
 units replaced by their synthesized netlists (Verilator) and the X-start
-reset check on the full synthesized netlist (Icarus), as described in the
-Design Description, section 9.4.
+reset check on `mdc_top` with the same unit netlists (Icarus), as described
+in the Design Description, section 9.4.
 
 ## Features
 

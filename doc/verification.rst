@@ -181,22 +181,37 @@ plan were obtained before the checkers were added to it, and
 1.5 Formal proofs
 -----------------
 
-The two proofs below run under ``make formal``. Their assumptions and tasks
-are described in Mamey-DMC Formal Proofs.
+The proofs below run under ``make formal`` and in ``make ci``, one job per
+task. Their assumptions, sizes and tasks are described in Mamey-DMC Formal
+Proofs. Each property is also written as a concurrent assertion in a bound
+checker that runs in Verilator, except the progress bound, which needs every
+command to be legal.
 
 .. list-table:: Formal proofs
    :header-rows: 1
-   :widths: 14 40 46
+   :widths: 14 44 42
 
    * - Proof
      - Property
      - Setting
    * - timing
-     - Whenever the timing engine allows a command, that command meets every rule of section 5.3 against every earlier command on the next cycle.
-     - The set, the organization and the checked bank are symbolic and held, and the slot is free. Unbounded tasks per output group (act, pre, col, ref, pwr) run with 3-bit and 4-bit counters, and one BMC task runs every output to depth 20.
+     - Whenever the timing engine allows a command, that command meets every rule of section 5.3 against every earlier command, including commands issued under the set that was active before a swap.
+     - 3-bit counters (4-bit in task pwr4). The set may change at every swap point. Unbounded tasks per output group (act, pre, col, ref, pwr, pwr4, sre) and one BMC task of every output to depth 16.
    * - fsp_seq
      - No command is in the slot of a channel while its ``phy_freq_req`` or ``phy_freq_ack``, or ``clkm_req`` or ``clkm_ack``, is high.
-     - The sequencer drives abstract slots with small tRPab and tFC. Unbounded tasks run with NUM_CH 2 and 3, and one BMC task runs to depth 40.
+     - Abstract slots with small tRPab and tFC. Unbounded tasks with NUM_CH 2 and 3, and BMC to depth 40.
+   * - rd_return
+     - Every read completes exactly once, in AXI ID order per port.
+     - 64-bit port, 4 transactions, 4 slots per channel. Bounded, BMC to depth 12, and a cover task.
+   * - txq
+     - No queue entry is lost or duplicated, and two accesses to one address, one of them a write, leave in arrival order.
+     - 4 entries. Unbounded, and a cover task.
+   * - hazard
+     - No chunk is lost or duplicated in the hazard tracker, and two chunks to one address, one of them a write, leave in arrival order.
+     - Full 68-entry pool. Bounded, BMC to depth 11, and a cover task.
+   * - progress
+     - A queued request issues within 24 cycles once its starvation limit has passed.
+     - Queue and scheduler with every command legal and maintenance off. Bounded, BMC to depth 30, and a cover task.
 
 1.6 Ordering models
 -------------------
@@ -245,9 +260,9 @@ make ci                Lint, elaboration, every test and the CI mutants as
 1.9 Continuous integration
 --------------------------
 
-``make ci`` hands lint, elaboration, every unit test, every seed of every
-listed top-level test and the mutants of the units in
-``dv/mutants/ci_units.txt`` to ``scripts/run_tests.sh`` as separate jobs. The
+``make ci`` hands lint, elaboration, every formal task, every unit test,
+every seed of every listed top-level test and every mutant row to
+``scripts/run_tests.sh`` as separate jobs. The
 script shares out the cores of the machine. The top-level model is built
 first on half of them, while lint, elaboration, unit tests and unit mutants
 run on the rest. Each seed of a top-level test becomes a job when the model
@@ -262,9 +277,9 @@ testbench runs 20% slower with ``-Og`` than with ``-O1`` and ten times slower
 with ``-O0``. Random initial state (``--x-initial unique``) and
 ``--x-assign unique`` are kept.
 
-``make formal`` and ``make coverage`` are not yet part of ``make ci``,
-because a full CI run with them has not yet been timed on an unloaded
-machine. Their last runs are given in section 4.
+``make ci`` also runs every task of ``make formal`` and every row of the
+mutant table, and runs the tests on models built with coverage, so that
+``make coverage``'s figures are checked on the same run (section 1.10).
 
 1.10 Coverage
 -------------

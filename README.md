@@ -110,31 +110,38 @@ The specification is `doc/interface.rst`. The C register header is
 ## Measured results
 
 The figures below were measured by the top-level tests at the top set point
-(600 MHz) on seed 1. Each throughput target is measured twice, with per-bank
-refresh at the nominal rate and with refresh off, and counts as met only on
-the refresh-on figure. Each test is run by `make top-NAME` (and by
-`make test`).
+(600 MHz). Each throughput target is measured with per-bank refresh at the
+nominal rate and with refresh off, and counts as met only on the refresh-on
+figure. In the throughput tests the PHY model returns every read burst at
+one offset inside its read window for the whole run, as a trained PHY does:
+seed 1 holds the start of the window and seed 2 its end. Each test is run by
+`make top-NAME` (and by `make test`).
 
-| Target | Requirement | Refresh on | Refresh off | Make targets | Result |
+| Target | Requirement | Refresh on, seed 1 / 2 | Refresh off, seed 1 / 2 | Make targets | Result |
 |---|---|---|---|---|---|
-| Sequential read, NPU port over both channels | at least 27.2 bytes per cycle (85%) | 31.22 (97.6%) | 31.75 (99.2%) | `top-perf_seq_npu_ref`, `top-perf_seq_npu` | met |
-| Sequential read, CPU port over one channel | at least 13.6 bytes per cycle (85%) | 15.03 (93.9%) | 15.88 (99.3%) | `top-perf_seq_cpu_ref`, `top-perf_seq_cpu` | met |
-| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 20.33 (63.5%) | 20.66 (64.6%) | `top-perf_mix_ref`, `top-perf_mix` | missed |
+| Sequential read, NPU port over both channels | at least 27.2 bytes per cycle (85%) | 31.19 / 31.19 (97.5%) | 31.75 / 31.75 (99.2%) | `top-perf_seq_npu_ref`, `top-perf_seq_npu` | met |
+| Sequential read, CPU port over one channel | at least 13.6 bytes per cycle (85%) | 15.00 / 14.98 (93.8%, 93.6%) | 15.88 / 15.88 (99.3%) | `top-perf_seq_cpu_ref`, `top-perf_seq_cpu` | met |
+| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 20.52 / 19.59 (64.1%, 61.2%) | 20.45 / 19.73 (63.9%, 61.7%) | `top-perf_mix_ref`, `top-perf_mix` | missed |
 
 The mix uses the adaptive page policy, which the specification gives as the
 reset value and the policy for mixed traffic, and the reset bank map. The
-tests print each channel's data-bus cycles by class. In the refresh-on mix,
-channel 0 moved data in 63.4% of the window and lost 14.2% to same-group
-column spacing, 9.0% to row-command timing, 5.8% to write-to-read turnaround,
-0.6% to refresh and the rest in classes under 1% each.
+tests print each channel's data-bus cycles by class. In the refresh-on mix on
+seed 1, channel 0 moved data in 64.2% of the window and lost 17.6% to column
+spacing, 9.5% to row-command timing, 6.1% to write-to-read turnaround, 0.3%
+to refresh and the rest in classes under 1.1% each. With the offset at the
+end of the read window (seed 2), 7.5% is lost to the read return offset at
+turnarounds.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
-| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 19 cycles over 10 back-to-back switches, 18 over all 12 ordered pairs, 9 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_switch` | met |
-| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.52% (9,856 of 10,004) in the full set over both bank organizations, both channels, set points 0 and 3 and the maintenance commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
+| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 21 cycles over 10 back-to-back switches, 20 over all 12 ordered pairs, 10 with refresh postponed to its limit, 9 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
+| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.54% (9,916 of 10,063) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
-13 cycles over its switches.
+12 cycles over its switches, and checks on each channel that every command
+of a switch after its PREA is presented on its first legal cycle. SWITCH_CYC
+is compared with the testbench's own count on every switch of the top-level
+tests.
 
 The formal, model and mutant results below come from `make formal`,
 `make model` and `make mutants`, which run outside CI (the mutants of the

@@ -54,7 +54,7 @@ or timing closure.
      - Performance
      - Only eligible hits of the current direction bar a traffic PRE.
      - tb_sched read-miss behind a write hit; random-mix target run; top-level perf_mix and perf_mix_ref
-     - Directed case passing; random-mix target missed (64.6%, 63.5% with refresh)
+     - Directed case passing; random-mix target missed (63.9%, 64.1% with refresh, seed 1)
    * - O5
      - A refresh at its limit or a starved entry never gets its PRE under a row-hit stream.
      - Refresh deadline miss, starvation
@@ -66,13 +66,13 @@ or timing closure.
      - Refresh deadline miss
      - The refresh engine restores headroom for the programmed window before a training or update window is acknowledged.
      - tb_refresh headroom handshake; tb_calib debt at the limit with a long training window; top-level cal_train_update, fsp_train_ref_limit
-     - Unit and cal_train_update passing; fsp_train_ref_limit does not finish in 15 minutes
+     - Unit passing; cal_train_update and fsp_train_ref_limit are in make test, see the README known issues for their last results
    * - L2
      - A switch reads the target set twice when a commit or a second request lands mid-switch.
      - Data corruption
      - The sequencer latches the target, commits to the target are held until the switch ends, and a second request is refused.
      - tb_regs held commit and refused switch; tb_fsp_seq commit to the target mid-switch and second request; top-level fsp_back_to_back and fsp_uncommitted
-     - Unit passing; both top-level tests fail on other checks (second MRW late, SWITCH_CYC off by one)
+     - Passing (unit, fsp_back_to_back, fsp_uncommitted)
    * - L3
      - A decode-error chunk never enters a pool and hangs its port, leaking its slot.
      - Hang
@@ -90,37 +90,37 @@ or timing closure.
      - Timing closure
      - S2 chooses among sixteen registered heads with exact legality from the timing engine.
      - make synth (scheduler alone: make synth DESIGN=mdc_sched)
-     - Full size: S2 has no failing endpoint of its own, but the head registers it loads fail by 1414.9 ps on paths from the hazard tracker
+     - Full size on the earlier source: S2 has no failing endpoint of its own, but the head registers it loads fail by 1415.2 ps on paths from the hazard tracker. The scheduler alone misses by 425.4 ps on its input-to-output pick path. Full size not rerun on this release
    * - B2
      - A full dependency matrix in the hazard tracker does not fit.
      - Area and timing
      - One index to the youngest pending write per chunk, one read and one write search per channel per cycle.
      - msg.m message model; tb_hazard; make synth; top-level axi_xport
-     - Model and tests passing; full size +137.0 ps
+     - Model, proof (hazard, bounded to depth 11) and tests passing; full size +136.7 ps on the earlier source
    * - B3
      - A switch at the refresh limit overran the 64-cycle budget about twenty times.
      - Target missed
      - Refreshes are paid only to restore headroom for the blackout, and each MRW is presented while the previous spacing runs.
      - tb_fsp_seq overhead measurement with late refresh preparation; top-level switch measurement; top-level fsp_ref_postponed, fsp_all_pairs
-     - Overhead met (19 cycles worst at the top level); fsp_ref_postponed does not finish in 15 minutes
+     - Overhead met (21 cycles worst at the top level, 10 in fsp_ref_postponed)
    * - B4
      - S1 held two 48-way reductions in series.
      - Timing closure
      - S1 takes two cycles and registers its per-bank summaries.
      - make synth (scheduler alone: make synth DESIGN=mdc_sched)
-     - Full size +659.9 ps
+     - Full size +659.6 ps on the earlier source
    * - B5
      - One channel's refresh stalls the NPU stream on both channels.
      - Target at risk
      - NPU read buffer of 128 chunks per channel, aligned all-bank refreshes, per-bank refresh of idle pairs.
      - Sequential-read target run with refresh enabled; top-level perf_seq_npu_ref (per-bank refresh at the nominal rate)
-     - Passing (97.6% with refresh)
+     - Passing (97.5% with refresh)
    * - B6
      - The random mix is bounded by the command bus.
      - Target margin
      - None in the structure. The test uses adaptive auto-precharge and write batches of at least twelve chunks, and a miss is listed with its figure.
      - Random-mix target run; top-level perf_mix and perf_mix_ref
-     - Target missed (64.6%, 63.5% with refresh)
+     - Target missed (63.9%, 64.1% with refresh, seed 1)
    * - R1
      - A stale S1 head sends a read to a bank that a maintenance PRE has just closed.
      - Data corruption
@@ -138,7 +138,7 @@ or timing closure.
      - Data corruption
      - APB writes to a set whose commit is held wait until the commit has been applied.
      - tb_regs held commit with a stalled shadow write; top-level fsp_uncommitted (rewritten shadow, commit written later or never)
-     - Unit passing; fsp_uncommitted sees exactly the committed values but fails on a late MRW
+     - Passing
    * - R4
      - After a reset at a high set point, initialization runs boot timings on the fast clock.
      - Device timing violation
@@ -167,13 +167,13 @@ below with the result of its last run (seed 1).
      - Status
    * - A switch requested while refresh is postponed to its limit
      - fsp_ref_postponed
-     - Does not finish within 15 minutes; not in make test
+     - Passing
    * - A retraining request arriving mid-drain of a switch
      - fsp_train_mid_drain
-     - Failing (second MRW late, SWITCH_CYC off by one); one retraining per channel as required
+     - Passing; one retraining per channel as required
    * - A retraining request while refresh is at its postponement limit
      - fsp_train_ref_limit
-     - Does not finish within 15 minutes; not in make test
+     - In make test; see the README known issues for its last result
    * - An urgent display read pending at self-refresh entry
      - sr_urgent_display, pwr_wake_urgent
      - Passing
@@ -182,4 +182,4 @@ below with the result of its last run (seed 1).
      - Passing
    * - A switch to a set point whose registers were rewritten but not committed
      - fsp_uncommitted
-     - Failing on a late MRW; the devices see exactly the committed values
+     - Passing; the devices see exactly the committed values

@@ -571,7 +571,13 @@
     vt_cycles(2000);
     for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, VT_MT_BASE, 32768);
     vt_wait_idle(200000, "read back");
+    // A periodic retraining may fall due in the idle time after the traffic
+    // (section 16), so a busy channel is given a bounded time to finish it.
     vt_reg_rd(REG_STATUS, status);
+    for (int poll = 0; poll < 200 && (status[STATUS_TRAIN_BUSY_LSB+:2] != 2'b00); poll++) begin
+      vt_cycles(100);
+      vt_reg_rd(REG_STATUS, status);
+    end
     vt_reg_rd(REG_IRQ_STATUS, irq_bits);
     vt_mt_report("cal_train_update");
     for (int ch = 0; ch < 2; ch++) begin

@@ -64,7 +64,7 @@
   longint vt_mt_mark;
   longint vt_mt_srx_after    [2];
   longint vt_mt_zqs_after    [2];
-  longint vt_mt_pullin_t     [2];
+  longint vt_mt_pullin_t     [2][$];
 
   // Refresh debt against the due times of the device model. The model counts
   // a refresh as due one tick late, so the tick in progress is added here.
@@ -101,7 +101,7 @@
       vt_mt_upd_acks[ch]     = 0;
       vt_mt_train_starts[ch] = 0;
       vt_mt_srx_after[ch]    = -1;
-      vt_mt_pullin_t[ch]     = -1;
+      vt_mt_pullin_t[ch].delete();
       vt_mt_zqs_after[ch]    = -1;
     end
     vt_mt_mark = vt_cycle;
@@ -115,7 +115,7 @@
     vt_mt_last_op[ch][op] = vt_cycle;
     // A refresh issued with no debt is pulled in.
     if ((op == MDC_OP_REFAB || op == MDC_OP_REFPB) && vt_dev(ch).ref_check_en && vt_mt_debt(ch) <= 0)
-      vt_mt_pullin_t[ch] = vt_cycle;
+      vt_mt_pullin_t[ch].push_back(vt_cycle);
     case (op)
       MDC_OP_ACT, MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR, MDC_OP_PRE: begin
         vt_mt_last_traffic[ch] = vt_cycle;
@@ -600,7 +600,9 @@
   endfunction
 
   // Once both channels have pulled in one refresh, one read per channel
-  // arrives. No refresh may be pulled in later than the bound after it.
+  // arrives. No refresh may be pulled in later than the bound after it and
+  // up to its first data beat. Later pull-ins are legal again once the
+  // channel has been idle for REF0.IDLE cycles, so they are not counted.
   task automatic vt_mt_pullin_stop(int code, ref int worst);
     mdc_addr_map map = get_ref().map;
     mdc_axi_txn  r [2];
@@ -610,13 +612,16 @@
       vt_fail($sformatf("code %0d: no refresh pulled in on both channels in idle time", code));
       return;
     end
+    for (int ch = 0; ch < 2; ch++) vt_mt_pullin_t[ch].delete();
     for (int ch = 0; ch < 2; ch++)
       r[ch] = get_agent(0).read(6'(60 + ch), 32'(map.encode(ch, 4'($urandom_range(15)), 16'($urandom_range(4000, 100)),
                                                            6'($urandom_range(63)))), 1);
     for (int ch = 0; ch < 2; ch++) vt_wait_txn(r[ch], 20000);
     vt_cycles(vt_mt_pullin_bound() + 200);
     for (int ch = 0; ch < 2; ch++) begin
-      longint late = vt_mt_pullin_t[ch] - r[ch].t_addr;
+      longint late = -1;
+      foreach (vt_mt_pullin_t[ch][k])
+        if (vt_mt_pullin_t[ch][k] <= r[ch].t_first) late = vt_mt_pullin_t[ch][k] - r[ch].t_addr;
       $display("RESULT ref_temp code %0d channel %0d: read arrived at cycle %0d with debt %0d, last pulled-in refresh %0d cycles after it (bound %0d)",
                code, ch, r[ch].t_addr, vt_mt_debt(ch), late, vt_mt_pullin_bound());
       if (late > longint'(worst)) worst = int'(late);
@@ -639,10 +644,13 @@
     // A short interval and tRFCab keep all eight rate steps within one run.
     vt_ts[0].refiab = 24;
     vt_ts[0].trfcab = 60;
-    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN);
+    // REF_EN is set only once the model counts, so that no refresh is pulled
+    // in during the register writes before its check starts (section 12.6).
+    vt_cfg.ctrl = '0;
     vt_cfg.ref0 = {16'd0, 8'd32, 4'(pullin), 4'(postpone)};
     tick = vt_mt_tick();
     vt_bring_up();
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN);
     vt_mt_start('0, {16'd4096, 16'd64}, VT_MT_PWR1_FREE, VT_MT_CAL_RESET, VT_MT_CAL_RESET,
                 vt_mt_bit(19) | (32'd6 << 16) | 32'd4);
     vt_reg_wr(REG_IRQ_STATUS, 32'hFFFF_FFFF);

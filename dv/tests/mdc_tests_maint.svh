@@ -775,29 +775,38 @@
   // A REFPB refreshes a pair not yet refreshed in its round, and among those
   // the engine prefers one without queued work (section 12.3). Queued work
   // per bank is counted from the queue insertions and the column commands.
-  // A choice fails only when, in every one of the VT_PB_SLACK cycles up to
-  // the REFPB, its pair had queued work while another pair of the round had
-  // none, which allows for the time between the choice and the command.
+  // The choice is made at the grant of the first step, a PRE or the REFPB
+  // itself, and a PRE can come long before its REFPB. A choice fails only
+  // when, in every one of the VT_PB_SLACK cycles up to that grant, its pair
+  // had queued work while another pair of the round had none, which allows
+  // for the time the queue takes to show an inserted entry.
   localparam int VT_PB_SLACK = 16;
 
   bit         vt_pb_on;
   int         vt_pb_queued  [2][16];
   bit [7:0]   vt_pb_work    [2][$];
+  bit [7:0]   vt_pb_chosen  [2][$];
   bit [7:0]   vt_pb_round   [2];
   int         vt_pb_refpb   [2];
   int         vt_pb_strict  [2];
   int         vt_pb_rounds  [2];
+  longint     vt_pb_step_t  [2];
+  bit         vt_pb_step_forced [2];
 
   `define VT_PB_PROBE(C) \
     begin \
       ins_valid = u_dut.g_ch[C].u_chan.ins_valid; \
       ins_bank  = u_dut.g_ch[C].u_chan.ins_bank; \
+      step      = u_dut.g_ch[C].u_chan.u_refresh.mreq_grant && !u_dut.g_ch[C].u_chan.u_refresh.ref_lock_q && \
+                  (u_dut.g_ch[C].u_chan.u_refresh.mreq_op inside {MDC_OP_PRE, MDC_OP_REFPB}); \
+      forced    = u_dut.g_ch[C].u_chan.u_refresh.ref_req_force_q; \
     end
 
   function automatic void vt_pb_reset();
     for (int ch = 0; ch < 2; ch++) begin
       foreach (vt_pb_queued[ch][b]) vt_pb_queued[ch][b] = 0;
       vt_pb_work[ch].delete();
+      vt_pb_chosen[ch].delete();
       vt_pb_round[ch]  = '0;
       vt_pb_refpb[ch]  = 0;
       vt_pb_strict[ch] = 0;
@@ -813,15 +822,15 @@
     if (vt_pb_round[ch][pair])
       vt_fail($sformatf("channel %0d REFPB of pair %0d at cycle %0d: pair already refreshed in this round (round %b)", ch,
                         pair, vt_cycle, vt_pb_round[ch]));
-    foreach (vt_pb_work[ch][k]) begin
-      bit [7:0] idle = ~vt_pb_work[ch][k] & candidates;
-      if (!vt_pb_work[ch][k][pair] || idle == '0) ok = 1'b1;
+    foreach (vt_pb_chosen[ch][k]) begin
+      bit [7:0] idle = ~vt_pb_chosen[ch][k] & candidates;
+      if (!vt_pb_chosen[ch][k][pair] || idle == '0) ok = 1'b1;
       if (idle == '0) strict = 1'b0;
     end
     if (strict) vt_pb_strict[ch]++;
     if (!ok)
-      vt_fail($sformatf("channel %0d REFPB of pair %0d at cycle %0d has queued work while pairs %b of the round had none (section 12.3)",
-                        ch, pair, vt_cycle, ~vt_pb_work[ch][$] & candidates));
+      vt_fail($sformatf("channel %0d REFPB of pair %0d at cycle %0d has queued work while pairs %b of the round had none (section 12.3), first step granted at cycle %0d, forced %0d",
+                        ch, pair, vt_cycle, ~vt_pb_chosen[ch][$] & candidates, vt_pb_step_t[ch], vt_pb_step_forced[ch]));
     vt_pb_round[ch][pair] = 1'b1;
     if (vt_pb_round[ch] == 8'hFF) begin
       vt_pb_round[ch] = '0;
@@ -834,8 +843,15 @@
       bit       ins_valid;
       bit [3:0] ins_bank;
       bit [7:0] work = '0;
+      bit       step;
+      bit       forced;
       if (ch == 0) `VT_PB_PROBE(0)
       else `VT_PB_PROBE(1)
+      if (step) begin
+        vt_pb_step_t[ch]      = vt_cycle;
+        vt_pb_step_forced[ch] = forced;
+        vt_pb_chosen[ch]      = vt_pb_work[ch];
+      end
       if (phy_cmd_valid[ch]) begin
         bit [4:0] op = phy_cmd_op[5*ch+:5];
         bit [3:0] bank = phy_cmd_bank[4*ch+:4];

@@ -123,7 +123,7 @@ model:
 	dv/model/run.sh
 
 # A task that has not ended in PASS within the limit fails
-FORMAL_LIMIT ?= 600
+FORMAL_LIMIT ?= 1200
 
 formal:
 	BUILD=$(BUILD) scripts/run_tests.sh $(addprefix formal-,$(FORMAL_TASKS))

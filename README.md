@@ -143,18 +143,21 @@ of a switch after its PREA is presented on its first legal cycle. SWITCH_CYC
 is compared with the testbench's own count on every switch of the top-level
 tests.
 
-The formal, model and mutant results below come from `make formal`,
-`make model` and `make mutants`, which run outside CI (the mutants of the
-units in `dv/mutants/ci_units.txt` also run in CI).
+The checks below are run by `make ci`, except the models, synthesis and
+layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 
 | Check | Result |
 |---|---|
-| Timing engine never releases a command early (SymbiYosys, abc pdr) | ACT, PRE and PREA, column commands, REFPB and REFAB, MR, ZQ, power-down and self-refresh commands proved unbounded at 3-bit counters; the MR, ZQ and power group also at 4-bit counters; the 4-bit runs of the other groups were undecided after 15 minutes and are not in the task list. All 11 tasks of `make formal` pass (18 minutes) |
-| No command while the sequencer holds a PHY in a frequency change | proved unbounded (abc pdr) for 2 and 3 channels |
-| Ordering message model and scheduler pipeline model (rumur) | no error, no deadlock (824,304 and 76,720 states) |
-| Mutants (55 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | every row killed except M06 and M19 (waived with reasons in `dv/mutants/waived.txt`) and M33, M38, M40 and M57 to M60 (open, `dv/mutants/known_survivors.txt`) |
-| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 703,238 cells; worst slack -1563.2 ps, missed (see known issues) |
-| Line and branch coverage (`make coverage`) | 93.9% of lines and 98.7% of branches, no exclusions, measured before the last RTL changes of this release; 15 of 16 cover properties hit, so the target fails |
+| Timing engine never releases a command early, across swaps of the active set (SymbiYosys, abc pdr) | ACT, PRE and PREA, column commands, REFPB and REFAB, MR and ZQ, power-down and self-refresh proved unbounded at 3-bit counters (power group also at 4 bits), with the set allowed to change at every swap point; BMC of every output to depth 16 (`make formal`) |
+| No command while the sequencer holds a PHY in a frequency change | proved unbounded for 2 and 3 channels, BMC to depth 40 |
+| Read return: every read completes exactly once, in AXI ID order | bounded, no failure to depth 12 (64-bit port, 4 transactions, 4 slots per channel) |
+| Transaction queue: no entry lost or duplicated, same-address accesses with a write leave in arrival order | proved unbounded at 4 entries |
+| Hazard tracker: the same for chunks | bounded, no failure to depth 11 at full pool size |
+| Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal |
+| Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock in their last run (824,304 and 76,720 states); not rerun on this release |
+| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.1% of lines and 99.2% of branches, no exclusions, 24 of 24 cover properties hit |
+| Mutants (52 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | see the known issues for the open survivors; M06 and M19 are waived with reasons in `dv/mutants/waived.txt` |
+| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 703,238 cells, worst slack -1563.2 ps on the source before this release's timing changes; not rerun (see known issues) |
 
 ## Known issues
 
@@ -162,67 +165,60 @@ Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
 in `dv/known_failures.txt`.
 
-- The four-port random mix reaches 63.5% of the two-channel peak with per-bank
-  refresh and 64.6% without it, against a 65% target (`make top-perf_mix_ref`,
-  `make top-perf_mix`). Same-group column spacing and row-command timing cost
-  about 23% of the data-bus cycles, because the scheduler does not yet spread
-  consecutive picks over bank groups.
-- A set-point switch can send its second mode-register write 1 to 8 cycles
-  after its earliest legal cycle, because the sequencer steps both channels
-  through the list together (`top-fsp_all_pairs`, `top-fsp_uncommitted` and
-  `top-fsp_train_mid_drain` fail on it).
-- SWITCH_CYC reads one cycle more than the count of the Interface
-  Specification, section 13.3, on some switches with retraining after the swap
-  (`top-fsp_back_to_back` and `top-fsp_train_mid_drain` fail on it).
-- With MR4 polling, the refresh debt stops one refresh short of the pull-in
-  limit and can pass the postponement limit by one (`top-ref_temp` fails).
-  Pulled-in refreshes also continue for about 600 cycles after reads for the
-  channel arrive.
-- The soak test stops on a refresh-debt violation on channel 0 (9 due against
-  a postponement limit of 8, `top-soak` seed 1). The longer soak
-  (`make top-soak_long`) was not run.
-- `fsp_ref_postponed` and `fsp_train_ref_limit` (a switch and a retraining
-  request with refresh postponed to its limit) did not finish within 15
-  minutes and are not in `make test`. They run with `make top-NAME`.
-- SRE can go out up to 5 cycles after the AR handshake of an urgent display
-  read, because a read counts as pending from the cycle after its handshake.
-  `top-sr_urgent_display` passes, within the wake-latency allowance.
-- `make synth` (full size, ASAP7 slow corner, 600 MHz, data pins only)
-  misses timing: 703,238 cells, worst slack -1562.8 ps, total negative slack
-  -3,669 ns. The worst paths start at the hazard tracker's write-queue
-  pointers and run through the new port-pending and idle terms into the
-  refresh engine (-1562.8 ps), the scheduler's head registers (-1414.9 ps),
-  the PHY interface (-1232.7 ps), the calibration manager (-1193.1 ps), the
-  sequencer (-1122.4 ps) and the power-state manager (-1021.5 ps). The
-  transaction queue (-261.4 ps), the write buffers (down to -251.8 ps) and
-  the read-return slot search (down to -185.7 ps) also fail. The first
-  scheduler stage (+659.9 ps), timing engine (+565.3 ps), address map
-  (+530.7 ps or better) and hazard tracker (+137.0 ps) meet the cycle.
-  A repeat on the same source gave -1563.2 ps, because the clock is now
-  exactly 1,666.7 ps. No full-size run on the merged timing fixes has
-  finished.
-- `make pnr` fails on `mdc_addr_map` by 1.2 ps of hold at the fast corner
-  (3,051 cells, every net routed, no DRC violation, setup +463.4 ps).
-  `mdc_qos_arb` and `mdc_timing` were still running, and the other runs of
-  `syn/pnr_runs.txt` were not run. The register block, the port front end,
-  the channel wrapper and the top level have no layout run.
+- `top-soak` seed 1 stops on a refresh-debt violation on channel 0 (9
+  refreshes due against a postponement limit of 8), which is a missed refresh
+  deadline. It follows a change of the MR4 rate code from 1 to 7 in per-bank
+  mode, with random retraining and update windows of up to 80 cycles, and the
+  refresh checker's own debt assertion fires with it. The cause is not yet
+  found. The longer soak (`make top-soak_long`) was not run.
+- `top-fsp_train_ref_limit` (a retraining request during the drain of a switch
+  with refresh at its postponement limit) fails because the test does not
+  place its request inside the drain: with no data in flight the drain ends two
+  cycles after the switch is accepted. This is a fault of the test, so the
+  corner case has no passing top-level test yet.
+- The four-port random mix reaches 64.1% of the two-channel peak with per-bank
+  refresh and 63.9% without it on seed 1, and 61.2% and 61.7% with the read
+  offset at the end of the window (seed 2), against 65% (`make top-perf_mix_ref`,
+  `make top-perf_mix`). The scheduler now prefers a column command in another
+  bank group (Interface Specification, section 11.2). Nearly every transaction
+  needs an ACT, which holds the command bus for two cycles, and column spacing
+  still costs 17.6% of the data-bus cycles. Batch thresholds were not tuned.
+- In `top-perf_b2b_full`, each switch pattern has one MRW per channel that goes
+  out 12 cycles after the testbench's first legal cycle and one ACT 2 cycles
+  after tFC has passed. The figure (98.54%) counts them as misses.
+- Timing closure at 600 MHz is not shown. The port-side pending terms are now
+  registered twice at their source, and the power, calibration, PHY interface,
+  refresh, sequencer, write buffer and read-return paths were restructured,
+  each unit meeting the cycle alone (`make synth DESIGN=<module>`: read return
+  +178.5 ps, port front end +237.6 ps, write buffer +278.5 ps, PHY interface
+  +530.1 ps, calibration +432.3 ps, power +374.9 ps, refresh +191.5 ps,
+  sequencer +662.1 ps, transaction queue +357.7 ps). The scheduler alone
+  misses by 425.4 ps on its input-to-output pick path, because the pick runs
+  combinationally into the slot register of the PHY interface unit. The
+  full-size `make synth` was not rerun on these changes; its last figure is
+  -1563.2 ps on the earlier source.
+- Area: the first scheduler stage's per-bank field select is 51% of the
+  scheduler's cells (34,864); row, column, slot and port are not yet selected
+  once per grant.
+- `make pnr` has no passing run. `mdc_addr_map` routed with every net and no
+  DRC violation but failed hold by 1.2 ps at the fast corner before the hold
+  margin was raised; the other runs of `syn/pnr_runs.txt` were not finished.
+  The register block, the port front end, the channel wrapper and the top
+  level have no layout run.
 - `make gate` (gate-level smoke test and X-start reset check) has not run.
-  The full `mdc_top` netlist does not fit the Icarus compiler in 7 GB.
-- Coverage (`make coverage`) reaches 93.9% of lines and 98.7% of branches but
-  fails, because the cover property of the read-return checker
-  (`mdc_rd_return_chk`) is never hit. `make coverage` and `make formal` are not
-  yet part of `make ci`.
-- Mutants M33, M38 and M40 (refresh engine, sequencer and power-state manager)
-  survive their unit tests, and M57 to M60 (channel and top level) survive
-  the top-level tests named in the table. They are listed with their reasons in
-  `dv/mutants/known_survivors.txt` and wait for a test that kills them.
-- `.ci/run` took 18 min 38 s in a clean clone on an eight-core machine,
-  against the aim of ten minutes.
-- The formal proof of the timing engine is unbounded only at 3-bit counters
-  for ACT, PRE, column and refresh commands. It assumes one timing set for the
-  whole run, so a swap of the active set is covered by simulation only.
-- The clock-manager model is reset with the block, so a clock acknowledge left
-  high by a reset is not tested.
+  The full `mdc_top` netlist does not fit the Icarus compiler in 7 GB, so the
+  check uses per-unit netlists.
+- Mutants M33, M57, M58 and M60 are open survivors, listed with their reasons
+  in `dv/mutants/known_survivors.txt`. M57, M58 and M60 now name new tests
+  (`top-cal_zq_ref_owed`, `top-refpb_idle_pair`, `top-reset_hs_switch`), and
+  their results are printed by each CI run.
+- The read-return and hazard-tracker proofs and the progress bound are
+  bounded; the progress bound of 24 cycles is the proof's own, tighter than
+  the specification's service bound, and has no concurrent form.
+- The wake latency charged to an urgent display read accepted just before a
+  power-state entry can exceed tSR+tXSR (185 of 192 allowed cycles in
+  `top-sr_urgent_display`), because the PWR1 check does not include the two
+  cycles by which the port-side terms arrive late.
 - The hazard tracker holds 16 waiting reads per port and channel, fewer than
   the read buffer slots. A port direction stalls while its queue is full.
 - With a read window (RWIN) of 3 or more, reads are spaced RWIN+1 cycles

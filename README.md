@@ -169,8 +169,14 @@ in `dv/known_failures.txt`.
   refreshes due against a postponement limit of 8), which is a missed refresh
   deadline. It follows a change of the MR4 rate code from 1 to 7 in per-bank
   mode, with random retraining and update windows of up to 80 cycles, and the
-  refresh checker's own debt assertion fires with it. The cause is not yet
-  found. The longer soak (`make top-soak_long`) was not run.
+  refresh checker's own debt assertion fires with it. At code 7 one per-bank
+  refresh falls due every 60 cycles of that test's set, while the test holds
+  a retraining or update window for up to 80 cycles against a programmed
+  window length (MAINT_WIN) of one refresh. Interface Specification, section
+  12.4, allows a deadline to be missed when a window lasts longer than its
+  programmed length, but whether that is what happened here has not been
+  traced, so the cause is open. The longer soak (`make top-soak_long`) was not
+  run.
 - `top-fsp_train_ref_limit` (a retraining request during the drain of a switch
   with refresh at its postponement limit) fails because the test does not
   place its request inside the drain: with no data in flight the drain ends two

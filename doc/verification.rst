@@ -968,23 +968,22 @@ is still being split, which unit-port hits on the NPU port in every seed.
 4. Sign-off runs
 ================
 
-The runs outside the unit tests have the results below.
+The last ``make ci`` in a clean clone gave the results below. It took
+33 min 46 s on an eight-core machine.
 
 =================== ========================================================
 Run                 Result
 =================== ========================================================
-Murphi models       Both pass, message model in 27 s, pipeline model in
-                    111 s
-Formal fsp_seq      Proved with NUM_CH 2 and 3, BMC to depth 40 passes
-Formal timing       Groups act, pre, col, ref and pwr proved with 3-bit
-                    counters, pwr also with 4-bit counters, BMC to depth
-                    20 passes, the other 4-bit tasks have no result
-Mutants             27 of 30 killed in the last run. M19 is waived as
-                    equivalent, and M06 and M26 survive
-Top-level tests     20 of 22 pass, perf_mix and perf_b2b miss their targets
-Coverage            93.9% of lines and 98.7% of branches, no exclusions,
-                    15 of 16 cover properties hit. The run fails on the
-                    unhit cover property and on unit-models
+Formal              All 19 tasks pass (section 1.5)
+Mutants             48 of 52 killed, M06 and M19 waived, M33 and M60 listed
+                    as open survivors
+Tests               138 jobs pass. perf_mix and perf_mix_ref miss their
+                    target, soak stops on a refresh-debt violation and
+                    fsp_train_ref_limit misses its drain window, all four
+                    listed as known failures
+Coverage            94.1% of lines and 99.3% of branches, no exclusions,
+                    24 of 24 cover properties hit
+Murphi models       Not rerun; both passed in their last run
 =================== ========================================================
 
 5. Features without a test

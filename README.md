@@ -156,7 +156,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock in their last run (824,304 and 76,720 states); not rerun on this release |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.1% of lines and 99.2% of branches, no exclusions, 24 of 24 cover properties hit |
-| Mutants (52 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | see the known issues for the open survivors; M06 and M19 are waived with reasons in `dv/mutants/waived.txt` |
+| Mutants (52 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 48 killed; M06 and M19 waived with reasons in `dv/mutants/waived.txt`; M33 and M60 survive (known issues) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 703,238 cells, worst slack -1563.2 ps on the source before this release's timing changes; not rerun (see known issues) |
 
 ## Known issues
@@ -165,10 +165,10 @@ Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
 in `dv/known_failures.txt`.
 
-- `top-soak` seed 1 stops on a refresh-debt violation on channel 0 (9
-  refreshes due against a postponement limit of 8), which is a missed refresh
-  deadline. It follows a change of the MR4 rate code from 1 to 7 in per-bank
-  mode, with random retraining and update windows of up to 80 cycles, and the
+- `top-soak` seed 1 stops on a refresh-debt violation (9 refreshes due
+  against a postponement limit of 8), which is a missed refresh deadline. In
+  the last runs it fell on channel 0 and on channel 1. It follows a change of
+  the MR4 rate code to 7 in per-bank mode, with random retraining and update windows of up to 80 cycles, and the
   refresh checker's own debt assertion fires with it. At code 7 one per-bank
   refresh falls due every 60 cycles of that test's set, while the test holds
   a retraining or update window for up to 80 cycles against a programmed
@@ -214,10 +214,13 @@ in `dv/known_failures.txt`.
 - `make gate` (gate-level smoke test and X-start reset check) has not run.
   The full `mdc_top` netlist does not fit the Icarus compiler in 7 GB, so the
   check uses per-unit netlists.
-- Mutants M33, M57, M58 and M60 are open survivors, listed with their reasons
-  in `dv/mutants/known_survivors.txt`. M57, M58 and M60 now name new tests
-  (`top-cal_zq_ref_owed`, `top-refpb_idle_pair`, `top-reset_hs_switch`), and
-  their results are printed by each CI run.
+- Mutants M33 (refresh engine) and M60 (registered frequency acknowledge in
+  the top level) survive their tests, `unit-refresh` and
+  `top-reset_hs_switch`, and are listed with their reasons in
+  `dv/mutants/known_survivors.txt`. M57 and M58 are now killed by
+  `top-cal_zq_ref_owed` and `top-refpb_idle_pair`, and M40 by `unit-power`.
+- `make ci` took 33 min 46 s in a clean clone on this eight-core machine,
+  against the aim of 30 minutes.
 - The read-return and hazard-tracker proofs and the progress bound are
   bounded; the progress bound of 24 cycles is the proof's own, tighter than
   the specification's service bound, and has no concurrent form.

@@ -155,7 +155,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Hazard tracker: the same for chunks | bounded, no failure to depth 11 at full pool size |
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock in their last run (824,304 and 76,720 states); not rerun on this release |
-| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.1% of lines and 99.2% of branches, no exclusions, 24 of 24 cover properties hit |
+| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.1% of lines and 99.3% of branches, no exclusions, 24 of 24 cover properties hit |
 | Mutants (52 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 48 killed; M06 and M19 waived with reasons in `dv/mutants/waived.txt`; M33 and M60 survive (known issues) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 703,238 cells, worst slack -1563.2 ps on the source before this release's timing changes; not rerun (see known issues) |
 

@@ -206,9 +206,13 @@ in `dv/known_failures.txt`.
 - Area: the first scheduler stage's per-bank field select is 51% of the
   scheduler's cells (34,864); row, column, slot and port are not yet selected
   once per grant.
-- `make pnr` has no passing run. `mdc_addr_map` routed with every net and no
-  DRC violation but failed hold by 1.2 ps at the fast corner before the hold
-  margin was raised; the other runs of `syn/pnr_runs.txt` were not finished.
+- `make pnr` has no passing run. `mdc_addr_map` (3,051 cells) routed with
+  every net and no DRC violation but failed hold by 1.2 ps at the fast corner
+  before the hold margin was raised. `mdc_qos_arb` (4,003 cells) routed with
+  every net, no DRC violation and hold met at both corners, but fails setup at
+  the slow corner by 189.9 ps on the `rst_n` recovery path, where the hold
+  buffers inserted on `rst_n` add to its 30% maximum input delay. The other
+  runs of `syn/pnr_runs.txt` were not finished.
   The register block, the port front end, the channel wrapper and the top
   level have no layout run.
 - `make gate` (gate-level smoke test and X-start reset check) has not run.

@@ -13,16 +13,29 @@ set_clock_uncertainty 50 [get_clocks clk]
 # ----------------------------------------------------------------------------
 # Port delays, maximum and minimum on every port but the clock
 # ----------------------------------------------------------------------------
-set data_inputs [all_inputs -no_clocks]
-set_input_delay  -max $in_max  -clock clk $data_inputs
-set_input_delay  -min $in_min  -clock clk $data_inputs
+set_input_delay  -max $in_max  -clock clk [all_inputs -no_clocks]
+set_input_delay  -min $in_min  -clock clk [all_inputs -no_clocks]
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
+# rst_n is driven by a reset synchronizer flop on clk outside the block. It is
+# asserted asynchronously and released on a clock edge, so only its release is
+# timed, as recovery and removal at every reset pin. The figures are those of
+# that flop (DFFASRHQNx1) read from the ASAP7 tables. The synchronizer hangs on
+# the same clock tree as the block, so reset_timing.tcl adds the block's own
+# latest and earliest clock insertion delay to them once the tree is built.
+# These delays replace the data-input ones given to rst_n above.
+set reset_port    [get_ports rst_n]
+set rst_cq_max    130.0 ;# clock to QN at the slow corner, 20 ps clock slew, 5.8 fF
+set rst_wire_max   50.0 ;# wire from the synchronizer to the block edge
+set rst_cq_min     35.0 ;# clock to QN at the fast corner, fastest slew, lightest load, no wire
+set_input_delay  -max [expr {$rst_cq_max + $rst_wire_max}] -clock clk $reset_port
+set_input_delay  -min $rst_cq_min -clock clk $reset_port
+
 # rst_n reaches every flop unbuffered until placement builds its tree, so it
 # is cut here and timed from clock-tree synthesis on (reset_timing.tcl). The
 # synthesis timing report therefore covers data pins only.
-set_false_path -from [get_ports rst_n]
+set_false_path -from $reset_port

@@ -4,5 +4,58 @@
 # Run by the flow after clock-tree synthesis. Placement has buffered rst_n by
 # now, so the false path of constraints.sdc is removed and recovery and removal
 # at every reset pin are timed, and repaired, from here to the end.
-unset_path_exceptions -from [get_ports rst_n]
-puts "rst_n timed from clock-tree synthesis on"
+
+# ----------------------------------------------------------------------------
+# Synchronizer figures of constraints.sdc
+# ----------------------------------------------------------------------------
+set sdc [open $::env(SDC_FILE) r]
+foreach line [split [read $sdc] "\n"] {
+  if {[regexp {^set\s+rst_\w+\s+[-0-9.]+} $line]} {
+    eval $line
+  }
+}
+close $sdc
+foreach name {rst_cq_max rst_wire_max rst_cq_min} {
+  if {![info exists $name]} {
+    error "constraints.sdc does not set $name"
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Registers clocked first and last
+# ----------------------------------------------------------------------------
+# The synchronizer hangs on the same tree, so its clock is taken to arrive as
+# late as the latest register's for recovery and as early as the earliest
+# register's for removal. The delays refer to those two clock pins, so each
+# corner uses its own insertion delay.
+set latest_pin   ""
+set earliest_pin ""
+foreach pin [all_registers -clock_pins] {
+  set late  [get_property $pin arrival_max_rise]
+  set early [get_property $pin arrival_min_rise]
+  if {$late eq "" || $early eq ""} {
+    continue
+  }
+  if {$latest_pin eq "" || $late > $latest} {
+    set latest_pin $pin
+    set latest     $late
+  }
+  if {$earliest_pin eq "" || $early < $earliest} {
+    set earliest_pin $pin
+    set earliest     $early
+  }
+}
+if {$latest_pin eq ""} {
+  error "no clocked register found for the reset input delays"
+}
+
+# ----------------------------------------------------------------------------
+# rst_n release timed from here on
+# ----------------------------------------------------------------------------
+set reset_port [get_ports rst_n]
+unset_path_exceptions -from $reset_port
+set_input_delay -max [expr {$rst_cq_max + $rst_wire_max}] -clock clk \
+    -reference_pin $latest_pin $reset_port
+set_input_delay -min $rst_cq_min -clock clk -reference_pin $earliest_pin $reset_port
+puts [format "rst_n timed from clock-tree synthesis on, after %s (%.1f ps) and %s (%.1f ps)" \
+    [get_full_name $latest_pin] $latest [get_full_name $earliest_pin] $earliest]

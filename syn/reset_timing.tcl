@@ -8,7 +8,7 @@
 # ----------------------------------------------------------------------------
 # Synchronizer figures of constraints.sdc
 # ----------------------------------------------------------------------------
-set sdc [open $::env(SDC_FILE) r]
+set sdc [open [file join [file dirname [info script]] constraints.sdc] r]
 foreach line [split [read $sdc] "\n"] {
   if {[regexp {^set\s+rst_\w+\s+[-0-9.]+} $line]} {
     eval $line

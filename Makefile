@@ -25,7 +25,7 @@ FORMAL_TASKS := $(foreach f,$(wildcard dv/formal/*/*.sby),$(addprefix $(basename
 export TMPDIR := /tmp
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: ci lint test elab model formal coverage synth pnr mutants mutants-ci clean top-build
+.PHONY: ci lint test elab model formal coverage synth pnr pnr-report mutants mutants-ci clean top-build
 
 # ----------------------------------------------------------------------------
 # CI entry
@@ -144,6 +144,9 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))
+
+pnr-report:
+	@$(MAKE) -s -C syn pnr-report BUILD=$(abspath $(BUILD))
 
 # ----------------------------------------------------------------------------
 # Gate level: synthesized netlists in the top-level smoke test and the

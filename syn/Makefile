@@ -1,23 +1,26 @@
 # ============================================================================
 # Makefile : synthesis and layout through the OpenROAD flow
 # ============================================================================
-REPO      := $(abspath ..)
+REPO      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BUILD     ?= build
 DESIGN    ?= mdc_top
 NUM_CORES ?= 4
+
+# An absolute BUILD is used as given and a relative one is taken from the
+# repository root, so the flow's work folder never lands under syn/.
 BUILD_DIR := $(if $(filter /%,$(BUILD)),$(BUILD),$(REPO)/$(BUILD))
 WORK      := $(abspath $(BUILD_DIR))/syn
 ORFS       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/config.mk \
              WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
 
 # Layout runs, one per line of pnr_runs.txt unless RUNS names some
-RUNS      ?= $(shell awk '!/^\#/ && NF {print $$1}' pnr_runs.txt)
+RUNS      ?= $(shell awk '!/^\#/ && NF {print $$1}' $(REPO)/syn/pnr_runs.txt)
 
 # ABC hangs on a long temporary path
 export TMPDIR := /tmp
 export MDC_SYN_WORK := $(WORK)
 
-.PHONY: synth pnr check-flow gate-netlists
+.PHONY: synth pnr pnr-report check-flow gate-netlists
 
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
@@ -31,8 +34,8 @@ synth: check-flow
 	MDC_SYN_TOP=$(DESIGN) \
 	MDC_SYN_LIBS="$$($(ORFS) DESIGN_NAME=$(DESIGN) DESIGN_NICKNAME=$(DESIGN) -s print-LIB_FILES | \
 	    sed -n 's/^LIB_FILES: //p')" \
-	    sta -no_init -exit timing.tcl > $(WORK)/timing_$(DESIGN).txt
-	python3 report.py $(WORK)/timing_$(DESIGN).txt
+	    sta -no_init -exit $(REPO)/syn/timing.tcl > $(WORK)/timing_$(DESIGN).txt
+	python3 $(REPO)/syn/report.py $(WORK)/timing_$(DESIGN).txt
 
 # ----------------------------------------------------------------------------
 # Layout, one run at a time
@@ -41,7 +44,7 @@ synth: check-flow
 # the table lists each run's figures or its failing stage.
 pnr: check-flow
 	@fail="" ; for run in $(RUNS) ; do \
-	    set -- $$(awk -v r=$$run '$$1 == r {$$1 = "" ; print}' pnr_runs.txt) ; \
+	    set -- $$(awk -v r=$$run '$$1 == r {$$1 = "" ; print}' $(REPO)/syn/pnr_runs.txt) ; \
 	    [ $$# -ge 1 ] || { echo "no run $$run in pnr_runs.txt" ; exit 1 ; } ; \
 	    module=$$1 ; shift ; params="$$(echo $$* | tr '=' ' ')" ; \
 	    echo "pnr $$run: $$module $$*" ; \
@@ -50,9 +53,13 @@ pnr: check-flow
 	        VERILOG_TOP_PARAMS="$$params" \
 	        > $(WORK)/logs/pnr_$$run.log 2>&1 || fail="$$fail $$run" ; \
 	done ; \
-	python3 pnr_report.py $(WORK) $(RUNS) ; report=$$? ; \
+	python3 $(REPO)/syn/pnr_report.py $(WORK) $(RUNS) ; report=$$? ; \
 	[ -z "$$fail" ] || echo "flow stopped in:$$fail" ; \
 	[ -z "$$fail" ] && [ $$report -eq 0 ]
+
+# Table of the runs as they stand, without running the flow
+pnr-report:
+	@python3 $(REPO)/syn/pnr_report.py $(WORK) $(RUNS)
 
 # ----------------------------------------------------------------------------
 # Flattened netlists for the gate-level smoke test

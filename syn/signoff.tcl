@@ -29,11 +29,13 @@ puts $out [format "CELLS %d" $cells]
 puts $out [format "AREA %.1f" $area]
 
 # ----------------------------------------------------------------------------
-# Worst setup and hold slack at each corner
+# Worst and total negative setup and hold slack at each corner
 # ----------------------------------------------------------------------------
 foreach corner $::env(CORNERS) {
   puts $out [format "SETUP %s %.1f" $corner [sta::worst_slack -max -corner $corner]]
   puts $out [format "HOLD %s %.1f" $corner [sta::worst_slack -min -corner $corner]]
+  puts $out [format "TNS SETUP %s %.1f" $corner [sta::total_negative_slack -max -corner $corner]]
+  puts $out [format "TNS HOLD %s %.1f" $corner [sta::total_negative_slack -min -corner $corner]]
 }
 
 # ----------------------------------------------------------------------------

@@ -161,8 +161,14 @@ CELL_DIR     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 GATE_DIR      = $(BUILD)/gate
 GATE_SMOKE   ?= smoke
-GATE_RTL      = $(shell grep -v -E '/($(subst $(eval) ,|,$(strip $(GATE_UNITS))))\.v$$' rtl/mdc.f)
-GATE_NETLISTS = $(foreach unit,$(GATE_UNITS),$(abspath $(BUILD))/syn/results/asap7/gate_$(unit)/base/1_2_yosys.v)
+
+# The refresh engine stays in RTL in the smoke test, because the testbench
+# reads its state by hierarchical name, which a flattened netlist lacks.
+GATE_SMOKE_UNITS ?= $(filter-out mdc_refresh,$(GATE_UNITS))
+
+gate_pattern  = $(subst $(eval) ,|,$(strip $(1)))
+gate_rtl      = $(shell grep -v -E '/($(call gate_pattern,$(1)))\.v$$' rtl/mdc.f)
+gate_netlists = $(foreach unit,$(1),$(abspath $(BUILD))/syn/results/asap7/gate_$(unit)/base/1_2_yosys.v)
 
 .PHONY: gate gate-netlists gate-smoke gate-reset
 
@@ -173,10 +179,10 @@ gate-netlists:
 
 gate-smoke: gate-netlists
 	@mkdir -p $(GATE_DIR)/smoke
-	@echo "$(GATE_RTL)" | tr ' ' '\n' > $(GATE_DIR)/smoke/tb.f
-	@grep -v -E '^-f rtl/mdc.f|/($(subst $(eval) ,|,$(strip $(GATE_UNITS))))_chk\.sv$$' dv/tb/tb.f \
+	@echo "$(call gate_rtl,$(GATE_SMOKE_UNITS))" | tr ' ' '\n' > $(GATE_DIR)/smoke/tb.f
+	@grep -v -E '^-f rtl/mdc.f|/($(call gate_pattern,$(GATE_SMOKE_UNITS)))_chk\.sv$$' dv/tb/tb.f \
 	    >> $(GATE_DIR)/smoke/tb.f
-	@echo "$(GATE_NETLISTS) $(CELL_MODELS)" | tr ' ' '\n' >> $(GATE_DIR)/smoke/tb.f
+	@echo "$(call gate_netlists,$(GATE_SMOKE_UNITS)) $(CELL_MODELS)" | tr ' ' '\n' >> $(GATE_DIR)/smoke/tb.f
 	$(VERILATOR) --binary $(VFLAGS) -Wno-lint -Wno-style -f $(GATE_DIR)/smoke/tb.f \
 	    --top-module tb_top -Mdir $(GATE_DIR)/smoke -o sim > $(GATE_DIR)/smoke/build.log 2>&1 || \
 	    { tail -30 $(GATE_DIR)/smoke/build.log ; exit 1 ; }
@@ -185,7 +191,7 @@ gate-smoke: gate-netlists
 	    +verilator+seed+1 > $$log 2>&1 ; rc=$$? ; \
 	grep -E '^(PASS|FAIL)' $$log | tail -5 ; \
 	if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log ; then \
-	    tail -20 $$log ; echo "FAIL gate-level $(GATE_SMOKE) with $(GATE_UNITS)" ; exit 1 ; fi
+	    tail -20 $$log ; echo "FAIL gate-level $(GATE_SMOKE) with $(GATE_SMOKE_UNITS)" ; exit 1 ; fi
 
 # Icarus runs in SystemVerilog mode because mdc_hazard drives variables from
 # continuous assignments, which Verilog-2005 does not allow, when GATE_UNITS
@@ -193,7 +199,7 @@ gate-smoke: gate-netlists
 gate-reset: gate-netlists
 	@mkdir -p $(GATE_DIR)/reset
 	iverilog -g2012 -Irtl/include -o $(GATE_DIR)/reset/sim.vvp dv/gate/tb_gate_reset.v \
-	    $(GATE_RTL) $(GATE_NETLISTS) $(CELL_MODELS) > $(GATE_DIR)/reset/build.log 2>&1 || \
+	    $(call gate_rtl,$(GATE_UNITS)) $(call gate_netlists,$(GATE_UNITS)) $(CELL_MODELS) > $(GATE_DIR)/reset/build.log 2>&1 || \
 	    { grep -v sorry $(GATE_DIR)/reset/build.log | tail -30 ; exit 1 ; }
 	@log=$(GATE_DIR)/reset/run.log ; \
 	vvp -n $(GATE_DIR)/reset/sim.vvp > $$log 2>&1 ; rc=$$? ; \

@@ -24,11 +24,13 @@ foreach name {rst_cq_max rst_wire_max rst_cq_min} {
 # ----------------------------------------------------------------------------
 # Registers clocked first and last
 # ----------------------------------------------------------------------------
-# The synchronizer hangs on the same tree, so its clock is taken to arrive as
-# late as the latest register's for recovery and as early as the earliest
-# register's for removal. The delays refer to those two clock pins, so each
-# corner uses its own insertion delay.
-set latest_pin   ""
+# The synchronizer hangs on the same tree, so both delays refer to the clock
+# pin of the register clocked first, and each corner uses its own insertion
+# delay. A port keeps one reference pin for both delays, so the spread up to
+# the register clocked last, taken over both corners, is added to the maximum.
+# Recovery is thus timed as if the synchronizer were clocked no earlier than
+# any register of the block, and removal as if no later than any.
+set latest       0.0
 set earliest_pin ""
 foreach pin [all_registers -clock_pins] {
   set late  [get_property $pin arrival_max_rise]
@@ -36,26 +38,26 @@ foreach pin [all_registers -clock_pins] {
   if {$late eq "" || $early eq ""} {
     continue
   }
-  if {$latest_pin eq "" || $late > $latest} {
-    set latest_pin $pin
-    set latest     $late
+  if {$late > $latest} {
+    set latest $late
   }
   if {$earliest_pin eq "" || $early < $earliest} {
     set earliest_pin $pin
     set earliest     $early
   }
 }
-if {$latest_pin eq ""} {
+if {$earliest_pin eq ""} {
   error "no clocked register found for the reset input delays"
 }
+set spread [expr {$latest - $earliest}]
 
 # ----------------------------------------------------------------------------
 # rst_n release timed from here on
 # ----------------------------------------------------------------------------
 set reset_port [get_ports rst_n]
 unset_path_exceptions -from $reset_port
-set_input_delay -max [expr {$rst_cq_max + $rst_wire_max}] -clock clk \
-    -reference_pin $latest_pin $reset_port
+set_input_delay -max [expr {$rst_cq_max + $rst_wire_max + $spread}] -clock clk \
+    -reference_pin $earliest_pin $reset_port
 set_input_delay -min $rst_cq_min -clock clk -reference_pin $earliest_pin $reset_port
-puts [format "rst_n timed from clock-tree synthesis on, after %s (%.1f ps) and %s (%.1f ps)" \
-    [get_full_name $latest_pin] $latest [get_full_name $earliest_pin] $earliest]
+puts [format "rst_n timed from clock-tree synthesis on, after %s, insertion %.1f to %.1f ps" \
+    [get_full_name $earliest_pin] $earliest $latest]

@@ -41,6 +41,13 @@ export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.55
 export MACRO_PLACE_HALO     = 2 2
 
+# The sequencer has 1,232 pins on about 740 cells, mostly its mode-register
+# table port, so its die is set by the pins. At 40% the perimeter holds 736
+# pins at the flow's two-track spacing, and 12% gives it room for all of them.
+ifeq ($(DESIGN_NAME),mdc_fsp_seq)
+export CORE_UTILIZATION     = 12
+endif
+
 # Hold is repaired on global-route parasitics, and the extracted ones can move
 # a path by a few picoseconds, so hold is over-fixed by 20 ps.
 export HOLD_SLACK_MARGIN    = 20

@@ -375,15 +375,27 @@ Input delay, every data input  maximum 30% and minimum 5% of the period
 Output delay, every output     maximum 30% and minimum 5% of the period
 Corners                        WC (slow, setup and hold) and BC (fast, setup
                                and hold)
-``rst_n``                      false path up to placement, timed (recovery
-                               and removal) from clock-tree synthesis on
+``rst_n``                      cut up to clock-tree synthesis, then maximum
+                               180 ps plus the insertion spread and minimum
+                               35 ps, after the earliest register clock
 =============================  ==============================================
 
-``rst_n`` reaches every flop unbuffered until placement builds its buffer
-tree, so it is cut before then. After clock-tree synthesis the flow removes
-the exception (``syn/reset_timing.tcl``), and the repair steps and the final
-report time every reset pin. The timing after synthesis (``make synth``)
-therefore covers data pins only.
+``rst_n`` is driven by a reset synchronizer flop on ``clk`` outside the
+block. It is asserted asynchronously and released on a clock edge (Interface
+Specification, section 3), so only its release is timed, as recovery and
+removal at every reset pin. Its delays are those of that flop
+(DFFASRHQNx1) in the ASAP7 tables. The maximum is 130 ps of clock to output
+at the slow corner plus 50 ps of wire, and the minimum is 35 ps at the fast
+corner with the fastest clock slew, the lightest load and no wire. The
+synchronizer hangs on the same clock tree as the block, so its clock arrives
+with the insertion delay of the block's own registers. After clock-tree
+synthesis ``syn/reset_timing.tcl`` refers both delays to the clock pin of
+the register clocked first, at each corner, and adds to the maximum the
+spread up to the register clocked last. Recovery is thus timed as if the
+synchronizer were clocked no earlier than any register of the block, and
+removal as if it were clocked no later than any. Until then ``rst_n`` reaches
+every flop unbuffered, so it is cut, and the timing after synthesis
+(``make synth``) covers data pins only.
 
 9.2 Full-size synthesis
 -----------------------

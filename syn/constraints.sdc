@@ -13,6 +13,10 @@ set_clock_uncertainty 50 [get_clocks clk]
 # ----------------------------------------------------------------------------
 # Port delays, maximum and minimum on every port but the clock
 # ----------------------------------------------------------------------------
+# Every input is driven, and every output captured, by a flop on the same
+# clock tree. Up to clock-tree synthesis the delays are taken from the ideal
+# clock edge. After it, reset_timing.tcl refers them to the block's own
+# register clocks, because the flops outside see the same insertion delay.
 set_input_delay  -max $in_max  -clock clk [all_inputs -no_clocks]
 set_input_delay  -min $in_min  -clock clk [all_inputs -no_clocks]
 set_output_delay -max $out_max -clock clk [all_outputs]

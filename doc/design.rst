@@ -371,8 +371,14 @@ the reports give cells and paths per unit. The constraints are listed below.
 Constraint                     Value
 =============================  ==============================================
 Clock ``clk``                  600 MHz (1,666.7 ps), 50 ps uncertainty
-Input delay, every data input  maximum 30% and minimum 5% of the period
-Output delay, every output     maximum 30% and minimum 5% of the period
+Input delay, every data input  maximum 30% and minimum 5% of the period,
+                               after the earliest register clock once the
+                               tree is built, the insertion spread added to
+                               the maximum
+Output delay, every output     maximum 30% and minimum 5% of the period,
+                               after the latest register clock once the tree
+                               is built, the insertion spread taken off the
+                               maximum
 Corners                        WC (slow, setup and hold) and BC (fast, setup
                                and hold)
 ``rst_n``                      cut up to clock-tree synthesis, then maximum
@@ -380,22 +386,31 @@ Corners                        WC (slow, setup and hold) and BC (fast, setup
                                35 ps, after the earliest register clock
 =============================  ==============================================
 
+Every data input of a unit is driven, and every output captured, by a flop
+on the same clock tree as the unit's own registers. Up to clock-tree
+synthesis the port delays are taken from the ideal clock edge. After it,
+``syn/reset_timing.tcl`` refers them to the clock pins of the unit's
+registers, at each corner. Inputs are referred to the register clocked first,
+with the spread up to the register clocked last, taken over both corners,
+added to the maximum. Outputs are referred to the register clocked last, with
+the spread taken off the maximum. Setup is thus timed as if the flop outside
+launched no earlier, or captured no later, than any register of the unit,
+and hold the other way. Without this, every input path was held to the ideal
+edge while its capture clock arrived 50 to 140 ps later, so hold repair
+buffered every input, and in ``mdc_fsp_seq`` reached the flow's limit on
+inserted buffers.
+
 ``rst_n`` is driven by a reset synchronizer flop on ``clk`` outside the
 block. It is asserted asynchronously and released on a clock edge (Interface
 Specification, section 3), so only its release is timed, as recovery and
 removal at every reset pin. Its delays are those of that flop
 (DFFASRHQNx1) in the ASAP7 tables. The maximum is 130 ps of clock to output
 at the slow corner plus 50 ps of wire, and the minimum is 35 ps at the fast
-corner with the fastest clock slew, the lightest load and no wire. The
-synchronizer hangs on the same clock tree as the block, so its clock arrives
-with the insertion delay of the block's own registers. After clock-tree
-synthesis ``syn/reset_timing.tcl`` refers both delays to the clock pin of
-the register clocked first, at each corner, and adds to the maximum the
-spread up to the register clocked last. Recovery is thus timed as if the
-synchronizer were clocked no earlier than any register of the block, and
-removal as if it were clocked no later than any. Until then ``rst_n`` reaches
-every flop unbuffered, so it is cut, and the timing after synthesis
-(``make synth``) covers data pins only.
+corner with the fastest clock slew, the lightest load and no wire. After
+clock-tree synthesis they are referred to the register clocked first like
+the data inputs. Until then ``rst_n`` reaches every flop unbuffered, so it
+is cut, and the timing after synthesis (``make synth``) covers data pins
+only.
 
 9.2 Full-size synthesis
 -----------------------

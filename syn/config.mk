@@ -48,6 +48,11 @@ ifeq ($(DESIGN_NAME),mdc_fsp_seq)
 export CORE_UTILIZATION     = 12
 endif
 
+# The port delays are referred to the register clocks only after clock-tree
+# synthesis (reset_timing.tcl), so timing is first repaired after global
+# routing, where those delays are in force.
+export SKIP_CTS_REPAIR_TIMING = 1
+
 # Hold is repaired on global-route parasitics, and the extracted ones can move
 # a path by a few picoseconds, so hold is over-fixed by 20 ps.
 export HOLD_SLACK_MARGIN    = 20

@@ -166,6 +166,11 @@ GATE_SMOKE   ?= smoke
 # reads its state by hierarchical name, which a flattened netlist lacks.
 GATE_SMOKE_UNITS ?= $(filter-out mdc_refresh,$(GATE_UNITS))
 
+# Verilator evaluates the UDP flops of the PDK models like continuous logic,
+# so the smoke test takes its flops from dv/gate/mdc_gate_seq.v. Icarus runs
+# the PDK models as they are.
+SMOKE_CELL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_MODELS)) dv/gate/mdc_gate_seq.v
+
 gate_pattern  = $(subst $(eval) ,|,$(strip $(1)))
 gate_rtl      = $(shell grep -v -E '/($(call gate_pattern,$(1)))\.v$$' rtl/mdc.f)
 gate_netlists = $(foreach unit,$(1),$(abspath $(BUILD))/syn/results/asap7/gate_$(unit)/base/1_2_yosys.v)
@@ -182,7 +187,7 @@ gate-smoke: gate-netlists
 	@echo "$(call gate_rtl,$(GATE_SMOKE_UNITS))" | tr ' ' '\n' > $(GATE_DIR)/smoke/tb.f
 	@grep -v -E '^-f rtl/mdc.f|/($(call gate_pattern,$(GATE_SMOKE_UNITS)))_chk\.sv$$' dv/tb/tb.f \
 	    >> $(GATE_DIR)/smoke/tb.f
-	@echo "$(call gate_netlists,$(GATE_SMOKE_UNITS)) $(CELL_MODELS)" | tr ' ' '\n' >> $(GATE_DIR)/smoke/tb.f
+	@echo "$(call gate_netlists,$(GATE_SMOKE_UNITS)) $(SMOKE_CELL_MODELS)" | tr ' ' '\n' >> $(GATE_DIR)/smoke/tb.f
 	$(VERILATOR) --binary $(VFLAGS) -Wno-lint -Wno-style -f $(GATE_DIR)/smoke/tb.f \
 	    --top-module tb_top -Mdir $(GATE_DIR)/smoke -o sim > $(GATE_DIR)/smoke/build.log 2>&1 || \
 	    { tail -30 $(GATE_DIR)/smoke/build.log ; exit 1 ; }

@@ -484,59 +484,115 @@ each with ``DESIGN_NAME`` set to the run's module and its parameter overrides
 passed to the top module. A run passes when every signal net is routed, the
 detailed router leaves no violation, and the worst setup and hold slack is
 zero or more at both corners. ``syn/signoff.tcl`` writes these figures after
-the final report, and ``syn/pnr_report.py`` prints one row per run.
-``make pnr RUNS="<run> ..."`` lays out a subset.
+the final report, and ``syn/pnr_report.py`` prints one row per run with its
+cells, area, worst and total negative slack at both corners, router
+violations, routed nets, wall time and peak memory.
+``make pnr RUNS="<run> ..."`` lays out a subset, and ``make pnr-report``
+prints the table of the runs as they stand without running the flow.
 
-The design is far over 40,000 cells, so it is laid out unit by unit. A unit
-instantiated inside a run's module is laid out with it. Each run is kept near
-25,000 cells, so the transaction queue runs at 16 entries (``DEPTH=16``,
-``IDX_W=4``) and the scheduler at 8 (``DEPTH=8``, ``IDX_W=3``), against 48 in
-the product, and the hazard tracker at 4 waiting reads per port
-(``RD_DEPTH=4``) against 16. The register block (57,698 cells), the port
-front end, the channel wrapper and the top level are over that size and have
-no parameter that shrinks them, so no run covers them.
+The design is far over 40,000 cells, so it is laid out unit by unit, and a
+unit instantiated inside a run's module is laid out with it. Every module of
+``rtl/mdc.f`` is in some run except the glue logic of ``mdc_chan`` and
+``mdc_top``. In the last full-size synthesis ``mdc_chan`` held about 160,000
+cells, with no parameter that reduces its depth, and ``mdc_top`` about
+700,000. A layout takes about 18 GB per 60,000 cells, so neither fits in the
+24 GB of the build machine. For the same reason the transaction queue runs at
+16 entries (``DEPTH=16``, ``IDX_W=4``) and the scheduler at 8 (``DEPTH=8``,
+``IDX_W=3``), against 48 in the product (about 59,000 and 69,000 cells), and
+the hazard tracker at 4 waiting reads per port (``RD_DEPTH=4``) against 16.
+The register block (about 58,000 cells) and the port front end (about
+41,000 for port 0) run at full size, and each needs most of the machine.
 
-The first run was made with ``make pnr RUNS="mdc_addr_map mdc_qos_arb
-mdc_timing"`` on commit fe12884. Its figures are below.
+Two flow settings depart from the common ones. ``mdc_fsp_seq`` has 1,232
+pins on about 740 cells, so its die is set by its pins, and it is laid out at
+12% utilization instead of 40%. Timing is first repaired after global routing
+(``SKIP_CTS_REPAIR_TIMING``), because the port delays are moved onto the
+clock tree only after clock-tree synthesis (section 9.1).
 
-==================  =====  ========  ========  =======  ========  =======  ===  ======
-Run                 Cells  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed
-==================  =====  ========  ========  =======  ========  =======  ===  ======
-``mdc_addr_map``    3,051     345.3     463.4      5.6     837.7     -1.2    0  yes
-==================  =====  ========  ========  =======  ========  =======  ===  ======
+The runs below were made with ``make pnr RUNS=<run> NUM_CORES=3``, two at a
+time, on a shared eight-core machine with 24 GB. Slack is in picoseconds at
+600 MHz, setup at the slow corner (WC) and hold at the fast corner (BC).
+``make pnr-report`` gives the other corners, the total negative slack, the
+wall time and the peak memory of each run.
 
-Slack is in picoseconds at 600 MHz. The run fails on 1.2 ps of hold at the
-fast corner after extraction, although every net is routed with no
-violation. Hold is now over-fixed by 20 ps (``HOLD_SLACK_MARGIN``) for the
-runs that follow. ``mdc_qos_arb`` and ``mdc_timing`` were still running when
-this section was written, and the other runs of the list were not run.
+==================  ==================  =====  ========  =======  ===  ======  ======
+Run                 Parameters          Cells  Setup WC  Hold BC  DRC  Routed  Result
+==================  ==================  =====  ========  =======  ===  ======  ======
+``mdc_power``       none                  813     309.7     14.2    0  yes     pass
+``mdc_fsp_seq``     none                1,321     484.5     11.1    0  yes     pass
+``mdc_calib``       none                1,288     349.2     15.8    0  yes     pass
+``mdc_port_bresp``  none                2,776     625.4     15.0    0  yes     pass
+``mdc_qos_arb``     none                4,001    -188.7     16.0    0  yes     fail
+``mdc_addr_map``    none                ADDR_MAP_ROW
+``mdc_port_split``  none                PORT_SPLIT_ROW
+==================  ==================  =====  ========  =======  ===  ======  ======
+
+``mdc_port_bresp`` and ``mdc_qos_arb`` were laid out before the port delays
+were moved onto the clock tree. Their routed layouts were timed again under
+the final constraints (``syn/reset_timing.tcl`` on the extracted final
+layout, without repair). ``mdc_port_bresp`` then has 420.7 ps of setup slack
+at WC and 15.0 ps of hold slack at BC, and ``mdc_qos_arb`` -177.8 ps and
+16.0 ps. The other runs of ``syn/pnr_runs.txt`` (``mdc_refresh``,
+``mdc_port_wbuf``, ``mdc_phy_if``, ``mdc_hazard_rd4``, ``mdc_timing``,
+``mdc_txq_d16``, ``mdc_sched_d8``, ``mdc_rd_return``, ``mdc_port_fe`` and
+``mdc_regs``) were not run on this release. The small runs took 10 to 55
+minutes each and peaked below 4 GB.
+
+``mdc_qos_arb`` fails setup on its combinational path from the queue's accept
+inputs (``txq_acc_rd``, ``txq_acc_wr``) through the grant to the insertion
+outputs (``ins_row``, ``ins_bslot``). The path holds about 17 cell levels
+between a 30% input budget and a 30% output budget, and it is a path of the
+RTL, not of the constraints. The recovery and removal paths of ``rst_n`` meet
+in every run, with over 900 ps of recovery slack.
 
 9.4 Gate-level check
 --------------------
 
 ``make gate`` runs two checks on synthesized netlists. The netlists are made
-by the target and never kept in the repository.
+by the target (``make gate-netlists``) and never kept in the repository. The
+units ``mdc_timing``, ``mdc_refresh``, ``mdc_power``, ``mdc_calib``,
+``mdc_phy_if``, ``mdc_hazard`` and ``mdc_qos_arb`` are synthesized one by
+one, flattened to one module each (``GATE_UNITS`` selects others). The full
+``mdc_top`` netlist of 700,000 cells is used in neither check, because its
+models do not fit the build machine.
 
-``make gate-smoke`` synthesizes ``mdc_timing``, ``mdc_refresh``,
-``mdc_power``, ``mdc_calib``, ``mdc_phy_if``, ``mdc_hazard`` and
-``mdc_qos_arb`` one by one, flattened to one module each, and builds the
-top-level testbench in Verilator with these netlists and the ASAP7 RVT cell
-models in place of the units' RTL. The units' bound checkers are left out,
-because they look at internal signals. The test is ``smoke`` (``GATE_SMOKE``
-selects another). The full ``mdc_top`` netlist of 700,000 cells is used in
-neither check, because its models do not fit the build machine.
+``make gate-reset`` runs ``mdc_top`` in Icarus Verilog with these unit
+netlists, the ASAP7 RVT cell models as the PDK gives them, and the RTL of
+every other unit. The harness (``dv/gate/tb_gate_reset.v``) starts every flop
+from X, holds ``rst_n`` low for 8 cycles with every input idle, and then
+checks for 64 cycles that every handshake, request and interrupt output is 0
+or 1. Unknown payload bits are counted and printed but do not fail the check.
 
-``make gate-reset`` runs ``mdc_top`` with the same unit netlists, and the RTL
-of every other unit, in Icarus Verilog. The harness
-(``dv/gate/tb_gate_reset.v``) starts every flop from X, holds ``rst_n`` low
-for 8 cycles with every input idle, and then checks for 64 cycles that every
-handshake, request and interrupt output is 0 or 1. Unknown payload bits are
-counted and printed but do not fail the check.
+``make gate-smoke`` builds the top-level testbench in Verilator with the unit
+netlists in place of the units' RTL and runs the test ``smoke``
+(``GATE_SMOKE`` selects another). The units' bound checkers are left out,
+because they look at internal signals. The refresh engine stays in RTL
+(``GATE_SMOKE_UNITS``), because the testbench reads its state by
+hierarchical name. Verilator evaluates the UDP flops of the PDK's cell models
+like continuous logic, so that data passes two flops on one clock edge.
+A three-flop shift chain shows this in Verilator 5.052 and not in Icarus.
+The smoke test therefore takes its flops from ``dv/gate/mdc_gate_seq.v``,
+which updates them on the clock edge.
 
-Neither check has been run on this release. ``make gate`` was queued behind
-the layout runs. An earlier attempt to compile the full ``mdc_top`` netlist
-of commit f454eed in Icarus stopped with an allocation failure at 7 GB, which
-is why the reset check now uses the unit netlists. The harness itself was run
-on the RTL of ``mdc_top`` in Icarus (commit f454eed). That run passed, with
-all 36 control bits known for 64 cycles and 932 of 1,066 payload bits
-unknown, which shows only that the harness runs.
+The results are below. The netlists were synthesized from the RTL of this
+release.
+
+=======================  ============================  ===============  ==============================
+Check                    Netlists                      Flop models      Result
+=======================  ============================  ===============  ==============================
+``make gate-reset``      all seven units               PDK (Icarus 13)  pass, 36 control bits known
+                                                                        for 64 cycles, 932 of 1,066
+                                                                        payload bits unknown
+``make gate-smoke``      six units, refresh in RTL     PDK (Verilator)  fail at cycle 247 of PHY 0,
+                                                                        write data not expected
+``make gate-smoke``      ``mdc_phy_if`` alone          PDK (Verilator)  the same failure
+``make gate-smoke``      ``mdc_phy_if`` alone          own (Verilator)  PHY_OWN_RESULT
+=======================  ============================  ===============  ==============================
+
+The reset check took 14 minutes and 2.0 GB. A Verilator build with all six
+netlists took 69 minutes, and one with ``mdc_phy_if`` alone
+(``GATE_SMOKE_UNITS=mdc_phy_if``) 31 minutes. The
+failures with the PDK flop models come from the race described above, because
+the same test passes on the RTL (``make top-smoke SEEDS=1``, 806 cycles).
+The smoke test with the own flop models and all six netlists was not run on
+this release.

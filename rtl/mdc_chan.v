@@ -562,6 +562,10 @@ module mdc_chan (
   wire [7:0] ref_prep_win = seq_ref_prep ? cfg_maint_win[WIN_SWITCH_LSB+:8] :
       (cal_ref_prep_req ? cal_ref_prep_win : pwr_ref_prep_win);
 
+  // First command or acknowledge of each requester after its window opened
+  wire ref_prep_open = phy_upd_ack || phy_train_start || (seq_ref_prep && seq_mreq_valid) ||
+      (pwr_ref_prep_req && pwr_mreq_valid);
+
   mdc_refresh u_refresh (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -611,6 +615,7 @@ module mdc_chan (
       .mrr_err        (mrr_err),
       .ref_prep_req   (ref_prep_req),
       .ref_prep_win   (ref_prep_win),
+      .ref_prep_open  (ref_prep_open),
       .ref_prep_done  (ref_prep_done),
       .st_temp_code   (st_temp_code),
       .ev_temp_high   (ev_temp_high)

@@ -75,6 +75,7 @@ module mdc_refresh (
     // ------------------------------------------------------------------------
     input  wire       ref_prep_req,
     input  wire [7:0] ref_prep_win,
+    input  wire       ref_prep_open,
     output wire       ref_prep_done,
 
     // ------------------------------------------------------------------------
@@ -98,6 +99,7 @@ module mdc_refresh (
   localparam PAIR_W = 3;
   localparam SETTLE_W = 3;
   localparam PREP_W = 3;
+  localparam SPARE_W = 4;
 
   localparam [SETTLE_W-1:0] SETTLE_CYCLES = 3'd4;
   localparam [PREP_W-1:0] PREP_SETTLED = 3'd4;
@@ -106,6 +108,7 @@ module mdc_refresh (
   localparam signed [DEBT_W-1:0] DEBT_MAX = 8'sd127;
   localparam signed [DEBT_W-1:0] DEBT_MIN = -8'sd128;
   localparam [AGE_W-1:0] AGE_MAX = 8'hFF;
+  localparam [SPARE_W-1:0] SPARE_MAX = 4'hF;
 
   // ==========================================================================
   // Configuration fields
@@ -273,7 +276,11 @@ module mdc_refresh (
   reg ref_debt_pos_q;
   reg ref_above_pullin_q;
   reg ref_prep_debt_q;
+  reg ref_room_lost_q;
+  reg ref_room_edge_q;
+  reg [SPARE_W-1:0] ref_prep_spare_q;
   wire signed [SUM_W-1:0] win_wide = {2'b00, ref_prep_win};
+  wire signed [SUM_W-1:0] target_wide = win_wide + {{(SUM_W - SPARE_W) {1'b0}}, ref_prep_spare_q};
   wire signed [SUM_W-1:0] postpone_wide = {6'd0, cfg_postpone};
   wire signed [SUM_W-1:0] debt_wide = {{(SUM_W - DEBT_W) {ref_debt_q[DEBT_W-1]}}, ref_debt_q};
   wire signed [SUM_W-1:0] inc_wide = {{(SUM_W - DEBT_W) {debt_inc[DEBT_W-1]}}, debt_inc};
@@ -284,8 +291,14 @@ module mdc_refresh (
   wire [2:0] pos_cand = {debt_dec > 8'sd0, debt_inc > 8'sd0, ref_debt_q > 8'sd0};
   wire [2:0] pullin_cand = {debt_dec > pullin_neg_s, debt_inc > pullin_neg_s,
                             ref_debt_q > pullin_neg_s};
-  wire [2:0] prep_cand = {dec_wide + win_wide > postpone_wide, inc_wide + win_wide > postpone_wide,
+  wire [2:0] prep_cand = {dec_wide + target_wide > postpone_wide,
+                          inc_wide + target_wide > postpone_wide,
+                          debt_wide + target_wide > postpone_wide};
+  wire [2:0] lost_cand = {dec_wide + win_wide > postpone_wide, inc_wide + win_wide > postpone_wide,
                           debt_wide + win_wide > postpone_wide};
+  wire [2:0] edge_cand = {dec_wide + win_wide >= postpone_wide,
+                          inc_wide + win_wide >= postpone_wide,
+                          debt_wide + win_wide >= postpone_wide};
 
   // Candidate 0 is the debt kept, 1 the debt raised and 2 the debt lowered
   wire [1:0] debt_sel = !ref_run ? 2'd3 : (debt_up ? 2'd1 : (debt_down ? 2'd2 : 2'd0));
@@ -296,16 +309,22 @@ module mdc_refresh (
       ref_debt_pos_q <= 1'b0;
       ref_above_pullin_q <= 1'b0;
       ref_prep_debt_q <= 1'b0;
+      ref_room_lost_q <= 1'b0;
+      ref_room_edge_q <= 1'b0;
     end else if (debt_sel == 2'd3) begin
       ref_debt_force_q <= 1'b0;
       ref_debt_pos_q <= 1'b0;
       ref_above_pullin_q <= cfg_pullin != 4'd0;
-      ref_prep_debt_q <= win_wide > postpone_wide;
+      ref_prep_debt_q <= target_wide > postpone_wide;
+      ref_room_lost_q <= win_wide > postpone_wide;
+      ref_room_edge_q <= win_wide >= postpone_wide;
     end else begin
       ref_debt_force_q <= force_cand[debt_sel];
       ref_debt_pos_q <= pos_cand[debt_sel];
       ref_above_pullin_q <= pullin_cand[debt_sel];
       ref_prep_debt_q <= prep_cand[debt_sel];
+      ref_room_lost_q <= lost_cand[debt_sel];
+      ref_room_edge_q <= edge_cand[debt_sel];
     end
   end
 
@@ -743,17 +762,43 @@ module mdc_refresh (
   // Window handshake
   // ==========================================================================
 
+  // The requester opens its window in a cycle with the done flag high and
+  // shows ref_prep_open from the next cycle on. Until then a due can still
+  // take away the room for the window (a retraining waits out tRFC of the
+  // last refresh first), so the flag is withdrawn, the debt is paid once
+  // more and one refresh more is kept in hand for the rest of the request.
+  reg ref_prep_open_q;
+  wire prep_held = ref_prep_open || ref_prep_open_q;
+  wire room_lost = ref_room_lost_q || (ref_room_edge_q && ref_due_q);
+  wire prep_revoke = ref_prep_done_q && ref_prep_req && ref_run && !prep_held &&
+      ref_above_pullin_q && room_lost;
+
   // The done flag is shown only while the request is still high, because a
   // requester can drop its request in the cycle the flag rises.
-  assign ref_prep_done = ref_prep_done_q && ref_prep_req;
+  assign ref_prep_done = ref_prep_done_q && ref_prep_req && !prep_revoke;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_prep_done_q <= 1'b0;
     else if (!ref_prep_req) ref_prep_done_q <= 1'b0;
     else if (!ref_run) ref_prep_done_q <= 1'b1;
+    else if (prep_revoke) ref_prep_done_q <= 1'b0;
     else if (prep_settled && !prep_pay && !ref_req_valid_q && !mreq_grant &&
              (ref_settle_q == {SETTLE_W{1'b0}}))
       ref_prep_done_q <= 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_prep_open_q  <= 1'b0;
+      ref_prep_spare_q <= {SPARE_W{1'b0}};
+    end else if (!ref_prep_req) begin
+      ref_prep_open_q  <= 1'b0;
+      ref_prep_spare_q <= {SPARE_W{1'b0}};
+    end else begin
+      if (ref_prep_open) ref_prep_open_q <= 1'b1;
+      if (prep_revoke && (ref_prep_spare_q != SPARE_MAX))
+        ref_prep_spare_q <= ref_prep_spare_q + 1'b1;
+    end
   end
 
   wire unused_bits = &{1'b0, cfg_ref0[31:16], mrr_data[7:TEMP_CODE_W], refi_scaled[1:0]};

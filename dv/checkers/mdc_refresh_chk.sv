@@ -16,7 +16,11 @@ module mdc_refresh_chk (
     input logic        mreq_grant,
     input logic [15:0] bank_open_view,
     input logic        ref_prep_req,
+    input logic [ 7:0] ref_prep_win,
+    input logic        ref_prep_open,
+    input logic        ref_prep_open_q,
     input logic        ref_prep_done,
+    input logic [ 3:0] cfg_postpone,
     input logic [ 7:0] ref_round_q,
     input logic [ 2:0] ref_settle_q,
     input logic        pair_on,
@@ -111,9 +115,27 @@ module mdc_refresh_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !ref_prep_req |=> !ref_prep_done)
   else $error("ref_prep_done held after ref_prep_req fell");
 
+  // Once the requester has opened its window the flag holds, and before
+  // that it is high only while the window fits above the debt.
+  wire prep_held = ref_prep_open || ref_prep_open_q;
+  int  prep_room;
+  assign prep_room = int'(cfg_postpone) - int'($signed(ref_debt_q)) - int'(ref_due_q) - int'(ref_prep_win);
+
+  a_prep_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ref_prep_done && ref_prep_req |=> ref_prep_done || !ref_prep_req)
+      ref_prep_done && prep_held |=> ref_prep_done || !ref_prep_req)
   else $error("ref_prep_done fell during the window");
+
+  a_prep_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_prep_done && ref_run && !prep_held && ($signed(ref_debt_q) > $signed(pullin_neg_s)) |->
+      prep_room >= 0)
+  else $error("window offered at debt %0d with %0d due, length %0d, POSTPONE %0d",
+              $signed(ref_debt_q), ref_due_q, ref_prep_win, cfg_postpone);
+
+  c_prep_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ref_prep_done && ref_prep_req ##1 ref_prep_req && !ref_prep_done);
 
   assert property (@(posedge clk) disable iff (!rst_n) ref_prep_done |-> !mreq_valid)
   else $error("refresh request inside a maintenance window");
@@ -195,7 +217,11 @@ bind mdc_refresh mdc_refresh_chk u_refresh_chk (
     .mreq_grant    (mreq_grant),
     .bank_open_view(bank_open_view),
     .ref_prep_req  (ref_prep_req),
+    .ref_prep_win  (ref_prep_win),
+    .ref_prep_open (ref_prep_open),
+    .ref_prep_open_q(ref_prep_open_q),
     .ref_prep_done (ref_prep_done),
+    .cfg_postpone  (cfg_postpone),
     .ref_round_q   (ref_round_q),
     .ref_settle_q  (ref_settle_q),
     .pair_on       (pair_on),

@@ -68,6 +68,7 @@ module tb_refresh;
   logic        mrr_err;
   logic        ref_prep_req;
   logic [ 7:0] ref_prep_win;
+  logic        ref_prep_open;
   wire         ref_prep_done;
   wire  [ 2:0] st_temp_code;
   wire         ev_temp_high;
@@ -140,6 +141,7 @@ module tb_refresh;
       .mrr_err        (mrr_err),
       .ref_prep_req   (ref_prep_req),
       .ref_prep_win   (ref_prep_win),
+      .ref_prep_open  (ref_prep_open),
       .ref_prep_done  (ref_prep_done),
       .st_temp_code   (st_temp_code),
       .ev_temp_high   (ev_temp_high)
@@ -403,6 +405,7 @@ module tb_refresh;
   longint dm_last_grant;
   int     n_dir_force;
   int     n_dir_meet;
+  int     n_dir_revoke;
 
   function automatic int dm_interval();
     int e;
@@ -779,6 +782,7 @@ module tb_refresh;
                                       real'(interval_of(model_mult()))) - 2.0;
           prep_timer = (ticks_allowed > 0.0) ?
               longint'($urandom_range(int'(ticks_allowed * tick_cycles))) : 0;
+          ref_prep_open = 1'b1;
           prep_state = PREP_WINDOW;
         end else if (cyc - prep_start > 20000) begin
           fail("ref_prep_done never came");
@@ -788,8 +792,9 @@ module tb_refresh;
         if (!ref_prep_done) fail("ref_prep_done fell inside the window");
         if (mreq_valid) fail("refresh request inside the window");
         if (prep_timer == 0) begin
-          ref_prep_req = 1'b0;
-          prep_state   = PREP_DROP;
+          ref_prep_req  = 1'b0;
+          ref_prep_open = 1'b0;
+          prep_state    = PREP_DROP;
         end else begin
           prep_timer--;
         end
@@ -985,12 +990,53 @@ module tb_refresh;
     end
     if (dm_debt + width > postpone && dm_debt > -pullin)
       fail($sformatf("window of %0d opened at debt %0d", width, dm_debt));
+    ref_prep_open = 1'b1;
     hold = width * dm_len * int'(tset_tick) - 2 * int'(tset_tick);
     for (int n = 0; n < hold; n++) begin
       @(negedge clk);
       if (mreq_valid) fail("refresh request inside a window");
     end
-    ref_prep_req = 1'b0;
+    ref_prep_req  = 1'b0;
+    ref_prep_open = 1'b0;
+    wait_cycles(4);
+  endtask
+
+  // As above, but the requester first waits longer than one interval with
+  // the done flag high, as a retraining does for tRFC of the last refresh,
+  // and then opens in the first cycle with the flag high. Dues in the wait
+  // must not eat into the room for the window.
+  task automatic dir_window_gap(longint debt, int width);
+    int gap;
+    int hold;
+    bit seen_drop;
+    dir_wait_due(debt);
+    ref_prep_win = 8'(width);
+    ref_prep_req = 1'b1;
+    n_dir_meet++;
+    for (int n = 0; !ref_prep_done; n++) begin
+      @(negedge clk);
+      if (n > 20000) fail("ref_prep_done never came");
+    end
+    gap = (dm_len + 1) * int'(tset_tick) + 2;
+    seen_drop = 1'b0;
+    for (int n = 0; n < gap || !ref_prep_done; n++) begin
+      @(negedge clk);
+      if (!ref_prep_done) seen_drop = 1'b1;
+      if (n > 20000) fail("ref_prep_done never came back");
+    end
+    if (seen_drop) n_dir_revoke++;
+    if (dm_debt + longint'(dm_due_next()) + width > postpone && dm_debt > -pullin)
+      fail($sformatf("window of %0d opened after a wait at debt %0d, due %0d", width, dm_debt,
+                     dm_due_next()));
+    ref_prep_open = 1'b1;
+    hold = width * dm_len * int'(tset_tick);
+    for (int n = 0; n < hold; n++) begin
+      @(negedge clk);
+      if (mreq_valid) fail("refresh request inside a window");
+      if (!ref_prep_done) fail("ref_prep_done fell inside the window");
+    end
+    ref_prep_req  = 1'b0;
+    ref_prep_open = 1'b0;
     wait_cycles(4);
   endtask
 
@@ -1029,6 +1075,13 @@ module tb_refresh;
       dir_traffic(1'b0);
       dir_intervals(int'(postpone + pullin) + 2);
       dir_window(-pullin, width);
+    end
+
+    // Windows that open only after a wait of more than one interval
+    for (int width = 1; width <= 3; width++) begin
+      dir_traffic(1'b1);
+      dir_intervals(int'(postpone) + 2);
+      dir_window_gap(dm_limit() - 1, width);
     end
 
     // Self-refresh entry and exit at each limit
@@ -1098,6 +1151,7 @@ module tb_refresh;
     mrr_err = 1'b0;
     ref_prep_req = 1'b0;
     ref_prep_win = 8'd0;
+    ref_prep_open = 1'b0;
     bank_tbl = 16'd0;
     prep_state = PREP_IDLE;
     last_idle_ok_cyc = -100;
@@ -1197,8 +1251,9 @@ module tb_refresh;
       dir_meet();
       if (pb == 0) dir_join();
     end
-    $display("RESULT directed forced %0d met %0d", n_dir_force, n_dir_meet);
+    $display("RESULT directed forced %0d met %0d withdrawn %0d", n_dir_force, n_dir_meet, n_dir_revoke);
     if (n_dir_force == 0) fail("no refresh at the postponement limit was timed");
+    if (n_dir_revoke == 0) fail("no window lost its room while it waited to open");
     disable_engine();
     directed = 1'b0;
 

@@ -1704,9 +1704,28 @@ Before a set-point switch, a retraining window or a PHY update window, the
 engine issues refreshes until the debt plus the window length of MAINT_WIN
 (SWITCH_WIN, TRAIN_WIN or UPD_WIN, in refreshes of the current mode) is at
 most POSTPONE, or the debt has reached -PULLIN. Usually that needs no
-refresh. No refresh is issued during the window, and the debt that builds up
-in it is paid afterwards under the normal rules. A window that lasts longer
-than its programmed length may cause a deadline to be missed.
+refresh. For an update or a retraining the calibration manager asks for one
+refresh more than its MAINT_WIN field. Before self-refresh entry the
+power-state manager asks for POSTPONE+1 (section 12.6).
+
+The headroom must still hold in the cycle in which the window opens. The
+window of a switch opens with its PREA, an update window with
+``phy_upd_ack``, a retraining window with ``phy_train_start``, and
+self-refresh entry with its PREA or SRE. A requester opens its window only in
+a cycle in which the engine shows the headroom as restored, and a refresh
+that falls due in that cycle counts as owed before the window. The requester
+can wait between the two, for data in flight, for PREA and tRPab, or before a
+retraining for tRFCpb or tRFCab of the last refresh, which in per-bank mode
+at a high refresh rate can be longer than one refresh interval. If a due takes
+the headroom away in that wait, the engine withdraws it, issues refreshes
+again, and for every withdrawal asks one refresh more until the request ends.
+A window therefore opens with the debt at most POSTPONE minus the requested
+length, unless the debt has reached -PULLIN, and a window that lasts no
+longer than its programmed length never takes the debt past POSTPONE.
+
+No refresh is issued during the window, and the debt that builds up in it is
+paid afterwards under the normal rules. A window that lasts longer than its
+programmed length may cause a deadline to be missed.
 
 12.5 Temperature polling
 ------------------------

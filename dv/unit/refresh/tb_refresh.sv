@@ -978,8 +978,7 @@ module tb_refresh;
   endtask
 
   // A window raised in the cycle of the due that meets a limit
-  task automatic dir_window(longint debt, int width);
-    int hold;
+  task automatic dir_request_window(longint debt, int width);
     dir_wait_due(debt);
     ref_prep_win = 8'(width);
     ref_prep_req = 1'b1;
@@ -988,6 +987,11 @@ module tb_refresh;
       @(negedge clk);
       if (n > 20000) fail("ref_prep_done never came");
     end
+  endtask
+
+  task automatic dir_window(longint debt, int width);
+    int hold;
+    dir_request_window(debt, width);
     if (dm_debt + width > postpone && dm_debt > -pullin)
       fail($sformatf("window of %0d opened at debt %0d", width, dm_debt));
     ref_prep_open = 1'b1;
@@ -1009,14 +1013,7 @@ module tb_refresh;
     int gap;
     int hold;
     bit seen_drop;
-    dir_wait_due(debt);
-    ref_prep_win = 8'(width);
-    ref_prep_req = 1'b1;
-    n_dir_meet++;
-    for (int n = 0; !ref_prep_done; n++) begin
-      @(negedge clk);
-      if (n > 20000) fail("ref_prep_done never came");
-    end
+    dir_request_window(debt, width);
     gap = (dm_len + 1) * int'(tset_tick) + 2;
     seen_drop = 1'b0;
     for (int n = 0; n < gap || !ref_prep_done; n++) begin

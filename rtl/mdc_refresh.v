@@ -765,13 +765,14 @@ module mdc_refresh (
   // The requester opens its window in a cycle with the done flag high and
   // shows ref_prep_open from the next cycle on. Until then a due can still
   // take away the room for the window (a retraining waits out tRFC of the
-  // last refresh first), so the flag is withdrawn, the debt is paid once
-  // more and one refresh more is kept in hand for the rest of the request.
+  // last refresh first), or bring a refresh to its deadline, so the flag is
+  // withdrawn, the debt is paid once more and one refresh more is kept in
+  // hand for the rest of the request.
   reg ref_prep_open_q;
   wire prep_held = ref_prep_open || ref_prep_open_q;
   wire room_lost = ref_room_lost_q || (ref_room_edge_q && ref_due_q);
   wire prep_revoke = ref_prep_done_q && ref_prep_req && ref_run && !prep_held &&
-      ref_above_pullin_q && room_lost;
+      ((ref_above_pullin_q && room_lost) || ref_debt_force_q || ref_age_pay_q);
 
   // The done flag is shown only while the request is still high, because a
   // requester can drop its request in the cycle the flag rises.

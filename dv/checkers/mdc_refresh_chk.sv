@@ -128,8 +128,9 @@ module mdc_refresh_chk (
 
   a_prep_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ref_prep_done && ref_run && !prep_held && ($signed(ref_debt_q) > $signed(pullin_neg_s)) |->
-      prep_room >= 0)
+      ref_prep_done && ref_run && !prep_held |->
+      (($signed(ref_debt_q) <= $signed(pullin_neg_s)) || (prep_room >= 0)) &&
+      ($signed(ref_debt_q) < $signed(force_level_s)))
   else $error("window offered at debt %0d with %0d due, length %0d, POSTPONE %0d",
               $signed(ref_debt_q), ref_due_q, ref_prep_win, cfg_postpone);
 

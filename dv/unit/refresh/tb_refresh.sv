@@ -453,6 +453,9 @@ module tb_refresh;
         end
         if (due && !grant_ref) dm_debt++;
         if (grant_ref && !due) dm_debt--;
+        // An MR4 read granted in the cycle of the due starts the settle time
+        // as well
+        if (mreq_grant && !grant_ref) dm_last_grant = cyc;
         if (due && !grant_ref && dm_debt == dm_limit())
           dm_force_at = (dm_last_grant + 7 > cyc + 3) ? dm_last_grant + 7 : cyc + 3;
         // A command of the engine granted meanwhile holds the request for
@@ -745,6 +748,7 @@ module tb_refresh;
   longint      prep_start;
   int          prep_win;
   real         prep_ticks;
+  int          prep_delay;
 
   task automatic prep_cycle();
     real ticks_allowed;
@@ -762,13 +766,20 @@ module tb_refresh;
           ref_prep_req = 1'b1;
           prep_start = cyc;
           prep_state = PREP_WAIT;
+          // Half of the requesters open only after a wait of up to two
+          // intervals, in the first cycle with the done flag high after it
+          prep_delay = ($urandom_range(1) == 0) ? 0 :
+              $urandom_range(int'(2.0 * ival_run * tick_cycles));
           n_prep++;
         end
       end
       PREP_WAIT: begin
-        if (ref_prep_done && trace)
+        if (ref_prep_done && prep_delay == 0 && trace)
           $display("TRACE %0d window open, width %0d, model debt %0d", cyc, prep_win, debt_now());
-        if (ref_prep_done) begin
+        if (prep_delay > 0) begin
+          prep_delay--;
+          if (cyc - prep_start > 20000) fail("ref_prep_done never came");
+        end else if (ref_prep_done) begin
           // Headroom restored: debt plus window within POSTPONE, or debt at
           // -PULLIN
           if (debt_now() + longint'(prep_win) > postpone + 1 && debt_now() > 1 - pullin)
@@ -879,7 +890,9 @@ module tb_refresh;
     wait_cycles(cycles);
   endtask
 
+  // A set-point switch never falls inside another window
   task automatic change_tick();
+    while (prep_state != PREP_IDLE) @(posedge clk);
     @(negedge clk);
     tset_tick = (tset_tick > 12'd8) ? tset_tick / 12'd2 : tset_tick * 12'd2;
     n_tick_change++;

@@ -1717,11 +1717,13 @@ that falls due in that cycle counts as owed before the window. The requester
 can wait between the two, for data in flight, for PREA and tRPab, or before a
 retraining for tRFCpb or tRFCab of the last refresh, which in per-bank mode
 at a high refresh rate can be longer than one refresh interval. If a due takes
-the headroom away in that wait, the engine withdraws it, issues refreshes
-again, and for every withdrawal asks one refresh more until the request ends.
-A window therefore opens with the debt at most POSTPONE minus the requested
-length, unless the debt has reached -PULLIN, and a window that lasts no
-longer than its programmed length never takes the debt past POSTPONE.
+the headroom away in that wait, or brings a refresh to its deadline (section
+12.2), the engine withdraws it, issues refreshes again, and for every
+withdrawal asks one refresh more until the request ends. A window therefore
+opens with the debt below the deadline level and at most POSTPONE minus the
+requested length, unless the debt has reached -PULLIN, and a window that
+lasts no longer than its programmed length never takes the debt past
+POSTPONE.
 
 No refresh is issued during the window, and the debt that builds up in it is
 paid afterwards under the normal rules. A window that lasts longer than its

@@ -692,6 +692,9 @@ following cases:
   before it (a column command right after the ACT of its bank, or an ACT right
   after the PRE of its bank). It goes out no earlier than two cycles after that
   command. At the top set point every such spacing is already at least 2.
+- The command is the first after a set-point switch or initialization and
+  tFC of the new set is below 6. It goes out 6 cycles after the swap (section
+  13.1).
 - The command is held by a maintenance mask (a refresh, calibration or power
   request at its deadline masks column commands and ACTs to its banks), by a
   quiesce for a switch, update or retraining, by a power state, by out-of-step
@@ -1806,8 +1809,14 @@ queues and run under the new set.
 9. The frequency-change handshake runs with both PHYs (section 4.5), then the
    clock-manager handshake (section 4.6).
 10. The active copy is loaded from the committed copy of the target in one
-    cycle (the swap), and STATUS.ACTIVE_FSP changes.
-11. No command goes out before tFC of the new set has passed since the swap.
+    cycle (the swap), and STATUS.ACTIVE_FSP changes. The swap is the first
+    cycle in which the sequencer sees ``clkm_ack`` low at the end of the
+    clock-manager handshake (section 13.3).
+11. No command goes out before max(tFC, 6) cycles have passed since the
+    swap, with tFC of the new set. The lower bound of 6 lets the timing
+    engine take up the new set before a command loads its counters. With
+    CTRL.TRAIN_EN at 0, a traffic command that is ready goes out on exactly
+    that cycle.
 12. With CTRL.TRAIN_EN at 1, both channels are retrained (section 4.8).
 13. SWITCH_BUSY and BUSY clear, IRQ_STATUS.SWITCH_DONE is set and a held
     commit is applied. Traffic resumes.
@@ -1853,7 +1862,7 @@ cycle when at least one of the following holds in it:
   and ``clkm_ack`` differ.
 - It is one of the tFC cycles of the swap. With c the first cycle, once
   ``clkm_ack`` has risen, in which ``clkm_req`` and ``clkm_ack`` are both
-  low, the swap is at cycle s = c+2 (``clkm_ack`` is registered at the pin,
+  low, the swap is at cycle s = c+1 (``clkm_ack`` is registered at the pin,
   section 4.5). The cycles s to s+max(tFC,1)-1 are tFC cycles, with tFC of
   the new set.
 - ``phy_train_start``, ``phy_train_done`` or ``phy_upd_ack`` of a channel is
@@ -1946,7 +1955,8 @@ below on both channels together.
    ran at a faster set point therefore never runs the boot timings on the
    fast clock.
 3. The active copy is loaded from the committed copy of BOOT_FSP (the swap),
-   and no command goes out before its tFC has passed.
+   and no command goes out before max(tFC, 6) cycles have passed, as in step
+   11 of section 13.1.
 4. PREA is issued on each channel, as in a switch.
 5. After tRPab, MRW commands go out on each channel: MR16 with operand 0
    (FSP-WR and FSP-OP both 0), the entries 0 to MRCNT-1 of the boot set, and

@@ -611,7 +611,7 @@ that check it.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
-     - Hold, drain, headroom, PREA, MR16 and table MRWs on their earliest cycles, handshakes, one swap, tFC, retraining and done.
+     - Hold, drain, headroom, PREA, MR16 and table MRWs on their earliest cycles, handshakes, one swap in the first cycle that sees clkm_ack low, tFC, the hold released for the first slot after tFC, retraining and done.
    * - 13.1
      - Queued traffic runs under the new set
      - fsp_switch (passing)

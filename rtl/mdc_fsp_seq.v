@@ -60,18 +60,26 @@ module mdc_fsp_seq #(
   localparam [MDC_MRA_W-1:0] MR16_ADDR = 8'd16;
   localparam [TS_MRCNT_W-1:0] MR_ENTRIES_MAX = TSET_MR_ENTRIES;
 
+  // Shortest swap to first command, in cycles. The timing engine needs the
+  // slots empty for five cycles once the active copy has changed.
+  localparam [FC_W-1:0] FC_MIN = 6;
+
+  // Release ahead of the first command slot: hold, pick and slot registers,
+  // and for initialization the late load as well
+  localparam [FC_W-1:0] FC_LEAD_SWITCH = 2;
+  localparam [FC_W-1:0] FC_LEAD_INIT = 3;
+
   // Sequence states, one-hot
-  localparam STATE_W = 10;
+  localparam STATE_W = 9;
   localparam ST_IDLE = 0;
   localparam ST_DRAIN = 1;
   localparam ST_CMD = 2;
   localparam ST_SETTLE = 3;
   localparam ST_PHY = 4;
   localparam ST_CLKM = 5;
-  localparam ST_SWAP = 6;
-  localparam ST_FC = 7;
-  localparam ST_FINISH = 8;
-  localparam ST_RECOVER = 9;
+  localparam ST_FC = 6;
+  localparam ST_FINISH = 7;
+  localparam ST_RECOVER = 8;
 
   // Command stream steps
   localparam STEP_W = 3;
@@ -156,7 +164,6 @@ module mdc_fsp_seq #(
   wire st_settle = seq_state_q[ST_SETTLE];
   wire st_phy = seq_state_q[ST_PHY];
   wire st_clkm = seq_state_q[ST_CLKM];
-  wire st_swap = seq_state_q[ST_SWAP];
   wire st_fc = seq_state_q[ST_FC];
   wire st_finish = seq_state_q[ST_FINISH];
   wire st_recover = seq_state_q[ST_RECOVER];
@@ -318,19 +325,24 @@ module mdc_fsp_seq #(
   wire clkm_done = ~clkm_req & ~clkm_ack;
   wire [NUM_CH-1:0] train_left = seq_train_req & ~seq_train_done;
 
-  // The tFC release counter holds the cycles left until the first command
-  // slot allowed under the new set. A switch loads it in the swap cycle from
-  // the committed target, and initialization one cycle later from the active
-  // copy, because the register block presents only the switch target early.
-  wire [FC_W-1:0] tfc_target_min1 = (tset_tfc_target == {TS_TFC_W{1'b0}}) ?
-                                    {{(FC_W-1){1'b0}}, 1'b1} : {1'b0, tset_tfc_target};
-  wire [FC_W-1:0] tfc_active_min1 = (tset_tfc_active == {TS_TFC_W{1'b0}}) ?
-                                    {{(FC_W-1){1'b0}}, 1'b1} : {1'b0, tset_tfc_active};
-  wire fc_load_switch = st_swap & ~seq_init_q;
+  // The swap is made in the cycle that first sees the clock-manager
+  // acknowledge low, so that tFC starts counting at once.
+  wire swap_now = st_clkm & clkm_done;
+
+  // The tFC release counter holds the cycles left until the release, which
+  // comes two cycles ahead of the first command slot allowed under the new
+  // set. A switch loads it in the swap cycle from the committed target, and
+  // initialization one cycle later from the active copy, because the
+  // register block presents only the switch target early.
+  wire [FC_W-1:0] tfc_target_wide = {1'b0, tset_tfc_target};
+  wire [FC_W-1:0] tfc_active_wide = {1'b0, tset_tfc_active};
+  wire [FC_W-1:0] fc_target_gap = (tfc_target_wide < FC_MIN) ? FC_MIN : tfc_target_wide;
+  wire [FC_W-1:0] fc_active_gap = (tfc_active_wide < FC_MIN) ? FC_MIN : tfc_active_wide;
+  wire fc_load_switch = swap_now & ~seq_init_q;
   wire fc_load_init = st_fc & seq_init_q & seq_fc_first_q;
-  wire [FC_W-1:0] fc_now = fc_load_switch ? tfc_target_min1 + 1'b1 :
-                           fc_load_init ? tfc_active_min1 : seq_fc_cnt_q;
-  wire fc_release = (fc_now <= 2) & ~|train_left & (st_fc | fc_load_switch);
+  wire [FC_W-1:0] fc_now = fc_load_switch ? fc_target_gap - FC_LEAD_SWITCH :
+                           fc_load_init ? fc_active_gap - FC_LEAD_INIT : seq_fc_cnt_q;
+  wire fc_release = st_fc & (fc_now == {FC_W{1'b0}}) & ~|train_left;
 
   // ==========================================================================
   // Next state
@@ -372,14 +384,7 @@ module mdc_fsp_seq #(
         if (phy_done) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_CLKM;
       end
       st_clkm: begin
-        if (clkm_done) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_SWAP;
-      end
-      st_swap: begin
-        if (fc_release) begin
-          seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_FINISH;
-        end else begin
-          seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_FC;
-        end
+        if (clkm_done) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_FC;
       end
       st_fc: begin
         if (fc_release) begin
@@ -398,7 +403,6 @@ module mdc_fsp_seq #(
 
   wire enter_phy = seq_state_d[ST_PHY] & ~st_phy;
   wire enter_clkm = seq_state_d[ST_CLKM] & ~st_clkm;
-  wire enter_swap = seq_state_d[ST_SWAP];
   wire enter_finish = seq_state_d[ST_FINISH] & ~st_finish;
 
   // ==========================================================================
@@ -415,7 +419,7 @@ module mdc_fsp_seq #(
       seq_fc_first_q <= 1'b0;
       seq_idle_q     <= {NUM_CH{1'b0}};
     end else begin
-      seq_fc_first_q <= st_swap;
+      seq_fc_first_q <= swap_now;
       seq_idle_q     <= chan_idle & {NUM_CH{seq_hold_q}};
 
       seq_state_q <= seq_state_d;
@@ -515,7 +519,7 @@ module mdc_fsp_seq #(
       end
 
       // Retraining is requested with the swap and runs alongside tFC
-      if (enter_swap & ~seq_init_q & cfg_train_en) begin
+      if (swap_now & ~seq_init_q & cfg_train_en) begin
         seq_train_req <= {NUM_CH{1'b1}};
       end else begin
         seq_train_req <= seq_train_req & ~seq_train_done;
@@ -528,7 +532,7 @@ module mdc_fsp_seq #(
   // ==========================================================================
   assign seq_ready = st_idle;
   assign seq_busy = ~st_idle & ~seq_init_q;
-  assign seq_swap = st_swap;
+  assign seq_swap = swap_now;
   assign seq_swap_fsp = seq_fsp_q;
   assign seq_init_done = st_finish & seq_init_q;
   assign seq_switch_done = st_finish & ~seq_init_q;

@@ -16,6 +16,7 @@ module tb_fsp_seq;
   localparam int NUM_SWITCHES = 24;
   localparam int BUDGET = 64;
   localparam int MR16 = 16;
+  localparam int SWAP_GAP = 6;
 
   // ==========================================================================
   // Timing-set model
@@ -524,6 +525,9 @@ module tb_fsp_seq;
   int    clkm_rise;
   int    swap_cycle;
   int    swap_count;
+  int    clkm_ack_seen;
+  int    train_clear;
+  int    hold_fall;
   int    first_new;
   int    done_cycle;
   int    rec_rise;
@@ -576,6 +580,9 @@ module tb_fsp_seq;
     clkm_rise = -1;
     swap_cycle = -1;
     swap_count = 0;
+    clkm_ack_seen = 0;
+    train_clear = -1;
+    hold_fall = -1;
     first_new = -1;
     done_cycle = -1;
     rec_rise = -1;
@@ -650,7 +657,7 @@ module tb_fsp_seq;
             $fatal(1, "cycle %0d ch%0d: command during the frequency handshake", cyc, c);
           if (clkm_req || clkm_ack)
             $fatal(1, "cycle %0d ch%0d: command during the clock-manager handshake", cyc, c);
-          if (swap_cycle >= 0 && cyc < swap_cycle + 1 + at_least1(run_set.tfc))
+          if (swap_cycle >= 0 && cyc < swap_cycle + max2(run_set.tfc, SWAP_GAP))
             $fatal(
                 1,
                 "cycle %0d ch%0d: command %0d before tFC %0d after the swap at %0d",
@@ -658,7 +665,7 @@ module tb_fsp_seq;
                 c,
                 slot_op[c],
                 run_set.tfc,
-                swap_cycle + 1
+                swap_cycle
             );
           if (run_kind == KIND_INIT && swap_cycle < 0)
             $fatal(1, "cycle %0d ch%0d: command before the boot handshakes", cyc, c);
@@ -791,6 +798,11 @@ module tb_fsp_seq;
           $fatal(1, "cycle %0d: clkm_req before the PHY handshake of ch%0d finished", cyc, c);
         if (run_kind == KIND_INIT && req_rise < 0) $fatal(1, "clock manager before the PHYs");
       end
+      // The swap comes in the first cycle in which the sequencer sees both
+      // clock-manager signals low after the acknowledge
+      if (clkm_rise >= 0 && clkm_ack) clkm_ack_seen = 1;
+      if (clkm_ack_seen != 0 && swap_cycle < 0 && !clkm_req && !clkm_ack && !seq_swap)
+        $fatal(1, "cycle %0d: clock-manager handshake over and no swap", cyc);
       if (seq_swap) begin
         swap_count++;
         swap_cycle = cyc;
@@ -813,6 +825,28 @@ module tb_fsp_seq;
       end
       if (run_kind == KIND_SWITCH && first_new < 0 && swap_cycle >= 0 && phy_cmd_valid != '0)
         first_new = cyc;
+
+      // Traffic is released so that a pick in the first free cycle lands on
+      // the first slot after tFC (Interface Specification, section 13.1), or
+      // in the cycle after retraining has finished
+      if (run_kind == KIND_SWITCH && swap_cycle >= 0 && cyc > swap_cycle) begin
+        if (train_clear < 0 && (seq_train_req & ~seq_train_done) == '0) train_clear = cyc;
+        if (hold_fall < 0 && seq_hold == '0) begin
+          int release_at;
+          hold_fall  = cyc;
+          release_at = max2(swap_cycle + max2(run_set.tfc, SWAP_GAP) - 1, train_clear + 1);
+          if (train_clear < 0 || cyc != release_at)
+            $fatal(
+                1,
+                "cycle %0d: hold released, expected cycle %0d (swap %0d, tFC %0d, retraining over at %0d)",
+                cyc,
+                release_at,
+                swap_cycle,
+                run_set.tfc,
+                train_clear
+            );
+        end
+      end
 
       // Overhead: cycles from acceptance to the first command under the new set
       if (run_kind == KIND_SWITCH && first_new < 0 && accept_cycle >= 0 && cyc >= accept_cycle) begin

@@ -132,6 +132,7 @@
   int            vt_fw_from     [int];
   int            vt_fw_target   [int];
   longint        vt_fw_accept   [int];
+  int            vt_fw_accept_debt [2] [int];
   longint        vt_fw_freq     [int];
   longint        vt_fw_swap     [int];
   longint        vt_fw_first    [int];
@@ -226,6 +227,7 @@
     vt_fw_from[n]   = vt_fw_active;
     vt_fw_target[n] = target;
     vt_fw_accept[n] = c;
+    for (int ch = 0; ch < 2; ch++) vt_fw_accept_debt[ch][n] = vt_fw_debt(ch);
     vt_fw_freq[n]   = -1;
     vt_fw_swap[n]   = -1;
     vt_fw_first[n]  = -1;
@@ -698,11 +700,11 @@
   endfunction
 
   // Wait under traffic until the channel's debt reaches the postponement limit
-  task automatic vt_fw_wait_debt(int ch, int limit, output bit reached);
+  task automatic vt_fw_wait_debt(int ch, int limit, output bit reached, input int step = 4);
     int postpone = int'(vt_cfg.ref0[3:0]);
     reached = 1'b0;
-    for (int i = 0; i < limit && !reached; i += 4) begin
-      vt_cycles(4);
+    for (int i = 0; i < limit && !reached; i += step) begin
+      vt_cycles(step);
       reached = (vt_fw_debt(ch) >= postpone);
     end
   endtask
@@ -772,8 +774,10 @@
   // ==========================================================================
   // The request is raised while the switch waits for data in flight. It waits
   // until the switch has finished. With TRAIN_EN set, the retraining of the
-  // switch serves it, so each channel retrains once.
-  task automatic vt_fw_train_during(int target, bit [1:0] channels, bit train_en, int length);
+  // switch serves it, so each channel retrains once. With limit_channel set,
+  // that channel's debt must be at POSTPONE in the cycle the switch is
+  // accepted.
+  task automatic vt_fw_train_during(int target, bit [1:0] channels, bit train_en, int length, int limit_channel = -1);
     int  n = vt_fw_count;
     int  trains_before [2];
     bit  in_drain [2];
@@ -793,6 +797,14 @@
         $display("RESULT switch %0d: retraining requested on channels %b at cycle %0d, %0d cycles after acceptance, data in flight %0d %0d",
                  n, channels, vt_cycle, vt_cycle - vt_fw_accept[n], in_drain[0], in_drain[1]);
         if (!(in_drain[0] || in_drain[1])) vt_fail($sformatf("switch %0d: the request did not arrive mid-drain", n));
+        if (limit_channel >= 0) begin
+          int debt = vt_fw_accept_debt[limit_channel][n];
+          $display("RESULT switch %0d: accepted at cycle %0d with the debt of channel %0d at %0d, POSTPONE %0d", n,
+                   vt_fw_accept[n], limit_channel, debt, vt_cfg.ref0[3:0]);
+          if (debt < int'(vt_cfg.ref0[3:0]))
+            vt_fail($sformatf("switch %0d: accepted with the debt of channel %0d at %0d, below POSTPONE %0d", n,
+                              limit_channel, debt, vt_cfg.ref0[3:0]));
+        end
       end
     join
     for (int i = 0; i < 20000; i++) begin
@@ -837,10 +849,20 @@
   // ==========================================================================
   // Before phy_train_start the channel pays refreshes until the debt plus
   // TRAIN_WIN is within POSTPONE (section 4.8 and 12.4). The window lasts half
-  // a refresh interval. A last round requests a switch at the limit as well.
+  // a refresh interval. A last round requests a switch at the limit as well,
+  // and both PHYs request retraining in its drain.
+  //
+  // In all-bank mode the deadline masks every RD within three cycles of the
+  // due tick (section 12.2), and the model counts the due up to a tick after
+  // the block does, so at the default read latency the data in flight has
+  // returned before the switch can be accepted. Set point 0 therefore runs a
+  // long read latency, which keeps the reads issued before the mask in flight
+  // when the switch is accepted at the limit.
   task automatic vt_test_fsp_train_ref_limit();
     int postpone = 4;
     int interval;
+    vt_ts[0].rdly = 40;
+    vt_ts[0].trtw = vt_ts[0].rdly + 4 - vt_ts[0].wdly;
     vt_cfg.ctrl = vt_fw_bit(CTRL_REF_EN);
     vt_cfg.ref0 = 32'h0000_FF84;
     vt_fw_depth = 24;
@@ -889,9 +911,9 @@
     begin
       bit reached;
       vt_reg_wr(REG_MAINT_WIN, 32'h0001_0101);
-      vt_fw_wait_debt(0, vt_fw_debt_limit(postpone), reached);
+      vt_fw_wait_debt(0, vt_fw_debt_limit(postpone), reached, 1);
       if (!reached) vt_fail("channel 0 never reached the postponement limit before the switch");
-      vt_fw_train_during(2, 2'b11, 1'b0, interval / 4);
+      vt_fw_train_during(2, 2'b11, 1'b0, interval / 4, 0);
     end
     vt_fw_traffic_stop();
     vt_wait_idle(400000, "traffic after retraining");

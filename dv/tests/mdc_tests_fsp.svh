@@ -934,6 +934,7 @@
     int            wake = int'(s.tsr + s.txsr);
     int            lat = (wake + 15) / 16;
     int            pending_at_sre = 0;
+    int            charged_rounds = 0;
     int            worst = 0;
     mdc_addr_map   map;
     vt_cfg.ctrl = vt_fw_bit(CTRL_REF_EN);
@@ -977,6 +978,7 @@
       first   = entered ? vt_fw_first_after(ch, vt_fw_srx_t[ch]) : vt_fw_first_after(ch, accept);
       charged = int'(first - accept);
       if (entered && vt_fw_sre_t[ch] >= accept) pending_at_sre++;
+      if (entered) charged_rounds++;
       if (charged > worst) worst = charged;
       $display("RESULT round %0d channel %0d urgency %0d: AR at %0d, %s, first command %0d, wake latency charged %0d, allowed %0d, read latency %0d",
                k, ch, level, accept, entered ? $sformatf("SRE at %0d SRX at %0d", vt_fw_sre_t[ch], vt_fw_srx_t[ch]) :
@@ -989,6 +991,9 @@
     axi2_urgency = 2'd0;
     $display("RESULT sr_urgent_display: %0d of 12 rounds entered self-refresh after the urgent read was accepted, worst charge %0d, allowed %0d",
              pending_at_sre, worst, 16 * lat);
+    // The wake latency is checked only in rounds that passed through
+    // self-refresh, so a run without one has checked nothing.
+    if (charged_rounds == 0) vt_fail("no round entered self-refresh, so no wake latency was checked");
     vt_finish();
   endtask
 

@@ -324,23 +324,28 @@ soak fails on a refresh-debt violation. These states are those of the last
 run before the changes of this revision, which redefine the SWITCH_CYC check
 as the elapsed count of section 13.3.
 
-fsp_ref_postponed and fsp_train_ref_limit did not finish within 15 minutes.
-A run of fsp_ref_postponed with a 600,000-cycle watchdog showed why: its
-first wait for the refresh debt of channel 0 to reach POSTPONE under traffic
-ran out after 480,000 cycles with the debt at 1, and each of the four
-switches would have waited as long. The test did not stop making progress;
-it waited forty refresh intervals per attempt for a debt that its traffic did
-not hold at the limit, and it read the debt one tick late. Both tests now
-count the debt as the maintenance tests do, keep the channels busy with
-deeper traffic and the longest idle time before a pull-in, bound each wait
-by four times the postponement limit in intervals, and run in ``make test``.
+fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
+tests do, keep the channels busy with deep traffic and the longest idle time
+before a pull-in, and bound each wait for the limit by four times the
+postponement limit in intervals.
 
-The tests added in this revision (axi_sideband, reset_hs_switch,
+The last round of fsp_train_ref_limit requests a switch in the cycle after
+the debt of channel 0 reaches POSTPONE, and both PHY models request
+retraining in the cycle after the switch is accepted. The request must find
+read data in flight, so that it falls in the drain (step 3 of section 13.1).
+In all-bank mode the deadline masks every RD three cycles after the due tick
+(section 12.2), and the device model counts a due up to one tick after the
+block does. At the default read latency of set point 0 the last reads had
+therefore returned before the switch was accepted, and the drain ended two
+cycles after the acceptance. The test runs set point 0 with an RDLY of 40
+cycles (tRTW follows it), so that reads issued before the mask are still in
+flight, and it fails unless the debt of channel 0 is at POSTPONE in the cycle
+in which the switch is accepted.
+
+The tests added in the previous revision (axi_sideband, reset_hs_switch,
 reset_hs_update, reset_hs_train, cal_zq_ref_owed and refpb_idle_pair), the
-changed fsp_ref_postponed and fsp_train_ref_limit, the pull-in stop check of
-ref_temp and the per-test cycle limits have not been run: the top-level model
-did not finish building on the shared machine before this revision closed.
-Their state is "not run".
+pull-in stop check of ref_temp and the per-test cycle limits have not been
+run by the runs recorded in this plan. Their state is "not run".
 
 2.2 Features and rules
 ----------------------
@@ -752,9 +757,9 @@ Test                  Feature or corner case                                    
 ===================== ============================================================ ========
 fsp_all_pairs         All twelve ordered set-point pairs under four-port traffic    failing
 fsp_back_to_back      Switches requested back to back                              failing
-fsp_ref_postponed     Switch with refresh postponed to its limit                   not run
+fsp_ref_postponed     Switch with refresh postponed to its limit                   passing
 fsp_train_mid_drain   Retraining request in the drain of a switch                  failing
-fsp_train_ref_limit   Retraining request at the postponement limit                 not run
+fsp_train_ref_limit   Retraining at the refresh limit, alone and in a switch drain passing
 fsp_uncommitted       Switch to a set with a rewritten, uncommitted shadow         failing
 fsp_model_carry       Device model check of a constraint carried across a switch   passing
 axi_sideband          Exclusive accesses with random AxCACHE, AxPROT and AxQOS     not run
@@ -780,7 +785,65 @@ reset_mid_switch_fsp0 Reset at six points of a switch to device FSP 0           
 reset_mid_switch_fsp1 Reset at six points of a switch to device FSP 1              passing
 reset_mid_refresh     Reset during REFAB and REFPB                                 passing
 soak                  Every feature at once, short seed                            failing
+soak_long             Every feature at once, long seeds outside CI (section 2.6)   failing
 ===================== ============================================================ ========
+
+2.6 Long soak
+-------------
+
+The soak test runs every feature at once on both channels. It keeps random
+traffic on all four ports at a random depth and, between bursts, takes one
+random action: a set-point switch, a rewrite of an inactive shadow with or
+without its commit, a quiet spell in which the power states, pull-ins and ZQ
+calibration can run, or a pause. Display urgency and the MR4 code of each
+device change at random, and both PHY models raise update and retraining
+requests at random. The run has two halves, the first with all-bank and the
+second with per-bank refresh, with the block and the devices reset between
+them, and it ends with a read-back on every port. It fails unless both
+channels issued REFAB, REFPB, PDE, SRE, ZQS, MRR, MRW and MWR and at least
+four switches, one update and one retraining ran.
+
+``make top-soak`` runs 100,000 cycles on seed 1 as part of ``make test``.
+``make top-soak_long SEED=<n>`` runs 4,000,000 cycles outside CI, with a cycle
+watchdog at 10,000,000 cycles. The test runner stops every top-level run
+after 900 seconds of wall-clock time. On the shared machine the long soak ran
+at 470 to 780 cycles per second, so a seed that does not fail first is
+stopped by the runner between about 420,000 and 700,000 cycles, well short of
+its 4,000,000.
+
+The long soak was run with ``make top-soak_long SEED=<n>`` on the seeds
+below, built from the source of main at commit 32cf2e0, two seeds at a time.
+The cycle given is that of the last command before the failing assertion,
+from a rerun of the seed with the command trace (``+vt_trace``), or, where no
+trace was run, the last cycle that the run logged before it stopped. The
+results of the seeds are listed below.
+
+==== ================ ======= =================================================
+Seed Cycle            Result  First failure
+==== ================ ======= =================================================
+1    352,094          failing Refresh step after a forced PREA, channel 0
+2    103,238          failing Refresh step after a forced PREA, channel 1
+3    424,175          failing Refresh step after a forced PREA, channel 0
+4    54,716           failing Refresh step after a forced PREA, channel 0
+5    278,188          failing Refresh step after a forced PREA, channel 0
+6    8,816            failing Refresh step after a forced PREA, channel 1
+7    40,818           failing Refresh step after a forced PREA, channel 0
+8    151,150          failing Refresh step after a forced PREA, channel 0
+9    66,094           failing Debt past the pull-in limit, channel 0
+10   after 423,242    stopped None before the runner's limit of 900 seconds
+11   after 135,407    failing Refresh step after a forced PREA, channel 1
+12   after 437,649    stopped None before the runner's limit of 900 seconds
+==== ================ ======= =================================================
+
+Ten of the twelve seeds stopped on an assertion of the refresh checker
+(``mdc_refresh_chk``) in the first half, with all-bank refresh, and the other
+two ran until the runner stopped them, with no failure logged. No seed reached
+the per-bank half. Nine seeds stopped in the cycle after a PREA of a forced
+all-bank refresh, because the next step of that refresh was missing or
+retargeted. Where the trace shows the cycles before that PREA (seeds 2 to 6),
+the failing channel had issued ZQS 1 to 34 cycles earlier. Seed 9 stopped
+when a REFAB of channel 0, issued alone while channel 1 was in self-refresh,
+took the debt to -9 against a pull-in limit of 8 (section 12.2).
 
 3. Cover points
 ===============
@@ -884,8 +947,8 @@ revision have not yet been run.
      - unit-calib
      - Directed
    * - Retraining request during drain
-     - unit-calib
-     - Random, not counted
+     - unit-calib, fsp_train_mid_drain, fsp_train_ref_limit
+     - Random in unit-calib, enforced in the top-level tests
    * - Switch with a held commit
      - unit-fsp_seq, unit-regs
      - Directed
@@ -903,7 +966,7 @@ revision have not yet been run.
      - Enforced (four switches)
    * - Retraining request while refresh is postponed to its limit
      - fsp_train_ref_limit
-     - Enforced (four requests)
+     - Enforced (four requests, and one per channel in the drain of a switch accepted at the limit)
    * - MRCNT of 0, 16 and above 16
      - unit-fsp_seq
      - Random, not counted

@@ -813,10 +813,11 @@ its 4,000,000.
 
 The long soak was run with ``make top-soak_long SEED=<n>`` on the seeds
 below, built from the source of main at commit 32cf2e0, two seeds at a time.
-The cycle given is that of the last command before the failing assertion,
-from a rerun of the seed with the command trace (``+vt_trace``), or, where no
-trace was run, the last cycle that the run logged before it stopped. The
-results of the seeds are listed below.
+For a failing seed the cycle is that of the last command before the failing
+assertion, taken from a rerun of the seed with the command trace
+(``+vt_trace``), which stopped at the same simulated time. For a seed that the
+runner stopped it is the last cycle that the run logged. The results of the
+seeds are listed below.
 
 ==== ================ ======= =================================================
 Seed Cycle            Result  First failure
@@ -831,7 +832,7 @@ Seed Cycle            Result  First failure
 8    151,150          failing Refresh step after a forced PREA, channel 0
 9    66,094           failing Debt past the pull-in limit, channel 0
 10   after 423,242    stopped None before the runner's limit of 900 seconds
-11   after 135,407    failing Refresh step after a forced PREA, channel 1
+11   136,170          failing Refresh step after a forced PREA, channel 1
 12   after 437,649    stopped None before the runner's limit of 900 seconds
 ==== ================ ======= =================================================
 

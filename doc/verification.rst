@@ -329,18 +329,20 @@ tests do, keep the channels busy with deep traffic and the longest idle time
 before a pull-in, and bound each wait for the limit by four times the
 postponement limit in intervals.
 
-The last round of fsp_train_ref_limit requests a switch in the cycle after
-the debt of channel 0 reaches POSTPONE, and both PHY models request
-retraining in the cycle after the switch is accepted. The request must find
-read data in flight, so that it falls in the drain (step 3 of section 13.1).
-In all-bank mode the deadline masks every RD three cycles after the due tick
-(section 12.2), and the device model counts a due up to one tick after the
-block does. At the default read latency of set point 0 the last reads had
-therefore returned before the switch was accepted, and the drain ended two
-cycles after the acceptance. The test runs set point 0 with an RDLY of 40
-cycles (tRTW follows it), so that reads issued before the mask are still in
-flight, and it fails unless the debt of channel 0 is at POSTPONE in the cycle
-in which the switch is accepted.
+The last round of fsp_train_ref_limit starts a switch as soon as the debt
+of channel 0 reaches POSTPONE, and both PHY models request retraining in the
+cycle after the switch is accepted. The request must find read data in
+flight, so that it falls in the drain (step 3 of section 13.1). In all-bank
+mode the deadline masks every RD three cycles after the due tick (section
+12.2), and the device model counts a due up to one tick after the block does.
+At the default read latency of set point 0 the last reads had therefore
+returned before the switch was accepted (on seed 1 the last RD of channel 0
+went out 21 cycles before the acceptance), so the drain had no length. The
+test runs set point 0 with an RDLY of 40 cycles (tRTW follows it), so that
+reads issued before the mask are still in flight, and it fails unless the
+debt of channel 0 is at POSTPONE in the cycle in which the switch is
+accepted. On seeds 1, 2 and 3 the switch was accepted with the debt at
+POSTPONE and the requests came one cycle later with read data in flight.
 
 The tests added in the previous revision (axi_sideband, reset_hs_switch,
 reset_hs_update, reset_hs_train, cal_zq_ref_owed and refpb_idle_pair), the

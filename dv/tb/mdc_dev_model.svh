@@ -361,12 +361,13 @@ class mdc_dev_model;
       rule(a, b, s.trppb, "tRPpb");
       design_floor(a, "own PRE");
     end
-    if (a.op == MDC_OP_PRE && (b.op == MDC_OP_REFAB || (b.op == MDC_OP_SRE))) begin
+    if (a.op == MDC_OP_PRE && (b.op == MDC_OP_REFAB || b.op == MDC_OP_SRE || b.op == MDC_OP_MRW)) begin
       rule(a, b, s.trppb, "tRPpb");
       design_floor(a, "own PRE");
     end
     if (a.op == MDC_OP_PREA &&
-        (b.op == MDC_OP_ACT || b.op == MDC_OP_REFAB || b.op == MDC_OP_REFPB || b.op == MDC_OP_SRE)) begin
+        (b.op == MDC_OP_ACT || b.op == MDC_OP_REFAB || b.op == MDC_OP_REFPB || b.op == MDC_OP_SRE ||
+         b.op == MDC_OP_MRW)) begin
       rule(a, b, s.trpab, "tRPab");
       design_floor(a, "own PREA");
     end

@@ -625,6 +625,8 @@ PREA to ACT                         any bank         tRPab
 PRE to REFPB                        same bank        tRPpb
 PRE to REFAB                        any bank         tRPpb
 PREA to REFAB, REFPB                channel          tRPab
+PRE to MRW                          any bank         tRPpb
+PREA to MRW                         channel          tRPab
 PRE, PREA to PRE, PREA              any bank         tPPD
 RD to RD                            same bank group  tCCD_L
 RD to RD                            other bank group tCCD_S
@@ -1646,7 +1648,11 @@ bound.
 The refresh engine of each channel runs while CTRL.REF_EN is 1 and
 STATUS.INIT_DONE is 1. It counts time in ticks of TICK cycles of the active
 set, and the two channels share one tick counter, which runs from reset
-whatever REF_EN holds. With CTRL.REF_PB at 0 it issues
+whatever REF_EN holds. A switch changes the tick length in cycles while a
+tick is in progress, so the tick can move against time at the swap. A
+refresh can therefore fall due up to one tick earlier than a count of whole
+ticks from the start of refresh places it, which a device allows because a
+refresh may always be issued early. With CTRL.REF_PB at 0 it issues
 REFAB, and one refresh falls due every floor(REFIAB * E / 4) ticks. With
 REF_PB at 1 it issues REFPB, and one falls due every floor(REFIPB * E / 4)
 ticks. E is the REF_RATE multiplier of the current refresh-rate code (section

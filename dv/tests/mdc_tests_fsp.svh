@@ -699,13 +699,31 @@
     return 4 * (postpone + 1) * int'(s.refiab) * ((s.tick == 0) ? 1 : int'(s.tick));
   endfunction
 
-  // Wait under traffic until the channel's debt reaches the postponement limit
-  task automatic vt_fw_wait_debt(int ch, int limit, output bit reached, input int step = 4);
+  // A switch moves the phase of the shared tick counter, so the block can
+  // count a refresh as due up to one tick before the nominal due time of the
+  // model (Interface Specification, section 12.1). The early count takes
+  // every nominal due that lies within one tick ahead.
+  function automatic int vt_fw_due_early(int ch);
+    mdc_dev_model d = vt_dev(ch);
+    longint       horizon = longint'($time) + d.tick_ps();
+    longint       due = d.ref_due;
+    longint       step = d.interval_ps();
+    for (longint at = d.next_due_t; at <= horizon && step > 0; at += step) due++;
+    return int'(due);
+  endfunction
+
+  function automatic int vt_fw_debt_early(int ch);
+    return vt_fw_due_early(ch) - int'(vt_dev(ch).ref_issued);
+  endfunction
+
+  // Wait under traffic until the channel's debt reaches the postponement
+  // limit, counted early when early is set
+  task automatic vt_fw_wait_debt(int ch, int limit, output bit reached, input int step = 4, input bit early = 1'b0);
     int postpone = int'(vt_cfg.ref0[3:0]);
     reached = 1'b0;
     for (int i = 0; i < limit && !reached; i += step) begin
       vt_cycles(step);
-      reached = (vt_fw_debt(ch) >= postpone);
+      reached = ((early ? vt_fw_debt_early(ch) : vt_fw_debt(ch)) >= postpone);
     end
   endtask
 
@@ -717,6 +735,9 @@
   // than that plus the refreshes that fall due meanwhile (section 12.4).
   // Deep traffic and the longest idle time before a pull-in keep the
   // channels busy, so the debt reaches the limit within a few intervals.
+  // After the first switch the block can count a due up to one tick early,
+  // so the wait uses the early debt. The lower bound on the refreshes paid
+  // takes the nominal debt and the upper bound the early one.
   task automatic vt_test_fsp_ref_postponed();
     int targets[] = '{1, 3, 0, 2};
     int windows[] = '{1, 1, 2, 2};
@@ -728,22 +749,27 @@
     vt_fw_traffic_start();
     foreach (targets[k]) begin
       int     ch = k % 2;
-      int     debt [2];
-      int     due  [2];
-      int     refs [2];
+      int     debt  [2];
+      int     early [2];
+      int     due   [2];
+      int     refs  [2];
       bit     reached;
       int     n = vt_fw_count;
       vt_reg_wr(REG_MAINT_WIN, {8'd0, 8'd1, 8'd1, 8'(windows[k])});
-      vt_fw_wait_debt(ch, vt_fw_debt_limit(postpone), reached);
+      vt_fw_wait_debt(ch, vt_fw_debt_limit(postpone), reached, 1, 1'b1);
       if (!reached) begin
-        vt_fail($sformatf("channel %0d debt stayed at %0d under traffic, POSTPONE %0d", ch, vt_fw_debt(ch), postpone));
+        vt_fail($sformatf("channel %0d debt stayed at %0d (%0d counted one tick early) under traffic, POSTPONE %0d",
+                          ch, vt_fw_debt(ch), vt_fw_debt_early(ch), postpone));
         continue;
       end
       for (int c2 = 0; c2 < 2; c2++) begin
-        debt[c2] = vt_fw_debt(c2);
-        due[c2]  = int'(vt_dev(c2).ref_due);
-        refs[c2] = vt_fw_ref_cnt[c2];
+        debt[c2]  = vt_fw_debt(c2);
+        early[c2] = vt_fw_debt_early(c2);
+        due[c2]   = vt_fw_due_early(c2);
+        refs[c2]  = vt_fw_ref_cnt[c2];
       end
+      $display("NOTE switch %0d requested at cycle %0d, channel %0d debt %0d, %0d counted one tick early, next nominal due in %0d ps",
+               n, vt_cycle, ch, debt[ch], early[ch], vt_dev(ch).next_due_t - longint'($time));
       fork
         vt_fw_switch(targets[k]);
         begin
@@ -751,13 +777,15 @@
           for (int c2 = 0; c2 < 2; c2++) begin
             int paid = vt_fw_ref_cnt[c2] - refs[c2];
             int need = debt[c2] + windows[k] - postpone;
-            int fell = int'(vt_dev(c2).ref_due) - due[c2];
+            int most = early[c2] + windows[k] - postpone;
+            int fell = vt_fw_due_early(c2) - due[c2];
             if (need < 0) need = 0;
-            $display("RESULT switch %0d channel %0d: debt %0d at the request, SWITCH_WIN %0d, %0d refreshes paid before the frequency change, %0d needed, %0d fell due meanwhile",
-                     n, c2, debt[c2], windows[k], paid, need, fell);
-            if (paid < need || paid > need + fell + 1)
+            if (most < 0) most = 0;
+            $display("RESULT switch %0d channel %0d: debt %0d (%0d early) at the request, SWITCH_WIN %0d, %0d refreshes paid before the frequency change, %0d to %0d needed, %0d fell due meanwhile",
+                     n, c2, debt[c2], early[c2], windows[k], paid, need, most, fell);
+            if (paid < need || paid > most + fell + 1)
               vt_fail($sformatf("switch %0d channel %0d paid %0d refreshes, %0d to %0d expected (section 12.4)", n, c2,
-                                paid, need, need + fell + 1));
+                                paid, need, most + fell + 1));
           end
         end
       join

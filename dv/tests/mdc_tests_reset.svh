@@ -538,9 +538,97 @@
     for (int ch = 0; ch < 2; ch++)
       if (rst_n && phy_cmd_valid[ch]) vt_soak_ops[ch][phy_cmd_op[5*ch+:5]]++;
 
+  // Longest random update or retraining window of the PHY models, in cycles
+  localparam int VT_SOAK_HOLD_MAX = 40;
+
+  // Largest mode-register table and timing increase of a rewritten set
+  localparam int VT_SOAK_MR_MAX = 6;
+  localparam int VT_SOAK_SLACK  = 2;
+
   function automatic void vt_soak_maint(bit on);
+    g_phy[0].u_phy.random_hold_max = VT_SOAK_HOLD_MAX;
+    g_phy[1].u_phy.random_hold_max = VT_SOAK_HOLD_MAX;
     g_phy[0].u_phy.random_maint_en = on;
     g_phy[1].u_phy.random_maint_en = on;
+  endfunction
+
+  function automatic longint vt_soak_max(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Shortest refresh interval of the mode in ps, over every set point at the
+  // largest rate the soak can reach (its MR4 codes run from 0 to 7)
+  function automatic longint vt_soak_interval_ps(bit per_bank);
+    bit [31:0] rate = vt_dev(0).ref_rate;
+    longint    shortest = 64'h7FFF_FFFF_FFFF_FFFF;
+    int        scale = 15;
+    for (int code = 0; code < 8; code++) begin
+      int e = int'(rate[4*code+:4]);
+      if (e == 0) e = 1;
+      if (e < scale) scale = e;
+    end
+    for (int sp = 0; sp < MDC_NUM_FSP; sp++) begin
+      mdc_timing_set s = vt_ts[sp];
+      longint ticks = longint'(((per_bank ? s.refipb : s.refiab) * scale) / 4);
+      longint tick = longint'((s.tick == 0) ? 1 : s.tick) * longint'(u_clkm.period_ps[sp]);
+      if (ticks * tick < shortest) shortest = ticks * tick;
+    end
+    return shortest;
+  endfunction
+
+  // Longest update or retraining window in ps, at the slowest clock, with
+  // the handshake cycles around the hold
+  function automatic longint vt_soak_hold_ps();
+    longint slowest = 0;
+    for (int sp = 0; sp < MDC_NUM_FSP; sp++) slowest = vt_soak_max(slowest, longint'(u_clkm.period_ps[sp]));
+    return longint'(VT_SOAK_HOLD_MAX + 4) * slowest;
+  endfunction
+
+  // Longest switch window in ps, from its PREA to the end of its retraining,
+  // over every pair of set points: tRPab, the MRW list, the PHY and clock
+  // manager handshakes under the old clock, tFC and the retraining under the
+  // new one, and the controller overhead budget (section 13.3)
+  function automatic longint vt_soak_switch_ps();
+    longint worst = 0;
+    for (int from = 0; from < MDC_NUM_FSP; from++)
+      for (int to = 0; to < MDC_NUM_FSP; to++) begin
+        mdc_timing_set a = vt_ts[from];
+        mdc_timing_set b = vt_ts[to];
+        longint        old_ps = longint'(u_clkm.period_ps[from]);
+        longint        new_ps = longint'(u_clkm.period_ps[to]);
+        longint        mrw = vt_soak_max(vt_soak_max(a.tmrw, a.tmrd), a.ca_mr) + VT_SOAK_SLACK;
+        longint        entries = vt_soak_max(a.mr_count, VT_SOAK_MR_MAX) + 2;
+        longint        before = longint'(a.trpab + VT_SOAK_SLACK) + entries * mrw +
+                                longint'(g_phy[0].u_phy.freq_ack_delay + u_clkm.switch_delay + u_clkm.lock_delay + 8);
+        longint        after = vt_soak_max(b.tfc, 6) + longint'(VT_SOAK_HOLD_MAX + 4);
+        longint        total = before * old_ps + after * new_ps + 64 * vt_soak_max(old_ps, new_ps);
+        worst = vt_soak_max(worst, total);
+      end
+    return worst;
+  endfunction
+
+  // A window of length w can see w/I+1 dues. MAINT_WIN is programmed for the
+  // longest window of each kind at the shortest interval, and PULLIN, then
+  // POSTPONE, is raised until the headroom can cover it (section 12.4). The
+  // engine asks one refresh more for an update or a retraining.
+  function automatic void vt_soak_windows(bit per_bank, output bit [31:0] ref0, output bit [31:0] maint_win);
+    longint interval = vt_soak_interval_ps(per_bank);
+    int     switch_win = int'(vt_soak_switch_ps() / interval) + 1;
+    int     hold_win = int'(vt_soak_hold_ps() / interval) + 1;
+    int     need = (switch_win > hold_win + 1) ? switch_win : hold_win + 1;
+    int     postpone = 8;
+    int     pullin = 8;
+    if (need > postpone + pullin) pullin = need - postpone;
+    if (pullin > 15) begin
+      postpone = need - 15;
+      pullin   = 15;
+    end
+    if (postpone > 15) $fatal(1, "soak: windows of %0d refreshes exceed what REF0 can cover", need);
+    ref0      = (32'd32 << REF_IDLE_LSB) | (32'(pullin) << REF_PULLIN_LSB) | (32'(postpone) << REF_POSTPONE_LSB);
+    maint_win = {8'd0, 8'(hold_win), 8'(hold_win), 8'(switch_win)};
+    $display("NOTE soak: shortest interval %0d ps, switch window up to %0d ps, update and retraining up to %0d ps",
+             interval, vt_soak_switch_ps(), vt_soak_hold_ps());
+    $display("NOTE soak: MAINT_WIN %08h, REF0 %08h", maint_win, ref0);
   endfunction
 
   function automatic int vt_soak_handshakes(string kind);
@@ -612,6 +700,7 @@
   // Configuration of one segment, each segment in one refresh mode
   task automatic vt_soak_segment_start(bit per_bank);
     bit [31:0] pwr1;
+    bit [31:0] maint_win;
     vt_cfg.ctrl = (32'd1 << CTRL_REF_EN) | (32'(per_bank) << CTRL_REF_PB) | (32'd1 << CTRL_PD_EN) |
                   (32'd1 << CTRL_SR_EN) | (32'd1 << CTRL_ZQ_EN) | (32'd1 << CTRL_TRAIN_EN) |
                   (32'($urandom_range(1)) << CTRL_REFPB_FAW);
@@ -626,7 +715,9 @@
       vt_dev(ch).mr4_en   = 1'b1;
       vt_dev(ch).mr4_read = 1'b0;
     end
+    vt_soak_windows(per_bank, vt_cfg.ref0, maint_win);
     vt_bring_up();
+    vt_reg_wr(REG_MAINT_WIN, maint_win);
     pwr1 = {8'd2, 8'd12, 8'd64, 8'hFF};
     vt_reg_wr(REG_PWR0, {16'd400, 16'd24});
     vt_reg_wr(REG_PWR1, pwr1);

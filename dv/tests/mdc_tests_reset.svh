@@ -598,10 +598,10 @@
         longint        new_ps = longint'(u_clkm.period_ps[to]);
         longint        mrw = vt_soak_max(vt_soak_max(a.tmrw, a.tmrd), a.ca_mr) + VT_SOAK_SLACK;
         longint        entries = vt_soak_max(a.mr_count, VT_SOAK_MR_MAX) + 2;
-        longint        before = longint'(a.trpab + VT_SOAK_SLACK) + entries * mrw +
-                                longint'(g_phy[0].u_phy.freq_ack_delay + u_clkm.switch_delay + u_clkm.lock_delay + 8);
-        longint        after = vt_soak_max(b.tfc, 6) + longint'(VT_SOAK_HOLD_MAX + 4);
-        longint        total = before * old_ps + after * new_ps + 64 * vt_soak_max(old_ps, new_ps);
+        longint        old_cycles = longint'(a.trpab + VT_SOAK_SLACK) + entries * mrw +
+                                    longint'(g_phy[0].u_phy.freq_ack_delay + u_clkm.switch_delay + u_clkm.lock_delay + 8);
+        longint        new_cycles = vt_soak_max(b.tfc, 6) + longint'(VT_SOAK_HOLD_MAX + 4);
+        longint        total = old_cycles * old_ps + new_cycles * new_ps + 64 * vt_soak_max(old_ps, new_ps);
         worst = vt_soak_max(worst, total);
       end
     return worst;

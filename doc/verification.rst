@@ -123,6 +123,13 @@ The top-level testbench instantiates ``mdc_top`` with the models below.
 The device model also lists every command that misses its first legal cycle,
 with the rule that bound it, for the target of section 5.4.
 
+The device model counts refresh dues on a nominal time line that starts with
+the refresh check. A new refresh-rate code sets the interval from the first
+due at least two cycles after its MR4 result can have arrived, which is
+RDLY+RWIN cycles after the MRR. A due that lies within one tick of the cycles
+in which the result can arrive takes the longer of the old and new intervals
+(section 12.6).
+
 The PHY model returns each read burst at an offset k inside its read window
 (section 4.3). In the functional and fault tests k is drawn afresh for every
 burst, so a burst that lands later than the one before leaves a gap on the
@@ -328,6 +335,12 @@ fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
 tests do, keep the channels busy with deep traffic and the longest idle time
 before a pull-in, and bound each wait for the limit by four times the
 postponement limit in intervals.
+
+After a switch the block can count a refresh as due up to one tick before its
+nominal time (section 12.1). fsp_ref_postponed therefore waits until the debt
+counted one tick early reaches POSTPONE. The refreshes paid for headroom are
+bounded below by the nominal debt and above by the early debt, each with the
+dues that fell meanwhile.
 
 The last round of fsp_train_ref_limit starts a switch as soon as the debt
 of channel 0 reaches POSTPONE, and both PHY models request retraining in the
@@ -705,6 +718,8 @@ PDE to PDX (tCKE), PDX to any (tXP) PDE-PDX, PDX-ACT           none
 SRE to SRX (tSR), SRX to any (tXSR) SRE-SRX, SRX-ACT           none
 PRE to SRE (tRPpb)                  random only                none
 PREA to SRE (tRPab)                 PREA-SRE                   none
+PRE to MRW (tRPpb)                  none                       none
+PREA to MRW (tRPab)                 none                       switch
 ZQS to ZQL (tZQCAL)                 ZQS-ZQL                    none
 ZQL to any (tZQLAT)                 ZQL-ACT                    none
 RD, MRR to RD, MRR (RWIN+1)         unit-phy_if read spacing   none
@@ -804,6 +819,23 @@ second with per-bank refresh, with the block and the devices reset between
 them, and it ends with a read-back on every port. It fails unless both
 channels issued REFAB, REFPB, PDE, SRE, ZQS, MRR, MRW and MWR and at least
 four switches, one update and one retraining ran.
+
+Each half programs MAINT_WIN for its longest windows at the shortest refresh
+interval that the MR4 codes 0 to 7 give at any set point (section 12.4). The
+PHY models hold an update or retraining window for at most 40 cycles. A switch
+window is bounded, for the slowest pair of set points, by tRPab, eight MRW
+commands, the PHY and clock-manager handshakes, tFC, the retraining and the
+overhead budget of section 13.3. A window of length w is given w/I+1
+refreshes at interval I. Where POSTPONE and PULLIN together cannot cover the
+longest window, PULLIN and then POSTPONE are raised. The values of each half
+are printed at its start and are listed below.
+
+====== ============ ========== ==========
+Half   Refresh      MAINT_WIN  REF0
+====== ============ ========== ==========
+First  All-bank     0x00010103 0x00002088
+Second Per-bank     0x00050516 0x000020E8
+====== ============ ========== ==========
 
 ``make top-soak`` runs 100,000 cycles on seed 1 as part of ``make test``.
 ``make top-soak_long SEED=<n>`` runs 4,000,000 cycles outside CI, with a cycle

@@ -735,9 +735,9 @@
   // than that plus the refreshes that fall due meanwhile (section 12.4).
   // Deep traffic and the longest idle time before a pull-in keep the
   // channels busy, so the debt reaches the limit within a few intervals.
-  // After the first switch the block can count a due up to one tick early,
-  // so the wait uses the early debt. The lower bound on the refreshes paid
-  // takes the nominal debt and the upper bound the early one.
+  // The block can count a due up to one tick early (section 12.1), so the
+  // wait uses the early debt. The lower bound on the refreshes paid takes
+  // the nominal debt and the upper bound the early one.
   task automatic vt_test_fsp_ref_postponed();
     int targets[] = '{1, 3, 0, 2};
     int windows[] = '{1, 1, 2, 2};

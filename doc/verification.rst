@@ -814,12 +814,13 @@ stopped by the runner between about 420,000 and 700,000 cycles, well short of
 its 4,000,000.
 
 The long soak was run with ``make top-soak_long SEED=<n>`` on the seeds
-below, built from the source of main at commit 32cf2e0, two seeds at a time.
-For a failing seed the cycle is that of the last command before the failing
-assertion, taken from a rerun of the seed with the command trace
-(``+vt_trace``), which stopped at the same simulated time. For a seed that the
-runner stopped it is the last cycle that the run logged. The results of the
-seeds are listed below.
+below, built from the source of main at commit 32cf2e0, two runs at a time.
+For a failing seed the cycle is that of the refresh command at which the
+assertion failed, the PREA of the refresh or the REFAB that passed the
+pull-in limit, taken from a rerun of the seed with the command trace
+(``+vt_trace``), which stopped at the same simulated time. For a seed that
+the runner stopped it is the last cycle that the run logged. The results of
+the seeds are listed below.
 
 ==== ================ ======= =================================================
 Seed Cycle            Result  First failure
@@ -836,17 +837,25 @@ Seed Cycle            Result  First failure
 10   after 423,242    stopped None before the runner's limit of 900 seconds
 11   136,170          failing Refresh step after a forced PREA, channel 1
 12   after 437,649    stopped None before the runner's limit of 900 seconds
+13   10,528           failing Debt past the pull-in limit, channel 0
+14   111,917          failing Debt past the pull-in limit, channel 0
 ==== ================ ======= =================================================
 
-Ten of the twelve seeds stopped on an assertion of the refresh checker
+Twelve of the fourteen seeds stopped on an assertion of the refresh checker
 (``mdc_refresh_chk``) in the first half, with all-bank refresh, and the other
 two ran until the runner stopped them, with no failure logged. No seed reached
 the per-bank half. Nine seeds stopped in the cycle after a PREA of a forced
 all-bank refresh, because the next step of that refresh was missing or
 retargeted. Where the trace shows the cycles before that PREA (seeds 2 to 6),
-the failing channel had issued ZQS 1 to 34 cycles earlier. Seed 9 stopped
-when a REFAB of channel 0, issued alone while channel 1 was in self-refresh,
-took the debt to -9 against a pull-in limit of 8 (section 12.2).
+the failing channel had issued ZQS 1 to 34 cycles earlier. Seeds 9, 13 and
+14 stopped when channel 0 left power-down and issued a REFAB 3 to 6 cycles
+later without a REFAB on channel 1, which took its debt to -9 against a
+pull-in limit of 8 (sections 12.2 and 12.7).
+
+Seeds 10 and 12 were run once more with the same command line and no time
+limit. Seed 10 then stopped on the refresh-step assertion on channel 0 after
+cycle 814,839, and seed 12 on the pull-in limit on channel 0 after cycle
+551,133, both the last cycles logged before the stop.
 
 3. Cover points
 ===============

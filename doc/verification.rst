@@ -853,9 +853,9 @@ later without a REFAB on channel 1, which took its debt to -9 against a
 pull-in limit of 8 (sections 12.2 and 12.7).
 
 Seeds 10 and 12 were run once more with the same command line and no time
-limit. Seed 10 then stopped on the refresh-step assertion on channel 0 after
-cycle 814,839, and seed 12 on the pull-in limit on channel 0 after cycle
-551,133, both the last cycles logged before the stop.
+limit, and traced as above. Seed 10 then stopped on the refresh-step
+assertion on channel 0 at cycle 815,181, and seed 12 on the pull-in limit on
+channel 0 at cycle 555,967, both still in the first half.
 
 3. Cover points
 ===============

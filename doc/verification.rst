@@ -184,8 +184,11 @@ plan were obtained before the checkers were added to it, and
 The proofs below run under ``make formal`` and in ``make ci``, one job per
 task. Their assumptions, sizes and tasks are described in Mamey-DMC Formal
 Proofs. Each property is also written as a concurrent assertion in a bound
-checker that runs in Verilator, except the progress bound, which needs every
-command to be legal.
+checker that runs in Verilator. The progress proof assumes that every command
+is legal, which no testbench arranges, so its concurrent form
+(``mdc_progress_chk``, bound to every channel of the top level) checks the
+service bound of Interface Specification, section 11.6, with the programmed
+device spacings instead.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -212,6 +215,9 @@ command to be legal.
    * - progress
      - A queued request issues within 24 cycles once its starvation limit has passed.
      - Queue and scheduler with every command legal and maintenance off. Bounded, BMC to depth 30, and a cover task.
+   * - reset_equiv
+     - Mutants M33 and M60, which change only a reset value, are equivalent to the design.
+     - A miter of the register's partition against its mutated copy, from reset with ``rst_n`` free. Unbounded, one task per mutant.
 
 1.6 Ordering models
 -------------------

@@ -136,9 +136,10 @@ run_one() {
     esac
 }
 
-# Waived and known survivors do not fail a run
+# Waived, proved-equivalent and known survivors do not fail a run
 listed() {
-    cat dv/mutants/waived.txt dv/mutants/known_survivors.txt 2>/dev/null | awk '{print $1}' | grep -q -x -F "$1"
+    cat dv/mutants/waived.txt dv/mutants/equivalent.txt dv/mutants/known_survivors.txt 2>/dev/null |
+        awk '{print $1}' | grep -q -x -F "$1"
 }
 
 # Row ids of ci, all or one id
@@ -176,7 +177,7 @@ summary() {
         echo "$result"
         case "$result" in
             *KILLED*) killed=$((killed + 1)) ;;
-            *SURVIVED*) if listed "$id"; then echo "    listed survivor (waived or known issue)"
+            *SURVIVED*) if listed "$id"; then echo "    listed survivor (waived, proved equivalent or known issue)"
                         else failed=$((failed + 1)); fi ;;
             *) failed=$((failed + 1)) ;;
         esac

@@ -1,0 +1,218 @@
+// ============================================================================
+// mdc_progress_chk.sv : queued chunks issue within the service bound
+// ============================================================================
+
+module mdc_progress_chk #(
+    parameter int DEPTH = 48,
+    parameter int IDX_W = 6
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [        31:0] cfg_ctrl,
+    input logic [        31:0] cfg_txq,
+    input logic [        31:0] cfg_sched0,
+    input logic [        31:0] cfg_ref1,
+    input logic [       511:0] tset_active,
+    input logic                tset_swap,
+    input logic                init_done,
+    input logic                sched_hold,
+    input logic                st_oos,
+    input logic                ins_valid,
+    input logic                ins_write,
+    input logic [         1:0] ins_port,
+    input logic [         6:0] ins_bslot,
+    input logic                slot_valid,
+    input logic [         4:0] slot_op,
+    input logic [   IDX_W-1:0] slot_qidx,
+    input logic                slot_maint,
+    input logic [   DEPTH-1:0] txq_write,
+    input logic [ DEPTH*2-1:0] txq_port,
+    input logic [ DEPTH*7-1:0] txq_bslot
+);
+
+  `include "mdc_defs.vh"
+  `include "mdc_regmap.vh"
+  `include "mdc_tset.vh"
+
+  localparam int RECS = 2 * DEPTH;
+
+  // ==========================================================================
+  // Service bound of the active set
+  // ==========================================================================
+
+  function automatic int unsigned field(input int lsb, input int width);
+    return int'({16'd0, tset_active[lsb+:16]} & ((32'd1 << width) - 1));
+  endfunction
+
+  function automatic int unsigned larger(input int unsigned a, input int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  int unsigned starve;
+  int unsigned batch_max;
+  int unsigned after_limit;
+  int unsigned bound;
+
+  always_comb begin
+    starve      = int'(cfg_txq[TXQ_STARVE_LSB+:TXQ_STARVE_W]);
+    batch_max   = int'(cfg_sched0[SCHED_BATCH_MAX_LSB+:6]);
+    after_limit = batch_max * larger(field(TS_TCCDL_LSB, TS_TCCDL_W), field(TS_CACOL_LSB, TS_CACOL_W)) +
+                  larger(field(TS_TWTRL_LSB, TS_TWTRL_W), field(TS_TRTW_LSB, TS_TRTW_W)) +
+                  field(TS_TRAS_LSB, TS_TRAS_W) +
+                  larger(field(TS_TRTP_LSB, TS_TRTP_W), field(TS_TWTP_LSB, TS_TWTP_W)) +
+                  field(TS_TRPPB_LSB, TS_TRPPB_W) + field(TS_TRCD_LSB, TS_TRCD_W) + 64;
+    bound       = starve + after_limit;
+  end
+
+  // The bound is stated only with every maintenance function off, a batch
+  // limit set and no switch, update, retraining or recovery under way. A
+  // chunk that was queued in any cycle outside these conditions is exempt.
+  wire maint_on = cfg_ctrl[CTRL_REF_EN] || cfg_ctrl[CTRL_ZQ_EN] || cfg_ctrl[CTRL_TRAIN_EN] ||
+                  cfg_ctrl[CTRL_PD_EN] || cfg_ctrl[CTRL_SR_EN] || cfg_ref1[REF_MR4_EN];
+  wire disturbed = maint_on || (batch_max == 0) || !init_done || sched_hold || tset_swap || st_oos;
+
+  // ==========================================================================
+  // Queued chunks
+  // ==========================================================================
+  // A chunk is named by port, direction and buffer slot, which are unique
+  // among the chunks of one channel. Its age counts from the cycle after
+  // ins_valid, when it is in the queue.
+
+  typedef struct packed {
+    logic [1:0] port;
+    logic       write;
+    logic [6:0] bslot;
+  } name_t;
+
+  name_t       rec_name    [RECS];
+  logic        rec_valid   [RECS];
+  longint      rec_arrival [RECS];
+  longint      now;
+  longint      last_disturbed;
+  int unsigned served;
+  int unsigned starved_served;
+  int unsigned exempt_served;
+  longint      worst_age;
+
+  wire depart = slot_valid && !slot_maint &&
+                ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));
+
+  name_t  depart_name;
+  int     depart_index;
+  int     free_index;
+  logic   late;
+  int     late_index;
+  longint depart_age;
+  logic   depart_exempt;
+
+  always_comb begin
+    depart_name  = '{txq_port[int'(slot_qidx)*2+:2], txq_write[int'(slot_qidx)],
+                     txq_bslot[int'(slot_qidx)*7+:7]};
+    depart_index = -1;
+    free_index   = -1;
+    late         = 1'b0;
+    late_index   = -1;
+    for (int i = 0; i < RECS; i++) begin
+      if (rec_valid[i] && depart && (rec_name[i] == depart_name)) depart_index = i;
+      if (!rec_valid[i] && free_index < 0) free_index = i;
+    end
+    for (int i = 0; i < RECS; i++) begin
+      if (rec_valid[i] && (i != depart_index) && !disturbed && (rec_arrival[i] > last_disturbed) &&
+          (now - rec_arrival[i] >= longint'(bound))) begin
+        late       = 1'b1;
+        late_index = i;
+      end
+    end
+    depart_age    = (depart_index >= 0) ? now - rec_arrival[depart_index] : 0;
+    depart_exempt = (depart_index >= 0) && (disturbed || (rec_arrival[depart_index] <= last_disturbed));
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < RECS; i++) rec_valid[i] <= 1'b0;
+      now               <= 0;
+      last_disturbed    <= 0;
+      served            <= 0;
+      starved_served    <= 0;
+      exempt_served     <= 0;
+      worst_age         <= 0;
+    end else begin
+      now <= now + 1;
+      if (disturbed) last_disturbed <= now;
+
+      if (depart_index >= 0) begin
+        rec_valid[depart_index] <= 1'b0;
+        if (depart_exempt) begin
+          exempt_served <= exempt_served + 1;
+        end else begin
+          served <= served + 1;
+          if (depart_age >= longint'(starve)) starved_served <= starved_served + 1;
+          if (depart_age > worst_age) worst_age <= depart_age;
+        end
+      end
+
+      if (ins_valid && free_index >= 0) begin
+        rec_valid[free_index]   <= 1'b1;
+        rec_name[free_index]    <= '{ins_port, ins_write, ins_bslot};
+        rec_arrival[free_index] <= now + 1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  // Every column command belongs to a queued chunk
+  a_progress_known :
+  assert property (@(posedge clk) disable iff (!rst_n) depart |-> depart_index >= 0)
+  else $error("column command for entry %0d, which holds no chunk the checker saw queued", slot_qidx);
+
+  a_progress_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_valid |-> free_index >= 0)
+  else $error("more chunks queued than the progress checker holds");
+
+  // A chunk past its starvation limit issues within the rest of the bound
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) !late)
+  else $error("chunk port %0d %s slot %0d queued %0d cycles without its column command, bound %0d (STARVE %0d + %0d)",
+              rec_name[late_index].port, rec_name[late_index].write ? "write" : "read",
+              rec_name[late_index].bslot, now - rec_arrival[late_index], bound, starve, after_limit);
+
+  c_progress_starved :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      depart && (depart_index >= 0) && !depart_exempt && (depart_age >= longint'(starve)));
+
+  final
+    $display("NOTE progress %m: %0d column commands checked against the service bound of %0d cycles, longest wait %0d cycles, %0d of them past STARVE, %0d exempt",
+             served, bound, worst_age, starved_served, exempt_served);
+
+endmodule
+
+bind mdc_chan mdc_progress_chk #(
+    .DEPTH(DEPTH),
+    .IDX_W(IDX_W)
+) u_progress_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg_ctrl   (cfg_ctrl),
+    .cfg_txq    (cfg_txq),
+    .cfg_sched0 (cfg_sched0),
+    .cfg_ref1   (cfg_ref1),
+    .tset_active(tset_active),
+    .tset_swap  (tset_swap),
+    .init_done  (init_done),
+    .sched_hold (sched_hold),
+    .st_oos     (st_oos),
+    .ins_valid  (ins_valid),
+    .ins_write  (ins_write),
+    .ins_port   (ins_port),
+    .ins_bslot  (ins_bslot),
+    .slot_valid (slot_valid),
+    .slot_op    (slot_op),
+    .slot_qidx  (slot_qidx),
+    .slot_maint (slot_maint),
+    .txq_write  (txq_write),
+    .txq_port   (txq_port),
+    .txq_bslot  (txq_bslot)
+);

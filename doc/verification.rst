@@ -205,7 +205,7 @@ device spacings instead.
      - Abstract slots with small tRPab and tFC. Unbounded tasks with NUM_CH 2 and 3, and BMC to depth 40.
    * - rd_return
      - Every read completes exactly once, in AXI ID order per port.
-     - 64-bit port, 4 transactions, 4 slots per channel. Bounded, BMC to depth 12, and a cover task.
+     - 64-bit port, 4 transactions, 4 slots per channel. Unbounded for the whole-burst and hold properties, BMC to depth 12 for every property, and a cover task.
    * - txq
      - No queue entry is lost or duplicated, and two accesses to one address, one of them a write, leave in arrival order.
      - 4 entries. Unbounded, and a cover task.

@@ -184,8 +184,11 @@ plan were obtained before the checkers were added to it, and
 The proofs below run under ``make formal`` and in ``make ci``, one job per
 task. Their assumptions, sizes and tasks are described in Mamey-DMC Formal
 Proofs. Each property is also written as a concurrent assertion in a bound
-checker that runs in Verilator, except the progress bound, which needs every
-command to be legal.
+checker that runs in Verilator. The progress proof assumes that every command
+is legal, which no testbench arranges, so its concurrent form
+(``mdc_progress_chk``, bound to every channel of the top level) checks the
+service bound of Interface Specification, section 11.6, with the programmed
+device spacings instead.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -202,7 +205,7 @@ command to be legal.
      - Abstract slots with small tRPab and tFC. Unbounded tasks with NUM_CH 2 and 3, and BMC to depth 40.
    * - rd_return
      - Every read completes exactly once, in AXI ID order per port.
-     - 64-bit port, 4 transactions, 4 slots per channel. Bounded, BMC to depth 12, and a cover task.
+     - 64-bit port, 4 transactions, 4 slots per channel. Unbounded for the whole-burst and hold properties, BMC to depth 12 for every property, and a cover task.
    * - txq
      - No queue entry is lost or duplicated, and two accesses to one address, one of them a write, leave in arrival order.
      - 4 entries. Unbounded, and a cover task.
@@ -212,6 +215,9 @@ command to be legal.
    * - progress
      - A queued request issues within 24 cycles once its starvation limit has passed.
      - Queue and scheduler with every command legal and maintenance off. Bounded, BMC to depth 30, and a cover task.
+   * - reset_equiv
+     - Mutants M33 and M60, which change only a reset value, are equivalent to the design.
+     - A miter of the register's partition against its mutated copy, from reset with ``rst_n`` free. Unbounded, one task per mutant.
 
 1.6 Ordering models
 -------------------
@@ -618,7 +624,7 @@ that check it.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
-     - Hold, drain, headroom, PREA, MR16 and table MRWs on their earliest cycles, handshakes, one swap, tFC, retraining and done.
+     - Hold, drain, headroom, PREA, MR16 and table MRWs on their earliest cycles, handshakes, one swap in the first cycle that sees clkm_ack low, tFC, the hold released for the first slot after tFC, retraining and done.
    * - 13.1
      - Queued traffic runs under the new set
      - fsp_switch (passing)

@@ -191,8 +191,11 @@ plan were obtained before the checkers were added to it, and
 The proofs below run under ``make formal`` and in ``make ci``, one job per
 task. Their assumptions, sizes and tasks are described in Mamey-DMC Formal
 Proofs. Each property is also written as a concurrent assertion in a bound
-checker that runs in Verilator, except the progress bound, which needs every
-command to be legal.
+checker that runs in Verilator. The progress proof assumes that every command
+is legal, which no testbench arranges, so its concurrent form
+(``mdc_progress_chk``, bound to every channel of the top level) checks the
+service bound of Interface Specification, section 11.6, with the programmed
+device spacings instead.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -209,7 +212,7 @@ command to be legal.
      - Abstract slots with small tRPab and tFC. Unbounded tasks with NUM_CH 2 and 3, and BMC to depth 40.
    * - rd_return
      - Every read completes exactly once, in AXI ID order per port.
-     - 64-bit port, 4 transactions, 4 slots per channel. Bounded, BMC to depth 12, and a cover task.
+     - 64-bit port, 4 transactions, 4 slots per channel. Unbounded for the whole-burst and hold properties, BMC to depth 12 for every property, and a cover task.
    * - txq
      - No queue entry is lost or duplicated, and two accesses to one address, one of them a write, leave in arrival order.
      - 4 entries. Unbounded, and a cover task.
@@ -219,6 +222,9 @@ command to be legal.
    * - progress
      - A queued request issues within 24 cycles once its starvation limit has passed.
      - Queue and scheduler with every command legal and maintenance off. Bounded, BMC to depth 30, and a cover task.
+   * - reset_equiv
+     - Mutants M33 and M60, which change only a reset value, are equivalent to the design.
+     - A miter of the register's partition against its mutated copy, from reset with ``rst_n`` free. Unbounded, one task per mutant.
 
 1.6 Ordering models
 -------------------
@@ -846,12 +852,13 @@ stopped by the runner between about 420,000 and 700,000 cycles, well short of
 its 4,000,000.
 
 The long soak was run with ``make top-soak_long SEED=<n>`` on the seeds
-below, built from the source of main at commit 32cf2e0, two seeds at a time.
-For a failing seed the cycle is that of the last command before the failing
-assertion, taken from a rerun of the seed with the command trace
-(``+vt_trace``), which stopped at the same simulated time. For a seed that the
-runner stopped it is the last cycle that the run logged. The results of the
-seeds are listed below.
+below, built from the source of main at commit 32cf2e0, two runs at a time.
+For a failing seed the cycle is that of the refresh command at which the
+assertion failed, the PREA of the refresh or the REFAB that passed the
+pull-in limit, taken from a rerun of the seed with the command trace
+(``+vt_trace``), which stopped at the same simulated time. For a seed that
+the runner stopped it is the last cycle that the run logged. The results of
+the seeds are listed below.
 
 ==== ================ ======= =================================================
 Seed Cycle            Result  First failure
@@ -868,17 +875,25 @@ Seed Cycle            Result  First failure
 10   after 423,242    stopped None before the runner's limit of 900 seconds
 11   136,170          failing Refresh step after a forced PREA, channel 1
 12   after 437,649    stopped None before the runner's limit of 900 seconds
+13   10,528           failing Debt past the pull-in limit, channel 0
+14   111,917          failing Debt past the pull-in limit, channel 0
 ==== ================ ======= =================================================
 
-Ten of the twelve seeds stopped on an assertion of the refresh checker
+Twelve of the fourteen seeds stopped on an assertion of the refresh checker
 (``mdc_refresh_chk``) in the first half, with all-bank refresh, and the other
 two ran until the runner stopped them, with no failure logged. No seed reached
 the per-bank half. Nine seeds stopped in the cycle after a PREA of a forced
 all-bank refresh, because the next step of that refresh was missing or
 retargeted. Where the trace shows the cycles before that PREA (seeds 2 to 6),
-the failing channel had issued ZQS 1 to 34 cycles earlier. Seed 9 stopped
-when a REFAB of channel 0, issued alone while channel 1 was in self-refresh,
-took the debt to -9 against a pull-in limit of 8 (section 12.2).
+the failing channel had issued ZQS 1 to 34 cycles earlier. Seeds 9, 13 and
+14 stopped when channel 0 left power-down and issued a REFAB 3 to 6 cycles
+later without a REFAB on channel 1, which took its debt to -9 against a
+pull-in limit of 8 (sections 12.2 and 12.7).
+
+Seeds 10 and 12 were run once more with the same command line and no time
+limit, and traced as above. Seed 10 then stopped on the refresh-step
+assertion on channel 0 at cycle 815,181, and seed 12 on the pull-in limit on
+channel 0 at cycle 555,967, both still in the first half.
 
 3. Cover points
 ===============

@@ -749,8 +749,8 @@ Four-port random mix       perf_mix_ref     >= 65 % of peak 63.5 % (20.33    fai
                                                             B per cycle)
 Switch overhead            fsp_back_to_back <= 64 cycles    19 cycles worst  failing
                                                             (other checks)
-First legal cycle          perf_b2b_full    >= 98 %         98.52 % (9,856   passing
-                                                            of 10,004)
+First legal cycle          perf_b2b_full    >= 98 %         98.92 % (9,813   passing
+                                                            of 9,920)
 ========================== ================ =============== ================ ========
 
 The CPU port reads one channel, so its peak is 16 bytes per cycle, and the
@@ -798,7 +798,7 @@ pwr_wake_urgent       Wake latency against urgent reads at every urgency level  
 pwr_sr_owed           Refreshes and ZQ owed across a self-refresh                  passing
 cal_zq                Periodic ZQ start and latch under traffic                    passing
 cal_train_update      Random retraining and PHY update requests under traffic      passing
-ref_temp              MR4 temperature through every rate step                      failing
+ref_temp              MR4 temperature through every rate step                      passing
 qos_share             Regulator shares and audio latency under saturation          passing
 qos_urgency           Display urgency at every level                               passing
 reset_banks_open      Reset with banks open, access in the first cycle after it    passing
@@ -833,15 +833,23 @@ window is bounded, for the slowest pair of set points, by tRPab, eight MRW
 commands, the PHY and clock-manager handshakes, tFC, the retraining and the
 overhead budget of section 13.3. A window of length w is given w/I+1
 refreshes at interval I. Where POSTPONE and PULLIN together cannot cover the
-longest window, PULLIN and then POSTPONE are raised. The values of each half
-are printed at its start and are listed below.
+longest window, PULLIN and then POSTPONE are raised. The bound depends on the
+sets committed before the half, so the values are printed at its start. The
+values of the runs of seeds 1 to 3 are listed below.
 
-====== ============ ========== ==========
-Half   Refresh      MAINT_WIN  REF0
-====== ============ ========== ==========
-First  All-bank     0x00010103 0x00002088
-Second Per-bank     0x00050516 0x000020E8
-====== ============ ========== ==========
+==== ============ ========== ==========
+Seed Half         MAINT_WIN  REF0
+==== ============ ========== ==========
+1    All-bank     0x00010103 0x00002088
+1    Per-bank     0x00050518 0x000020F9
+2, 3 All-bank     0x00010103 0x00002088
+2, 3 Per-bank     0x00050516 0x000020E8
+==== ============ ========== ==========
+
+With these values seeds 1 to 3 still stop on a refresh-debt violation in the
+per-bank half. On seed 1 channel 0 runs set point 3 at MR4 code 5, where one
+REFPB falls due every 10 cycles while tpbR2pbR is 9 cycles, so a refresh at
+its deadline that waits for tWTP and tRPpb cannot go out before the next due.
 
 ``make top-soak`` runs 100,000 cycles on seed 1 as part of ``make test``.
 ``make top-soak_long SEED=<n>`` runs 4,000,000 cycles outside CI, with a cycle

@@ -850,6 +850,13 @@ With these values seeds 1 to 3 still stop on a refresh-debt violation in the
 per-bank half. On seed 1 channel 0 runs set point 3 at MR4 code 5, where one
 REFPB falls due every 10 cycles while tpbR2pbR is 9 cycles, so a refresh at
 its deadline that waits for tWTP and tRPpb cannot go out before the next due.
+On seed 3 both channels run set point 0 at MR4 codes 5 and 7, where one REFPB
+falls due every 60 cycles and tpbR2pbR is 54 cycles. Channel 1 restores its
+headroom and issues the PREA of a switch at cycle 84,523, while channel 0 is
+still paying its headroom at one REFPB every 54 cycles at cycle 85,839. The
+window of channel 1 stays open for that time and outlasts SWITCH_WIN. On
+seed 2 channel 1 issues no refresh between cycles 104,291 and about 104,620
+at set point 3 and MR4 code 3, after a ZQ calibration, and the cause is open.
 
 ``make top-soak`` runs 100,000 cycles on seed 1 as part of ``make test``.
 ``make top-soak_long SEED=<n>`` runs 4,000,000 cycles outside CI, with a cycle

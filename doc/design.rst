@@ -23,12 +23,13 @@ are in ``rtl/include/mdc_defs.vh``, ``mdc_tset.vh`` and ``mdc_regmap.vh``.
 2. Command slot and the cycle convention
 ========================================
 
-The slot register sits in ``mdc_phy_if`` and drives the PHY command port
-directly. A command that the scheduler picks in cycle n is in the slot
-register, and on the PHY command port, in cycle n+1. Every state update in the
-channel (timing counters, bank state, queue hit bits, entry removal, data
-launch and capture) is taken from the slot register, so in cycle n+1 the
-timing counters hold every command up to and including the one of cycle n.
+The slot register sits in the scheduler (``mdc_sched``), and ``mdc_phy_if``
+drives it onto the PHY command port with no logic in between. A command that
+the scheduler picks in cycle n is in the slot register, and on the PHY command
+port, in cycle n+1. Every state update in the channel (timing counters, bank
+state, queue hit bits, entry removal, data launch and capture) is taken from
+the slot register, so in cycle n+1 the timing counters hold every command up
+to and including the one of cycle n.
 
 The slot register is broadcast inside the channel as ``slot_*``:
 
@@ -72,8 +73,11 @@ The slot register is broadcast inside the channel as ``slot_*``:
      - 2
      - Which maintenance requester (``MDC_MREQ_*``)
 
-The scheduler presents the same fields as ``pick_*``, combinationally from its
-second stage, and ``mdc_phy_if`` registers them.
+The second stage of the scheduler forms the same fields as ``pick_*`` and
+registers them into the slot, so the pick path runs from register to register
+inside the scheduler. Of the pick, only ``pick_valid``, ``pick_op``,
+``pick_bank``, ``pick_ap`` and ``pick_maint`` leave the scheduler. The refresh
+engine applies them to its view of the bank state in the same cycle.
 
 3. Timing engine boundary
 =========================

@@ -153,20 +153,12 @@ module mdc_chan (
   wire             slot_maint;
   wire [      1:0] slot_mreq;
 
-  // Scheduler pick
+  // Scheduler pick of this cycle
   wire             pick_valid;
   wire [      4:0] pick_op;
   wire [      3:0] pick_bank;
-  wire [     15:0] pick_row;
-  wire [      5:0] pick_col;
   wire             pick_ap;
-  wire [      7:0] pick_mra;
-  wire [      7:0] pick_mrop;
-  wire [IDX_W-1:0] pick_qidx;
-  wire [      1:0] pick_port;
-  wire [      6:0] pick_bslot;
   wire             pick_maint;
-  wire [      1:0] pick_mreq;
 
   // ==========================================================================
   // Maintenance requests
@@ -395,13 +387,6 @@ module mdc_chan (
       .txq_wcount     (txq_wcount),
       .txq_wr_starved (txq_wr_starved),
       .txq_urg_wait   (txq_urg_wait),
-      .slot_valid     (slot_valid),
-      .slot_op        (slot_op),
-      .slot_bank      (slot_bank),
-      .slot_row       (slot_row),
-      .slot_ap        (slot_ap),
-      .slot_qidx      (slot_qidx),
-      .slot_maint     (slot_maint),
       .tm_act_ok      (tm_act_ok),
       .tm_rd_ok       (tm_rd_ok),
       .tm_wr_ok       (tm_wr_ok),
@@ -429,16 +414,21 @@ module mdc_chan (
       .pick_valid     (pick_valid),
       .pick_op        (pick_op),
       .pick_bank      (pick_bank),
-      .pick_row       (pick_row),
-      .pick_col       (pick_col),
       .pick_ap        (pick_ap),
-      .pick_mra       (pick_mra),
-      .pick_mrop      (pick_mrop),
-      .pick_qidx      (pick_qidx),
-      .pick_port      (pick_port),
-      .pick_bslot     (pick_bslot),
       .pick_maint     (pick_maint),
-      .pick_mreq      (pick_mreq),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .slot_bank      (slot_bank),
+      .slot_row       (slot_row),
+      .slot_col       (slot_col),
+      .slot_ap        (slot_ap),
+      .slot_mra       (slot_mra),
+      .slot_mrop      (slot_mrop),
+      .slot_qidx      (slot_qidx),
+      .slot_port      (slot_port),
+      .slot_bslot     (slot_bslot),
+      .slot_maint     (slot_maint),
+      .slot_mreq      (slot_mreq),
       .sched_bank_open(sched_bank_open),
       .sched_bank_row (sched_bank_row),
       .sched_dir_write(sched_dir_write),
@@ -463,19 +453,6 @@ module mdc_chan (
       .init_done     (init_done),
       .tset_active   (tset_active),
       .cfg_phy       (cfg_phy),
-      .pick_valid    (pick_valid),
-      .pick_op       (pick_op),
-      .pick_bank     (pick_bank),
-      .pick_row      (pick_row),
-      .pick_col      (pick_col),
-      .pick_ap       (pick_ap),
-      .pick_mra      (pick_mra),
-      .pick_mrop     (pick_mrop),
-      .pick_qidx     (pick_qidx),
-      .pick_port     (pick_port),
-      .pick_bslot    (pick_bslot),
-      .pick_maint    (pick_maint),
-      .pick_mreq     (pick_mreq),
       .slot_valid    (slot_valid),
       .slot_op       (slot_op),
       .slot_bank     (slot_bank),
@@ -484,7 +461,6 @@ module mdc_chan (
       .slot_ap       (slot_ap),
       .slot_mra      (slot_mra),
       .slot_mrop     (slot_mrop),
-      .slot_qidx     (slot_qidx),
       .slot_port     (slot_port),
       .slot_bslot    (slot_bslot),
       .slot_maint    (slot_maint),
@@ -710,16 +686,6 @@ module mdc_chan (
       .st_pstate      (st_pstate)
   );
 
-  wire chan_unused = ^{
-    slot_col,
-    slot_mra,
-    slot_mrop,
-    slot_port,
-    slot_bslot,
-    slot_mreq,
-    txq_count,
-    sched_dir_write,
-    sched_turn
-  };
+  wire chan_unused = ^{pick_maint, txq_count, sched_dir_write, sched_turn};
 
 endmodule

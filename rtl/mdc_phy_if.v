@@ -17,38 +17,20 @@ module mdc_phy_if #(
     input wire [ 31:0] cfg_phy,
 
     // ------------------------------------------------------------------------
-    // Scheduler pick
+    // Command slot
     // ------------------------------------------------------------------------
-    input wire        pick_valid,
-    input wire [ 4:0] pick_op,
-    input wire [ 3:0] pick_bank,
-    input wire [15:0] pick_row,
-    input wire [ 5:0] pick_col,
-    input wire        pick_ap,
-    input wire [ 7:0] pick_mra,
-    input wire [ 7:0] pick_mrop,
-    input wire [ 5:0] pick_qidx,
-    input wire [ 1:0] pick_port,
-    input wire [ 6:0] pick_bslot,
-    input wire        pick_maint,
-    input wire [ 1:0] pick_mreq,
-
-    // ------------------------------------------------------------------------
-    // Slot broadcast
-    // ------------------------------------------------------------------------
-    output reg        slot_valid,
-    output reg [ 4:0] slot_op,
-    output reg [ 3:0] slot_bank,
-    output reg [15:0] slot_row,
-    output reg [ 5:0] slot_col,
-    output reg        slot_ap,
-    output reg [ 7:0] slot_mra,
-    output reg [ 7:0] slot_mrop,
-    output reg [ 5:0] slot_qidx,
-    output reg [ 1:0] slot_port,
-    output reg [ 6:0] slot_bslot,
-    output reg        slot_maint,
-    output reg [ 1:0] slot_mreq,
+    input wire        slot_valid,
+    input wire [ 4:0] slot_op,
+    input wire [ 3:0] slot_bank,
+    input wire [15:0] slot_row,
+    input wire [ 5:0] slot_col,
+    input wire        slot_ap,
+    input wire [ 7:0] slot_mra,
+    input wire [ 7:0] slot_mrop,
+    input wire [ 1:0] slot_port,
+    input wire [ 6:0] slot_bslot,
+    input wire        slot_maint,
+    input wire [ 1:0] slot_mreq,
 
     // ------------------------------------------------------------------------
     // PHY command port
@@ -151,48 +133,10 @@ module mdc_phy_if #(
   wire cfg_auto_retrain = cfg_phy[PHY_AUTO_RETRAIN];
 
   // ==========================================================================
-  // Command slot register
+  // Command port
   // ==========================================================================
-  // Before initialization has finished only maintenance commands reach the
-  // PHY, and a traffic pick is dropped here so that no unit sees it.
-  wire pick_accept = pick_valid && (init_done || pick_maint);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_valid <= 1'b0;
-      slot_op    <= MDC_OP_NOP;
-      slot_bank  <= {MDC_BANK_W{1'b0}};
-      slot_row   <= {MDC_ROW_W{1'b0}};
-      slot_col   <= {MDC_COL_W{1'b0}};
-      slot_ap    <= 1'b0;
-      slot_mra   <= {MDC_MRA_W{1'b0}};
-      slot_mrop  <= {MDC_MROP_W{1'b0}};
-      slot_qidx  <= {MDC_TXQ_IDX_W{1'b0}};
-      slot_port  <= {MDC_PORT_W{1'b0}};
-      slot_bslot <= {MDC_SLOT_W{1'b0}};
-      slot_maint <= 1'b0;
-      slot_mreq  <= {MREQ_ID_W{1'b0}};
-    end else begin
-      slot_valid <= pick_accept;
-      if (pick_accept) begin
-        slot_op    <= pick_op;
-        slot_bank  <= pick_bank;
-        slot_row   <= pick_row;
-        slot_col   <= pick_col;
-        slot_ap    <= pick_ap;
-        slot_mra   <= pick_mra;
-        slot_mrop  <= pick_mrop;
-        slot_qidx  <= pick_qidx;
-        slot_port  <= pick_port;
-        slot_bslot <= pick_bslot;
-        slot_maint <= pick_maint;
-        slot_mreq  <= pick_mreq;
-      end else begin
-        slot_op <= MDC_OP_NOP;
-      end
-    end
-  end
-
+  // The slot register sits in the scheduler, which picks only maintenance
+  // commands before initialization has finished.
   assign phy_cmd_valid = slot_valid;
   assign phy_cmd_op    = slot_op;
   assign phy_cmd_bank  = slot_bank;
@@ -563,7 +507,7 @@ module mdc_phy_if #(
   assign pif_rd_block = oos_q || oos_train_req || read_gap_block || pif_capture_high_q;
 
   // Occupancy flags are for the bound checker only
-  wire pif_unused = ^{launch_full, launch_count, capture_full, tset_active};
+  wire pif_unused = ^{launch_full, launch_count, capture_full, tset_active, slot_maint};
 
   // ==========================================================================
   // Idle

@@ -46,17 +46,6 @@ module mdc_sched #(
     input wire                   txq_urg_wait,
 
     // ------------------------------------------------------------------------
-    // Slot broadcast
-    // ------------------------------------------------------------------------
-    input wire             slot_valid,
-    input wire [      4:0] slot_op,
-    input wire [      3:0] slot_bank,
-    input wire [     15:0] slot_row,
-    input wire             slot_ap,
-    input wire [IDX_W-1:0] slot_qidx,
-    input wire             slot_maint,
-
-    // ------------------------------------------------------------------------
     // Timing engine
     // ------------------------------------------------------------------------
     input wire [15:0] tm_act_ok,
@@ -89,21 +78,30 @@ module mdc_sched #(
     output wire [ 3:0] mreq_grant,
 
     // ------------------------------------------------------------------------
-    // Pick to the slot register
+    // Pick of this cycle, for the refresh engine
     // ------------------------------------------------------------------------
-    output wire             pick_valid,
-    output wire [      4:0] pick_op,
-    output wire [      3:0] pick_bank,
-    output wire [     15:0] pick_row,
-    output wire [      5:0] pick_col,
-    output wire             pick_ap,
-    output wire [      7:0] pick_mra,
-    output wire [      7:0] pick_mrop,
-    output wire [IDX_W-1:0] pick_qidx,
-    output wire [      1:0] pick_port,
-    output wire [      6:0] pick_bslot,
-    output wire             pick_maint,
-    output wire [      1:0] pick_mreq,
+    output wire       pick_valid,
+    output wire [4:0] pick_op,
+    output wire [3:0] pick_bank,
+    output wire       pick_ap,
+    output wire       pick_maint,
+
+    // ------------------------------------------------------------------------
+    // Command slot
+    // ------------------------------------------------------------------------
+    output reg             slot_valid,
+    output reg [      4:0] slot_op,
+    output reg [      3:0] slot_bank,
+    output reg [     15:0] slot_row,
+    output reg [      5:0] slot_col,
+    output reg             slot_ap,
+    output reg [      7:0] slot_mra,
+    output reg [      7:0] slot_mrop,
+    output reg [IDX_W-1:0] slot_qidx,
+    output reg [      1:0] slot_port,
+    output reg [      6:0] slot_bslot,
+    output reg             slot_maint,
+    output reg [      1:0] slot_mreq,
 
     // ------------------------------------------------------------------------
     // Status
@@ -123,6 +121,8 @@ module mdc_sched #(
   // whether the pick spreads column commands over bank groups.
   wire unused_inputs = &{1'b0, cfg_ctrl[31:CTRL_BANK16+1], cfg_ctrl[CTRL_BANK16-1:0],
                          cfg_sched1[31:2], tset_swap};
+
+  localparam MREQ_ID_W = 2;
 
   wire [1:0] cfg_page = cfg_sched1[SCHED_PAGE_LSB+:2];
 
@@ -301,6 +301,15 @@ module mdc_sched #(
   // Second stage
   // ==========================================================================
 
+  wire [     15:0] pick_row;
+  wire [      5:0] pick_col;
+  wire [      7:0] pick_mra;
+  wire [      7:0] pick_mrop;
+  wire [IDX_W-1:0] pick_qidx;
+  wire [      1:0] pick_port;
+  wire [      6:0] pick_bslot;
+  wire [      1:0] pick_mreq;
+
   mdc_sched_s2 #(
       .IDX_W(IDX_W)
   ) u_s2 (
@@ -371,5 +380,47 @@ module mdc_sched #(
       .s2_grant_head  (s2_grant_head),
       .s2_rowchg      (s2_rowchg)
   );
+
+  // ==========================================================================
+  // Command slot register
+  // ==========================================================================
+
+  // The pick path ends here, so it runs from register to register inside the
+  // scheduler. The PHY interface unit and every other unit take the slot.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= 1'b0;
+      slot_op    <= MDC_OP_NOP;
+      slot_bank  <= {MDC_BANK_W{1'b0}};
+      slot_row   <= {MDC_ROW_W{1'b0}};
+      slot_col   <= {MDC_COL_W{1'b0}};
+      slot_ap    <= 1'b0;
+      slot_mra   <= {MDC_MRA_W{1'b0}};
+      slot_mrop  <= {MDC_MROP_W{1'b0}};
+      slot_qidx  <= {IDX_W{1'b0}};
+      slot_port  <= {MDC_PORT_W{1'b0}};
+      slot_bslot <= {MDC_SLOT_W{1'b0}};
+      slot_maint <= 1'b0;
+      slot_mreq  <= {MREQ_ID_W{1'b0}};
+    end else begin
+      slot_valid <= pick_valid;
+      if (pick_valid) begin
+        slot_op    <= pick_op;
+        slot_bank  <= pick_bank;
+        slot_row   <= pick_row;
+        slot_col   <= pick_col;
+        slot_ap    <= pick_ap;
+        slot_mra   <= pick_mra;
+        slot_mrop  <= pick_mrop;
+        slot_qidx  <= pick_qidx;
+        slot_port  <= pick_port;
+        slot_bslot <= pick_bslot;
+        slot_maint <= pick_maint;
+        slot_mreq  <= pick_mreq;
+      end else begin
+        slot_op <= MDC_OP_NOP;
+      end
+    end
+  end
 
 endmodule

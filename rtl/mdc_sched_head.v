@@ -89,6 +89,12 @@ module mdc_sched_head #(
       wire [4:0] col_op = !head_write_h[b] ? MDC_OP_RD :
           (head_masked_h[b] ? MDC_OP_MWR : MDC_OP_WR);
       wire load = !picked && !s2_rowchg[b] && (head_hold_h[b] == 2'd0);
+      // The fields load whenever the head will not keep its entry. A picked
+      // or closed head is invalid next cycle, so only a picked ACT or PRE,
+      // which moves on with its entry, holds them. That keeps the late row
+      // change term off the enable of every field flop.
+      wire keeps_entry = picked && ((head_op_h[b] == MDC_OP_ACT) || (head_op_h[b] == MDC_OP_PRE));
+      wire fields_load = !keeps_entry && (head_hold_h[b] == 2'd0);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -132,7 +138,7 @@ module mdc_sched_head #(
           head_wr_eff_h[b] <= 1'b0;
           head_depblk_h[b] <= 1'b0;
           head_age_h[b] <= 16'd0;
-        end else if (load) begin
+        end else if (fields_load) begin
           head_idx_h[b] <= s1_idx_b[b*IDX_W+:IDX_W];
           head_ap_h[b] <= s1_ap_b[b];
           head_row_h[b] <= s1_row_b[b*16+:16];

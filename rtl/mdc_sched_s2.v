@@ -249,18 +249,56 @@ module mdc_sched_s2 #(
   // commands that open a group without column work go first.
   wire [15:0] col_far = class_col_all & ~near_group;
   wire [15:0] row_idle = class_row_all & idle_group;
-  wire [15:0] class_col = (|col_far) ? col_far : class_col_all;
-  wire [15:0] class_row_cur = (|row_idle) ? row_idle : class_row_all;
 
   // ==========================================================================
-  // Class priority and oldest head
+  // Oldest head of every class
   // ==========================================================================
 
+  // Each class finds its oldest head in parallel with the class priority,
+  // and the priority only steers the finished grants. Choosing the class
+  // first and the oldest head second put both in series on the pick path.
+  localparam NUM_SETS = 7;
+  localparam SET_STARVE = 0;
+  localparam SET_URGENT = 1;
+  localparam SET_COL_FAR = 2;
+  localparam SET_COL_ALL = 3;
+  localparam SET_ROW_IDLE = 4;
+  localparam SET_ROW_ALL = 5;
+  localparam SET_ROW_OTHER = 6;
+
+  wire [15:0] set_heads [0:NUM_SETS-1];
+  wire [15:0] set_oldest[0:NUM_SETS-1];
+
+  assign set_heads[SET_STARVE] = class_starve;
+  assign set_heads[SET_URGENT] = class_urgent;
+  assign set_heads[SET_COL_FAR] = col_far;
+  assign set_heads[SET_COL_ALL] = class_col_all;
+  assign set_heads[SET_ROW_IDLE] = row_idle;
+  assign set_heads[SET_ROW_ALL] = class_row_all;
+  assign set_heads[SET_ROW_OTHER] = class_row_other;
+
+  genvar s;
+  generate
+    for (s = 0; s < NUM_SETS; s = s + 1) begin : g_set
+      for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_oldest
+        assign set_oldest[s][b] = set_heads[s][b] && &(~set_heads[s] | head_older[b*16+:16]);
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Class priority
+  // ==========================================================================
+
+  // A narrowed class is never larger than its whole class, so the whole
+  // class alone says whether the class is empty.
   wire any_starve = |class_starve;
   wire any_urgent = |class_urgent;
-  wire any_col = |class_col;
-  wire any_row_cur = |class_row_cur;
+  wire any_col = |class_col_all;
+  wire any_row_cur = |class_row_all;
   wire any_row_other = |class_row_other;
+  wire any_col_far = |col_far;
+  wire any_row_idle = |row_idle;
 
   wire take_forced = |mreq_forced;
   wire take_starve = !take_forced && any_starve;
@@ -271,25 +309,30 @@ module mdc_sched_s2 #(
   wire take_row_cur = columns_idle && !take_free && any_row_cur;
   wire take_row_other = columns_idle && !take_free && !any_row_cur && any_row_other;
 
-  wire [15:0] class_set = ({16{take_starve}} & class_starve) |
-      ({16{take_urgent}} & class_urgent) | ({16{take_col}} & class_col) |
-      ({16{take_row_cur}} & class_row_cur) | ({16{take_row_other}} & class_row_other);
+  assign s2_grant_head = ({16{take_starve}} & set_oldest[SET_STARVE]) |
+      ({16{take_urgent}} & set_oldest[SET_URGENT]) |
+      ({16{take_col && any_col_far}} & set_oldest[SET_COL_FAR]) |
+      ({16{take_col && !any_col_far}} & set_oldest[SET_COL_ALL]) |
+      ({16{take_row_cur && any_row_idle}} & set_oldest[SET_ROW_IDLE]) |
+      ({16{take_row_cur && !any_row_idle}} & set_oldest[SET_ROW_ALL]) |
+      ({16{take_row_other}} & set_oldest[SET_ROW_OTHER]);
 
-  generate
-    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_oldest
-      assign s2_grant_head[b] = class_set[b] && &(~class_set | head_older[b*16+:16]);
-    end
-  endgenerate
+  // Lowest requester first, found for both kinds before the choice of kind
+  function automatic [NUM_REQ-1:0] first_req(input [NUM_REQ-1:0] set);
+    first_req = set & ~{set[NUM_REQ-2:0] |{set[NUM_REQ-3:0], 1'b0} |{set[0], 2'b0}, 1'b0};
+  endfunction
 
-  wire [NUM_REQ-1:0] mreq_set = take_forced ? mreq_forced : (take_free ? mreq_free : 4'd0);
-  assign mreq_grant = mreq_set & ~{mreq_set[2:0] |{mreq_set[1:0], 1'b0} |{mreq_set[0], 2'b0}, 1'b0};
+  assign mreq_grant = first_req(mreq_forced) | ({NUM_REQ{take_free}} & first_req(mreq_free));
 
   // ==========================================================================
   // Pick fields
   // ==========================================================================
 
-  assign pick_maint = |mreq_grant;
-  assign pick_valid = pick_maint || |s2_grant_head;
+  // Every taken class is non-empty, so the take terms alone say whether
+  // anything is picked, without the grant vectors.
+  assign pick_maint = take_forced || take_free;
+  assign pick_valid = pick_maint || take_starve || take_urgent || take_col || take_row_cur ||
+      take_row_other;
 
   integer k;
   always @(*) begin
@@ -331,19 +374,27 @@ module mdc_sched_s2 #(
   // Banks whose row state this pick changes
   // ==========================================================================
 
+  // The banks each request would close are decoded ahead of its grant
+  reg [NUM_REQ*16-1:0] mreq_closes;
+  integer q;
   integer m;
   always @(*) begin
-    s2_rowchg = 16'd0;
-    for (m = 0; m < MDC_NUM_BANKS; m = m + 1) begin
-      if (s2_grant_head[m] && (!head_is_col[m] || head_ap_h[m])) s2_rowchg[m] = 1'b1;
-      if (pick_maint) begin
-        case (pick_op)
-          MDC_OP_PRE: if (pick_bank == m[3:0]) s2_rowchg[m] = 1'b1;
-          MDC_OP_REFPB: if (pick_bank[2:0] == m[2:0]) s2_rowchg[m] = 1'b1;
-          MDC_OP_PREA, MDC_OP_REFAB, MDC_OP_SRE: s2_rowchg[m] = 1'b1;
-          default: ;
+    for (q = 0; q < NUM_REQ; q = q + 1) begin
+      for (m = 0; m < MDC_NUM_BANKS; m = m + 1) begin
+        case (mreq_op[q*5+:5])
+          MDC_OP_PRE: mreq_closes[q*16+m] = (mreq_bank[q*4+:4] == m[3:0]);
+          MDC_OP_REFPB: mreq_closes[q*16+m] = (mreq_bank[q*4+:3] == m[2:0]);
+          MDC_OP_PREA, MDC_OP_REFAB, MDC_OP_SRE: mreq_closes[q*16+m] = 1'b1;
+          default: mreq_closes[q*16+m] = 1'b0;
         endcase
       end
+    end
+  end
+
+  always @(*) begin
+    s2_rowchg = s2_grant_head & (~head_is_col | head_ap_h);
+    for (q = 0; q < NUM_REQ; q = q + 1) begin
+      s2_rowchg = s2_rowchg | ({16{mreq_grant[q]}} & mreq_closes[q*16+:16]);
     end
   end
 

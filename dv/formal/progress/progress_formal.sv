@@ -56,7 +56,7 @@ module progress_formal #(
   end
 
   // ==========================================================================
-  // Queue, scheduler and slot register
+  // Queue and scheduler
   // ==========================================================================
 
   wire                   txq_acc_rd;
@@ -87,38 +87,17 @@ module progress_formal #(
   wire [15:0]            sched_bank_open;
   wire [255:0]           sched_bank_row;
 
-  wire                   pick_valid;
-  wire [4:0]             pick_op;
-  wire [3:0]             pick_bank;
-  wire [15:0]            pick_row;
-  wire                   pick_ap;
-  wire [IDX_W-1:0]       pick_qidx;
-  wire                   pick_maint;
+  wire                   slot_valid;
+  wire [4:0]             slot_op;
+  wire [3:0]             slot_bank;
+  wire [15:0]            slot_row;
+  wire                   slot_ap;
+  wire [IDX_W-1:0]       slot_qidx;
+  wire                   slot_maint;
 
-  reg                    slot_valid_q;
-  reg  [4:0]             slot_op_q;
-  reg  [3:0]             slot_bank_q;
-  reg  [15:0]            slot_row_q;
-  reg                    slot_ap_q;
-  reg  [IDX_W-1:0]       slot_qidx_q;
-  reg                    slot_maint_q;
-  reg  [TAG_W-1:0]       slot_tag_q;
-
-  // The tag is read from the queue entry that the pick names
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_valid_q <= 1'b0;
-    end else begin
-      slot_valid_q <= pick_valid;
-      slot_op_q    <= pick_op;
-      slot_bank_q  <= pick_bank;
-      slot_row_q   <= pick_row;
-      slot_ap_q    <= pick_ap;
-      slot_qidx_q  <= pick_qidx;
-      slot_maint_q <= pick_maint;
-      slot_tag_q   <= txq_bslot[pick_qidx*7+:TAG_W];
-    end
-  end
+  // The tag is read from the queue entry that the slot names, which stays in
+  // the queue until the end of that cycle
+  wire [TAG_W-1:0]       slot_tag = txq_bslot[slot_qidx*7+:TAG_W];
 
   // Free tag for a new chunk
   reg  [TAGS-1:0]  live_q;
@@ -156,13 +135,13 @@ module progress_formal #(
       .txq_acc_rd     (txq_acc_rd),
       .txq_acc_urg    (txq_acc_urg),
       .txq_acc_wr     (txq_acc_wr),
-      .slot_valid     (slot_valid_q),
-      .slot_op        (slot_op_q),
-      .slot_bank      (slot_bank_q),
-      .slot_row       (slot_row_q),
-      .slot_ap        (slot_ap_q),
-      .slot_qidx      (slot_qidx_q),
-      .slot_maint     (slot_maint_q),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .slot_bank      (slot_bank),
+      .slot_row       (slot_row),
+      .slot_ap        (slot_ap),
+      .slot_qidx      (slot_qidx),
+      .slot_maint     (slot_maint),
       .sched_bank_open(sched_bank_open),
       .sched_bank_row (sched_bank_row),
       .txq_ready      (txq_ready),
@@ -225,13 +204,6 @@ module progress_formal #(
       .txq_wcount     (txq_wcount),
       .txq_wr_starved (txq_wr_starved),
       .txq_urg_wait   (txq_urg_wait),
-      .slot_valid     (slot_valid_q),
-      .slot_op        (slot_op_q),
-      .slot_bank      (slot_bank_q),
-      .slot_row       (slot_row_q),
-      .slot_ap        (slot_ap_q),
-      .slot_qidx      (slot_qidx_q),
-      .slot_maint     (slot_maint_q),
       .tm_act_ok      (16'hffff),
       .tm_rd_ok       (16'hffff),
       .tm_wr_ok       (16'hffff),
@@ -256,19 +228,24 @@ module progress_formal #(
       .mreq_force     (4'd0),
       .mreq_banks     (64'd0),
       .mreq_grant     (),
-      .pick_valid     (pick_valid),
-      .pick_op        (pick_op),
-      .pick_bank      (pick_bank),
-      .pick_row       (pick_row),
-      .pick_col       (),
-      .pick_ap        (pick_ap),
-      .pick_mra       (),
-      .pick_mrop      (),
-      .pick_qidx      (pick_qidx),
-      .pick_port      (),
-      .pick_bslot     (),
-      .pick_maint     (pick_maint),
-      .pick_mreq      (),
+      .pick_valid     (),
+      .pick_op        (),
+      .pick_bank      (),
+      .pick_ap        (),
+      .pick_maint     (),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .slot_bank      (slot_bank),
+      .slot_row       (slot_row),
+      .slot_col       (),
+      .slot_ap        (slot_ap),
+      .slot_mra       (),
+      .slot_mrop      (),
+      .slot_qidx      (slot_qidx),
+      .slot_port      (),
+      .slot_bslot     (),
+      .slot_maint     (slot_maint),
+      .slot_mreq      (),
       .sched_bank_open(sched_bank_open),
       .sched_bank_row (sched_bank_row),
       .sched_dir_write(),
@@ -280,8 +257,8 @@ module progress_formal #(
   // Ages of the queued chunks
   // ==========================================================================
 
-  wire             depart = slot_valid_q && !slot_maint_q &&
-                            ((slot_op_q == MDC_OP_RD) || (slot_op_q == MDC_OP_WR) || (slot_op_q == MDC_OP_MWR));
+  wire             depart = slot_valid && !slot_maint &&
+                            ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));
   reg  [5:0]       age_q [0:TAGS-1];
 
   integer t;
@@ -292,7 +269,7 @@ module progress_formal #(
       for (t = 0; t < TAGS; t = t + 1) begin
         age_q[t] <= (age_q[t] == 6'h3f) ? age_q[t] : age_q[t] + 6'd1;
       end
-      if (depart) live_q[slot_tag_q] <= 1'b0;
+      if (depart) live_q[slot_tag] <= 1'b0;
       if (ins_valid) begin
         live_q[tag_free] <= 1'b1;
         age_q[tag_free]  <= 6'd0;
@@ -310,7 +287,7 @@ module progress_formal #(
   generate
     for (g = 0; g < TAGS; g = g + 1) begin : g_tag
       wire [5:0] age = age_q[g];
-      wire       issued = depart && (slot_tag_q == g);
+      wire       issued = depart && (slot_tag == g);
       wire       late = live_q[g] && !issued && ({10'd0, age} >= cfg_starve + BOUND);
       a_progress: assert property (@(posedge clk) !rst_n || !late);
     end

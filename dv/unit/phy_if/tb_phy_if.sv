@@ -71,7 +71,6 @@ module tb_phy_if;
   logic         pick_ap;
   logic [  7:0] pick_mra;
   logic [  7:0] pick_mrop;
-  logic [  5:0] pick_qidx;
   logic [  1:0] pick_port;
   logic [  6:0] pick_bslot;
   logic         pick_maint;
@@ -85,7 +84,6 @@ module tb_phy_if;
   logic         slot_ap;
   logic [  7:0] slot_mra;
   logic [  7:0] slot_mrop;
-  logic [  5:0] slot_qidx;
   logic [  1:0] slot_port;
   logic [  6:0] slot_bslot;
   logic         slot_maint;
@@ -137,19 +135,6 @@ module tb_phy_if;
       .init_done     (init_done),
       .tset_active   (tset_active),
       .cfg_phy       (cfg_phy),
-      .pick_valid    (pick_valid),
-      .pick_op       (pick_op),
-      .pick_bank     (pick_bank),
-      .pick_row      (pick_row),
-      .pick_col      (pick_col),
-      .pick_ap       (pick_ap),
-      .pick_mra      (pick_mra),
-      .pick_mrop     (pick_mrop),
-      .pick_qidx     (pick_qidx),
-      .pick_port     (pick_port),
-      .pick_bslot    (pick_bslot),
-      .pick_maint    (pick_maint),
-      .pick_mreq     (pick_mreq),
       .slot_valid    (slot_valid),
       .slot_op       (slot_op),
       .slot_bank     (slot_bank),
@@ -158,7 +143,6 @@ module tb_phy_if;
       .slot_ap       (slot_ap),
       .slot_mra      (slot_mra),
       .slot_mrop     (slot_mrop),
-      .slot_qidx     (slot_qidx),
       .slot_port     (slot_port),
       .slot_bslot    (slot_bslot),
       .slot_maint    (slot_maint),
@@ -197,6 +181,28 @@ module tb_phy_if;
       .oos_train_req (oos_train_req),
       .oos_train_done(oos_train_done)
   );
+
+  // Scheduler slot register. The scheduler picks no traffic command before
+  // initialization has finished, so the model drops one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= 1'b0;
+      slot_op    <= MDC_OP_NOP;
+    end else begin
+      slot_valid <= pick_valid && (init_done || pick_maint);
+      slot_op    <= (pick_valid && (init_done || pick_maint)) ? pick_op : MDC_OP_NOP;
+      slot_bank  <= pick_bank;
+      slot_row   <= pick_row;
+      slot_col   <= pick_col;
+      slot_ap    <= pick_ap;
+      slot_mra   <= pick_mra;
+      slot_mrop  <= pick_mrop;
+      slot_port  <= pick_port;
+      slot_bslot <= pick_bslot;
+      slot_maint <= pick_maint;
+      slot_mreq  <= pick_mreq;
+    end
+  end
 
   // ==========================================================================
   // RAM wrapper, flop build
@@ -440,7 +446,6 @@ module tb_phy_if;
     pick_ap = p.ap;
     pick_mra = p.mra;
     pick_mrop = p.mrop;
-    pick_qidx = 6'($urandom);
     pick_port = 2'(p.port);
     pick_bslot = 7'(p.bslot);
     pick_maint = p.maint;
@@ -573,16 +578,11 @@ module tb_phy_if;
     end
     if (phy_cmd_valid !== accepted)
       fail($sformatf("phy_cmd_valid %b, expected %b", phy_cmd_valid, accepted));
-    if (slot_valid !== phy_cmd_valid) fail("slot_valid differs from phy_cmd_valid");
     if (accepted) begin
       if (phy_cmd_op !== p.op || phy_cmd_bank !== p.bank || phy_cmd_row !== p.row
           || phy_cmd_col !== p.col || phy_cmd_ap !== p.ap || phy_cmd_mra !== p.mra
           || phy_cmd_mrop !== p.mrop)
         fail("command port fields differ from the pick");
-      if (slot_op !== p.op || slot_maint !== p.maint || slot_mreq !== 2'(p.mreq))
-        fail("slot broadcast differs from the pick");
-      if (!p.maint && (slot_port !== 2'(p.port) || slot_bslot !== 7'(p.bslot)))
-        fail("slot port or buffer slot differs from the pick");
     end else if (p.valid && p.op == MDC_OP_RD && !p.maint) begin
       rd_busy[p.port][p.bslot] = 0;
     end else if (p.valid && (p.op == MDC_OP_WR || p.op == MDC_OP_MWR)) begin
@@ -883,7 +883,7 @@ module tb_phy_if;
     ram_start = 1'b1;
     apply_reset(5);
 
-    // Traffic picks are dropped and read data ignored until initialization is done
+    // Read data is ignored until initialization is done
     read_weight = 40;
     traffic_on  = 1;
     garbage_on  = 1;

@@ -52,19 +52,19 @@ module tb_sched;
   wire txq_acc_urg;
   wire txq_acc_wr;
 
-  logic slot_valid;
-  logic [4:0] slot_op;
-  logic [3:0] slot_bank;
-  logic [15:0] slot_row;
-  logic [5:0] slot_col;
-  logic slot_ap;
-  logic [7:0] slot_mra;
-  logic [7:0] slot_mrop;
-  logic [5:0] slot_qidx;
-  logic [1:0] slot_port;
-  logic [6:0] slot_bslot;
-  logic slot_maint;
-  logic [1:0] slot_mreq;
+  wire slot_valid;
+  wire [4:0] slot_op;
+  wire [3:0] slot_bank;
+  wire [15:0] slot_row;
+  wire [5:0] slot_col;
+  wire slot_ap;
+  wire [7:0] slot_mra;
+  wire [7:0] slot_mrop;
+  wire [5:0] slot_qidx;
+  wire [1:0] slot_port;
+  wire [6:0] slot_bslot;
+  wire slot_maint;
+  wire [1:0] slot_mreq;
 
   logic [15:0] tm_act_ok;
   logic [15:0] tm_rd_ok;
@@ -95,16 +95,18 @@ module tb_sched;
   wire pick_valid;
   wire [4:0] pick_op;
   wire [3:0] pick_bank;
-  wire [15:0] pick_row;
-  wire [5:0] pick_col;
   wire pick_ap;
-  wire [7:0] pick_mra;
-  wire [7:0] pick_mrop;
-  wire [5:0] pick_qidx;
-  wire [1:0] pick_port;
-  wire [6:0] pick_bslot;
   wire pick_maint;
-  wire [1:0] pick_mreq;
+
+  // Pick fields that stay inside the scheduler
+  wire [15:0] pick_row = u_sched.pick_row;
+  wire [5:0] pick_col = u_sched.pick_col;
+  wire [7:0] pick_mra = u_sched.pick_mra;
+  wire [7:0] pick_mrop = u_sched.pick_mrop;
+  wire [5:0] pick_qidx = u_sched.pick_qidx;
+  wire [1:0] pick_port = u_sched.pick_port;
+  wire [6:0] pick_bslot = u_sched.pick_bslot;
+  wire [1:0] pick_mreq = u_sched.pick_mreq;
 
   wire [DEPTH-1:0] txq_ready;
   wire [DEPTH-1:0] txq_write;
@@ -215,13 +217,6 @@ module tb_sched;
       .txq_wcount     (txq_wcount),
       .txq_wr_starved (txq_wr_starved),
       .txq_urg_wait   (txq_urg_wait),
-      .slot_valid     (slot_valid),
-      .slot_op        (slot_op),
-      .slot_bank      (slot_bank),
-      .slot_row       (slot_row),
-      .slot_ap        (slot_ap),
-      .slot_qidx      (slot_qidx),
-      .slot_maint     (slot_maint),
       .tm_act_ok      (tm_act_ok),
       .tm_rd_ok       (tm_rd_ok),
       .tm_wr_ok       (tm_wr_ok),
@@ -249,16 +244,21 @@ module tb_sched;
       .pick_valid     (pick_valid),
       .pick_op        (pick_op),
       .pick_bank      (pick_bank),
-      .pick_row       (pick_row),
-      .pick_col       (pick_col),
       .pick_ap        (pick_ap),
-      .pick_mra       (pick_mra),
-      .pick_mrop      (pick_mrop),
-      .pick_qidx      (pick_qidx),
-      .pick_port      (pick_port),
-      .pick_bslot     (pick_bslot),
       .pick_maint     (pick_maint),
-      .pick_mreq      (pick_mreq),
+      .slot_valid     (slot_valid),
+      .slot_op        (slot_op),
+      .slot_bank      (slot_bank),
+      .slot_row       (slot_row),
+      .slot_col       (slot_col),
+      .slot_ap        (slot_ap),
+      .slot_mra       (slot_mra),
+      .slot_mrop      (slot_mrop),
+      .slot_qidx      (slot_qidx),
+      .slot_port      (slot_port),
+      .slot_bslot     (slot_bslot),
+      .slot_maint     (slot_maint),
+      .slot_mreq      (slot_mreq),
       .sched_bank_open(sched_bank_open),
       .sched_bank_row (sched_bank_row),
       .sched_dir_write(sched_dir_write),
@@ -897,13 +897,53 @@ module tb_sched;
   end
 
   // ==========================================================================
-  // Slot register copy and per-cycle checks
+  // Slot register and per-cycle checks
   // ==========================================================================
+
+  // Fields of the last pick, for the slot register check
+  typedef struct packed {
+    logic       valid;
+    logic [4:0] op;
+    logic [3:0] bank;
+    logic [15:0] row;
+    logic [5:0] col;
+    logic       ap;
+    logic [7:0] mra;
+    logic [7:0] mrop;
+    logic [5:0] qidx;
+    logic [1:0] port;
+    logic [6:0] bslot;
+    logic       maint;
+    logic [1:0] mreq;
+  } slot_t;
+
+  slot_t last_pick;
+
+  // The slot holds the pick of the cycle before, with every field of its
+  // command, and NOP with no pick
+  task automatic check_slot();
+    if (slot_valid !== last_pick.valid)
+      $fatal(1, "cycle %0d: slot_valid %b after pick_valid %b", cyc, slot_valid, last_pick.valid);
+    if (!last_pick.valid && (slot_op !== MDC_OP_NOP))
+      $fatal(1, "cycle %0d: slot op %0d without a pick", cyc, slot_op);
+    if (last_pick.valid && ((slot_op !== last_pick.op) || (slot_bank !== last_pick.bank) ||
+                            (slot_ap !== last_pick.ap) || (slot_maint !== last_pick.maint)))
+      $fatal(1, "cycle %0d: slot command differs from the pick before it", cyc);
+    if (last_pick.valid && last_pick.maint && ((slot_mra !== last_pick.mra) ||
+                                               (slot_mrop !== last_pick.mrop) ||
+                                               (slot_mreq !== last_pick.mreq)))
+      $fatal(1, "cycle %0d: slot maintenance fields differ from the pick", cyc);
+    if (last_pick.valid && !last_pick.maint && ((slot_row !== last_pick.row) ||
+                                                (slot_col !== last_pick.col) ||
+                                                (slot_qidx !== last_pick.qidx) ||
+                                                (slot_port !== last_pick.port) ||
+                                                (slot_bslot !== last_pick.bslot)))
+      $fatal(1, "cycle %0d: slot traffic fields differ from the pick", cyc);
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slot_valid <= 1'b0;
-      slot_op <= MDC_OP_NOP;
+      last_pick <= '0;
       tm_act_ok <= '0;
       tm_rd_ok <= '0;
       tm_wr_ok <= '0;
@@ -913,6 +953,7 @@ module tb_sched;
       {tm_prea_ok, tm_refab_ok, tm_mrw_ok, tm_mrr_ok, tm_pde_ok, tm_pdx_ok} <= '0;
       {tm_sre_ok, tm_srx_ok, tm_zqs_ok, tm_zql_ok} <= '0;
     end else begin
+      check_slot();
       check_pick();
       check_group_spread();
       measure_heads();
@@ -956,19 +997,8 @@ module tb_sched;
       end
       drive_tm(cyc + 2);
 
-      slot_valid <= pick_valid;
-      slot_op <= pick_op;
-      slot_bank <= pick_bank;
-      slot_row <= pick_row;
-      slot_col <= pick_col;
-      slot_ap <= pick_ap;
-      slot_mra <= pick_mra;
-      slot_mrop <= pick_mrop;
-      slot_qidx <= pick_qidx;
-      slot_port <= pick_port;
-      slot_bslot <= pick_bslot;
-      slot_maint <= pick_maint;
-      slot_mreq <= pick_mreq;
+      last_pick <= '{pick_valid, pick_op, pick_bank, pick_row, pick_col, pick_ap, pick_mra,
+                     pick_mrop, pick_qidx, pick_port, pick_bslot, pick_maint, pick_mreq};
     end
   end
 

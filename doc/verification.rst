@@ -158,7 +158,7 @@ Checker            Testbench     Properties
 mdc_timing_chk     unit-timing   No release before any rule, swap gap, idle
 mdc_txq_chk        unit-sched    Admission, occupancy, entry invariants
 mdc_sched_chk      unit-sched    One source per pick, masks, bank state,
-                                 head consistency
+                                 head consistency, head entry still queued
 mdc_hazard_chk     unit-hazard   Front-end handshakes, pool invariants
 mdc_qos_arb_chk    unit-hazard   One grant, admission, priority order
 mdc_port_fe_chk    unit-port     No accept in reset, response stability,

@@ -172,12 +172,9 @@ module mdc_sched #(
 
   wire [        15:0] s1_valid_b;
   wire [16*IDX_W-1:0] s1_idx_b;
-  wire [    16*5-1:0] s1_op_b;
+  wire [        15:0] s1_hit_b;
+  wire [        15:0] s1_bopen_b;
   wire [        15:0] s1_ap_b;
-  wire [   16*16-1:0] s1_row_b;
-  wire [    16*6-1:0] s1_col_b;
-  wire [    16*2-1:0] s1_port_b;
-  wire [    16*7-1:0] s1_bslot_b;
   wire [        15:0] s1_write_b;
   wire [        15:0] s1_masked_b;
   wire [        15:0] s1_starve_b;
@@ -212,20 +209,13 @@ module mdc_sched #(
       .txq_urg_eff   (txq_urg_eff),
       .txq_mate      (txq_mate),
       .txq_bank      (txq_bank),
-      .txq_row       (txq_row),
-      .txq_col       (txq_col),
-      .txq_port      (txq_port),
-      .txq_bslot     (txq_bslot),
       .txq_age       (txq_age),
       .txq_older     (txq_older),
       .s1_valid_b    (s1_valid_b),
       .s1_idx_b      (s1_idx_b),
-      .s1_op_b       (s1_op_b),
+      .s1_hit_b      (s1_hit_b),
+      .s1_bopen_b    (s1_bopen_b),
       .s1_ap_b       (s1_ap_b),
-      .s1_row_b      (s1_row_b),
-      .s1_col_b      (s1_col_b),
-      .s1_port_b     (s1_port_b),
-      .s1_bslot_b    (s1_bslot_b),
       .s1_write_b    (s1_write_b),
       .s1_masked_b   (s1_masked_b),
       .s1_starve_b   (s1_starve_b),
@@ -245,10 +235,6 @@ module mdc_sched #(
   wire [16*IDX_W-1:0] head_idx;
   wire [    16*5-1:0] head_op;
   wire [        15:0] head_ap_h;
-  wire [   16*16-1:0] head_row;
-  wire [    16*6-1:0] head_col;
-  wire [    16*2-1:0] head_port;
-  wire [    16*7-1:0] head_bslot;
   wire [        15:0] head_starve_h;
   wire [        15:0] head_urg_h;
   wire [        15:0] head_rd_eff_h;
@@ -265,12 +251,9 @@ module mdc_sched #(
       .rst_n        (rst_n),
       .s1_valid_b   (s1_valid_b),
       .s1_idx_b     (s1_idx_b),
-      .s1_op_b      (s1_op_b),
+      .s1_hit_b     (s1_hit_b),
+      .s1_bopen_b   (s1_bopen_b),
       .s1_ap_b      (s1_ap_b),
-      .s1_row_b     (s1_row_b),
-      .s1_col_b     (s1_col_b),
-      .s1_port_b    (s1_port_b),
-      .s1_bslot_b   (s1_bslot_b),
       .s1_write_b   (s1_write_b),
       .s1_masked_b  (s1_masked_b),
       .s1_starve_b  (s1_starve_b),
@@ -285,10 +268,6 @@ module mdc_sched #(
       .head_idx     (head_idx),
       .head_op      (head_op),
       .head_ap_h    (head_ap_h),
-      .head_row     (head_row),
-      .head_col     (head_col),
-      .head_port    (head_port),
-      .head_bslot   (head_bslot),
       .head_starve_h(head_starve_h),
       .head_urg_h   (head_urg_h),
       .head_rd_eff_h(head_rd_eff_h),
@@ -311,6 +290,7 @@ module mdc_sched #(
   wire [      1:0] pick_mreq;
 
   mdc_sched_s2 #(
+      .DEPTH(DEPTH),
       .IDX_W(IDX_W)
   ) u_s2 (
       .clk            (clk),
@@ -330,16 +310,16 @@ module mdc_sched #(
       .head_idx       (head_idx),
       .head_op        (head_op),
       .head_ap_h      (head_ap_h),
-      .head_row       (head_row),
-      .head_col       (head_col),
-      .head_port      (head_port),
-      .head_bslot     (head_bslot),
       .head_starve_h  (head_starve_h),
       .head_urg_h     (head_urg_h),
       .head_rd_eff_h  (head_rd_eff_h),
       .head_wr_eff_h  (head_wr_eff_h),
       .head_depblk_h  (head_depblk_h),
       .head_older     (head_older),
+      .txq_row        (txq_row),
+      .txq_col        (txq_col),
+      .txq_port       (txq_port),
+      .txq_bslot      (txq_bslot),
       .tm_act_ok      (tm_act_ok),
       .tm_rd_ok       (tm_rd_ok),
       .tm_wr_ok       (tm_wr_ok),
@@ -387,6 +367,8 @@ module mdc_sched #(
 
   // The pick path ends here, so it runs from register to register inside the
   // scheduler. The PHY interface unit and every other unit take the slot.
+  // The wide fields load in every cycle, with no enable on the late pick,
+  // because they carry no meaning without slot_valid.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid <= 1'b0;
@@ -404,17 +386,17 @@ module mdc_sched #(
       slot_mreq  <= {MREQ_ID_W{1'b0}};
     end else begin
       slot_valid <= pick_valid;
+      slot_row   <= pick_row;
+      slot_col   <= pick_col;
+      slot_mra   <= pick_mra;
+      slot_mrop  <= pick_mrop;
+      slot_qidx  <= pick_qidx;
+      slot_port  <= pick_port;
+      slot_bslot <= pick_bslot;
       if (pick_valid) begin
         slot_op    <= pick_op;
         slot_bank  <= pick_bank;
-        slot_row   <= pick_row;
-        slot_col   <= pick_col;
         slot_ap    <= pick_ap;
-        slot_mra   <= pick_mra;
-        slot_mrop  <= pick_mrop;
-        slot_qidx  <= pick_qidx;
-        slot_port  <= pick_port;
-        slot_bslot <= pick_bslot;
         slot_maint <= pick_maint;
         slot_mreq  <= pick_mreq;
       end else begin

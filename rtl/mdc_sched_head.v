@@ -13,12 +13,9 @@ module mdc_sched_head #(
     // ------------------------------------------------------------------------
     input wire [        15:0] s1_valid_b,
     input wire [16*IDX_W-1:0] s1_idx_b,
-    input wire [    16*5-1:0] s1_op_b,
+    input wire [        15:0] s1_hit_b,
+    input wire [        15:0] s1_bopen_b,
     input wire [        15:0] s1_ap_b,
-    input wire [   16*16-1:0] s1_row_b,
-    input wire [    16*6-1:0] s1_col_b,
-    input wire [    16*2-1:0] s1_port_b,
-    input wire [    16*7-1:0] s1_bslot_b,
     input wire [        15:0] s1_write_b,
     input wire [        15:0] s1_masked_b,
     input wire [        15:0] s1_starve_b,
@@ -41,10 +38,6 @@ module mdc_sched_head #(
     output wire [16*IDX_W-1:0] head_idx,
     output wire [    16*5-1:0] head_op,
     output reg  [        15:0] head_ap_h,
-    output wire [   16*16-1:0] head_row,
-    output wire [    16*6-1:0] head_col,
-    output wire [    16*2-1:0] head_port,
-    output wire [    16*7-1:0] head_bslot,
     output reg  [        15:0] head_starve_h,
     output reg  [        15:0] head_urg_h,
     output reg  [        15:0] head_rd_eff_h,
@@ -64,10 +57,6 @@ module mdc_sched_head #(
   reg [     15:0] head_write_h;
   reg [IDX_W-1:0] head_idx_h   [0:15];
   reg [      4:0] head_op_h    [0:15];
-  reg [     15:0] head_row_h   [0:15];
-  reg [      5:0] head_col_h   [0:15];
-  reg [      1:0] head_port_h  [0:15];
-  reg [      6:0] head_bslot_h [0:15];
   reg [     15:0] head_age_h   [0:15];
   reg             head_masked_h[0:15];
   reg [      1:0] head_hold_h  [0:15];
@@ -88,6 +77,8 @@ module mdc_sched_head #(
       wire picked = s2_grant_head[b];
       wire [4:0] col_op = !head_write_h[b] ? MDC_OP_RD :
           (head_masked_h[b] ? MDC_OP_MWR : MDC_OP_WR);
+      wire [4:0] s1_col_op = !s1_write_b[b] ? MDC_OP_RD : (s1_masked_b[b] ? MDC_OP_MWR : MDC_OP_WR);
+      wire [4:0] s1_row_op = s1_bopen_b[b] ? MDC_OP_PRE : MDC_OP_ACT;
       wire load = !picked && !s2_rowchg[b] && (head_hold_h[b] == 2'd0);
       // The fields load whenever the head will not keep its entry. A picked
       // or closed head is invalid next cycle, so only a picked ACT or PRE,
@@ -117,7 +108,7 @@ module mdc_sched_head #(
             head_valid_h[b] <= 1'b0;
           end else if (load) begin
             head_valid_h[b] <= s1_valid_b[b];
-            head_op_h[b] <= s1_op_b[b*5+:5];
+            head_op_h[b] <= s1_hit_b[b] ? s1_col_op : s1_row_op;
           end
         end
       end
@@ -126,10 +117,6 @@ module mdc_sched_head #(
         if (!rst_n) begin
           head_idx_h[b] <= {IDX_W{1'b0}};
           head_ap_h[b] <= 1'b0;
-          head_row_h[b] <= 16'd0;
-          head_col_h[b] <= 6'd0;
-          head_port_h[b] <= 2'd0;
-          head_bslot_h[b] <= 7'd0;
           head_write_h[b] <= 1'b0;
           head_masked_h[b] <= 1'b0;
           head_starve_h[b] <= 1'b0;
@@ -141,10 +128,6 @@ module mdc_sched_head #(
         end else if (fields_load) begin
           head_idx_h[b] <= s1_idx_b[b*IDX_W+:IDX_W];
           head_ap_h[b] <= s1_ap_b[b];
-          head_row_h[b] <= s1_row_b[b*16+:16];
-          head_col_h[b] <= s1_col_b[b*6+:6];
-          head_port_h[b] <= s1_port_b[b*2+:2];
-          head_bslot_h[b] <= s1_bslot_b[b*7+:7];
           head_write_h[b] <= s1_write_b[b];
           head_masked_h[b] <= s1_masked_b[b];
           head_starve_h[b] <= s1_starve_b[b];
@@ -159,10 +142,6 @@ module mdc_sched_head #(
       assign head_usable[b] = head_valid_h[b] && !head_wait_h[b];
       assign head_idx[b*IDX_W+:IDX_W] = head_idx_h[b];
       assign head_op[b*5+:5] = head_op_h[b];
-      assign head_row[b*16+:16] = head_row_h[b];
-      assign head_col[b*6+:6] = head_col_h[b];
-      assign head_port[b*2+:2] = head_port_h[b];
-      assign head_bslot[b*7+:7] = head_bslot_h[b];
       assign head_older[b*16+:16] = head_older_h[b];
     end
   endgenerate

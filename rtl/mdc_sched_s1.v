@@ -38,10 +38,6 @@ module mdc_sched_s1 #(
     input wire [      DEPTH-1:0] txq_urg_eff,
     input wire [      DEPTH-1:0] txq_mate,
     input wire [    DEPTH*4-1:0] txq_bank,
-    input wire [   DEPTH*16-1:0] txq_row,
-    input wire [    DEPTH*6-1:0] txq_col,
-    input wire [    DEPTH*2-1:0] txq_port,
-    input wire [    DEPTH*7-1:0] txq_bslot,
     input wire [   DEPTH*16-1:0] txq_age,
     input wire [DEPTH*DEPTH-1:0] txq_older,
 
@@ -50,12 +46,9 @@ module mdc_sched_s1 #(
     // ------------------------------------------------------------------------
     output wire [        15:0] s1_valid_b,
     output wire [16*IDX_W-1:0] s1_idx_b,
-    output wire [    16*5-1:0] s1_op_b,
+    output wire [        15:0] s1_hit_b,
+    output wire [        15:0] s1_bopen_b,
     output wire [        15:0] s1_ap_b,
-    output wire [   16*16-1:0] s1_row_b,
-    output wire [    16*6-1:0] s1_col_b,
-    output wire [    16*2-1:0] s1_port_b,
-    output wire [    16*7-1:0] s1_bslot_b,
     output wire [        15:0] s1_write_b,
     output wire [        15:0] s1_masked_b,
     output wire [        15:0] s1_starve_b,
@@ -136,13 +129,12 @@ module mdc_sched_s1 #(
   reg  [     DEPTH-1:0] s1_live_a;
   reg  [NUM_LEVELS-1:0] s1_level_a                                  [0:DEPTH-1];
   reg  [NUM_LEVELS-1:0] s1_best_a                                   [     0:15];
-  reg  [           4:0] s1_op_a                                     [0:DEPTH-1];
+  reg  [     DEPTH-1:0] s1_hit_a;
+  reg  [     DEPTH-1:0] s1_bopen_a;
   reg  [     DEPTH-1:0] s1_ap_a;
 
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_entry_a
-      wire [4:0] col_op = !txq_write[e] ? MDC_OP_RD : (txq_masked[e] ? MDC_OP_MWR : MDC_OP_WR);
-      wire [4:0] row_op = txq_bopen[e] ? MDC_OP_PRE : MDC_OP_ACT;
       wire [NUM_LEVELS-1:0] entry_levels = {
         level[4][e], level[3][e], level[2][e], level[1][e], level[0][e]
       };
@@ -155,12 +147,14 @@ module mdc_sched_s1 #(
         if (!rst_n) begin
           s1_live_a[e] <= 1'b0;
           s1_level_a[e] <= {NUM_LEVELS{1'b0}};
-          s1_op_a[e] <= MDC_OP_NOP;
+          s1_hit_a[e] <= 1'b0;
+          s1_bopen_a[e] <= 1'b0;
           s1_ap_a[e] <= 1'b0;
         end else begin
           s1_live_a[e] <= live[e];
           s1_level_a[e] <= entry_top;
-          s1_op_a[e] <= txq_hit[e] ? col_op : row_op;
+          s1_hit_a[e] <= txq_hit[e];
+          s1_bopen_a[e] <= txq_bopen[e];
           s1_ap_a[e] <= closed_page || (adaptive_page && !txq_mate[e]);
         end
       end
@@ -213,16 +207,10 @@ module mdc_sched_s1 #(
   endgenerate
 
   // ==========================================================================
-  // Field select per bank
+  // Head select per bank
   // ==========================================================================
 
-  wire [DEPTH*5-1:0] entry_op;
-
   generate
-    for (e = 0; e < DEPTH; e = e + 1) begin : g_entry_op
-      assign entry_op[e*5+:5] = s1_op_a[e];
-    end
-
     for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_bank_b
       wire [DEPTH-1:0] pick = win & in_bank[b];
 
@@ -231,7 +219,8 @@ module mdc_sched_s1 #(
           .IDX_W(IDX_W)
       ) u_bank (
           .pick          (pick),
-          .entry_op      (entry_op),
+          .entry_hit     (s1_hit_a),
+          .entry_bopen   (s1_bopen_a),
           .entry_ap      (s1_ap_a),
           .txq_write     (txq_write),
           .txq_masked    (txq_masked),
@@ -240,19 +229,12 @@ module mdc_sched_s1 #(
           .txq_rd_eff    (txq_rd_eff),
           .txq_wr_eff    (txq_wr_eff),
           .txq_depblk    (txq_depblk),
-          .txq_row       (txq_row),
-          .txq_col       (txq_col),
-          .txq_port      (txq_port),
-          .txq_bslot     (txq_bslot),
           .txq_age       (txq_age),
           .s1_valid_b    (s1_valid_b[b]),
           .s1_idx_b      (s1_idx_b[b*IDX_W+:IDX_W]),
-          .s1_op_b       (s1_op_b[b*5+:5]),
+          .s1_hit_b      (s1_hit_b[b]),
+          .s1_bopen_b    (s1_bopen_b[b]),
           .s1_ap_b       (s1_ap_b[b]),
-          .s1_row_b      (s1_row_b[b*16+:16]),
-          .s1_col_b      (s1_col_b[b*6+:6]),
-          .s1_port_b     (s1_port_b[b*2+:2]),
-          .s1_bslot_b    (s1_bslot_b[b*7+:7]),
           .s1_write_b    (s1_write_b[b]),
           .s1_masked_b   (s1_masked_b[b]),
           .s1_starve_b   (s1_starve_b[b]),

@@ -1,5 +1,5 @@
 // ============================================================================
-// mdc_sched_s1_bank.v : first-stage field select for one bank
+// mdc_sched_s1_bank.v : first-stage head select for one bank
 // ============================================================================
 
 module mdc_sched_s1_bank #(
@@ -12,9 +12,10 @@ module mdc_sched_s1_bank #(
     input wire [DEPTH-1:0] pick,
 
     // ------------------------------------------------------------------------
-    // Entry fields
+    // Entry terms the second stage decides on
     // ------------------------------------------------------------------------
-    input wire [ DEPTH*5-1:0] entry_op,
+    input wire [   DEPTH-1:0] entry_hit,
+    input wire [   DEPTH-1:0] entry_bopen,
     input wire [   DEPTH-1:0] entry_ap,
     input wire [   DEPTH-1:0] txq_write,
     input wire [   DEPTH-1:0] txq_masked,
@@ -23,10 +24,6 @@ module mdc_sched_s1_bank #(
     input wire [   DEPTH-1:0] txq_rd_eff,
     input wire [   DEPTH-1:0] txq_wr_eff,
     input wire [   DEPTH-1:0] txq_depblk,
-    input wire [DEPTH*16-1:0] txq_row,
-    input wire [ DEPTH*6-1:0] txq_col,
-    input wire [ DEPTH*2-1:0] txq_port,
-    input wire [ DEPTH*7-1:0] txq_bslot,
     input wire [DEPTH*16-1:0] txq_age,
 
     // ------------------------------------------------------------------------
@@ -34,12 +31,9 @@ module mdc_sched_s1_bank #(
     // ------------------------------------------------------------------------
     output wire             s1_valid_b,
     output wire [IDX_W-1:0] s1_idx_b,
-    output wire [      4:0] s1_op_b,
+    output wire             s1_hit_b,
+    output wire             s1_bopen_b,
     output wire             s1_ap_b,
-    output wire [     15:0] s1_row_b,
-    output wire [      5:0] s1_col_b,
-    output wire [      1:0] s1_port_b,
-    output wire [      6:0] s1_bslot_b,
     output wire             s1_write_b,
     output wire             s1_masked_b,
     output wire             s1_starve_b,
@@ -50,27 +44,16 @@ module mdc_sched_s1_bank #(
     output wire [     15:0] s1_age_b
 );
 
-  localparam OP_W = 5;
-  localparam ROW_W = 16;
-  localparam COL_W = 6;
-  localparam PORT_W = 2;
-  localparam BSLOT_W = 7;
   localparam AGE_W = 16;
 
   // ==========================================================================
-  // Field bits gathered across entries
+  // Bit columns across entries
   // ==========================================================================
 
-  // Each output bit is the OR of one bit column under the one-hot pick. The
-  // columns are reduced as wide ORs rather than as a chain over the entries,
-  // so synthesis sees balanced trees.
-  wire [DEPTH-1:0] idx_bits  [  0:IDX_W-1];
-  wire [DEPTH-1:0] op_bits   [   0:OP_W-1];
-  wire [DEPTH-1:0] row_bits  [  0:ROW_W-1];
-  wire [DEPTH-1:0] col_bits  [  0:COL_W-1];
-  wire [DEPTH-1:0] port_bits [ 0:PORT_W-1];
-  wire [DEPTH-1:0] bslot_bits[0:BSLOT_W-1];
-  wire [DEPTH-1:0] age_bits  [  0:AGE_W-1];
+  // Row, column, port and buffer slot are not selected here. The second stage
+  // reads them from the queue once, for the granted head, by its index.
+  wire [DEPTH-1:0] idx_bits[0:IDX_W-1];
+  wire [DEPTH-1:0] age_bits[0:AGE_W-1];
 
   genvar e;
   genvar i;
@@ -79,21 +62,6 @@ module mdc_sched_s1_bank #(
       localparam [31:0] ENTRY_WORD = e;
       for (i = 0; i < IDX_W; i = i + 1) begin : g_idx
         assign idx_bits[i][e] = ENTRY_WORD[i];
-      end
-      for (i = 0; i < OP_W; i = i + 1) begin : g_op
-        assign op_bits[i][e] = entry_op[e*OP_W+i];
-      end
-      for (i = 0; i < ROW_W; i = i + 1) begin : g_row
-        assign row_bits[i][e] = txq_row[e*ROW_W+i];
-      end
-      for (i = 0; i < COL_W; i = i + 1) begin : g_col
-        assign col_bits[i][e] = txq_col[e*COL_W+i];
-      end
-      for (i = 0; i < PORT_W; i = i + 1) begin : g_port
-        assign port_bits[i][e] = txq_port[e*PORT_W+i];
-      end
-      for (i = 0; i < BSLOT_W; i = i + 1) begin : g_bslot
-        assign bslot_bits[i][e] = txq_bslot[e*BSLOT_W+i];
       end
       for (i = 0; i < AGE_W; i = i + 1) begin : g_age
         assign age_bits[i][e] = txq_age[e*AGE_W+i];
@@ -109,27 +77,14 @@ module mdc_sched_s1_bank #(
     for (i = 0; i < IDX_W; i = i + 1) begin : g_idx_out
       assign s1_idx_b[i] = |(pick & idx_bits[i]);
     end
-    for (i = 0; i < OP_W; i = i + 1) begin : g_op_out
-      assign s1_op_b[i] = |(pick & op_bits[i]);
-    end
-    for (i = 0; i < ROW_W; i = i + 1) begin : g_row_out
-      assign s1_row_b[i] = |(pick & row_bits[i]);
-    end
-    for (i = 0; i < COL_W; i = i + 1) begin : g_col_out
-      assign s1_col_b[i] = |(pick & col_bits[i]);
-    end
-    for (i = 0; i < PORT_W; i = i + 1) begin : g_port_out
-      assign s1_port_b[i] = |(pick & port_bits[i]);
-    end
-    for (i = 0; i < BSLOT_W; i = i + 1) begin : g_bslot_out
-      assign s1_bslot_b[i] = |(pick & bslot_bits[i]);
-    end
     for (i = 0; i < AGE_W; i = i + 1) begin : g_age_out
       assign s1_age_b[i] = |(pick & age_bits[i]);
     end
   endgenerate
 
   assign s1_valid_b  = |pick;
+  assign s1_hit_b    = |(pick & entry_hit);
+  assign s1_bopen_b  = |(pick & entry_bopen);
   assign s1_ap_b     = |(pick & entry_ap);
   assign s1_write_b  = |(pick & txq_write);
   assign s1_masked_b = |(pick & txq_masked);

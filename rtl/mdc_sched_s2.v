@@ -3,6 +3,7 @@
 // ============================================================================
 
 module mdc_sched_s2 #(
+    parameter DEPTH = 48,
     parameter IDX_W = 6
 ) (
     input wire clk,
@@ -34,16 +35,20 @@ module mdc_sched_s2 #(
     input wire [16*IDX_W-1:0] head_idx,
     input wire [    16*5-1:0] head_op,
     input wire [        15:0] head_ap_h,
-    input wire [   16*16-1:0] head_row,
-    input wire [    16*6-1:0] head_col,
-    input wire [    16*2-1:0] head_port,
-    input wire [    16*7-1:0] head_bslot,
     input wire [        15:0] head_starve_h,
     input wire [        15:0] head_urg_h,
     input wire [        15:0] head_rd_eff_h,
     input wire [        15:0] head_wr_eff_h,
     input wire [        15:0] head_depblk_h,
     input wire [   16*16-1:0] head_older,
+
+    // ------------------------------------------------------------------------
+    // Queue fields read for the grant
+    // ------------------------------------------------------------------------
+    input wire [DEPTH*16-1:0] txq_row,
+    input wire [ DEPTH*6-1:0] txq_col,
+    input wire [ DEPTH*2-1:0] txq_port,
+    input wire [ DEPTH*7-1:0] txq_bslot,
 
     // ------------------------------------------------------------------------
     // Timing engine
@@ -336,27 +341,19 @@ module mdc_sched_s2 #(
 
   integer k;
   always @(*) begin
-    pick_op = MDC_OP_NOP;
+    pick_op   = MDC_OP_NOP;
     pick_bank = 4'd0;
-    pick_row = 16'd0;
-    pick_col = 6'd0;
-    pick_ap = 1'b0;
-    pick_mra = 8'd0;
+    pick_ap   = 1'b0;
+    pick_mra  = 8'd0;
     pick_mrop = 8'd0;
     pick_qidx = {IDX_W{1'b0}};
-    pick_port = 2'd0;
-    pick_bslot = 7'd0;
     pick_mreq = 2'd0;
     for (k = 0; k < MDC_NUM_BANKS; k = k + 1) begin
       if (s2_grant_head[k]) begin
-        pick_op = pick_op | head_op[k*5+:5];
+        pick_op   = pick_op | head_op[k*5+:5];
         pick_bank = pick_bank | k[3:0];
-        pick_row = pick_row | head_row[k*16+:16];
-        pick_col = pick_col | head_col[k*6+:6];
-        pick_ap = pick_ap | (head_ap_h[k] & head_is_col[k]);
+        pick_ap   = pick_ap | (head_ap_h[k] & head_is_col[k]);
         pick_qidx = pick_qidx | head_idx[k*IDX_W+:IDX_W];
-        pick_port = pick_port | head_port[k*2+:2];
-        pick_bslot = pick_bslot | head_bslot[k*7+:7];
       end
     end
     for (k = 0; k < NUM_REQ; k = k + 1) begin
@@ -367,6 +364,42 @@ module mdc_sched_s2 #(
         pick_mrop = pick_mrop | mreq_mrop[k*8+:8];
         pick_mreq = pick_mreq | k[1:0];
       end
+    end
+  end
+
+  // ==========================================================================
+  // Queue fields of the granted head
+  // ==========================================================================
+
+  // The heads carry no row, column, port or buffer slot. They are read once
+  // here, from the queue entry the granted head names. An entry leaves the
+  // queue only with its own column command, which only its head can issue,
+  // so a head's entry still holds its own fields.
+  wire [DEPTH-1:0] pick_entry;
+
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
+      localparam [31:0] ENTRY_WORD = e;
+      wire [15:0] heads_here;
+      for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_head
+        assign heads_here[b] = (head_idx[b*IDX_W+:IDX_W] == ENTRY_WORD[IDX_W-1:0]);
+      end
+      assign pick_entry[e] = |(s2_grant_head & heads_here);
+    end
+  endgenerate
+
+  integer j;
+  always @(*) begin
+    pick_row   = 16'd0;
+    pick_col   = 6'd0;
+    pick_port  = 2'd0;
+    pick_bslot = 7'd0;
+    for (j = 0; j < DEPTH; j = j + 1) begin
+      pick_row   = pick_row | ({16{pick_entry[j]}} & txq_row[j*16+:16]);
+      pick_col   = pick_col | ({6{pick_entry[j]}} & txq_col[j*6+:6]);
+      pick_port  = pick_port | ({2{pick_entry[j]}} & txq_port[j*2+:2]);
+      pick_bslot = pick_bslot | ({7{pick_entry[j]}} & txq_bslot[j*7+:7]);
     end
   end
 

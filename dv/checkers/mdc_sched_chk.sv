@@ -3,28 +3,32 @@
 // ============================================================================
 
 module mdc_sched_chk #(
+    parameter DEPTH = 48,
     parameter IDX_W = 6
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             init_done,
-    input logic             sched_hold,
-    input logic             pif_rd_block,
-    input logic [      3:0] mreq_valid,
-    input logic [      3:0] mreq_force,
-    input logic [     63:0] mreq_banks,
-    input logic [      3:0] mreq_grant,
-    input logic             pick_valid,
-    input logic [      4:0] pick_op,
-    input logic [      3:0] pick_bank,
-    input logic [     15:0] pick_row,
-    input logic             pick_maint,
-    input logic [     15:0] sched_bank_open,
-    input logic [    255:0] sched_bank_row,
-    input logic [     15:0] s2_grant_head,
-    input logic [     15:0] head_usable,
-    input logic [ 16*5-1:0] head_op,
-    input logic [16*16-1:0] head_row
+    input logic                clk,
+    input logic                rst_n,
+    input logic                init_done,
+    input logic                sched_hold,
+    input logic                pif_rd_block,
+    input logic [         3:0] mreq_valid,
+    input logic [         3:0] mreq_force,
+    input logic [        63:0] mreq_banks,
+    input logic [         3:0] mreq_grant,
+    input logic                pick_valid,
+    input logic [         4:0] pick_op,
+    input logic [         3:0] pick_bank,
+    input logic [        15:0] pick_row,
+    input logic                pick_maint,
+    input logic [        15:0] sched_bank_open,
+    input logic [       255:0] sched_bank_row,
+    input logic [        15:0] s2_grant_head,
+    input logic [        15:0] head_usable,
+    input logic [    16*5-1:0] head_op,
+    input logic [16*IDX_W-1:0] head_idx,
+    input logic [   DEPTH-1:0] txq_ready,
+    input logic [ DEPTH*4-1:0] txq_bank,
+    input logic [DEPTH*16-1:0] txq_row
 );
 
   `include "mdc_defs.vh"
@@ -91,6 +95,16 @@ module mdc_sched_chk #(
     for (b = 0; b < 16; b = b + 1) begin : g_head
       wire [4:0] op = head_op[b*5+:5];
       wire head_col = op inside {MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR};
+      wire [IDX_W-1:0] idx = head_idx[b*IDX_W+:IDX_W];
+      wire [15:0] row = txq_row[idx*16+:16];
+
+      // The second stage reads the row, column, port and buffer slot of a
+      // granted head from the queue by its index, so the entry must still be
+      // queued on the head's bank.
+      a_head_entry_queued :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_usable[b] |-> txq_ready[idx] && (txq_bank[idx*4+:4] == b))
+      else $error("head %0d names entry %0d, which is not queued on its bank", b, idx);
 
       a_picked_head_retires :
       assert property (@(posedge clk) disable iff (!rst_n) s2_grant_head[b] |=> !head_usable[b])
@@ -99,7 +113,7 @@ module mdc_sched_chk #(
       a_head_col_consistent :
       assert property (@(posedge clk) disable iff (!rst_n)
           head_usable[b] && head_col |-> sched_bank_open[b] &&
-          (sched_bank_row[b*16+:16] == head_row[b*16+:16]))
+          (sched_bank_row[b*16+:16] == row))
       else $error("head %0d column command against a stale bank state", b);
 
       a_head_act_consistent :
@@ -110,7 +124,7 @@ module mdc_sched_chk #(
       a_head_pre_consistent :
       assert property (@(posedge clk) disable iff (!rst_n)
           head_usable[b] && (op == MDC_OP_PRE) |-> sched_bank_open[b] &&
-          (sched_bank_row[b*16+:16] != head_row[b*16+:16]))
+          (sched_bank_row[b*16+:16] != row))
       else $error("head %0d PRE against a stale bank state", b);
     end
   endgenerate
@@ -118,6 +132,7 @@ module mdc_sched_chk #(
 endmodule
 
 bind mdc_sched mdc_sched_chk #(
+    .DEPTH(DEPTH),
     .IDX_W(IDX_W)
 ) u_sched_chk (
     .clk            (clk),
@@ -139,5 +154,8 @@ bind mdc_sched mdc_sched_chk #(
     .s2_grant_head  (s2_grant_head),
     .head_usable    (head_usable),
     .head_op        (head_op),
-    .head_row       (head_row)
+    .head_idx       (head_idx),
+    .txq_ready      (txq_ready),
+    .txq_bank       (txq_bank),
+    .txq_row        (txq_row)
 );

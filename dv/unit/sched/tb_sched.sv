@@ -902,19 +902,19 @@ module tb_sched;
 
   // Fields of the last pick, for the slot register check
   typedef struct packed {
-    logic       valid;
-    logic [4:0] op;
-    logic [3:0] bank;
+    logic        valid;
+    logic [4:0]  op;
+    logic [3:0]  bank;
     logic [15:0] row;
-    logic [5:0] col;
-    logic       ap;
-    logic [7:0] mra;
-    logic [7:0] mrop;
-    logic [5:0] qidx;
-    logic [1:0] port;
-    logic [6:0] bslot;
-    logic       maint;
-    logic [1:0] mreq;
+    logic [5:0]  col;
+    logic        ap;
+    logic [7:0]  mra;
+    logic [7:0]  mrop;
+    logic [5:0]  qidx;
+    logic [1:0]  port;
+    logic [6:0]  bslot;
+    logic        maint;
+    logic [1:0]  mreq;
   } slot_t;
 
   slot_t last_pick;
@@ -997,10 +997,29 @@ module tb_sched;
       end
       drive_tm(cyc + 2);
 
-      last_pick <= '{pick_valid, pick_op, pick_bank, pick_row, pick_col, pick_ap, pick_mra,
-                     pick_mrop, pick_qidx, pick_port, pick_bslot, pick_maint, pick_mreq};
+      last_pick <= '{
+          pick_valid,
+          pick_op,
+          pick_bank,
+          pick_row,
+          pick_col,
+          pick_ap,
+          pick_mra,
+          pick_mrop,
+          pick_qidx,
+          pick_port,
+          pick_bslot,
+          pick_maint,
+          pick_mreq
+      };
     end
   end
+
+  // Row of the queue entry that a head names
+  function automatic bit [15:0] head_row_of(int b);
+    int idx = int'(u_sched.u_head.head_idx_h[b]);
+    return txq_row[idx*16+:16];
+  endfunction
 
   // Checks on the pick against the inputs of its own cycle
   task automatic check_pick();
@@ -1054,8 +1073,7 @@ module tb_sched;
     for (int r = 0; r < NREQ; r++) begin
       if (mreq_valid[r] && mreq_force[r]) masked_banks |= mreq_banks[r*16+:16];
     end
-    if (!bank16 && !u_sched.head_starve_h[pick_bank] &&
-        !u_sched.head_urg_h[pick_bank]) begin
+    if (!bank16 && !u_sched.head_starve_h[pick_bank] && !u_sched.head_urg_h[pick_bank]) begin
       spread_checks++;
       if (pick_group != last_col_group) spread_far++;
       else begin
@@ -1065,10 +1083,18 @@ module tb_sched;
           bit is_col = (op == MDC_OP_RD) || (op == MDC_OP_WR) || (op == MDC_OP_MWR);
           if ((b / 4 != last_col_group) && is_col && cur && u_sched.head_usable[b] &&
               !u_sched.head_depblk_h[b] && !masked_banks[b] &&
-              !(op == MDC_OP_RD && pif_rd_block) && sb_legal(op, b, cyc + 1) &&
-              state_ok(op, b, u_sched.u_head.head_row_h[b], 1'b0))
-            $fatal(1, "cycle %0d: column to bank %0d in the last group while bank %0d was legal",
-                   cyc, pick_bank, b);
+              !(op == MDC_OP_RD && pif_rd_block) && sb_legal(
+                  op, b, cyc + 1
+              ) && state_ok(
+                  op, b, head_row_of(b), 1'b0
+              ))
+            $fatal(
+                1,
+                "cycle %0d: column to bank %0d in the last group while bank %0d was legal",
+                cyc,
+                pick_bank,
+                b
+            );
         end
       end
     end
@@ -1096,8 +1122,10 @@ module tb_sched;
       if (intended && sb_legal(
               op, b, cyc + 1
           ) && state_ok(
-              op, b, u_sched.u_head.head_row_h[b], 1'b0
-          ) && !(is_col && bank_row[b] != u_sched.u_head.head_row_h[b]))
+              op, b, head_row_of(b), 1'b0
+          ) && !(is_col && bank_row[b] != head_row_of(
+              b
+          )))
         any_ready = 1'b1;
     end
     if (any_ready) begin
@@ -1489,12 +1517,12 @@ module tb_sched;
     longint bound;
     longint waited;
     timing_random();
-    t_ccdl = imax(t_ccdl, 3);
+    t_ccdl  = imax(t_ccdl, 3);
     t_ccdmw = imax(t_ccdmw, t_ccdl);
     set_config(2, 40, 0, 40, 1, 0, 0, 0);
     do_reset();
     init_done = 1'b1;
-    ins_rate = 100;
+    ins_rate  = 100;
     open_row(2, 10);
 
     // Reads, the write, then a long run of reads
@@ -1510,11 +1538,18 @@ module tb_sched;
     while (last_act[9] == NEVER) begin
       @(posedge clk);
       if ((turn_count != turns) || sched_dir_write)
-        $fatal(1, "write ACT to bank 9 held until the batch switch, %0d cycles after insertion",
-               cyc - ins_time[w]);
+        $fatal(
+            1,
+            "write ACT to bank 9 held until the batch switch, %0d cycles after insertion",
+            cyc - ins_time[w]
+        );
       if (cyc - ins_time[w] > bound)
-        $fatal(1, "write ACT to bank 9 not issued %0d cycles after insertion, bound %0d",
-               cyc - ins_time[w], bound);
+        $fatal(
+            1,
+            "write ACT to bank 9 not issued %0d cycles after insertion, bound %0d",
+            cyc - ins_time[w],
+            bound
+        );
     end
     waited = last_act[9] - ins_time[w];
 

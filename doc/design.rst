@@ -75,9 +75,15 @@ The slot register is broadcast inside the channel as ``slot_*``:
 
 The second stage of the scheduler forms the same fields as ``pick_*`` and
 registers them into the slot, so the pick path runs from register to register
-inside the scheduler. Of the pick, only ``pick_valid``, ``pick_op``,
-``pick_bank``, ``pick_ap`` and ``pick_maint`` leave the scheduler. The refresh
-engine applies them to its view of the bank state in the same cycle.
+inside the scheduler. The row, column, port and buffer slot of a traffic
+command are the exception. The slot holds the queue index of the command, and
+these four fields are read from that queue entry in the slot cycle, once per
+command and off the pick path. The entry is still in the queue then, because
+a column command removes its entry only at the end of its slot cycle.
+
+Of the pick, only ``pick_valid``, ``pick_op``, ``pick_bank``, ``pick_ap`` and
+``pick_maint`` leave the scheduler. The refresh engine applies them to its
+view of the bank state in the same cycle.
 
 3. Timing engine boundary
 =========================

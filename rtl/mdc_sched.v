@@ -89,19 +89,19 @@ module mdc_sched #(
     // ------------------------------------------------------------------------
     // Command slot
     // ------------------------------------------------------------------------
-    output reg             slot_valid,
-    output reg [      4:0] slot_op,
-    output reg [      3:0] slot_bank,
-    output reg [     15:0] slot_row,
-    output reg [      5:0] slot_col,
-    output reg             slot_ap,
-    output reg [      7:0] slot_mra,
-    output reg [      7:0] slot_mrop,
-    output reg [IDX_W-1:0] slot_qidx,
-    output reg [      1:0] slot_port,
-    output reg [      6:0] slot_bslot,
-    output reg             slot_maint,
-    output reg [      1:0] slot_mreq,
+    output reg              slot_valid,
+    output reg  [      4:0] slot_op,
+    output reg  [      3:0] slot_bank,
+    output wire [     15:0] slot_row,
+    output wire [      5:0] slot_col,
+    output reg              slot_ap,
+    output reg  [      7:0] slot_mra,
+    output reg  [      7:0] slot_mrop,
+    output reg  [IDX_W-1:0] slot_qidx,
+    output wire [      1:0] slot_port,
+    output wire [      6:0] slot_bslot,
+    output reg              slot_maint,
+    output reg  [      1:0] slot_mreq,
 
     // ------------------------------------------------------------------------
     // Status
@@ -280,17 +280,12 @@ module mdc_sched #(
   // Second stage
   // ==========================================================================
 
-  wire [     15:0] pick_row;
-  wire [      5:0] pick_col;
   wire [      7:0] pick_mra;
   wire [      7:0] pick_mrop;
   wire [IDX_W-1:0] pick_qidx;
-  wire [      1:0] pick_port;
-  wire [      6:0] pick_bslot;
   wire [      1:0] pick_mreq;
 
   mdc_sched_s2 #(
-      .DEPTH(DEPTH),
       .IDX_W(IDX_W)
   ) u_s2 (
       .clk            (clk),
@@ -316,10 +311,6 @@ module mdc_sched #(
       .head_wr_eff_h  (head_wr_eff_h),
       .head_depblk_h  (head_depblk_h),
       .head_older     (head_older),
-      .txq_row        (txq_row),
-      .txq_col        (txq_col),
-      .txq_port       (txq_port),
-      .txq_bslot      (txq_bslot),
       .tm_act_ok      (tm_act_ok),
       .tm_rd_ok       (tm_rd_ok),
       .tm_wr_ok       (tm_wr_ok),
@@ -347,14 +338,10 @@ module mdc_sched #(
       .pick_valid     (pick_valid),
       .pick_op        (pick_op),
       .pick_bank      (pick_bank),
-      .pick_row       (pick_row),
-      .pick_col       (pick_col),
       .pick_ap        (pick_ap),
       .pick_mra       (pick_mra),
       .pick_mrop      (pick_mrop),
       .pick_qidx      (pick_qidx),
-      .pick_port      (pick_port),
-      .pick_bslot     (pick_bslot),
       .pick_maint     (pick_maint),
       .pick_mreq      (pick_mreq),
       .s2_grant_head  (s2_grant_head),
@@ -367,32 +354,24 @@ module mdc_sched #(
 
   // The pick path ends here, so it runs from register to register inside the
   // scheduler. The PHY interface unit and every other unit take the slot.
-  // The wide fields load in every cycle, with no enable on the late pick,
+  // The operands load in every cycle, with no enable on the late pick,
   // because they carry no meaning without slot_valid.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid <= 1'b0;
       slot_op    <= MDC_OP_NOP;
       slot_bank  <= {MDC_BANK_W{1'b0}};
-      slot_row   <= {MDC_ROW_W{1'b0}};
-      slot_col   <= {MDC_COL_W{1'b0}};
       slot_ap    <= 1'b0;
       slot_mra   <= {MDC_MRA_W{1'b0}};
       slot_mrop  <= {MDC_MROP_W{1'b0}};
       slot_qidx  <= {IDX_W{1'b0}};
-      slot_port  <= {MDC_PORT_W{1'b0}};
-      slot_bslot <= {MDC_SLOT_W{1'b0}};
       slot_maint <= 1'b0;
       slot_mreq  <= {MREQ_ID_W{1'b0}};
     end else begin
       slot_valid <= pick_valid;
-      slot_row   <= pick_row;
-      slot_col   <= pick_col;
       slot_mra   <= pick_mra;
       slot_mrop  <= pick_mrop;
       slot_qidx  <= pick_qidx;
-      slot_port  <= pick_port;
-      slot_bslot <= pick_bslot;
       if (pick_valid) begin
         slot_op    <= pick_op;
         slot_bank  <= pick_bank;
@@ -404,5 +383,49 @@ module mdc_sched #(
       end
     end
   end
+
+  // ==========================================================================
+  // Queue fields of the slot command
+  // ==========================================================================
+
+  // Row, column, port and buffer slot are read once, from the queue entry
+  // that the slot names, in the slot cycle and off the pick path. The entry
+  // leaves the queue only at the end of the cycle in which its column command
+  // is in the slot, and only its own head can issue it, so the fields read
+  // here are those of the picked command.
+  wire             slot_traffic = slot_valid && !slot_maint;
+  wire [DEPTH-1:0] slot_entry;
+
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_slot_entry
+      localparam [31:0] ENTRY_WORD = e;
+      assign slot_entry[e] = slot_traffic && (slot_qidx == ENTRY_WORD[IDX_W-1:0]);
+    end
+  endgenerate
+
+  reg [MDC_ROW_W-1:0] slot_row_sel;
+  reg [MDC_COL_W-1:0] slot_col_sel;
+  reg [MDC_PORT_W-1:0] slot_port_sel;
+  reg [MDC_SLOT_W-1:0] slot_bslot_sel;
+  integer n;
+
+  always @(*) begin
+    slot_row_sel   = {MDC_ROW_W{1'b0}};
+    slot_col_sel   = {MDC_COL_W{1'b0}};
+    slot_port_sel  = {MDC_PORT_W{1'b0}};
+    slot_bslot_sel = {MDC_SLOT_W{1'b0}};
+    for (n = 0; n < DEPTH; n = n + 1) begin
+      slot_row_sel   = slot_row_sel | ({MDC_ROW_W{slot_entry[n]}} & txq_row[n*16+:16]);
+      slot_col_sel   = slot_col_sel | ({MDC_COL_W{slot_entry[n]}} & txq_col[n*6+:6]);
+      slot_port_sel  = slot_port_sel | ({MDC_PORT_W{slot_entry[n]}} & txq_port[n*2+:2]);
+      slot_bslot_sel = slot_bslot_sel | ({MDC_SLOT_W{slot_entry[n]}} & txq_bslot[n*7+:7]);
+    end
+  end
+
+  assign slot_row   = slot_row_sel;
+  assign slot_col   = slot_col_sel;
+  assign slot_port  = slot_port_sel;
+  assign slot_bslot = slot_bslot_sel;
 
 endmodule

@@ -3,7 +3,6 @@
 // ============================================================================
 
 module mdc_sched_s2 #(
-    parameter DEPTH = 48,
     parameter IDX_W = 6
 ) (
     input wire clk,
@@ -43,14 +42,6 @@ module mdc_sched_s2 #(
     input wire [   16*16-1:0] head_older,
 
     // ------------------------------------------------------------------------
-    // Queue fields read for the grant
-    // ------------------------------------------------------------------------
-    input wire [DEPTH*16-1:0] txq_row,
-    input wire [ DEPTH*6-1:0] txq_col,
-    input wire [ DEPTH*2-1:0] txq_port,
-    input wire [ DEPTH*7-1:0] txq_bslot,
-
-    // ------------------------------------------------------------------------
     // Timing engine
     // ------------------------------------------------------------------------
     input wire [15:0] tm_act_ok,
@@ -88,14 +79,10 @@ module mdc_sched_s2 #(
     output wire             pick_valid,
     output reg  [      4:0] pick_op,
     output reg  [      3:0] pick_bank,
-    output reg  [     15:0] pick_row,
-    output reg  [      5:0] pick_col,
     output reg              pick_ap,
     output reg  [      7:0] pick_mra,
     output reg  [      7:0] pick_mrop,
     output reg  [IDX_W-1:0] pick_qidx,
-    output reg  [      1:0] pick_port,
-    output reg  [      6:0] pick_bslot,
     output wire             pick_maint,
     output reg  [      1:0] pick_mreq,
 
@@ -364,42 +351,6 @@ module mdc_sched_s2 #(
         pick_mrop = pick_mrop | mreq_mrop[k*8+:8];
         pick_mreq = pick_mreq | k[1:0];
       end
-    end
-  end
-
-  // ==========================================================================
-  // Queue fields of the granted head
-  // ==========================================================================
-
-  // The heads carry no row, column, port or buffer slot. They are read once
-  // here, from the queue entry the granted head names. An entry leaves the
-  // queue only with its own column command, which only its head can issue,
-  // so a head's entry still holds its own fields.
-  wire [DEPTH-1:0] pick_entry;
-
-  genvar e;
-  generate
-    for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
-      localparam [31:0] ENTRY_WORD = e;
-      wire [15:0] heads_here;
-      for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_head
-        assign heads_here[b] = (head_idx[b*IDX_W+:IDX_W] == ENTRY_WORD[IDX_W-1:0]);
-      end
-      assign pick_entry[e] = |(s2_grant_head & heads_here);
-    end
-  endgenerate
-
-  integer j;
-  always @(*) begin
-    pick_row   = 16'd0;
-    pick_col   = 6'd0;
-    pick_port  = 2'd0;
-    pick_bslot = 7'd0;
-    for (j = 0; j < DEPTH; j = j + 1) begin
-      pick_row   = pick_row | ({16{pick_entry[j]}} & txq_row[j*16+:16]);
-      pick_col   = pick_col | ({6{pick_entry[j]}} & txq_col[j*6+:6]);
-      pick_port  = pick_port | ({2{pick_entry[j]}} & txq_port[j*2+:2]);
-      pick_bslot = pick_bslot | ({7{pick_entry[j]}} & txq_bslot[j*7+:7]);
     end
   end
 

@@ -18,7 +18,7 @@ module mdc_sched_chk #(
     input logic                pick_valid,
     input logic [         4:0] pick_op,
     input logic [         3:0] pick_bank,
-    input logic [        15:0] pick_row,
+    input logic [   IDX_W-1:0] pick_qidx,
     input logic                pick_maint,
     input logic [        15:0] sched_bank_open,
     input logic [       255:0] sched_bank_row,
@@ -33,6 +33,8 @@ module mdc_sched_chk #(
 
   `include "mdc_defs.vh"
 
+  // Row of the picked entry, which the slot reads from the queue
+  wire [15:0] pick_row = txq_row[pick_qidx*16+:16];
   wire pick_col = pick_op inside {MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR};
   wire traffic = pick_valid && !pick_maint;
   wire [15:0] forced_banks = ({16{mreq_valid[0] && mreq_force[0]}} & mreq_banks[15:0]) |
@@ -147,7 +149,7 @@ bind mdc_sched mdc_sched_chk #(
     .pick_valid     (pick_valid),
     .pick_op        (pick_op),
     .pick_bank      (pick_bank),
-    .pick_row       (pick_row),
+    .pick_qidx      (pick_qidx),
     .pick_maint     (pick_maint),
     .sched_bank_open(sched_bank_open),
     .sched_bank_row (sched_bank_row),

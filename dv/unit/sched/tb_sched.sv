@@ -99,13 +99,9 @@ module tb_sched;
   wire pick_maint;
 
   // Pick fields that stay inside the scheduler
-  wire [15:0] pick_row = u_sched.pick_row;
-  wire [5:0] pick_col = u_sched.pick_col;
+  wire [5:0] pick_qidx = u_sched.pick_qidx;
   wire [7:0] pick_mra = u_sched.pick_mra;
   wire [7:0] pick_mrop = u_sched.pick_mrop;
-  wire [5:0] pick_qidx = u_sched.pick_qidx;
-  wire [1:0] pick_port = u_sched.pick_port;
-  wire [6:0] pick_bslot = u_sched.pick_bslot;
   wire [1:0] pick_mreq = u_sched.pick_mreq;
 
   wire [DEPTH-1:0] txq_ready;
@@ -135,6 +131,12 @@ module tb_sched;
   wire [255:0] sched_bank_row;
   wire sched_dir_write;
   wire sched_turn;
+
+  // The slot reads these from the queue entry of the pick
+  wire [15:0] pick_row = txq_row[pick_qidx*16+:16];
+  wire [5:0] pick_col = txq_col[pick_qidx*6+:6];
+  wire [1:0] pick_port = txq_port[pick_qidx*2+:2];
+  wire [6:0] pick_bslot = txq_bslot[pick_qidx*7+:7];
 
   mdc_txq u_txq (
       .clk            (clk),

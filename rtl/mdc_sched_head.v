@@ -56,7 +56,8 @@ module mdc_sched_head #(
   reg [     15:0] head_wait_h;
   reg [     15:0] head_write_h;
   reg [IDX_W-1:0] head_idx_h   [0:15];
-  reg [      4:0] head_op_h    [0:15];
+  reg [     15:0] head_hit_h;
+  reg [     15:0] head_bopen_h;
   reg [     15:0] head_age_h   [0:15];
   reg             head_masked_h[0:15];
   reg [      1:0] head_hold_h  [0:15];
@@ -75,40 +76,43 @@ module mdc_sched_head #(
   generate
     for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_head
       wire picked = s2_grant_head[b];
-      wire [4:0] col_op = !head_write_h[b] ? MDC_OP_RD :
-          (head_masked_h[b] ? MDC_OP_MWR : MDC_OP_WR);
-      wire [4:0] s1_col_op = !s1_write_b[b] ? MDC_OP_RD : (s1_masked_b[b] ? MDC_OP_MWR : MDC_OP_WR);
-      wire [4:0] s1_row_op = s1_bopen_b[b] ? MDC_OP_PRE : MDC_OP_ACT;
+      // The command is kept as its row-hit and open-bank bits, so that a
+      // load from the first stage needs no opcode encoder in front of the flop.
+      wire [4:0] col_op = !head_write_h[b] ? MDC_OP_RD : (head_masked_h[b] ? MDC_OP_MWR : MDC_OP_WR);
+      wire [4:0] row_op = head_bopen_h[b] ? MDC_OP_PRE : MDC_OP_ACT;
+      wire [4:0] op = head_hit_h[b] ? col_op : row_op;
       wire load = !picked && !s2_rowchg[b] && (head_hold_h[b] == 2'd0);
       // The fields load whenever the head will not keep its entry. A picked
       // or closed head is invalid next cycle, so only a picked ACT or PRE,
       // which moves on with its entry, holds them. That keeps the late row
       // change term off the enable of every field flop.
-      wire keeps_entry = picked && ((head_op_h[b] == MDC_OP_ACT) || (head_op_h[b] == MDC_OP_PRE));
+      wire keeps_entry = picked && !head_hit_h[b];
       wire fields_load = !keeps_entry && (head_hold_h[b] == 2'd0);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           head_valid_h[b] <= 1'b0;
-          head_wait_h[b] <= 1'b0;
-          head_hold_h[b] <= 2'd0;
-          head_op_h[b] <= MDC_OP_NOP;
+          head_wait_h[b]  <= 1'b0;
+          head_hold_h[b]  <= 2'd0;
+          head_hit_h[b]   <= 1'b0;
+          head_bopen_h[b] <= 1'b0;
         end else begin
           head_wait_h[b] <= 1'b0;
           if (s2_rowchg[b]) head_hold_h[b] <= HOLD_CYCLES;
           else if (head_hold_h[b] != 2'd0) head_hold_h[b] <= head_hold_h[b] - 1'b1;
 
-          if (picked && (head_op_h[b] == MDC_OP_ACT)) begin
-            head_op_h[b]   <= col_op;
+          if (picked && !head_hit_h[b] && !head_bopen_h[b]) begin
+            head_hit_h[b]  <= 1'b1;
             head_wait_h[b] <= 1'b1;
-          end else if (picked && (head_op_h[b] == MDC_OP_PRE)) begin
-            head_op_h[b]   <= MDC_OP_ACT;
-            head_wait_h[b] <= 1'b1;
+          end else if (picked && !head_hit_h[b]) begin
+            head_bopen_h[b] <= 1'b0;
+            head_wait_h[b]  <= 1'b1;
           end else if (picked || s2_rowchg[b]) begin
             head_valid_h[b] <= 1'b0;
           end else if (load) begin
             head_valid_h[b] <= s1_valid_b[b];
-            head_op_h[b] <= s1_hit_b[b] ? s1_col_op : s1_row_op;
+            head_hit_h[b]   <= s1_hit_b[b];
+            head_bopen_h[b] <= s1_bopen_b[b];
           end
         end
       end
@@ -141,7 +145,7 @@ module mdc_sched_head #(
 
       assign head_usable[b] = head_valid_h[b] && !head_wait_h[b];
       assign head_idx[b*IDX_W+:IDX_W] = head_idx_h[b];
-      assign head_op[b*5+:5] = head_op_h[b];
+      assign head_op[b*5+:5] = op;
       assign head_older[b*16+:16] = head_older_h[b];
     end
   endgenerate

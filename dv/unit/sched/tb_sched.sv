@@ -1080,7 +1080,7 @@ module tb_sched;
       if (pick_group != last_col_group) spread_far++;
       else begin
         for (int b = 0; b < 16; b++) begin
-          int op = int'(u_sched.u_head.head_op_h[b]);
+          int op = int'(u_sched.head_op[b*5+:5]);
           bit cur = sched_dir_write ? u_sched.head_wr_eff_h[b] : u_sched.head_rd_eff_h[b];
           bit is_col = (op == MDC_OP_RD) || (op == MDC_OP_WR) || (op == MDC_OP_MWR);
           if ((b / 4 != last_col_group) && is_col && cur && u_sched.head_usable[b] &&
@@ -1113,7 +1113,7 @@ module tb_sched;
     end
     if (!init_done || sched_hold || lp_state != 0 || |(mreq_valid & mreq_force)) return;
     for (int b = 0; b < 16; b++) begin
-      int op = int'(u_sched.u_head.head_op_h[b]);
+      int op = int'(u_sched.head_op[b*5+:5]);
       bit usable = u_sched.head_usable[b];
       bit cur = sched_dir_write ? u_sched.head_wr_eff_h[b] : u_sched.head_rd_eff_h[b];
       bit is_col = (op == MDC_OP_RD) || (op == MDC_OP_WR) || (op == MDC_OP_MWR);

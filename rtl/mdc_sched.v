@@ -46,17 +46,6 @@ module mdc_sched #(
     input wire                   txq_urg_wait,
 
     // ------------------------------------------------------------------------
-    // Slot broadcast
-    // ------------------------------------------------------------------------
-    input wire             slot_valid,
-    input wire [      4:0] slot_op,
-    input wire [      3:0] slot_bank,
-    input wire [     15:0] slot_row,
-    input wire             slot_ap,
-    input wire [IDX_W-1:0] slot_qidx,
-    input wire             slot_maint,
-
-    // ------------------------------------------------------------------------
     // Timing engine
     // ------------------------------------------------------------------------
     input wire [15:0] tm_act_ok,
@@ -89,21 +78,30 @@ module mdc_sched #(
     output wire [ 3:0] mreq_grant,
 
     // ------------------------------------------------------------------------
-    // Pick to the slot register
+    // Pick of this cycle, for the refresh engine
     // ------------------------------------------------------------------------
-    output wire             pick_valid,
-    output wire [      4:0] pick_op,
-    output wire [      3:0] pick_bank,
-    output wire [     15:0] pick_row,
-    output wire [      5:0] pick_col,
-    output wire             pick_ap,
-    output wire [      7:0] pick_mra,
-    output wire [      7:0] pick_mrop,
-    output wire [IDX_W-1:0] pick_qidx,
-    output wire [      1:0] pick_port,
-    output wire [      6:0] pick_bslot,
-    output wire             pick_maint,
-    output wire [      1:0] pick_mreq,
+    output wire       pick_valid,
+    output wire [4:0] pick_op,
+    output wire [3:0] pick_bank,
+    output wire       pick_ap,
+    output wire       pick_maint,
+
+    // ------------------------------------------------------------------------
+    // Command slot
+    // ------------------------------------------------------------------------
+    output reg              slot_valid,
+    output reg  [      4:0] slot_op,
+    output reg  [      3:0] slot_bank,
+    output wire [     15:0] slot_row,
+    output wire [      5:0] slot_col,
+    output reg              slot_ap,
+    output reg  [      7:0] slot_mra,
+    output reg  [      7:0] slot_mrop,
+    output reg  [IDX_W-1:0] slot_qidx,
+    output wire [      1:0] slot_port,
+    output wire [      6:0] slot_bslot,
+    output reg              slot_maint,
+    output reg  [      1:0] slot_mreq,
 
     // ------------------------------------------------------------------------
     // Status
@@ -123,6 +121,8 @@ module mdc_sched #(
   // whether the pick spreads column commands over bank groups.
   wire unused_inputs = &{1'b0, cfg_ctrl[31:CTRL_BANK16+1], cfg_ctrl[CTRL_BANK16-1:0],
                          cfg_sched1[31:2], tset_swap};
+
+  localparam MREQ_ID_W = 2;
 
   wire [1:0] cfg_page = cfg_sched1[SCHED_PAGE_LSB+:2];
 
@@ -172,12 +172,9 @@ module mdc_sched #(
 
   wire [        15:0] s1_valid_b;
   wire [16*IDX_W-1:0] s1_idx_b;
-  wire [    16*5-1:0] s1_op_b;
+  wire [        15:0] s1_hit_b;
+  wire [        15:0] s1_bopen_b;
   wire [        15:0] s1_ap_b;
-  wire [   16*16-1:0] s1_row_b;
-  wire [    16*6-1:0] s1_col_b;
-  wire [    16*2-1:0] s1_port_b;
-  wire [    16*7-1:0] s1_bslot_b;
   wire [        15:0] s1_write_b;
   wire [        15:0] s1_masked_b;
   wire [        15:0] s1_starve_b;
@@ -212,20 +209,13 @@ module mdc_sched #(
       .txq_urg_eff   (txq_urg_eff),
       .txq_mate      (txq_mate),
       .txq_bank      (txq_bank),
-      .txq_row       (txq_row),
-      .txq_col       (txq_col),
-      .txq_port      (txq_port),
-      .txq_bslot     (txq_bslot),
       .txq_age       (txq_age),
       .txq_older     (txq_older),
       .s1_valid_b    (s1_valid_b),
       .s1_idx_b      (s1_idx_b),
-      .s1_op_b       (s1_op_b),
+      .s1_hit_b      (s1_hit_b),
+      .s1_bopen_b    (s1_bopen_b),
       .s1_ap_b       (s1_ap_b),
-      .s1_row_b      (s1_row_b),
-      .s1_col_b      (s1_col_b),
-      .s1_port_b     (s1_port_b),
-      .s1_bslot_b    (s1_bslot_b),
       .s1_write_b    (s1_write_b),
       .s1_masked_b   (s1_masked_b),
       .s1_starve_b   (s1_starve_b),
@@ -245,10 +235,6 @@ module mdc_sched #(
   wire [16*IDX_W-1:0] head_idx;
   wire [    16*5-1:0] head_op;
   wire [        15:0] head_ap_h;
-  wire [   16*16-1:0] head_row;
-  wire [    16*6-1:0] head_col;
-  wire [    16*2-1:0] head_port;
-  wire [    16*7-1:0] head_bslot;
   wire [        15:0] head_starve_h;
   wire [        15:0] head_urg_h;
   wire [        15:0] head_rd_eff_h;
@@ -265,12 +251,9 @@ module mdc_sched #(
       .rst_n        (rst_n),
       .s1_valid_b   (s1_valid_b),
       .s1_idx_b     (s1_idx_b),
-      .s1_op_b      (s1_op_b),
+      .s1_hit_b     (s1_hit_b),
+      .s1_bopen_b   (s1_bopen_b),
       .s1_ap_b      (s1_ap_b),
-      .s1_row_b     (s1_row_b),
-      .s1_col_b     (s1_col_b),
-      .s1_port_b    (s1_port_b),
-      .s1_bslot_b   (s1_bslot_b),
       .s1_write_b   (s1_write_b),
       .s1_masked_b  (s1_masked_b),
       .s1_starve_b  (s1_starve_b),
@@ -285,10 +268,6 @@ module mdc_sched #(
       .head_idx     (head_idx),
       .head_op      (head_op),
       .head_ap_h    (head_ap_h),
-      .head_row     (head_row),
-      .head_col     (head_col),
-      .head_port    (head_port),
-      .head_bslot   (head_bslot),
       .head_starve_h(head_starve_h),
       .head_urg_h   (head_urg_h),
       .head_rd_eff_h(head_rd_eff_h),
@@ -300,6 +279,11 @@ module mdc_sched #(
   // ==========================================================================
   // Second stage
   // ==========================================================================
+
+  wire [      7:0] pick_mra;
+  wire [      7:0] pick_mrop;
+  wire [IDX_W-1:0] pick_qidx;
+  wire [      1:0] pick_mreq;
 
   mdc_sched_s2 #(
       .IDX_W(IDX_W)
@@ -321,10 +305,6 @@ module mdc_sched #(
       .head_idx       (head_idx),
       .head_op        (head_op),
       .head_ap_h      (head_ap_h),
-      .head_row       (head_row),
-      .head_col       (head_col),
-      .head_port      (head_port),
-      .head_bslot     (head_bslot),
       .head_starve_h  (head_starve_h),
       .head_urg_h     (head_urg_h),
       .head_rd_eff_h  (head_rd_eff_h),
@@ -358,18 +338,94 @@ module mdc_sched #(
       .pick_valid     (pick_valid),
       .pick_op        (pick_op),
       .pick_bank      (pick_bank),
-      .pick_row       (pick_row),
-      .pick_col       (pick_col),
       .pick_ap        (pick_ap),
       .pick_mra       (pick_mra),
       .pick_mrop      (pick_mrop),
       .pick_qidx      (pick_qidx),
-      .pick_port      (pick_port),
-      .pick_bslot     (pick_bslot),
       .pick_maint     (pick_maint),
       .pick_mreq      (pick_mreq),
       .s2_grant_head  (s2_grant_head),
       .s2_rowchg      (s2_rowchg)
   );
+
+  // ==========================================================================
+  // Command slot register
+  // ==========================================================================
+
+  // The pick path ends here, so it runs from register to register inside the
+  // scheduler. The PHY interface unit and every other unit take the slot.
+  // The operands load in every cycle, with no enable on the late pick,
+  // because they carry no meaning without slot_valid.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= 1'b0;
+      slot_op    <= MDC_OP_NOP;
+      slot_bank  <= {MDC_BANK_W{1'b0}};
+      slot_ap    <= 1'b0;
+      slot_mra   <= {MDC_MRA_W{1'b0}};
+      slot_mrop  <= {MDC_MROP_W{1'b0}};
+      slot_qidx  <= {IDX_W{1'b0}};
+      slot_maint <= 1'b0;
+      slot_mreq  <= {MREQ_ID_W{1'b0}};
+    end else begin
+      slot_valid <= pick_valid;
+      slot_mra   <= pick_mra;
+      slot_mrop  <= pick_mrop;
+      slot_qidx  <= pick_qidx;
+      if (pick_valid) begin
+        slot_op    <= pick_op;
+        slot_bank  <= pick_bank;
+        slot_ap    <= pick_ap;
+        slot_maint <= pick_maint;
+        slot_mreq  <= pick_mreq;
+      end else begin
+        slot_op <= MDC_OP_NOP;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Queue fields of the slot command
+  // ==========================================================================
+
+  // Row, column, port and buffer slot are read once, from the queue entry
+  // that the slot names, in the slot cycle and off the pick path. The entry
+  // leaves the queue only at the end of the cycle in which its column command
+  // is in the slot, and only its own head can issue it, so the fields read
+  // here are those of the picked command.
+  wire             slot_traffic = slot_valid && !slot_maint;
+  wire [DEPTH-1:0] slot_entry;
+
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_slot_entry
+      localparam [31:0] ENTRY_WORD = e;
+      assign slot_entry[e] = slot_traffic && (slot_qidx == ENTRY_WORD[IDX_W-1:0]);
+    end
+  endgenerate
+
+  reg [MDC_ROW_W-1:0] slot_row_sel;
+  reg [MDC_COL_W-1:0] slot_col_sel;
+  reg [MDC_PORT_W-1:0] slot_port_sel;
+  reg [MDC_SLOT_W-1:0] slot_bslot_sel;
+  integer n;
+
+  always @(*) begin
+    slot_row_sel   = {MDC_ROW_W{1'b0}};
+    slot_col_sel   = {MDC_COL_W{1'b0}};
+    slot_port_sel  = {MDC_PORT_W{1'b0}};
+    slot_bslot_sel = {MDC_SLOT_W{1'b0}};
+    for (n = 0; n < DEPTH; n = n + 1) begin
+      slot_row_sel   = slot_row_sel | ({MDC_ROW_W{slot_entry[n]}} & txq_row[n*16+:16]);
+      slot_col_sel   = slot_col_sel | ({MDC_COL_W{slot_entry[n]}} & txq_col[n*6+:6]);
+      slot_port_sel  = slot_port_sel | ({MDC_PORT_W{slot_entry[n]}} & txq_port[n*2+:2]);
+      slot_bslot_sel = slot_bslot_sel | ({MDC_SLOT_W{slot_entry[n]}} & txq_bslot[n*7+:7]);
+    end
+  end
+
+  assign slot_row   = slot_row_sel;
+  assign slot_col   = slot_col_sel;
+  assign slot_port  = slot_port_sel;
+  assign slot_bslot = slot_bslot_sel;
 
 endmodule

@@ -670,10 +670,16 @@ module mdc_refresh (
   // the deadline came from another channel whose request has since changed.
   reg ref_force_lock_q;
 
+  // The lock also holds in the cycle of the precharge grant itself, because
+  // the force that closed the banks may drop in that cycle (the other
+  // channel's request moves on) and the next step is registered from it.
+  wire force_close = grant_close && ref_req_force_q && !cfg_ref_pb;
+  wire force_hold = ref_force_lock_q || force_close;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_force_lock_q <= 1'b0;
     else if (!ref_run || grant_ref || cfg_ref_pb) ref_force_lock_q <= 1'b0;
-    else if (grant_close && ref_req_force_q) ref_force_lock_q <= 1'b1;
+    else if (force_close) ref_force_lock_q <= 1'b1;
   end
 
   reg req_valid_d;
@@ -692,7 +698,7 @@ module mdc_refresh (
     req_banks_d = tgt_banks;
     if (quiet) begin
       req_valid_d = 1'b0;
-    end else if (want_force || (join_now && pair_force) || ref_force_lock_q) begin
+    end else if (want_force || (join_now && pair_force) || force_hold) begin
       req_valid_d = 1'b1;
       req_own_d   = want_force;
       req_force_d = 1'b1;

@@ -865,10 +865,11 @@ channel 0 at cycle 555,967, both still in the first half.
 
 Three seeds were run again on commit 49cc58c, which holds main at commit
 57c86eb, with its changes to the refresh engine and the sequencer, and the
-test changes described in this plan (the soak test itself is unchanged). Seed 6 still stopped on the refresh-step
-assertion, on channel 1 at 339,109,164 ps of simulated time, and seed 13
-stopped on a refresh request inside a maintenance window on channel 1. Seed 2
-was still running, with no failure, when this revision closed.
+test changes described in this plan (the soak test itself is unchanged). Seed
+6 still stopped on the refresh-step assertion, on channel 1 at 339,109,164 ps
+of simulated time, and seed 13 stopped on a refresh request inside a
+maintenance window on channel 1. Seed 2 was still running, with no failure,
+when this revision closed.
 
 3. Cover points
 ===============

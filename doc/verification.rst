@@ -348,7 +348,15 @@ test runs set point 0 with an RDLY of 40 cycles (tRTW follows it), so that
 reads issued before the mask are still in flight, and it fails unless the
 debt of channel 0 is at POSTPONE in the cycle in which the switch is
 accepted. On seeds 1, 2 and 3 the switch was accepted with the debt at
-POSTPONE and the requests came one cycle later with read data in flight.
+POSTPONE and the requests came one cycle later with read data in flight, and
+seed 1 passed again on commit 49cc58c.
+
+fsp_ref_postponed passed on commit 32cf2e0 and fails on commit 49cc58c: in
+its fourth round the debt of channel 1 stayed at 3 for the whole wait of four
+times the postponement limit in intervals. With aligned all-bank refresh
+(section 12.7) a channel whose debt trails the other by one joins the other's
+refresh at its deadline, so its own debt need not reach POSTPONE, and the
+wait of the test does not allow for that.
 
 The tests added in the previous revision (axi_sideband, reset_hs_switch,
 reset_hs_update, reset_hs_train, cal_zq_ref_owed and refpb_idle_pair), the
@@ -765,7 +773,7 @@ Test                  Feature or corner case                                    
 ===================== ============================================================ ========
 fsp_all_pairs         All twelve ordered set-point pairs under four-port traffic    failing
 fsp_back_to_back      Switches requested back to back                              failing
-fsp_ref_postponed     Switch with refresh postponed to its limit                   passing
+fsp_ref_postponed     Switch with refresh postponed to its limit                   failing
 fsp_train_mid_drain   Retraining request in the drain of a switch                  failing
 fsp_train_ref_limit   Retraining at the refresh limit, alone and in a switch drain passing
 fsp_uncommitted       Switch to a set with a rewritten, uncommitted shadow         failing

@@ -353,10 +353,10 @@ seed 1 passed again on commit 49cc58c.
 
 fsp_ref_postponed passed on commit 32cf2e0 and fails on commit 49cc58c: in
 its fourth round the debt of channel 1 stayed at 3 for the whole wait of four
-times the postponement limit in intervals. With aligned all-bank refresh
-(section 12.7) a channel whose debt trails the other by one joins the other's
-refresh at its deadline, so its own debt need not reach POSTPONE, and the
-wait of the test does not allow for that.
+times the postponement limit in intervals. The cause has not been traced. A
+possible one is aligned all-bank refresh (section 12.7): a channel whose debt
+trails the other by one joins the other's refresh at its deadline, so its own
+debt need not reach POSTPONE, which the wait of the test does not allow for.
 
 The tests added in the previous revision (axi_sideband, reset_hs_switch,
 reset_hs_update, reset_hs_train, cal_zq_ref_owed and refpb_idle_pair), the

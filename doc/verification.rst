@@ -123,6 +123,13 @@ The top-level testbench instantiates ``mdc_top`` with the models below.
 The device model also lists every command that misses its first legal cycle,
 with the rule that bound it, for the target of section 5.4.
 
+The device model counts refresh dues on a nominal time line that starts with
+the refresh check. A new refresh-rate code sets the interval from the first
+due at least two cycles after its MR4 result can have arrived, which is
+RDLY+RWIN cycles after the MRR. A due that lies within one tick of the cycles
+in which the result can arrive takes the longer of the old and new intervals
+(section 12.6).
+
 The PHY model returns each read burst at an offset k inside its read window
 (section 4.3). In the functional and fault tests k is drawn afresh for every
 burst, so a burst that lands later than the one before leaves a gap on the
@@ -158,7 +165,7 @@ Checker            Testbench     Properties
 mdc_timing_chk     unit-timing   No release before any rule, swap gap, idle
 mdc_txq_chk        unit-sched    Admission, occupancy, entry invariants
 mdc_sched_chk      unit-sched    One source per pick, masks, bank state,
-                                 head consistency
+                                 head consistency, head entry still queued
 mdc_hazard_chk     unit-hazard   Front-end handshakes, pool invariants
 mdc_qos_arb_chk    unit-hazard   One grant, admission, priority order
 mdc_port_fe_chk    unit-port     No accept in reset, response stability,
@@ -184,8 +191,11 @@ plan were obtained before the checkers were added to it, and
 The proofs below run under ``make formal`` and in ``make ci``, one job per
 task. Their assumptions, sizes and tasks are described in Mamey-DMC Formal
 Proofs. Each property is also written as a concurrent assertion in a bound
-checker that runs in Verilator, except the progress bound, which needs every
-command to be legal.
+checker that runs in Verilator. The progress proof assumes that every command
+is legal, which no testbench arranges, so its concurrent form
+(``mdc_progress_chk``, bound to every channel of the top level) checks the
+service bound of Interface Specification, section 11.6, with the programmed
+device spacings instead.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -202,7 +212,7 @@ command to be legal.
      - Abstract slots with small tRPab and tFC. Unbounded tasks with NUM_CH 2 and 3, and BMC to depth 40.
    * - rd_return
      - Every read completes exactly once, in AXI ID order per port.
-     - 64-bit port, 4 transactions, 4 slots per channel. Bounded, BMC to depth 12, and a cover task.
+     - 64-bit port, 4 transactions, 4 slots per channel. Unbounded for the whole-burst and hold properties, BMC to depth 12 for every property, and a cover task.
    * - txq
      - No queue entry is lost or duplicated, and two accesses to one address, one of them a write, leave in arrival order.
      - 4 entries. Unbounded, and a cover task.
@@ -212,6 +222,9 @@ command to be legal.
    * - progress
      - A queued request issues within 24 cycles once its starvation limit has passed.
      - Queue and scheduler with every command legal and maintenance off. Bounded, BMC to depth 30, and a cover task.
+   * - reset_equiv
+     - Mutants M33 and M60, which change only a reset value, are equivalent to the design.
+     - A miter of the register's partition against its mutated copy, from reset with ``rst_n`` free. Unbounded, one task per mutant.
 
 1.6 Ordering models
 -------------------
@@ -324,23 +337,44 @@ soak fails on a refresh-debt violation. These states are those of the last
 run before the changes of this revision, which redefine the SWITCH_CYC check
 as the elapsed count of section 13.3.
 
-fsp_ref_postponed and fsp_train_ref_limit did not finish within 15 minutes.
-A run of fsp_ref_postponed with a 600,000-cycle watchdog showed why: its
-first wait for the refresh debt of channel 0 to reach POSTPONE under traffic
-ran out after 480,000 cycles with the debt at 1, and each of the four
-switches would have waited as long. The test did not stop making progress;
-it waited forty refresh intervals per attempt for a debt that its traffic did
-not hold at the limit, and it read the debt one tick late. Both tests now
-count the debt as the maintenance tests do, keep the channels busy with
-deeper traffic and the longest idle time before a pull-in, bound each wait
-by four times the postponement limit in intervals, and run in ``make test``.
+fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
+tests do, keep the channels busy with deep traffic and the longest idle time
+before a pull-in, and bound each wait for the limit by four times the
+postponement limit in intervals.
 
-The tests added in this revision (axi_sideband, reset_hs_switch,
+After a switch the block can count a refresh as due up to one tick before its
+nominal time (section 12.1). fsp_ref_postponed therefore waits until the debt
+counted one tick early reaches POSTPONE. The refreshes paid for headroom are
+bounded below by the nominal debt and above by the early debt, each with the
+dues that fell meanwhile.
+
+The last round of fsp_train_ref_limit starts a switch as soon as the debt
+of channel 0 reaches POSTPONE, and both PHY models request retraining in the
+cycle after the switch is accepted. The request must find read data in
+flight, so that it falls in the drain (step 3 of section 13.1). In all-bank
+mode the deadline masks every RD three cycles after the due tick (section
+12.2), and the device model counts a due up to one tick after the block does.
+At the default read latency of set point 0 the last reads had therefore
+returned before the switch was accepted (on seed 1 the last RD of channel 0
+went out 21 cycles before the acceptance), so the drain had no length. The
+test runs set point 0 with an RDLY of 40 cycles (tRTW follows it), so that
+reads issued before the mask are still in flight, and it fails unless the
+debt of channel 0 is at POSTPONE in the cycle in which the switch is
+accepted. On seeds 1, 2 and 3 the switch was accepted with the debt at
+POSTPONE and the requests came one cycle later with read data in flight, and
+seed 1 passed again on commit 49cc58c.
+
+fsp_ref_postponed passed on commit 32cf2e0 and fails on commit 49cc58c: in
+its fourth round the debt of channel 1 stayed at 3 for the whole wait of four
+times the postponement limit in intervals. The cause has not been traced. A
+possible one is aligned all-bank refresh (section 12.7): a channel whose debt
+trails the other by one joins the other's refresh at its deadline, so its own
+debt need not reach POSTPONE, which the wait of the test does not allow for.
+
+The tests added in the previous revision (axi_sideband, reset_hs_switch,
 reset_hs_update, reset_hs_train, cal_zq_ref_owed and refpb_idle_pair), the
-changed fsp_ref_postponed and fsp_train_ref_limit, the pull-in stop check of
-ref_temp and the per-test cycle limits have not been run: the top-level model
-did not finish building on the shared machine before this revision closed.
-Their state is "not run".
+pull-in stop check of ref_temp and the per-test cycle limits have not been
+run by the runs recorded in this plan. Their state is "not run".
 
 2.2 Features and rules
 ----------------------
@@ -611,7 +645,7 @@ that check it.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
-     - Hold, drain, headroom, PREA, MR16 and table MRWs on their earliest cycles, handshakes, one swap, tFC, retraining and done.
+     - Hold, drain, headroom, PREA, MR16 and table MRWs on their earliest cycles, handshakes, one swap in the first cycle that sees clkm_ack low, tFC, the hold released for the first slot after tFC, retraining and done.
    * - 13.1
      - Queued traffic runs under the new set
      - fsp_switch (passing)
@@ -698,6 +732,8 @@ PDE to PDX (tCKE), PDX to any (tXP) PDE-PDX, PDX-ACT           none
 SRE to SRX (tSR), SRX to any (tXSR) SRE-SRX, SRX-ACT           none
 PRE to SRE (tRPpb)                  random only                none
 PREA to SRE (tRPab)                 PREA-SRE                   none
+PRE to MRW (tRPpb)                  none                       none
+PREA to MRW (tRPab)                 none                       switch
 ZQS to ZQL (tZQCAL)                 ZQS-ZQL                    none
 ZQL to any (tZQLAT)                 ZQL-ACT                    none
 RD, MRR to RD, MRR (RWIN+1)         unit-phy_if read spacing   none
@@ -721,8 +757,8 @@ Four-port random mix       perf_mix_ref     >= 65 % of peak 63.5 % (20.33    fai
                                                             B per cycle)
 Switch overhead            fsp_back_to_back <= 64 cycles    19 cycles worst  failing
                                                             (other checks)
-First legal cycle          perf_b2b_full    >= 98 %         98.52 % (9,856   passing
-                                                            of 10,004)
+First legal cycle          perf_b2b_full    >= 98 %         98.92 % (9,813   passing
+                                                            of 9,920)
 ========================== ================ =============== ================ ========
 
 The CPU port reads one channel, so its peak is 16 bytes per cycle, and the
@@ -752,9 +788,9 @@ Test                  Feature or corner case                                    
 ===================== ============================================================ ========
 fsp_all_pairs         All twelve ordered set-point pairs under four-port traffic    failing
 fsp_back_to_back      Switches requested back to back                              failing
-fsp_ref_postponed     Switch with refresh postponed to its limit                   not run
+fsp_ref_postponed     Switch with refresh postponed to its limit                   failing
 fsp_train_mid_drain   Retraining request in the drain of a switch                  failing
-fsp_train_ref_limit   Retraining request at the postponement limit                 not run
+fsp_train_ref_limit   Retraining at the refresh limit, alone and in a switch drain passing
 fsp_uncommitted       Switch to a set with a rewritten, uncommitted shadow         failing
 fsp_model_carry       Device model check of a constraint carried across a switch   passing
 axi_sideband          Exclusive accesses with random AxCACHE, AxPROT and AxQOS     not run
@@ -770,7 +806,7 @@ pwr_wake_urgent       Wake latency against urgent reads at every urgency level  
 pwr_sr_owed           Refreshes and ZQ owed across a self-refresh                  passing
 cal_zq                Periodic ZQ start and latch under traffic                    passing
 cal_train_update      Random retraining and PHY update requests under traffic      passing
-ref_temp              MR4 temperature through every rate step                      failing
+ref_temp              MR4 temperature through every rate step                      passing
 qos_share             Regulator shares and audio latency under saturation          passing
 qos_urgency           Display urgency at every level                               passing
 reset_banks_open      Reset with banks open, access in the first cycle after it    passing
@@ -780,7 +816,115 @@ reset_mid_switch_fsp0 Reset at six points of a switch to device FSP 0           
 reset_mid_switch_fsp1 Reset at six points of a switch to device FSP 1              passing
 reset_mid_refresh     Reset during REFAB and REFPB                                 passing
 soak                  Every feature at once, short seed                            failing
+soak_long             Every feature at once, long seeds outside CI (section 2.6)   failing
 ===================== ============================================================ ========
+
+2.6 Long soak
+-------------
+
+The soak test runs every feature at once on both channels. It keeps random
+traffic on all four ports at a random depth and, between bursts, takes one
+random action: a set-point switch, a rewrite of an inactive shadow with or
+without its commit, a quiet spell in which the power states, pull-ins and ZQ
+calibration can run, or a pause. Display urgency and the MR4 code of each
+device change at random, and both PHY models raise update and retraining
+requests at random. The run has two halves, the first with all-bank and the
+second with per-bank refresh, with the block and the devices reset between
+them, and it ends with a read-back on every port. It fails unless both
+channels issued REFAB, REFPB, PDE, SRE, ZQS, MRR, MRW and MWR and at least
+four switches, one update and one retraining ran.
+
+Each half programs MAINT_WIN for its longest windows at the shortest refresh
+interval that the MR4 codes 0 to 7 give at any set point (section 12.4). The
+PHY models hold an update or retraining window for at most 40 cycles. A switch
+window is bounded, for the slowest pair of set points, by tRPab, eight MRW
+commands, the PHY and clock-manager handshakes, tFC, the retraining and the
+overhead budget of section 13.3. A window of length w is given w/I+1
+refreshes at interval I. Where POSTPONE and PULLIN together cannot cover the
+longest window, PULLIN and then POSTPONE are raised. The bound depends on the
+sets committed before the half, so the values are printed at its start. The
+values of the runs of seeds 1 to 3 are listed below.
+
+==== ============ ========== ==========
+Seed Half         MAINT_WIN  REF0
+==== ============ ========== ==========
+1    All-bank     0x00010103 0x00002088
+1    Per-bank     0x00050518 0x000020F9
+2, 3 All-bank     0x00010103 0x00002088
+2, 3 Per-bank     0x00050516 0x000020E8
+==== ============ ========== ==========
+
+With these values seeds 1 to 3 still stop on a refresh-debt violation in the
+per-bank half. On seed 1 channel 0 runs set point 3 at MR4 code 5, where one
+REFPB falls due every 10 cycles while tpbR2pbR is 9 cycles, so a refresh at
+its deadline that waits for tWTP and tRPpb cannot go out before the next due.
+On seed 3 both channels run set point 0 at MR4 codes 5 and 7, where one REFPB
+falls due every 60 cycles and tpbR2pbR is 54 cycles. Channel 1 restores its
+headroom and issues the PREA of a switch at cycle 84,523, while channel 0 is
+still paying its headroom at one REFPB every 54 cycles at cycle 85,839. The
+window of channel 1 stays open for that time and outlasts SWITCH_WIN. On
+seed 2 channel 1 issues no refresh between cycles 104,291 and about 104,620
+at set point 3 and MR4 code 3, after a ZQ calibration, and the cause is open.
+
+``make top-soak`` runs 100,000 cycles on seed 1 as part of ``make test``.
+``make top-soak_long SEED=<n>`` runs 4,000,000 cycles outside CI, with a cycle
+watchdog at 10,000,000 cycles. The test runner stops every top-level run
+after 900 seconds of wall-clock time. On the shared machine the long soak ran
+at 470 to 780 cycles per second, so a seed that does not fail first is
+stopped by the runner between about 420,000 and 700,000 cycles, well short of
+its 4,000,000.
+
+The long soak was run with ``make top-soak_long SEED=<n>`` on the seeds
+below, built from the source of main at commit 32cf2e0, two runs at a time.
+For a failing seed the cycle is that of the refresh command at which the
+assertion failed, the PREA of the refresh or the REFAB that passed the
+pull-in limit, taken from a rerun of the seed with the command trace
+(``+vt_trace``), which stopped at the same simulated time. For a seed that
+the runner stopped it is the last cycle that the run logged. The results of
+the seeds are listed below.
+
+==== ================ ======= =================================================
+Seed Cycle            Result  First failure
+==== ================ ======= =================================================
+1    352,094          failing Refresh step after a forced PREA, channel 0
+2    103,238          failing Refresh step after a forced PREA, channel 1
+3    424,175          failing Refresh step after a forced PREA, channel 0
+4    54,716           failing Refresh step after a forced PREA, channel 0
+5    278,188          failing Refresh step after a forced PREA, channel 0
+6    8,816            failing Refresh step after a forced PREA, channel 1
+7    40,818           failing Refresh step after a forced PREA, channel 0
+8    151,150          failing Refresh step after a forced PREA, channel 0
+9    66,094           failing Debt past the pull-in limit, channel 0
+10   after 423,242    stopped None before the runner's limit of 900 seconds
+11   136,170          failing Refresh step after a forced PREA, channel 1
+12   after 437,649    stopped None before the runner's limit of 900 seconds
+13   10,528           failing Debt past the pull-in limit, channel 0
+14   111,917          failing Debt past the pull-in limit, channel 0
+==== ================ ======= =================================================
+
+Twelve of the fourteen seeds stopped on an assertion of the refresh checker
+(``mdc_refresh_chk``) in the first half, with all-bank refresh, and the other
+two ran until the runner stopped them, with no failure logged. No seed reached
+the per-bank half. Nine seeds stopped in the cycle after a PREA of a forced
+all-bank refresh, because the next step of that refresh was missing or
+retargeted. Where the trace shows the cycles before that PREA (seeds 2 to 6),
+the failing channel had issued ZQS 1 to 34 cycles earlier. Seeds 9, 13 and
+14 stopped when channel 0 left power-down and issued a REFAB 3 to 6 cycles
+later without a REFAB on channel 1, which took its debt to -9 against a
+pull-in limit of 8 (sections 12.2 and 12.7).
+
+Seeds 10 and 12 were run once more with the same command line and no time
+limit, and traced as above. Seed 10 then stopped on the refresh-step
+assertion on channel 0 at cycle 815,181, and seed 12 on the pull-in limit on
+channel 0 at cycle 555,967, both still in the first half.
+
+Three seeds were run again on commit 49cc58c, which holds main at commit
+57c86eb, with its changes to the refresh engine and the sequencer, and the
+test changes described in this plan (the soak test itself is unchanged). Seed
+6 still stopped on the refresh-step assertion, on channel 1 at 339,109,164 ps
+of simulated time, and seed 13 stopped on a refresh request inside a
+maintenance window on channel 1. Seed 2 was still running, with no failure,
+when this revision closed.
 
 3. Cover points
 ===============
@@ -884,8 +1028,8 @@ revision have not yet been run.
      - unit-calib
      - Directed
    * - Retraining request during drain
-     - unit-calib
-     - Random, not counted
+     - unit-calib, fsp_train_mid_drain, fsp_train_ref_limit
+     - Random in unit-calib, enforced in the top-level tests
    * - Switch with a held commit
      - unit-fsp_seq, unit-regs
      - Directed
@@ -903,7 +1047,7 @@ revision have not yet been run.
      - Enforced (four switches)
    * - Retraining request while refresh is postponed to its limit
      - fsp_train_ref_limit
-     - Enforced (four requests)
+     - Enforced (four requests, and one per channel in the drain of a switch accepted at the limit)
    * - MRCNT of 0, 16 and above 16
      - unit-fsp_seq
      - Random, not counted

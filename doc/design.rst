@@ -520,29 +520,35 @@ pins on about 740 cells, so its die is set by its pins, and it is laid out at
 clock tree only after clock-tree synthesis (section 9.1).
 
 The runs below were made with ``make pnr RUNS=<run> NUM_CORES=3``, two at a
-time, on a shared eight-core machine with 24 GB. Slack is in picoseconds at
+time, on a shared eight-core machine with 24 GB, from the RTL of commit
+32cf2e0. The later changes to the scheduler, PHY interface unit, sequencer,
+refresh engine and channel wrapper have not been laid out. Slack is in picoseconds at
 600 MHz, setup at the slow corner (WC) and hold at the fast corner (BC).
 ``make pnr-report`` gives the other corners, the total negative slack, the
 wall time and the peak memory of each run.
 
-==================  ==================  =====  ========  =======  ===  ======  ======
-Run                 Parameters          Cells  Setup WC  Hold BC  DRC  Routed  Result
-==================  ==================  =====  ========  =======  ===  ======  ======
-``mdc_power``       none                  813     309.7     14.2    0  yes     pass
-``mdc_fsp_seq``     none                1,321     484.5     11.1    0  yes     pass
-``mdc_calib``       none                1,288     349.2     15.8    0  yes     pass
-``mdc_port_bresp``  none                2,776     625.4     15.0    0  yes     pass
-``mdc_qos_arb``     none                4,001    -188.7     16.0    0  yes     fail
-``mdc_addr_map``    none                ADDR_MAP_ROW
-``mdc_port_split``  none                PORT_SPLIT_ROW
-==================  ==================  =====  ========  =======  ===  ======  ======
+==================  ==================  ==========  =====  ========  =======  ===  ======  ======
+Run                 Module              Parameters  Cells  Setup WC  Hold BC  DRC  Routed  Result
+==================  ==================  ==========  =====  ========  =======  ===  ======  ======
+``mdc_power``       ``mdc_power``       none          813     309.7     14.2    0  yes     pass
+``mdc_fsp_seq``     ``mdc_fsp_seq``     none        1,321     484.5     11.1    0  yes     pass
+``mdc_calib``       ``mdc_calib``       none        1,288     349.2     15.8    0  yes     pass
+``mdc_port_bresp``  ``mdc_port_bresp``  none        2,776     625.4     15.0    0  yes     pass
+``mdc_qos_arb``     ``mdc_qos_arb``     none        4,001    -188.7     16.0    0  yes     fail
+``mdc_addr_map``    ``mdc_addr_map``    none            -         -        -    -  -       not finished
+``mdc_port_split``  ``mdc_port_split``  none            -         -        -    -  -       not finished
+==================  ==================  ==========  =====  ========  =======  ===  ======  ======
 
 ``mdc_port_bresp`` and ``mdc_qos_arb`` were laid out before the port delays
 were moved onto the clock tree. Their routed layouts were timed again under
 the final constraints (``syn/reset_timing.tcl`` on the extracted final
 layout, without repair). ``mdc_port_bresp`` then has 420.7 ps of setup slack
 at WC and 15.0 ps of hold slack at BC, and ``mdc_qos_arb`` -177.8 ps and
-16.0 ps. The other runs of ``syn/pnr_runs.txt`` (``mdc_refresh``,
+16.0 ps. ``mdc_addr_map`` and ``mdc_port_split`` were still in detailed routing when
+this section was written. An earlier layout of ``mdc_addr_map``, under the
+earlier port delays, passed with 3,305 cells, 426.3 ps of setup slack at WC
+and 13.8 ps of hold slack at BC. The other runs of ``syn/pnr_runs.txt``
+(``mdc_refresh``,
 ``mdc_port_wbuf``, ``mdc_phy_if``, ``mdc_hazard_rd4``, ``mdc_timing``,
 ``mdc_txq_d16``, ``mdc_sched_d8``, ``mdc_rd_return``, ``mdc_port_fe`` and
 ``mdc_regs``) were not run on this release. The small runs took 10 to 55
@@ -584,8 +590,8 @@ A three-flop shift chain shows this in Verilator 5.052 and not in Icarus.
 The smoke test therefore takes its flops from ``dv/gate/mdc_gate_seq.v``,
 which updates them on the clock edge.
 
-The results are below. The netlists were synthesized from the RTL of this
-release.
+The results are below. The netlists were synthesized from the RTL of commit
+32cf2e0, like the layout runs.
 
 =======================  ============================  ===============  ==============================
 Check                    Netlists                      Flop models      Result
@@ -596,7 +602,7 @@ Check                    Netlists                      Flop models      Result
 ``make gate-smoke``      six units, refresh in RTL     PDK (Verilator)  fail at cycle 247 of PHY 0,
                                                                         write data not expected
 ``make gate-smoke``      ``mdc_phy_if`` alone          PDK (Verilator)  the same failure
-``make gate-smoke``      ``mdc_phy_if`` alone          own (Verilator)  PHY_OWN_RESULT
+``make gate-smoke``      ``mdc_phy_if`` alone          own (Verilator)  not finished
 =======================  ============================  ===============  ==============================
 
 The reset check took 14 minutes and 2.0 GB. A Verilator build with all six

@@ -544,15 +544,16 @@ were moved onto the clock tree. Their routed layouts were timed again under
 the final constraints (``syn/reset_timing.tcl`` on the extracted final
 layout, without repair). ``mdc_port_bresp`` then has 420.7 ps of setup slack
 at WC and 15.0 ps of hold slack at BC, and ``mdc_qos_arb`` -177.8 ps and
-16.0 ps. ``mdc_addr_map`` and ``mdc_port_split`` were still in detailed routing when
+16.0 ps.
+
+``mdc_addr_map`` and ``mdc_port_split`` were still in detailed routing when
 this section was written. An earlier layout of ``mdc_addr_map``, under the
 earlier port delays, passed with 3,305 cells, 426.3 ps of setup slack at WC
 and 13.8 ps of hold slack at BC. The other runs of ``syn/pnr_runs.txt``
-(``mdc_refresh``,
-``mdc_port_wbuf``, ``mdc_phy_if``, ``mdc_hazard_rd4``, ``mdc_timing``,
-``mdc_txq_d16``, ``mdc_sched_d8``, ``mdc_rd_return``, ``mdc_port_fe`` and
-``mdc_regs``) were not run on this release. The small runs took 10 to 55
-minutes each and peaked below 4 GB.
+(``mdc_refresh``, ``mdc_port_wbuf``, ``mdc_phy_if``, ``mdc_hazard_rd4``,
+``mdc_timing``, ``mdc_txq_d16``, ``mdc_sched_d8``, ``mdc_rd_return``,
+``mdc_port_fe`` and ``mdc_regs``) were not run on this release. The finished
+runs took 10 to 55 minutes each and peaked below 4 GB.
 
 ``mdc_qos_arb`` fails setup on its combinational path from the queue's accept
 inputs (``txq_acc_rd``, ``txq_acc_wr``) through the grant to the insertion
@@ -607,8 +608,8 @@ Check                    Netlists                      Flop models      Result
 
 The reset check took 14 minutes and 2.0 GB. A Verilator build with all six
 netlists took 69 minutes, and one with ``mdc_phy_if`` alone
-(``GATE_SMOKE_UNITS=mdc_phy_if``) 31 minutes. The
-failures with the PDK flop models come from the race described above, because
-the same test passes on the RTL (``make top-smoke SEEDS=1``, 806 cycles).
-The smoke test with the own flop models and all six netlists was not run on
-this release.
+(``GATE_SMOKE_UNITS=mdc_phy_if``) 31 minutes. The same test passes on the RTL
+(``make top-smoke SEEDS=1``, 806 cycles), so the failures with the PDK flop
+models are taken to come from the race described above. That is not shown
+until the run with the own flop models has finished. The smoke test with the
+own flop models and all six netlists was not run on this release.

@@ -535,7 +535,7 @@ Run                 Module              Parameters  Cells  Setup WC  Hold BC  DR
 ``mdc_calib``       ``mdc_calib``       none        1,288     349.2     15.8    0  yes     pass
 ``mdc_port_bresp``  ``mdc_port_bresp``  none        2,776     625.4     15.0    0  yes     pass
 ``mdc_qos_arb``     ``mdc_qos_arb``     none        4,001    -188.7     16.0    0  yes     fail
-``mdc_addr_map``    ``mdc_addr_map``    none            -         -        -    -  -       not finished
+``mdc_addr_map``    ``mdc_addr_map``    none        3,169     328.3     12.6    0  yes     pass
 ``mdc_port_split``  ``mdc_port_split``  none            -         -        -    -  -       not finished
 ==================  ==================  ==========  =====  ========  =======  ===  ======  ======
 
@@ -546,10 +546,8 @@ layout, without repair). ``mdc_port_bresp`` then has 420.7 ps of setup slack
 at WC and 15.0 ps of hold slack at BC, and ``mdc_qos_arb`` -177.8 ps and
 16.0 ps.
 
-``mdc_addr_map`` and ``mdc_port_split`` were still in detailed routing when
-this section was written. An earlier layout of ``mdc_addr_map``, under the
-earlier port delays, passed with 3,305 cells, 426.3 ps of setup slack at WC
-and 13.8 ps of hold slack at BC. The other runs of ``syn/pnr_runs.txt``
+``mdc_port_split`` was still in detailed routing when this section was
+written. The other runs of ``syn/pnr_runs.txt``
 (``mdc_refresh``, ``mdc_port_wbuf``, ``mdc_phy_if``, ``mdc_hazard_rd4``,
 ``mdc_timing``, ``mdc_txq_d16``, ``mdc_sched_d8``, ``mdc_rd_return``,
 ``mdc_port_fe`` and ``mdc_regs``) were not run on this release. The finished
@@ -603,13 +601,13 @@ Check                    Netlists                      Flop models      Result
 ``make gate-smoke``      six units, refresh in RTL     PDK (Verilator)  fail at cycle 247 of PHY 0,
                                                                         write data not expected
 ``make gate-smoke``      ``mdc_phy_if`` alone          PDK (Verilator)  the same failure
-``make gate-smoke``      ``mdc_phy_if`` alone          own (Verilator)  not finished
+``make gate-smoke``      ``mdc_phy_if`` alone          own (Verilator)  pass, 806 cycles
 =======================  ============================  ===============  ==============================
 
 The reset check took 14 minutes and 2.0 GB. A Verilator build with all six
 netlists took 69 minutes, and one with ``mdc_phy_if`` alone
-(``GATE_SMOKE_UNITS=mdc_phy_if``) 31 minutes. The same test passes on the RTL
-(``make top-smoke SEEDS=1``, 806 cycles), so the failures with the PDK flop
-models are taken to come from the race described above. That is not shown
-until the run with the own flop models has finished. The smoke test with the
-own flop models and all six netlists was not run on this release.
+(``GATE_SMOKE_UNITS=mdc_phy_if``) 31 minutes. With the own flop models the
+``mdc_phy_if`` netlist passes the test in the same 806 cycles as the RTL
+(``make top-smoke SEEDS=1``), so the failures with the PDK flop models come
+from the race described above. ``make gate-smoke`` with the own flop models
+and all six netlists was not run on this release.

@@ -76,13 +76,12 @@ module mdc_sched_batch #(
   // ==========================================================================
 
   wire past_min = (batch_len_q >= {1'b0, cfg_batch_min});
-  wire at_max = past_min && (batch_len_q >= {1'b0, cfg_batch_max});
-  wire read_at_max = at_max && (cfg_batch_max != {SCHED_CNT_W{1'b0}});
+  wire limit_on = (cfg_batch_max != {SCHED_CNT_W{1'b0}});
+  wire at_max = past_min && limit_on && (batch_len_q >= {1'b0, cfg_batch_max});
   wire high_water = ({1'b0, txq_wcount} >= {2'b0, cfg_wr_hi});
   wire low_water = ({1'b0, txq_wcount} <= {2'b0, cfg_wr_lo});
 
-  wire to_write = batch_elig_wr_q && (txq_wr_starved || high_water || read_at_max ||
-      !batch_elig_rd_q);
+  wire to_write = batch_elig_wr_q && (txq_wr_starved || high_water || at_max || !batch_elig_rd_q);
   wire to_read = batch_elig_rd_q && ((past_min && low_water) || at_max || !batch_elig_wr_q ||
       (txq_urg_wait && !txq_wr_starved));
   wire switch_now = sched_dir_write ? to_read : to_write;

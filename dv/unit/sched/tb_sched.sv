@@ -1560,6 +1560,40 @@ module tb_sched;
              waited, bound, t_ccdl);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Read batch limit
+  // --------------------------------------------------------------------------
+
+  // Row-hit reads arrive faster than they drain and the write count stays
+  // between WR_LO and WR_HI, so only BATCH_MAX can turn the read batch before
+  // the reads run dry. Stale queue state lets a few more reads out.
+  task automatic case_read_batch_limit();
+    localparam int BATCH = 8;
+    int w;
+    int first;
+    int last;
+    int reads_before;
+    timing_random();
+    set_config(2, 40, 0, 40, 0, 0, BATCH, 0);
+    do_reset();
+    init_done = 1'b1;
+    ins_rate  = 100;
+    open_row(2, 10);
+
+    add_chunk(1'b0, 1'b0, 0, 2, 10, 0, first);
+    add_chunk(1'b1, 1'b0, 1, 9, 40, 5, w);
+    for (int k = 1; k < 160; k++) add_chunk(1'b0, 1'b0, (k % 2) * 3, 2, 10, k % 64, last);
+    wait_drain(20000, "read batch limit");
+
+    reads_before = 0;
+    for (int id = first; id <= last; id++)
+      if ((id != w) && (issued_at[id] < issued_at[w])) reads_before++;
+    if (reads_before > BATCH + 4)
+      $fatal(1, "%0d reads issued ahead of the write, BATCH_MAX %0d", reads_before, BATCH);
+    $display("case read_batch_limit: %0d reads ahead of the write, BATCH_MAX %0d", reads_before,
+             BATCH);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1593,6 +1627,7 @@ module tb_sched;
     case_random(3000, 1'b0);
     case_random(3000, 1'b1);
     case_other_dir_act();
+    case_read_batch_limit();
 
     if (served != inserted) $fatal(1, "served %0d of %0d chunks", served, inserted);
     $display("commands %0d, chunks %0d, maintenance grants %0d, turnarounds %0d", commands, served,

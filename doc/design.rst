@@ -536,7 +536,7 @@ Run                 Module              Parameters  Cells  Setup WC  Hold BC  DR
 ``mdc_port_bresp``  ``mdc_port_bresp``  none        2,776     625.4     15.0    0  yes     pass
 ``mdc_qos_arb``     ``mdc_qos_arb``     none        4,001    -188.7     16.0    0  yes     fail
 ``mdc_addr_map``    ``mdc_addr_map``    none        3,169     328.3     12.6    0  yes     pass
-``mdc_port_split``  ``mdc_port_split``  none            -         -        -    -  -       not finished
+``mdc_port_split``  ``mdc_port_split``  none        4,252     352.2     15.3    0  yes     pass
 ==================  ==================  ==========  =====  ========  =======  ===  ======  ======
 
 ``mdc_port_bresp`` and ``mdc_qos_arb`` were laid out before the port delays
@@ -546,8 +546,7 @@ layout, without repair). ``mdc_port_bresp`` then has 420.7 ps of setup slack
 at WC and 15.0 ps of hold slack at BC, and ``mdc_qos_arb`` -177.8 ps and
 16.0 ps.
 
-``mdc_port_split`` was still in detailed routing when this section was
-written. The other runs of ``syn/pnr_runs.txt``
+The other runs of ``syn/pnr_runs.txt``
 (``mdc_refresh``, ``mdc_port_wbuf``, ``mdc_phy_if``, ``mdc_hazard_rd4``,
 ``mdc_timing``, ``mdc_txq_d16``, ``mdc_sched_d8``, ``mdc_rd_return``,
 ``mdc_port_fe`` and ``mdc_regs``) were not run on this release. The finished

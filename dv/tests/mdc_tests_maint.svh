@@ -506,7 +506,9 @@
   // ==========================================================================
   // Periodic ZQ calibration under traffic
   // ==========================================================================
-  task automatic vt_test_cal_zq();
+  // With MR4 polling on, the refresh engine's MRR meets ZQ calibration as
+  // well as its refreshes.
+  task automatic vt_test_cal_zq(bit mr4 = 1'b0);
     mdc_timing_set s = vt_ts[0];
     int            tick = vt_mt_tick();
     int            period = 40;
@@ -517,7 +519,7 @@
     vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN);
     vt_bring_up();
     vt_mt_start(vt_mt_bit(CTRL_ZQ_EN), {16'd4096, 16'd64}, VT_MT_PWR1_FREE, {16'(limit), 16'(period)}, VT_MT_CAL_RESET,
-                VT_MT_REF1_RESET);
+                mr4 ? (VT_MT_REF1_RESET | (32'd1 << REF_MR4_EN)) : VT_MT_REF1_RESET);
     start = vt_cycle;
     while (vt_cycle < start + run) begin
       if (pct_hit(15)) vt_cycles(int'($urandom_range(2000, 200)));
@@ -1090,6 +1092,7 @@
   `VT_TEST("pwr_wake_urgent", 1000000, vt_test_pwr_wake_urgent())
   `VT_TEST("pwr_sr_owed", 1000000, vt_test_pwr_sr_owed())
   `VT_TEST("cal_zq", 500000, vt_test_cal_zq())
+  `VT_TEST("cal_zq_mr4", 500000, vt_test_cal_zq(1'b1))
   `VT_TEST("cal_train_update", 1000000, vt_test_cal_train_update())
   `VT_TEST("ref_temp", 1000000, vt_test_ref_temp())
   `VT_TEST("qos_share", 400000, vt_test_qos_share())

@@ -65,10 +65,6 @@ class mdc_dev_model;
   longint               next_due_t;
   longint               prev_bank_refi;
   longint               rate_change_t;
-  bit                   rate_settling;
-  int unsigned          rate_old_scale;
-  longint               rate_old_until;
-  longint               rate_new_from;
   bit                   mr4_read;
   bit                   swap_pending;
   longint               swap_t;
@@ -558,34 +554,9 @@ class mdc_dev_model;
 
   // One refresh interval of the current mode, in ps
   function longint interval_ps();
-    return scaled_interval_ps(rate_scale());
-  endfunction
-
-  function longint scaled_interval_ps(int unsigned scale);
     mdc_timing_set s = tset[active_sp];
     int unsigned   base = ref_pb_mode ? s.refipb : s.refiab;
-    return longint'((base * scale) / 4) * tick_ps();
-  endfunction
-
-  // Length of the interval that starts at the due at due_t. A new code
-  // applies from the first due two cycles after its MR4 result arrives. The
-  // result arrives RDLY to RDLY+RWIN cycles after the MRR, and the block can
-  // place a due up to one tick from the nominal time, so a due inside that
-  // band takes the longer of the two intervals.
-  function longint interval_from(longint due_t);
-    longint fresh = interval_ps();
-    longint stale;
-    if (!rate_settling) return fresh;
-    if (due_t - tick_ps() >= rate_new_from) begin
-      rate_settling = 1'b0;
-      return fresh;
-    end
-    stale = scaled_interval_ps(rate_old_scale);
-    if (due_t + tick_ps() < rate_old_until) return stale;
-    if (fresh != stale)
-      $display("%s: refresh due at %0d ps falls while the MR4 code settles, interval %0d ps", name, due_t,
-               (fresh > stale) ? fresh : stale);
-    return (fresh > stale) ? fresh : stale;
+    return longint'((base * rate_scale()) / 4) * tick_ps();
   endfunction
 
   // Longest gap a bank may see without refresh
@@ -605,7 +576,6 @@ class mdc_dev_model;
     debt_reported  = 0;
     next_due_t     = t + interval_ps();
     prev_bank_refi = 0;
-    rate_settling  = 1'b0;
   endfunction
 
   function void refreshed(int bank, longint t);
@@ -623,7 +593,7 @@ class mdc_dev_model;
 
     while (t >= next_due_t + tick_ps()) begin
       ref_due++;
-      next_due_t += interval_from(next_due_t);
+      next_due_t += interval_ps();
       if (prev_bank_refi != 0 && t > rate_change_t + 2 * prev_bank_refi * (longint'(ref_postpone) + 1))
         prev_bank_refi = 0;
     end
@@ -650,19 +620,13 @@ class mdc_dev_model;
 
   // An MR4 result changes the multiplier. The longer of the old and new
   // bank intervals applies while the change settles.
-  function void new_rate(bit [7:0] value, longint t, longint p);
-    mdc_timing_set s = tset[active_sp];
-    int unsigned   old_scale = rate_scale();
-    longint        old_refi = interval_ps() * (ref_pb_mode ? 8 : 1);
+  function void new_rate(bit [7:0] value, longint t);
+    longint old_refi = interval_ps() * (ref_pb_mode ? 8 : 1);
     mr4_seen = value;
     mr4_read = 1'b1;
     if (interval_ps() * (ref_pb_mode ? 8 : 1) != old_refi) begin
       if (old_refi > prev_bank_refi) prev_bank_refi = old_refi;
       rate_change_t = t;
-      if (!rate_settling) rate_old_scale = old_scale;
-      rate_settling  = 1'b1;
-      rate_old_until = t + longint'(s.rdly + 2) * p;
-      rate_new_from  = t + longint'(s.rdly + s.rwin + 2) * p;
     end
   endfunction
 
@@ -768,7 +732,7 @@ class mdc_dev_model;
       MDC_OP_MRW: mode_write(mra, mrop, where);
       MDC_OP_MRR: begin
         result = mode_read(mra);
-        if (mra == 8'd4) new_rate(result, t, p);
+        if (mra == 8'd4) new_rate(result, t);
       end
       MDC_OP_PDE: power_state = PS_POWER_DOWN;
       MDC_OP_PDX: power_state = PS_ACTIVE;

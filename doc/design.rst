@@ -426,65 +426,100 @@ only.
 -----------------------
 
 ``make synth`` synthesizes ``mdc_top`` at full size and times the netlist
-at the slow corner with data pins only. The last completed full-size run was
-made on the source of commit f454eed. It took 2 h 9 min of wall-clock time on
-a shared eight-core machine and peaked at 3.0 GB (Yosys at 2.8 GB). Its
-totals are 703,238 cells over 102,346 endpoints, a worst slack of
--1,563.2 ps and a total negative slack of -3,670 ns, so it misses 600 MHz.
+at the slow corner with data pins only, then prints one row per instance
+pattern with its cells, worst slack and worst path. The last run was made on
+the source after the slot register moved into the scheduler and the first
+stage was narrowed, before the last refresh-engine and batch changes. It took
+55 min of wall-clock time on a shared eight-core machine and peaked at 2.7 GB.
+Its totals are 650,011 cells over 98,300 endpoints, a worst slack of
+-885.9 ps and a total negative slack of -592 ns, so it misses 600 MHz. The run
+before the slot register moved gave 690,461 cells and -1,144.9 ps, and the
+first full-size run 703,238 cells and -1,563.2 ps.
 
-The table below folds that run's per-instance report into one row per
-module. Cells are summed over every instance, and the worst path is the worst
-endpoint inside the module.
+The table below is that run's report. An output-port row of +497.7 ps is
+left out.
 
-======================  =======  ==========  ==========================================
-Module                  Cells    Slack (ps)  Worst path (start to end)
-======================  =======  ==========  ==========================================
-``mdc_refresh``           8,355     -1563.2  hazard write-queue ``rd_ptr_q`` to
-                                             ``ref_req_own_q``
-``mdc_sched_head``       22,084     -1415.2  hazard write-queue ``rd_ptr_q`` to
-                                             ``head_age_h``
-``mdc_phy_if``           18,808     -1233.0  hazard write-queue ``rd_ptr_q`` to
-                                             ``phy_cmd_col``
-``mdc_calib``             2,025     -1193.4  hazard write-queue ``rd_ptr_q`` to
-                                             ``cal_tr_force_q``
-``mdc_fsp_seq``             740     -1122.8  hazard write-queue ``rd_ptr_q`` to
-                                             ``seq_mr_left_q``
-``mdc_power``             1,158     -1021.8  hazard write-queue ``rd_ptr_q`` to
-                                             ``pwr_state_q``
-``mdc_top``               4,820      -263.8  hazard write-queue ``rd_ptr_q`` to
-                                             ``hz_held``
-``mdc_txq``             118,582      -261.7  hazard write-queue ``rd_ptr_q`` to
-                                             ``txq_acc_wr``
-``mdc_port_wbuf``        20,999      -252.1  launch FIFO ``fifo_rd_ptr`` to slot
-                                             ``cand_idx``
-``mdc_port_slots``        2,122      -186.0  ``loc_slot`` to read slot ``cand_idx``
-``mdc_rd_return_bank``   49,849      -171.7  ``loc_slot`` to read slot ``cand_idx``
-``mdc_ram_1r1w``         66,432       -34.5  launch FIFO ``fifo_rd_ptr`` to audio
-                                             write buffer ``rd_data``
-``mdc_hazard``           43,114       136.7  write-queue ``rd_ptr_q`` to ``count_q``
-``mdc_rd_return``        43,321       138.6  ``loc_slot`` to ``cand_idx``
-``mdc_qos_arb``           5,845       145.3  write-queue ``rd_ptr_q`` to ``qos_rr_q``
-``mdc_hazard_rdq``       28,181       185.0  write-queue ``rd_ptr_q`` to ``count``
-``mdc_fsp_meter``         3,580       187.2  ``seq_state_q`` to ``cls_hold``
-``mdc_port_split``        4,385       355.8  ``axi2_wvalid`` to ``cur_addr``
-``mdc_port_bresp``        6,381       380.9  ``axi2_wvalid`` to ``pending``
-``mdc_port_fe``          10,221       446.2  ``axi3_wvalid`` to ``pending``
-``mdc_regs``             57,698       504.2  ``apb_paddr`` to ``apb_prdata``
-``mdc_addr_map``         24,661       530.4  ``axi3_wvalid`` to ``s1_decerr``
-``mdc_timing``           35,608       565.0  ``phy_cmd_op`` to a bank counter
-``mdc_sched_s1``         37,207       659.6  ``phy_cmd_op`` to ``s1_best_a``
-``mdc_port_fifo``         5,493       927.4  ``axi1_rready`` to ``count``
-``mdc_sched``             2,932      1032.8  ``phy_cmd_op`` to ``sched_bank_open``
-``mdc_chan``              2,545      1103.1  ``txq_valid_q`` to ``ref_bank_work_q``
-``mdc_sched_s1_bank``    69,664           -  no timed endpoint of its own
-``mdc_sched_s2``          6,428           -  no timed endpoint of its own
-======================  =======  ==========  ==========================================
+==================================================  =====  =======  ==========  ============================================
+Instance                                            Count    Cells  Slack (ps)  Worst path (start to end)
+==================================================  =====  =======  ==========  ============================================
+``g_ch[*].u_chan/u_refresh``                        2        9,248      -885.9  slot_op[1] to ref_req_own_q
+``g_ch[*].u_chan/u_calib``                          2        1,909      -553.5  slot_op[1] to cal_tr_force_q
+``g_ch[*].u_chan/u_sched/u_head``                   2       17,343      -425.2  slot_op[1] to head_valid_h[3]
+``g_ch[*].u_chan/u_sched``                          2        6,376      -362.5  slot_op[1] to slot_op[1]
+``u_seq``                                           1          912      -286.5  slot_op[1] to g_cmd[0].mr_idx[3]
+``g_ch[*].u_chan/u_txq``                            2      119,084      -251.7  g_port[1].u_wrq.rd_ptr_q[2] to txq_acc_wr
+``g_ch[*].u_chan/u_power``                          2        1,151      -195.9  slot_op[1] to pwr_state_q[2]
+``u_port3/u_wbuf/g_ch[*].u_buf``                    2       11,662       -24.0  u_launch_fifo.fifo_rd_ptr[1] to rd_data[100]
+``u_port1/u_rd_return/g_bank[*].u_bank/u_slots``    2        2,742        12.9  loc_slot[2] to free_q[121]
+``u_port1/u_wbuf/g_ch[*].u_slots``                  2          846        27.9  u_launch_fifo.fifo_rd_ptr[1] to free_q[26]
+``g_ch[*].u_hazard``                                2       43,301        29.2  g_port[1].u_wrq.rd_ptr_q[2] to g_port[1].u_wrq.count_q[5]
+``u_port2/u_wbuf``                                  1        5,404        72.3  u_launch_fifo.fifo_rd_ptr[1] to g_ch[1].u_slots.free_q[0]
+``u_port0/u_wbuf``                                  1        5,374        80.0  u_launch_fifo.fifo_rd_ptr[1] to g_ch[1].u_slots.free_q[6]
+``u_port3/u_wbuf``                                  1        5,090       115.0  u_launch_fifo.fifo_rd_ptr[1] to g_ch[0].u_slots.free_q[0]
+``g_ch[*].u_hazard/g_port[*].u_rdq``                8       28,134       123.3  g_port[1].u_wrq.rd_ptr_q[1] to count[4]
+``u_port0/u_rd_return/g_bank[*].u_bank/u_slots``    2        1,264       145.0  loc_slot[0] to free_q[7]
+``g_ch[*].u_qos_arb``                               2        5,750       167.2  g_port[1].u_wrq.rd_ptr_q[2] to qos_rr_q[0]
+``u_port1/u_rd_return``                             1       11,412       222.5  loc_slot[1] to rr_ptr[4]
+``u_port1/u_rd_return/u_txn_slots``                 1          423       235.6  loc_slot[2] to free_q[15]
+``u_port2/u_rd_return``                             1       14,044       248.3  loc_slot[0] to act_size[0]
+``u_port2/u_rd_return/g_bank[*].u_bank/u_slots``    2        1,264       248.5  loc_slot[0] to free_q[7]
+``u_port0/u_rd_return``                             1       14,053       252.5  loc_slot[0] to tx_started[4]
+``u_port1/u_rd_return/g_bank[*].u_bank/u_buf``      2        1,662       254.8  loc_slot[2] to g_macros.ram_rd_en_q
+``u_port0/u_rd_return/u_txn_slots``                 1          390       258.4  loc_slot[0] to free_q[5]
+``u_port1/u_bresp``                                 1        2,057       299.2  axi1_wvalid to pending[98]
+``u_port2/u_rd_return/u_txn_slots``                 1          423       300.5  loc_slot[0] to free_q[15]
+``u_port0/u_bresp``                                 1        2,057       312.5  axi0_wvalid to pending[98]
+``u_port0/u_rd_return/g_bank[*].u_bank/u_buf``      2        1,662       323.7  loc_slot[0] to g_macros.ram_rd_en_q
+``u_port2/u_rd_return/g_bank[*].u_bank/u_buf``      2        1,662       326.7  loc_slot[0] to g_macros.ram_rd_en_q
+``u_port1/u_wr_split``                              1          551       341.8  axi1_wvalid to cur_addr[31]
+``u_port0/u_wr_split``                              1          530       350.6  axi0_wvalid to cur_addr[26]
+``u_port2/u_wr_split``                              1          526       358.0  axi2_wvalid to cur_addr[31]
+``u_port2/u_bresp``                                 1        2,057       387.3  axi2_wvalid to pending[98]
+``u_port0/u_wbuf/g_ch[*].u_buf``                    2        1,876       416.4  u_launch_fifo.fifo_rd_ptr[1] to raddr_in[0]
+``u_port2/u_wbuf/g_ch[*].u_buf``                    2        1,876       416.4  u_launch_fifo.fifo_rd_ptr[1] to raddr_in[0]
+``u_port1/u_wbuf/g_ch[*].u_buf``                    2        1,876       416.4  u_launch_fifo.fifo_rd_ptr[1] to raddr_in[0]
+``u_port3/u_wr_split``                              1          569       451.7  axi3_wvalid to cur_addr[29]
+``u_port3/u_rd_return``                             1        5,186       476.2  rb_wr_bslot[1] to tx_first_arrived[2]
+``u_port3/u_rd_return/g_bank[*].u_bank/u_buf``      2       44,156       483.1  rb_wr_bslot[1] to g_flops.ram_mem[1][215]
+``u_regs``                                          1       59,452       492.2  apb_pwrite to tset_target[44]
+``g_ch[*].u_chan/u_timing``                         2       34,875       513.7  slot_op[2] to g_bank[10].u_pre_cnt.count_q[0]
+``u_port1/u_rd_return/g_bank[*].u_bank``            2       17,450       516.2  rb_wr_bslot[2] to resp[247]
+``u_port2/u_rd_return/g_bank[*].u_bank``            2        6,254       540.7  rb_wr_bslot[1] to resp[67]
+``u_port0/u_rd_return/g_bank[*].u_bank``            2        6,254       540.7  rb_wr_bslot[1] to resp[67]
+``u_port0/u_rd_split/u_addr_map``                   1        3,090       545.7  excl_q[9] to col_pos_q[3]
+``u_port1``                                         1        2,403       548.5  axi1_wvalid to u_aw_fifo.count[0]
+``u_port3/u_wr_split/u_addr_map``                   1        3,021       552.6  excl_q[6] to col_pos_q[4]
+``u_port1/u_wr_split/u_addr_map``                   1        3,051       553.4  axi1_wvalid to s2_valid
+``g_ch[*].u_chan/u_sched/u_s1``                     2       37,179       560.0  slot_qidx[0] to s1_best_a[50]
+``u_port3/u_rd_return/g_bank[*].u_bank``            2        2,118       560.3  rb_wr_bslot[1] to resp[13]
+``u_port3``                                         1        3,020       561.8  axi3_wvalid to u_bresp.pending[35]
+``u_port0/u_wr_split/u_addr_map``                   1        3,051       569.0  axi0_wvalid to s2_valid
+``u_port0``                                         1        2,432       577.4  axi0_wvalid to u_aw_fifo.count[0]
+``u_port2/u_wr_split/u_addr_map``                   1        3,051       578.8  excl_q[7] to col_pos_q[6]
+``u_port1/u_rd_split/u_addr_map``                   1        3,064       620.7  excl_q[7] to col_pos_q[1]
+``u_port2/u_rd_split/u_addr_map``                   1        3,064       620.7  excl_q[7] to col_pos_q[1]
+``u_port2``                                         1        2,433       654.9  out_tag[10] to u_aw_fifo.count[0]
+``u_port3/u_rd_split/u_addr_map``                   1        3,060       657.4  excl_q[5] to col_pos_q[8]
+``u_port1/u_wbuf``                                  1        5,180       755.6  axi1_wvalid to cmp_data[110]
+``g_ch[*].u_chan/u_phy_if``                         2       18,412       825.4  u_capture_fifo.fifo_rd_ptr[2] to capture_beat0_q[68]
+``u_port2/u_rd_split``                              1          564       835.8  out_ch to cur_addr[31]
+``u_port1/u_rd_split``                              1          549       875.8  out_ch to cur_addr[31]
+``u_port0/u_rd_split``                              1          532       880.9  out_ch to cur_addr[31]
+``u_port3/u_rd_split``                              1          560       889.3  cur_addr[2] to cur_fixed
+``u_port1/u_rd_return/u_out``                       1        5,493       927.4  axi1_rready to count[2]
+``g_ch[*].u_chan/u_sched/u_s2``                     2        7,410      1018.1  slot_bank[2] to s2_col_group_q[0]
+``mdc_top``                                         1        4,648      1018.8  tset_active[385] to ref_tick_q
+``g_ch[*].u_chan``                                  2        2,583      1108.0  txq_valid_q[36] to ref_bank_work_q[13]
+``g_ch[*].u_chan/u_sched/u_s1/g_bank_b[*].u_bank``  32      29,856           -
+==================================================  =====  =======  ==========  ============================================
 
-The six worst modules share one start point. The hazard tracker's write-queue
-read pointer feeds the port-pending and idle terms that reach the refresh,
-calibration, power and sequencer state and the scheduler heads in the same
-cycle. A second full-size run on the merged timing fixes (commit fe12884) was
-not finished when this table was written.
+Every failing path inside the channel starts at the command slot register.
+It runs through the timing engine's next-cycle legality, the refresh and
+calibration requests and the second-stage pick, and ends in refresh,
+calibration, head, slot, sequencer or power state in the same cycle. The
+aligned all-bank refresh carries the path from one channel's slot to the
+other channel's refresh engine. The queue's accept path starts at the hazard
+tracker's write-queue pointer.
 
 9.3 Layout
 ----------

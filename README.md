@@ -61,18 +61,21 @@ and SDC.
 
 `make pnr` lays out the design unit by unit from the same configuration and
 SDC, one run per line of `syn/pnr_runs.txt`, because the whole block is far
-over 40,000 cells. The transaction queue is laid out at 16 entries and the
-scheduler at 8 (parameter overrides `DEPTH` and `IDX_W`), and the hazard
-tracker at 4 waiting reads per port (`RD_DEPTH`), against 48 and 16 in the
-product. The register block, the port front end, the channel wrapper and the
-top level have no run. `make gate` runs the top-level smoke test with seven
-units replaced by their synthesized netlists (Verilator) and the X-start
-reset check on `mdc_top` with the same unit netlists (Icarus), as described
-in the Design Description, section 9.4.
+over 40,000 cells; `make pnr-report` prints the table of the runs made. The
+transaction queue is laid out at 16 entries and the scheduler at 8 (parameter
+overrides `DEPTH` and `IDX_W`), and the hazard tracker at 4 waiting reads per
+port (`RD_DEPTH`), against 48 and 16 in the product. The channel wrapper and
+the top level have no run, because they hold every other unit (about 160,000
+and 650,000 cells). Port and `rst_n` delays are referred to the register
+clocks once the clock tree is built (Design Description, section 9.1).
+`make gate` runs the X-start reset check on `mdc_top` in Icarus with seven
+units replaced by their synthesized netlists, and the top-level smoke test in
+Verilator with unit netlists on flop models of its own (Design Description,
+section 9.4).
 
 ## Features
 
-The features below are built and run in the tests of this release.
+The features below are built and run in the tests of this source.
 
 - Four AXI4 slave ports (128, 256, 128 and 64 bits) with INCR, WRAP and FIXED
   bursts up to 256 beats, narrow and unaligned transfers, byte strobes, DECERR
@@ -121,24 +124,24 @@ seed 1 holds the start of the window and seed 2 its end. Each test is run by
 |---|---|---|---|---|---|
 | Sequential read, NPU port over both channels | at least 27.2 bytes per cycle (85%) | 31.19 / 31.19 (97.5%) | 31.75 / 31.75 (99.2%) | `top-perf_seq_npu_ref`, `top-perf_seq_npu` | met |
 | Sequential read, CPU port over one channel | at least 13.6 bytes per cycle (85%) | 15.00 / 14.98 (93.8%, 93.6%) | 15.88 / 15.88 (99.3%) | `top-perf_seq_cpu_ref`, `top-perf_seq_cpu` | met |
-| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 20.52 / 19.59 (64.1%, 61.2%) | 20.45 / 19.73 (63.9%, 61.7%) | `top-perf_mix_ref`, `top-perf_mix` | missed |
+| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 20.20 / 19.16 (63.1%, 59.9%) | 20.29 / 19.40 (63.4%, 60.6%) | `top-perf_mix_ref`, `top-perf_mix` | missed |
 
 The mix uses the adaptive page policy, which the specification gives as the
 reset value and the policy for mixed traffic, and the reset bank map. The
 tests print each channel's data-bus cycles by class. In the refresh-on mix on
-seed 1, channel 0 moved data in 64.2% of the window and lost 17.6% to column
-spacing, 9.5% to row-command timing, 6.1% to write-to-read turnaround, 0.3%
+seed 1, channel 0 moved data in 63.3% of the window and lost 18.6% to column
+spacing, 8.9% to row-command timing, 5.8% to write-to-read turnaround, 0.9%
 to refresh and the rest in classes under 1.1% each. With the offset at the
-end of the read window (seed 2), 7.5% is lost to the read return offset at
+end of the read window (seed 2), 7.1% is lost to the read return offset at
 turnarounds.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
-| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 21 cycles over 10 back-to-back switches, 20 over all 12 ordered pairs, 10 with refresh postponed to its limit, 9 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
-| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.54% (9,916 of 10,063) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
+| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 20 cycles over 10 back-to-back switches, 16 over all 12 ordered pairs, 8 with refresh postponed to its limit, 7 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
+| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.92% (9,813 of 9,920) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
-12 cycles over its switches, and checks on each channel that every command
+14 cycles over its switches, and checks on each channel that every command
 of a switch after its PREA is presented on its first legal cycle. SWITCH_CYC
 is compared with the testbench's own count on every switch of the top-level
 tests.
@@ -150,88 +153,120 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 |---|---|
 | Timing engine never releases a command early, across swaps of the active set (SymbiYosys, abc pdr) | ACT, PRE and PREA, column commands, REFPB and REFAB, MR and ZQ, power-down and self-refresh proved unbounded at 3-bit counters (power group also at 4 bits), with the set allowed to change at every swap point; BMC of every output to depth 16 (`make formal`) |
 | No command while the sequencer holds a PHY in a frequency change | proved unbounded for 2 and 3 channels, BMC to depth 40 |
-| Read return: every read completes exactly once, in AXI ID order | bounded, no failure to depth 12 (64-bit port, 4 transactions, 4 slots per channel) |
+| Read return: every read completes exactly once, in AXI ID order | whole bursts and held responses proved unbounded (abc pdr); the other six properties bounded, no failure to depth 12 (64-bit port, 4 transactions, 4 slots per channel) |
 | Transaction queue: no entry lost or duplicated, same-address accesses with a write leave in arrival order | proved unbounded at 4 entries |
 | Hazard tracker: the same for chunks | bounded, no failure to depth 11 at full pool size |
-| Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal |
-| Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock in their last run (824,304 and 76,720 states); not rerun on this release |
+| Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal; the service bound of the Interface Specification, section 11.6, is also checked by a concurrent assertion in every top-level test (`mdc_progress_chk`) |
+| Reset-value mutants M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
+| Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on this source |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.1% of lines and 99.3% of branches, no exclusions, 24 of 24 cover properties hit |
 | Mutants (52 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 48 killed; M06 and M19 waived with reasons in `dv/mutants/waived.txt`; M33 and M60 survive (known issues) |
-| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 703,238 cells, worst slack -1563.2 ps on the source before this release's timing changes; not rerun (see known issues) |
+| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 650,011 cells, worst slack -885.9 ps, total negative slack -592 ns, missed (see known issues); the earlier figure was 703,238 cells and -1563.2 ps |
 
 ## Known issues
 
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
-in `dv/known_failures.txt`.
+in `dv/known_failures.txt`. Because of the first three, this source is not a
+release: it has known missed refresh deadlines and a missed service bound.
 
-- `top-soak` seed 1 stops on a refresh-debt violation (9 refreshes due
-  against a postponement limit of 8), which is a missed refresh deadline. In
-  the last runs it fell on channel 0 and on channel 1. It follows a change of
-  the MR4 rate code to 7 in per-bank mode, with random retraining and update windows of up to 80 cycles, and the
-  refresh checker's own debt assertion fires with it. At code 7 one per-bank
-  refresh falls due every 60 cycles of that test's set, while the test holds
-  a retraining or update window for up to 80 cycles against a programmed
-  window length (MAINT_WIN) of one refresh. Interface Specification, section
-  12.4, allows a deadline to be missed when a window lasts longer than its
-  programmed length, but whether that is what happened here has not been
-  traced, so the cause is open. The longer soak (`make top-soak_long`) was not
-  run.
-- `top-fsp_train_ref_limit` (a retraining request during the drain of a switch
-  with refresh at its postponement limit) fails because the test does not
-  place its request inside the drain: with no data in flight the drain ends two
-  cycles after the switch is accepted. This is a fault of the test, so the
-  corner case has no passing top-level test yet.
-- The four-port random mix reaches 64.1% of the two-channel peak with per-bank
-  refresh and 63.9% without it on seed 1, and 61.2% and 61.7% with the read
-  offset at the end of the window (seed 2), against 65% (`make top-perf_mix_ref`,
-  `make top-perf_mix`). The scheduler now prefers a column command in another
-  bank group (Interface Specification, section 11.2). Nearly every transaction
-  needs an ACT, which holds the command bus for two cycles, and column spacing
-  still costs 17.6% of the data-bus cycles. Batch thresholds were not tuned.
-- In `top-perf_b2b_full`, each switch pattern has one MRW per channel that goes
-  out 12 cycles after the testbench's first legal cycle and one ACT 2 cycles
-  after tFC has passed. The figure (98.54%) counts them as misses.
-- Timing closure at 600 MHz is not shown. The port-side pending terms are now
-  registered twice at their source, and the power, calibration, PHY interface,
-  refresh, sequencer, write buffer and read-return paths were restructured,
-  each unit meeting the cycle alone (`make synth DESIGN=<module>`: read return
-  +178.5 ps, port front end +237.6 ps, write buffer +278.5 ps, PHY interface
-  +530.1 ps, calibration +432.3 ps, power +374.9 ps, refresh +191.5 ps,
-  sequencer +662.1 ps, transaction queue +357.7 ps). The scheduler alone
-  misses by 425.4 ps on its input-to-output pick path, because the pick runs
-  combinationally into the slot register of the PHY interface unit. The
-  full-size `make synth` was not rerun on these changes; its last figure is
-  -1563.2 ps on the earlier source.
-- Area: the first scheduler stage's per-bank field select is 51% of the
-  scheduler's cells (34,864); row, column, slot and port are not yet selected
-  once per grant.
-- `make pnr` has no passing run. `mdc_addr_map` (3,051 cells) routed with
-  every net and no DRC violation but failed hold by 1.2 ps at the fast corner
-  before the hold margin was raised. `mdc_qos_arb` (4,003 cells) routed with
-  every net, no DRC violation and hold met at both corners, but fails setup at
-  the slow corner by 189.9 ps on the `rst_n` recovery path, where the hold
-  buffers inserted on `rst_n` add to its 30% maximum input delay. The other
-  runs of `syn/pnr_runs.txt` were not finished.
-  The register block, the port front end, the channel wrapper and the top
-  level have no layout run.
-- `make gate` (gate-level smoke test and X-start reset check) has not run.
-  The full `mdc_top` netlist does not fit the Icarus compiler in 7 GB, so the
-  check uses per-unit netlists.
-- Mutants M33 (refresh engine) and M60 (registered frequency acknowledge in
-  the top level) survive their tests, `unit-refresh` and
-  `top-reset_hs_switch`, and are listed with their reasons in
-  `dv/mutants/known_survivors.txt`. M57 and M58 are now killed by
-  `top-cal_zq_ref_owed` and `top-refpb_idle_pair`, and M40 by `unit-power`.
-- `make ci` took 33 min 46 s in a clean clone on this eight-core machine,
-  against the aim of 30 minutes.
-- The read-return and hazard-tracker proofs and the progress bound are
-  bounded; the progress bound of 24 cycles is the proof's own, tighter than
-  the specification's service bound, and has no concurrent form.
+- `top-soak` fails on seeds 1, 2 and 3 in its per-bank half with the device
+  model counting one refresh more than POSTPONE. The soak now programs
+  MAINT_WIN, PULLIN and POSTPONE for its longest windows at the highest rate
+  code, as section 12.4 of the Interface Specification requires. Three causes
+  were traced. In a switch, one channel can send its PREA while the other is
+  still paying headroom at one REFPB per tpbR2pbR, so the first channel's
+  window outlasts SWITCH_WIN (sections 12.4 and 13.1 have no rule that
+  makes the sequencer wait for both channels' headroom). With the test's
+  timing sets at rate code 5 or higher, a per-bank refresh falls due every
+  10 cycles against a tpbR2pbR of 9, and section 12 states no minimum
+  interval. On seed 2 no REFPB issued for about 330 cycles after a ZQ
+  calibration; that case is not traced.
+- `top-soak_long` (outside CI) stopped on 12 of 14 seeds in its all-bank half
+  on the source before the last refresh fix. Nine stopped because the step
+  after a forced PREA of an aligned all-bank refresh was missing for one
+  cycle, when the other channel's request moved on in the grant cycle; the
+  force is now held through the grant cycle, and seed 6 no longer stops
+  there. Seeds 6, 9, 13 and 14 stop when a REFAB forced by the pair-age
+  deadline, after an MR4 rate change, takes the debt to -9 against a pull-in
+  limit of 8: the refresh checker allows a refresh past the pull-in limit at
+  a deadline in per-bank mode but not in all-bank mode, and which rule is
+  right is open. Seed 13 also stopped once on a refresh request inside a
+  maintenance window (not traced). The long soak runs 470 to 780 cycles per
+  second here, so its 4,000,000 cycles do not fit the runner's 900-second
+  limit.
+- The device model applies a new MR4 refresh rate from the MRR that reads
+  it, while the Interface Specification, section 12.1, applies it from the
+  first due after the result arrives. A model that follows section 12.1 made
+  `top-ref_temp` fail on one model build (four refreshes pulled in against a
+  PULLIN of 2) with the block's own debt assertions silent, so it was not
+  kept; the difference is not traced.
+- `top-qos_share` fails. Read batches now end at SCHED0.BATCH_MAX when a
+  write is eligible and BATCH_MAX 0 means no limit (section 11.3), which
+  silences the service-bound checker on seeds 1 and 3, but port 0 then moves
+  4,922 chunks against its share of 4,968 on seed 1 (not traced). The bound T
+  of section 11.6 covers one starved entry per bank. Each older starved entry
+  of the same bank on another row adds about one row cycle, which the bound
+  does not yet include. The WR_HI switch to writes may ignore BATCH_MIN
+  (found by reading, not tested).
+- The four-port random mix misses 65% of the two-channel peak (figures under
+  Measured results, `make top-perf_mix_ref`, `make top-perf_mix`). Ending read
+  batches at BATCH_MAX lowered the refresh-on figure on seed 1 from 20.52 to
+  MIXFIG bytes per cycle. Nearly every transaction needs an ACT, which holds
+  the command bus for two cycles, and column spacing costs about 17% of the
+  data-bus cycles. Batch thresholds were not tuned.
+- Timing closure at 600 MHz is not reached. `make synth` on the full design
+  gives 650,011 cells and a worst slack of -885.9 ps at the slow corner
+  (total -592 ns), on the source before the last refresh-engine and batch
+  changes; the run before the slot register moved gave 690,461 cells and
+  -1,144.9 ps. Every failing path starts at the command slot register and
+  runs through the next-cycle legality of the timing engine, the refresh and
+  calibration requests and the pick back into refresh, calibration, head,
+  slot, sequencer and power state in the same cycle (refresh -885.9 ps,
+  calibration -553.5 ps, scheduler heads -425.2 ps, slot register -362.5 ps,
+  sequencer -286.5 ps, power -195.9 ps); the aligned all-bank refresh takes
+  the paths across the channels. The queue's accept path (-251.7 ps) and the
+  audio write buffer (-24.0 ps) also miss. The refresh engine takes the
+  scheduler's pick of the same cycle to build its next request, and the
+  requesters take their grant in the same cycle; cutting this loop without
+  losing the first legal cycle is not done. Alone, the scheduler meets the
+  cycle on every internal path but misses its 30% output budget on the pick
+  terms that feed the refresh engine (-239.6 ps).
+- `make pnr` made seven runs on the source before this source's scheduler,
+  sequencer and refresh changes. Six pass with every net routed, no DRC
+  violation and setup and hold met at both corners (`mdc_power`,
+  `mdc_fsp_seq`, `mdc_calib`, `mdc_port_bresp`, `mdc_addr_map`,
+  `mdc_port_split`). `mdc_qos_arb` fails setup at the slow corner by 188.7 ps
+  on its combinational path from the queue's accept terms through the grant
+  to the insertion fields. The runs of the refresh engine, write buffer, PHY
+  interface, hazard tracker, timing engine, queue, scheduler, read return,
+  port front end and register block were not started, and the channel wrapper
+  and top level cannot be laid out on this machine.
+- Gate level (`make gate`): the X-start reset check passes in Icarus with
+  the netlists of `mdc_timing`, `mdc_refresh`, `mdc_power`, `mdc_calib`,
+  `mdc_phy_if`, `mdc_hazard` and `mdc_qos_arb` (36 control outputs known for
+  64 cycles after reset). The smoke test passes with the `mdc_phy_if` netlist
+  alone (806 cycles, as in RTL); the run with all six netlists was not made
+  on the flop models that replace the PDK's UDP flops in Verilator. The full
+  `mdc_top` netlist does not fit the Icarus compiler in 7 GB. The netlists
+  are from the source before this source's scheduler, sequencer and refresh
+  changes.
+- The hazard-tracker proof is bounded (depth 11), and six of the eight
+  read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
+  not close them. The progress proof is bounded (depth 30).
+- Some checks are weaker than they look: the negative pull-in branch of
+  `top-ref_temp` can never be true, port 1's share check in `top-qos_share`
+  cannot fail (its RATE is 0), `top-refpb_idle_pair` and the section 12.7
+  assertion of the sequencer checker read design-internal signals, and the
+  top-level dispatcher would print PASS for a test that returned without
+  calling its finish step (no test does today).
+- The service-bound checker (`mdc_progress_chk`) checks only chunks queued
+  with every maintenance function off, so the refresh, power, calibration and
+  switch tests do not exercise it.
 - The wake latency charged to an urgent display read accepted just before a
-  power-state entry can exceed tSR+tXSR (185 of 192 allowed cycles in
-  `top-sr_urgent_display`), because the PWR1 check does not include the two
-  cycles by which the port-side terms arrive late.
+  power-state entry can exceed tSR+tXSR by the two cycles by which the
+  port-side terms arrive late; `top-sr_urgent_display` measured 185 of 192
+  allowed cycles over 8 rounds through self-refresh.
 - The hazard tracker holds 16 waiting reads per port and channel, fewer than
   the read buffer slots. A port direction stalls while its queue is full.
 - With a read window (RWIN) of 3 or more, reads are spaced RWIN+1 cycles

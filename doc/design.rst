@@ -513,7 +513,7 @@ Instance                                            Count    Cells  Slack (ps)  
 ``g_ch[*].u_chan/u_sched/u_s1/g_bank_b[*].u_bank``  32      29,856           -
 ==================================================  =====  =======  ==========  ============================================
 
-Every failing path inside the channel starts at the command slot register.
+The worst paths start at the command slot register.
 It runs through the timing engine's next-cycle legality, the refresh and
 calibration requests and the second-stage pick, and ends in refresh,
 calibration, head, slot, sequencer or power state in the same cycle. The

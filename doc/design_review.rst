@@ -90,7 +90,7 @@ or timing closure.
      - Timing closure
      - S2 chooses among sixteen registered heads with exact legality from the timing engine.
      - make synth (scheduler alone: make synth DESIGN=mdc_sched)
-     - Full size on the earlier source: S2 has no failing endpoint of its own, but the head registers it loads fail by 1415.2 ps on paths from the hazard tracker. The scheduler alone misses by 425.4 ps on its input-to-output pick path. Full size not rerun on this release
+     - Full size (make synth, 650,011 cells): S2 has no failing endpoint of its own (+1018.1 ps), but the head registers fail by 425.2 ps and the slot register by 362.5 ps on paths from the slot register through legality and the maintenance requests. The scheduler alone meets the cycle on every internal path and misses its 30% output budget by 239.6 ps on the pick terms to the refresh engine. Missed
    * - B2
      - A full dependency matrix in the hazard tracker does not fit.
      - Area and timing

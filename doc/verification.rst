@@ -926,6 +926,15 @@ of simulated time, and seed 13 stopped on a refresh request inside a
 maintenance window on channel 1. Seed 2 was still running, with no failure,
 when this revision closed.
 
+The refresh engine now holds the force of a refresh through the cycle of its
+precharge grant, because on seed 6 the other channel's request had moved on
+in that cycle. After that change seeds 6 and 9 were run again. Seed 6 no
+longer stops on the refresh-step assertion and stops later on the pull-in
+limit (channel 1). Seed 9 stops on the pull-in limit as before, on a REFAB of
+channel 0 forced by the pair-age deadline of the refresh engine while its
+debt was already at -8, after an MR4 rate change. The other seeds were not
+run again.
+
 3. Cover points
 ===============
 
@@ -1113,21 +1122,22 @@ is still being split, which unit-port hits on the NPU port in every seed.
 ================
 
 The last ``make ci`` in a clean clone gave the results below. It took
-33 min 46 s on an eight-core machine.
+21 min 59 s on an eight-core machine.
 
 =================== ========================================================
 Run                 Result
 =================== ========================================================
-Formal              All 19 tasks pass (section 1.5)
-Mutants             48 of 52 killed, M06 and M19 waived, M33 and M60 listed
-                    as open survivors
-Tests               138 jobs pass. perf_mix and perf_mix_ref miss their
+Formal              All 22 tasks pass (section 1.5)
+Mutants             46 of 51 killed in the run, M06 waived, M33 and M60
+                    proved equivalent; M35 and M36 named lines that had
+                    moved and were killed by unit-fsp_seq once moved
+Tests               139 jobs pass. perf_mix and perf_mix_ref miss their
                     target, soak stops on a refresh-debt violation and
-                    fsp_train_ref_limit misses its drain window, all four
-                    listed as known failures
-Coverage            94.1% of lines and 99.3% of branches, no exclusions,
-                    24 of 24 cover properties hit
-Murphi models       Not rerun; both passed in their last run
+                    qos_share misses port 0's share, all four listed as
+                    known failures
+Coverage            94.2% of lines and 99.3% of branches, no exclusions,
+                    26 of 26 cover properties hit
+Murphi models       Both pass (824,304 and 76,720 states, ``make model``)
 =================== ========================================================
 
 5. Features without a test

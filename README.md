@@ -159,8 +159,8 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal; the service bound of the Interface Specification, section 11.6, is also checked by a concurrent assertion in every top-level test (`mdc_progress_chk`) |
 | Reset-value mutants M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on this source |
-| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.1% of lines and 99.3% of branches, no exclusions, 24 of 24 cover properties hit |
-| Mutants (52 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 48 killed; M06 and M19 waived with reasons in `dv/mutants/waived.txt`; M33 and M60 survive (known issues) |
+| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.2% of lines and 99.3% of branches, no exclusions, 26 of 26 cover properties hit |
+| Mutants (51 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 48 killed; M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 650,011 cells, worst slack -885.9 ps, total negative slack -592 ns, missed (see known issues); the earlier figure was 703,238 cells and -1563.2 ps |
 
 ## Known issues
@@ -204,7 +204,7 @@ release: it has known missed refresh deadlines and a missed service bound.
 - `top-qos_share` fails. Read batches now end at SCHED0.BATCH_MAX when a
   write is eligible and BATCH_MAX 0 means no limit (section 11.3), which
   silences the service-bound checker on seeds 1 and 3, but port 0 then moves
-  4,922 chunks against its share of 4,968 on seed 1 (not traced). The bound T
+  4,769.5 chunks against its share of 4,968 on seed 1 (not traced). The bound T
   of section 11.6 covers one starved entry per bank. Each older starved entry
   of the same bank on another row adds about one row cycle, which the bound
   does not yet include. The WR_HI switch to writes may ignore BATCH_MIN
@@ -219,7 +219,7 @@ release: it has known missed refresh deadlines and a missed service bound.
   gives 650,011 cells and a worst slack of -885.9 ps at the slow corner
   (total -592 ns), on the source before the last refresh-engine and batch
   changes; the run before the slot register moved gave 690,461 cells and
-  -1,144.9 ps. Every failing path starts at the command slot register and
+  -1,144.9 ps. The worst paths start at the command slot register and
   runs through the next-cycle legality of the timing engine, the refresh and
   calibration requests and the pick back into refresh, calibration, head,
   slot, sequencer and power state in the same cycle (refresh -885.9 ps,
@@ -251,6 +251,12 @@ release: it has known missed refresh deadlines and a missed service bound.
   `mdc_top` netlist does not fit the Icarus compiler in 7 GB. The netlists
   are from the source before this source's scheduler, sequencer and refresh
   changes.
+- `make ci` took 21 min 59 s in a clean clone on this eight-core machine
+  (aim 30 minutes). In that run the rows M35 and M36 still named the
+  sequencer lines from before its last change, so they failed as gone; they
+  were moved to their statements' new lines and each was then killed by
+  `unit-fsp_seq` (`make mutant-M35`, `make mutant-M36`), without a second full
+  run.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).

@@ -793,21 +793,22 @@ fsp_train_mid_drain   Retraining request in the drain of a switch               
 fsp_train_ref_limit   Retraining at the refresh limit, alone and in a switch drain passing
 fsp_uncommitted       Switch to a set with a rewritten, uncommitted shadow         failing
 fsp_model_carry       Device model check of a constraint carried across a switch   passing
-axi_sideband          Exclusive accesses with random AxCACHE, AxPROT and AxQOS     not run
-reset_hs_switch       Block-alone reset at seven handshake steps of a switch         not run
-reset_hs_update       Block-alone reset at three steps of a PHY update             not run
-reset_hs_train        Block-alone reset at four steps of a retraining              not run
-cal_zq_ref_owed       ZQ calibration due while a refresh is owed                   not run
-refpb_idle_pair       Per-bank refresh pair choice, idle pairs preferred           not run
+axi_sideband          Exclusive accesses with random AxCACHE, AxPROT and AxQOS     passing
+reset_hs_switch       Block-alone reset at seven handshake steps of a switch         passing
+reset_hs_update       Block-alone reset at three steps of a PHY update             passing
+reset_hs_train        Block-alone reset at four steps of a retraining              passing
+cal_zq_ref_owed       ZQ calibration due while a refresh is owed                   passing
+refpb_idle_pair       Per-bank refresh pair choice, idle pairs preferred           passing
 sr_urgent_display     Urgent display read pending at self-refresh entry            passing
 refpb_faw_on/off      Per-bank refresh inside four-activate windows                passing
 pwr_idle              Idle-timed power-down and self-refresh under bursty traffic  passing
 pwr_wake_urgent       Wake latency against urgent reads at every urgency level     passing
 pwr_sr_owed           Refreshes and ZQ owed across a self-refresh                  passing
 cal_zq                Periodic ZQ start and latch under traffic                    passing
+cal_zq_mr4            The same with MR4 polling on                                 passing
 cal_train_update      Random retraining and PHY update requests under traffic      passing
 ref_temp              MR4 temperature through every rate step                      passing
-qos_share             Regulator shares and audio latency under saturation          passing
+qos_share             Regulator shares and audio latency under saturation          failing
 qos_urgency           Display urgency at every level                               passing
 reset_banks_open      Reset with banks open, access in the first cycle after it    passing
 reset_powerdown       Reset in power-down                                          passing

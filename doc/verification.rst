@@ -371,10 +371,8 @@ possible one is aligned all-bank refresh (section 12.7): a channel whose debt
 trails the other by one joins the other's refresh at its deadline, so its own
 debt need not reach POSTPONE, which the wait of the test does not allow for.
 
-The tests added in the previous revision (axi_sideband, reset_hs_switch,
-reset_hs_update, reset_hs_train, cal_zq_ref_owed and refpb_idle_pair), the
-pull-in stop check of ref_temp and the per-test cycle limits have not been
-run by the runs recorded in this plan. Their state is "not run".
+The states in the table below are those of the last ``make ci`` run
+(section 4).
 
 2.2 Features and rules
 ----------------------

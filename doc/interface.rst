@@ -864,6 +864,8 @@ Bits   Field        Access Reset Meaning
 11:8   PSTATE       RO     0     Power state per channel, 2 bits each
 13:12  OOS          RO     0     Out-of-step recovery in progress, per channel
 15:14  TRAIN_BUSY   RO     0     Retraining in progress, per channel
+17:16  REF_UNMET    RO     0     Refresh programming outside the condition of
+                                 section 12, per channel
 ====== ============ ====== ===== ==============================================
 
 PSTATE is 0 for active, 1 for power-down (from the PDE cycle to the PDX
@@ -909,6 +911,8 @@ Bit    Name             Set when
 7      DECERR           Any port sent a B or R beat with DECERR
 8      SLVERR           Any port sent a B or R beat with SLVERR
 9      TRAIN_DONE       A retraining handshake of either channel finished
+10     REF_UNMET_CH0    STATUS.REF_UNMET of channel 0 rises
+11     REF_UNMET_CH1    STATUS.REF_UNMET of channel 1 rises
 ====== ================ ====================================================
 
 **CNT_CTRL (0x01C).** Writing 1 to CLEAR sets every event counter of every

@@ -123,7 +123,9 @@ module mdc_chan (
     output wire [2:0] st_temp_code,
     output wire       ev_temp_high,
     output wire       st_train_busy,
-    output wire       ev_train_done
+    output wire       ev_train_done,
+    output wire       st_ref_unmet,
+    output wire       ev_ref_unmet
 );
 
   `include "mdc_defs.vh"
@@ -594,7 +596,9 @@ module mdc_chan (
       .ref_prep_open  (ref_prep_open),
       .ref_prep_done  (ref_prep_done),
       .st_temp_code   (st_temp_code),
-      .ev_temp_high   (ev_temp_high)
+      .ev_temp_high   (ev_temp_high),
+      .st_ref_unmet   (st_ref_unmet),
+      .ev_ref_unmet   (ev_ref_unmet)
   );
 
   // ==========================================================================

@@ -82,7 +82,9 @@ module mdc_refresh (
     // Status
     // ------------------------------------------------------------------------
     output wire [2:0] st_temp_code,
-    output reg        ev_temp_high
+    output reg        ev_temp_high,
+    output wire       st_ref_unmet,
+    output wire       ev_ref_unmet
 );
 
   `include "mdc_defs.vh"
@@ -809,5 +811,9 @@ module mdc_refresh (
   end
 
   wire unused_bits = &{1'b0, cfg_ref0[31:16], mrr_data[7:TEMP_CODE_W], refi_scaled[1:0]};
+
+  // Programming check, driven once the condition of the refresh section is built
+  assign st_ref_unmet = 1'b0;
+  assign ev_ref_unmet = 1'b0;
 
 endmodule

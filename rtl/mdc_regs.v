@@ -57,9 +57,11 @@ module mdc_regs #(
     st_pstate,
     st_oos,
     st_train_busy,
+    st_ref_unmet,
     st_temp_code,
     ev_oos,
     ev_temp_high,
+    ev_ref_unmet,
     ev_train_done,
     ev_decerr,
     ev_slverr,
@@ -208,9 +210,11 @@ module mdc_regs #(
   input wire [NUM_CH*PSTATE_W-1:0] st_pstate;
   input wire [NUM_CH-1:0] st_oos;
   input wire [NUM_CH-1:0] st_train_busy;
+  input wire [NUM_CH-1:0] st_ref_unmet;
   input wire [NUM_CH*TEMP_W-1:0] st_temp_code;
   input wire [NUM_CH-1:0] ev_oos;
   input wire [NUM_CH-1:0] ev_temp_high;
+  input wire [NUM_CH-1:0] ev_ref_unmet;
   input wire [NUM_CH-1:0] ev_train_done;
   input wire ev_decerr;
   input wire ev_slverr;
@@ -675,6 +679,7 @@ module mdc_regs #(
     for (irq_ch = 0; irq_ch < NUM_CH; irq_ch = irq_ch + 1) begin
       regs_irq_event[IRQ_OOS_CH0+irq_ch]  = ev_oos[irq_ch];
       regs_irq_event[IRQ_TEMP_CH0+irq_ch] = ev_temp_high[irq_ch];
+      regs_irq_event[IRQ_REF_UNMET_CH0+irq_ch] = ev_ref_unmet[irq_ch];
     end
   end
 
@@ -773,7 +778,9 @@ module mdc_regs #(
   // --------------------------------------------------------------------------
   // Read data is taken in the setup phase and held through the access phase.
   wire [WORD_W-1:0] regs_status = {
-    {(WORD_W - STATUS_TRAIN_BUSY_LSB - NUM_CH) {1'b0}},
+    {(WORD_W - STATUS_REF_UNMET_LSB - NUM_CH) {1'b0}},
+    st_ref_unmet,
+    {(STATUS_REF_UNMET_LSB - STATUS_TRAIN_BUSY_LSB - NUM_CH) {1'b0}},
     st_train_busy,
     {(STATUS_TRAIN_BUSY_LSB - STATUS_OOS_LSB - NUM_CH) {1'b0}},
     st_oos,

@@ -269,10 +269,12 @@ module mdc_top #(
   wire [NUM_CH*2-1:0]       st_pstate;
   wire [NUM_CH-1:0]         st_oos;
   wire [NUM_CH-1:0]         st_train_busy;
+  wire [NUM_CH-1:0]         st_ref_unmet;
   wire [NUM_CH*3-1:0]       st_temp_code;
   wire [NUM_CH-1:0]         ev_oos;
   wire [NUM_CH-1:0]         ev_temp_high;
   wire [NUM_CH-1:0]         ev_train_done;
+  wire [NUM_CH-1:0]         ev_ref_unmet;
   wire [3:0]                port_ev_decerr;
   wire [3:0]                port_ev_slverr;
   wire [NUM_CH-1:0]         fe_chunk_pend [0:3];
@@ -462,10 +464,12 @@ module mdc_top #(
       .st_pstate         (st_pstate),
       .st_oos            (st_oos),
       .st_train_busy     (st_train_busy),
+      .st_ref_unmet      (st_ref_unmet),
       .st_temp_code      (st_temp_code),
       .ev_oos            (ev_oos),
       .ev_temp_high      (ev_temp_high),
       .ev_train_done     (ev_train_done),
+      .ev_ref_unmet      (ev_ref_unmet),
       .ev_decerr         (|port_ev_decerr),
       .ev_slverr         (|port_ev_slverr),
       .phy_cmd_valid     (phy_cmd_valid),
@@ -1090,7 +1094,9 @@ module mdc_top #(
           .st_temp_code    (st_temp_code[ch*3+:3]),
           .ev_temp_high    (ev_temp_high[ch]),
           .st_train_busy   (st_train_busy[ch]),
-          .ev_train_done   (ev_train_done[ch])
+          .ev_train_done   (ev_train_done[ch]),
+          .st_ref_unmet    (st_ref_unmet[ch]),
+          .ev_ref_unmet    (ev_ref_unmet[ch])
       );
     end
   endgenerate

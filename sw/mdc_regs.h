@@ -123,6 +123,8 @@
 #define MDC_STATUS_OOS_MASK          MDC_FIELD_MASK(12u, 2u)
 #define MDC_STATUS_TRAIN_BUSY_SHIFT  14u
 #define MDC_STATUS_TRAIN_BUSY_MASK   MDC_FIELD_MASK(14u, 2u)
+#define MDC_STATUS_REF_UNMET_SHIFT   16u
+#define MDC_STATUS_REF_UNMET_MASK    MDC_FIELD_MASK(16u, 2u)
 
 /* Power state of channel ch, two bits each */
 #define MDC_STATUS_PSTATE_CH(status, ch) \
@@ -156,6 +158,8 @@
 #define MDC_IRQ_DECERR         (1u << 7)
 #define MDC_IRQ_SLVERR         (1u << 8)
 #define MDC_IRQ_TRAIN_DONE     (1u << 9)
+#define MDC_IRQ_REF_UNMET_CH0  (1u << 10)
+#define MDC_IRQ_REF_UNMET_CH1  (1u << 11)
 #define MDC_IRQ_ALL            0x3FFu
 
 /* ----------------------------------------------------------------------------

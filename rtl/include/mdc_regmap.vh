@@ -84,6 +84,7 @@ localparam STATUS_INIT_BUSY       = 5;
 localparam STATUS_PSTATE_LSB      = 8;
 localparam STATUS_OOS_LSB         = 12;
 localparam STATUS_TRAIN_BUSY_LSB  = 14;
+localparam STATUS_REF_UNMET_LSB   = 16;
 
 // ----------------------------------------------------------------------------
 // FSP_SWITCH and COMMIT
@@ -95,7 +96,7 @@ localparam COMMIT_SET_LSB         = 0;
 // ----------------------------------------------------------------------------
 // Interrupt bits
 // ----------------------------------------------------------------------------
-localparam IRQ_W                  = 10;
+localparam IRQ_W                  = 12;
 localparam IRQ_SWITCH_DONE        = 0;
 localparam IRQ_SWITCH_REFUSED     = 1;
 localparam IRQ_INIT_DONE          = 2;
@@ -106,6 +107,8 @@ localparam IRQ_TEMP_CH1           = 6;
 localparam IRQ_DECERR             = 7;
 localparam IRQ_SLVERR             = 8;
 localparam IRQ_TRAIN_DONE         = 9;
+localparam IRQ_REF_UNMET_CH0      = 10;
+localparam IRQ_REF_UNMET_CH1      = 11;
 
 // ----------------------------------------------------------------------------
 // Address map

@@ -60,6 +60,8 @@ module tb_regs;
   logic [NUM_CH*3-1:0] st_temp_code;
   logic [  NUM_CH-1:0] ev_oos;
   logic [  NUM_CH-1:0] ev_temp_high;
+  logic [  NUM_CH-1:0] st_ref_unmet;
+  logic [  NUM_CH-1:0] ev_ref_unmet;
   logic [  NUM_CH-1:0] ev_train_done;
   logic                ev_decerr;
   logic                ev_slverr;
@@ -143,6 +145,8 @@ module tb_regs;
       .st_temp_code     (st_temp_code),
       .ev_oos           (ev_oos),
       .ev_temp_high     (ev_temp_high),
+      .st_ref_unmet     (st_ref_unmet),
+      .ev_ref_unmet     (ev_ref_unmet),
       .ev_train_done    (ev_train_done),
       .ev_decerr        (ev_decerr),
       .ev_slverr        (ev_slverr),
@@ -230,7 +234,7 @@ module tb_regs;
       32'h0001_0101
   };
   localparam logic [31:0] QOS_RESET_VALUE = 32'h0200_1040;
-  localparam logic [31:0] IRQ_BITS = 32'h0000_03FF;
+  localparam logic [31:0] IRQ_BITS = 32'h0000_0FFF;
 
   typedef enum int {
     K_NONE,
@@ -340,6 +344,7 @@ module tb_regs;
     v[8+:NUM_CH*2] = st_pstate;
     v[12+:NUM_CH] = st_oos;
     v[14+:NUM_CH] = st_train_busy;
+    v[16+:NUM_CH] = st_ref_unmet;
     return v;
   endfunction
 
@@ -677,6 +682,8 @@ module tb_regs;
     st_temp_code = '0;
     ev_oos = '0;
     ev_temp_high = '0;
+    st_ref_unmet = '0;
+    ev_ref_unmet = '0;
     ev_train_done = '0;
     ev_decerr = 1'b0;
     ev_slverr = 1'b0;
@@ -1046,7 +1053,7 @@ module tb_regs;
     check_active();
     @(negedge clk);
     check1("tset_swap one cycle", tset_swap, 1'b0);
-    wr(REG_IRQ_STATUS, 32'h3FF);
+    wr(REG_IRQ_STATUS, IRQ_BITS);
   endtask
 
   // One cycle with a command on a random channel
@@ -1172,8 +1179,16 @@ module tb_regs;
     if (slverr) m_irq_status[IRQ_SLVERR] = 1'b1;
   endtask
 
+  task automatic pulse_ref_unmet(input logic [NUM_CH-1:0] unmet);
+    @(negedge clk);
+    ev_ref_unmet = unmet;
+    @(negedge clk);
+    ev_ref_unmet = '0;
+    for (int c = 0; c < NUM_CH; c++) if (unmet[c]) m_irq_status[IRQ_REF_UNMET_CH0+c] = 1'b1;
+  endtask
+
   task automatic test_interrupts();
-    wr(REG_IRQ_STATUS, 32'h3FF);
+    wr(REG_IRQ_STATUS, IRQ_BITS);
     wr(REG_IRQ_ENABLE, 32'h0);
     rd(REG_IRQ_STATUS);
     check_irq();
@@ -1194,15 +1209,19 @@ module tb_regs;
     check_irq();
     check1("irq cleared", irq, 1'b0);
     pulse_events(2'b10, 2'b11, 2'b10, 1'b1, 1'b1);
+    pulse_ref_unmet(2'b01);
     rd(REG_IRQ_STATUS);
-    wr(REG_IRQ_ENABLE, 32'h3FF);
+    check_irq();
+    pulse_ref_unmet(2'b10);
+    rd(REG_IRQ_STATUS);
+    wr(REG_IRQ_ENABLE, IRQ_BITS);
     check_irq();
     wr(REG_IRQ_STATUS, 32'(1 << IRQ_TRAIN_DONE), 4'h2);
     rd(REG_IRQ_STATUS);
     wr(REG_IRQ_STATUS, 32'h0FF, 4'h1);
     rd(REG_IRQ_STATUS);
     check_irq();
-    wr(REG_IRQ_STATUS, 32'h3FF);
+    wr(REG_IRQ_STATUS, IRQ_BITS);
     rd(REG_IRQ_STATUS);
     check_irq();
     for (int c = 0; c < NUM_CH; c++) rd(12'h100 + 12'h40 * c + CNT_OOS);
@@ -1221,7 +1240,7 @@ module tb_regs;
     m_irq_status[IRQ_DECERR] = 1'b1;
     rd(REG_IRQ_STATUS);
     check_irq();
-    wr(REG_IRQ_STATUS, 32'h3FF);
+    wr(REG_IRQ_STATUS, IRQ_BITS);
     wr(REG_IRQ_ENABLE, 32'h0);
   endtask
 
@@ -1293,7 +1312,7 @@ module tb_regs;
     end
     wait_cycles(3);
     for (int c = 0; c < NUM_CH; c++) for (int i = 0; i < 8; i++) rd(12'h100 + 12'h40 * c + 4 * i);
-    wr(REG_IRQ_STATUS, 32'h3FF);
+    wr(REG_IRQ_STATUS, IRQ_BITS);
   endtask
 
   // Random traffic on the seed, with switches and stalled writes
@@ -1486,6 +1505,7 @@ module tb_regs;
     st_pstate = 4'($urandom);
     st_oos = 2'($urandom);
     st_train_busy = 2'($urandom);
+    st_ref_unmet = 2'($urandom);
     st_temp_code = 6'($urandom);
 
     test_reset_values();

@@ -212,7 +212,7 @@ release: it has known missed refresh deadlines and a missed service bound.
 - The four-port random mix misses 65% of the two-channel peak (figures under
   Measured results, `make top-perf_mix_ref`, `make top-perf_mix`). Ending read
   batches at BATCH_MAX lowered the refresh-on figure on seed 1 from 20.52 to
-  MIXFIG bytes per cycle. Nearly every transaction needs an ACT, which holds
+  20.20 bytes per cycle. Nearly every transaction needs an ACT, which holds
   the command bus for two cycles, and column spacing costs about 17% of the
   data-bus cycles. Batch thresholds were not tuned.
 - Timing closure at 600 MHz is not reached. `make synth` on the full design

@@ -15,6 +15,9 @@ rtl/mdc_hazard_wrq.v
 rtl/mdc_hazard.v
 rtl/mdc_qos_arb.v
 rtl/mdc_timing_cnt.v
+rtl/mdc_timing_derive.v
+rtl/mdc_timing_faw.v
+rtl/mdc_timing_bank.v
 rtl/mdc_timing.v
 rtl/mdc_txq.v
 rtl/mdc_sched_head.v

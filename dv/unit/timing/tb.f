@@ -1,4 +1,7 @@
 rtl/mdc_timing_cnt.v
+rtl/mdc_timing_derive.v
+rtl/mdc_timing_faw.v
+rtl/mdc_timing_bank.v
 rtl/mdc_timing.v
 dv/checkers/mdc_timing_chk.sv
 dv/unit/timing/tb_timing_pkg.sv

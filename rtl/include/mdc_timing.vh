@@ -1,0 +1,53 @@
+// ============================================================================
+// mdc_timing.vh : derived spacing table of the timing engine
+// ============================================================================
+
+// Every including module reads only part of the table.
+/* verilator lint_off UNUSEDPARAM */
+// ----------------------------------------------------------------------------
+// Table entries
+// ----------------------------------------------------------------------------
+// Each entry is a load value (the spacing minus one, clamped to the counter
+// range) and a long flag (the spacing exceeds one cycle). Composite entries
+// hold the larger of two spacings.
+localparam TM_TRCD       = 0;
+localparam TM_TRAS       = 1;
+localparam TM_TRC        = 2;
+localparam TM_TRPPB      = 3;
+localparam TM_TRPAB      = 4;
+localparam TM_TRRD       = 5;
+localparam TM_TFAW       = 6;
+localparam TM_TPPD       = 7;
+localparam TM_TCCDL      = 8;
+localparam TM_TCCDS      = 9;
+localparam TM_TCCDMW     = 10;
+localparam TM_TRTW       = 11;
+localparam TM_TWTRL      = 12;
+localparam TM_TWTRS      = 13;
+localparam TM_TRTP       = 14;
+localparam TM_TWTP       = 15;
+localparam TM_RDA_PRE    = 16;
+localparam TM_WRA_PRE    = 17;
+localparam TM_TRDAACT    = 18;
+localparam TM_TWRAACT    = 19;
+localparam TM_TMRW       = 20;
+localparam TM_TMRD       = 21;
+localparam TM_TRFCPB     = 22;
+localparam TM_TPBR2PBR   = 23;
+localparam TM_FAR_ACT    = 24;
+localparam TM_FAR_REFPB  = 25;
+localparam TM_TCKE       = 26;
+localparam TM_TSR        = 27;
+localparam TM_TZQCAL     = 28;
+localparam TM_CAACT      = 29;
+localparam TM_CACOL      = 30;
+localparam TM_CAPRE      = 31;
+localparam TM_CAREF      = 32;
+localparam TM_CAMR       = 33;
+localparam TM_CAOTH      = 34;
+localparam TM_REFAB_ALL  = 35;
+localparam TM_PDX_ALL    = 36;
+localparam TM_SRX_ALL    = 37;
+localparam TM_ZQL_ALL    = 38;
+localparam TM_NUM_LOADS  = 39;
+/* verilator lint_on UNUSEDPARAM */

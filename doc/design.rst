@@ -92,8 +92,8 @@ view of the bank state in the same cycle.
 (``tset_active``, packed as in ``mdc_tset.vh``), ``cfg_bank16`` and
 ``cfg_refpb_faw``. Its outputs say, in cycle n, whether a command may be in
 the slot register in cycle n+1. They are exact: they account for every
-command up to and including the one in the slot register in cycle n (counters
-for the older ones, the pairwise table for the slot one). The scheduler
+command up to and including the one in the slot register in cycle n (the
+registered terms for the older ones, the slot mask for the slot one). The scheduler
 therefore applies no timing correction of its own.
 
 .. list-table:: Timing engine legality outputs
@@ -135,6 +135,62 @@ therefore applies no timing correction of its own.
 
 The timing engine knows nothing of open rows. Bank state (open row per bank)
 is kept by the scheduler from the slot broadcast.
+
+3.1 Output structure
+--------------------
+
+Every legality output is the AND of a registered term and the inverse of a
+slot mask. The registered term that is read in cycle n is formed in cycle
+n-1 from the counters, which then hold every command up to cycle n-2, and from
+the slot command of cycle n-1. It says that the command is legal in cycle n+1
+unless the slot of cycle n holds a command that constrains it. Each counter
+gives its share of the term from its own operands (the count is at most 2 and
+the new load is at most 1), so the term never waits for the counter's next
+value. The slot mask decodes ``slot_valid``, ``slot_op``, ``slot_ap`` and the
+bank, group and pair bits of ``slot_bank`` against the long flags of the
+derived table, which say for each spacing whether it exceeds one cycle. The
+path from the slot register to an output therefore holds the opcode and bank
+decode, an AND-OR of at most ten terms and the final AND. It holds no counter,
+comparator or adder.
+
+Three outputs differ in form. The four-activate window keeps its registered
+term in two versions, one for an ACT (or a REFPB that counts as one) in the
+slot and one for any other slot, and the slot decode selects one of them. PDX
+and SRX are legal only in the power state that they end, so their slot term
+also accepts the entry command (PDE or SRE) in the slot when tCKE or tSR is at
+most one cycle. ``tm_idle`` is the AND of registered expiry flags of every
+counter, cleared by a valid slot.
+
+The derived table is registered from ``tset_active`` and takes up a new set
+one cycle after the swap. Up to the swap cycle, the registered terms carry
+only spacings of commands that issued before the swap. Those spacings keep
+the values of the old set (Interface Specification, section 5.3), so the old
+table is right for them. The engine therefore needs the slot to be empty in
+the swap cycle only, because a command there would load the old values. The
+switch sequence keeps the slot empty for max(tFC, 6) cycles from the swap, and
+the bound checker asserts the first five of them. No output is forced low
+after a swap, so the first command after tFC goes out on its first legal
+cycle. The timing proof lets a swap fall on any cycle and keeps only the swap
+cycle empty.
+
+The engine is split into the modules below. Each bank and the counter
+block decode the slot on their own, so that the slot fields reach the outputs
+through a small decode per bank and not through the fanout of the counter
+loads.
+
+=========================  ==============================================================
+Module                     Contents
+=========================  ==============================================================
+``mdc_timing``             Power state, bank-pair REFPB outputs, channel terms and
+                           outputs
+``mdc_timing_bank``        Counters, terms and masks of one bank (16 instances)
+``mdc_timing_chan``        Channel, bank-group and bank-pair counters
+``mdc_timing_faw``         Four-activate window with its two terms
+``mdc_timing_derive``      Derived table, a load value and a long flag per spacing
+``mdc_timing_slot``        Slot command decode
+``mdc_timing_mask``        Slot masks shared by every command
+``mdc_timing_cnt``         Spacing down counter with its lookahead flags
+=========================  ==============================================================
 
 4. Queue insertion
 ==================

@@ -687,8 +687,9 @@ bank, the same bank group or elsewhere, whether the later class may follow
 after one cycle. The table is derived from the active set when that set is
 swapped in.
 
-A command can be legal on a cycle and still go out later by design in the
-following cases:
+The timing engine never delays a command past its first legal cycle, for any
+programmed value including 0 and 1. A command can be legal on a cycle and
+still go out later by design only in the following cases:
 
 - The command needs the bank-state change of the command in the cycle just
   before it (a column command right after the ACT of its bank, or an ACT right

@@ -17,6 +17,9 @@ rtl/mdc_qos_arb.v
 rtl/mdc_timing_cnt.v
 rtl/mdc_timing_derive.v
 rtl/mdc_timing_faw.v
+rtl/mdc_timing_slot.v
+rtl/mdc_timing_mask.v
+rtl/mdc_timing_chan.v
 rtl/mdc_timing_bank.v
 rtl/mdc_timing.v
 rtl/mdc_txq.v

@@ -3,40 +3,42 @@
 // ============================================================================
 
 module mdc_timing_bank #(
-    parameter CNT_W = 12
+    parameter CNT_W = 12,
+    parameter BANK  = 0
 ) (
     clk,
     rst_n,
     tm_load,
     tm_long,
-    slot_act,
-    slot_rd,
-    slot_wr,
-    slot_pre,
-    slot_prea,
-    slot_refpb,
+    tm_bank16_q,
+    tm_refpb_faw_q,
+    tm_pd_q,
+    tm_sr_q,
+    tm_faw_push_q,
+    tm_faw_hold_q,
+    slot_valid,
+    slot_op,
+    slot_bank,
     slot_ap,
-    same_bank,
-    in_pair,
     base_ready,
     rd_group_ready,
     wr_group_ready,
-    base_mask,
-    rd_group_mask,
-    wr_group_mask,
-    faw_ok,
     tm_act_ok,
     tm_rd_ok,
     tm_wr_ok,
     tm_mwr_ok,
     tm_pre_ok,
     pre_ready,
-    bank_drained
+    tm_drained_q
 );
 
-`include "mdc_timing.vh"
+  `include "mdc_defs.vh"
+  `include "mdc_timing.vh"
 
+  localparam PAIR_W = MDC_BANK_W - 1;
   localparam LOAD_W = TM_NUM_LOADS * CNT_W;
+  localparam [MDC_BANK_W-1:0] BANK_ID = BANK;
+  localparam [MDC_BG_W-1:0] GROUP_ID = BANK_ID[MDC_BANK_W-1:MDC_BANK_W-MDC_BG_W];
   localparam [CNT_W-1:0] CNT_ZERO = {CNT_W{1'b0}};
 
   // ==========================================================================
@@ -49,28 +51,27 @@ module mdc_timing_bank #(
   // Only the bank entries of the table are read here
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [LOAD_W-1:0] tm_load;
-  input wire [TM_NUM_LOADS-1:0] tm_long;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TM_NUM_LOADS-1:0] tm_long;
+  input wire tm_bank16_q;
+  input wire tm_refpb_faw_q;
+  input wire tm_pd_q;
+  input wire tm_sr_q;
+  input wire tm_faw_push_q;
+  input wire tm_faw_hold_q;
 
-  // Slot decode, RD and WR include their auto-precharge forms
-  input wire slot_act;
-  input wire slot_rd;
-  input wire slot_wr;
-  input wire slot_pre;
-  input wire slot_prea;
-  input wire slot_refpb;
+  // Every bank decodes the slot on its own, so that the slot fields reach
+  // the outputs through one small decode per bank and not through the fanout
+  // of the counter loads.
+  input wire slot_valid;
+  input wire [MDC_OP_W-1:0] slot_op;
+  input wire [MDC_BANK_W-1:0] slot_bank;
   input wire slot_ap;
-  input wire same_bank;
-  input wire in_pair;
 
-  // Channel and bank-group terms
+  // Channel and bank-group lookahead flags
   input wire base_ready;
   input wire rd_group_ready;
   input wire wr_group_ready;
-  input wire base_mask;
-  input wire rd_group_mask;
-  input wire wr_group_mask;
-  input wire faw_ok;
 
   output wire tm_act_ok;
   output wire tm_rd_ok;
@@ -78,10 +79,10 @@ module mdc_timing_bank #(
   output wire tm_mwr_ok;
   output wire tm_pre_ok;
   output wire pre_ready;
-  output wire bank_drained;
+  output reg tm_drained_q;
 
   // ==========================================================================
-  // Table entries
+  // Table entries and slot decode
   // ==========================================================================
 
   wire [CNT_W-1:0] ld_trcd = tm_load[TM_TRCD*CNT_W+:CNT_W];
@@ -101,8 +102,40 @@ module mdc_timing_bank #(
   wire [CNT_W-1:0] ld_trfcpb = tm_load[TM_TRFCPB*CNT_W+:CNT_W];
   wire [CNT_W-1:0] ld_far_act = tm_load[TM_FAR_ACT*CNT_W+:CNT_W];
 
-  wire slot_rda = slot_rd && slot_ap;
-  wire slot_wra = slot_wr && slot_ap;
+  wire base_mask;
+
+  // Only the classes and the mask of the bank commands are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SC_NUM-1:0] slot_class;
+  wire any_mask;
+  wire mrd_mask;
+  wire pd_mask;
+  wire sr_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mdc_timing_slot u_slot (
+      .slot_valid    (slot_valid),
+      .slot_op       (slot_op),
+      .slot_ap       (slot_ap),
+      .tm_refpb_faw_q(tm_refpb_faw_q),
+      .slot_class    (slot_class)
+  );
+
+  mdc_timing_mask u_mask (
+      .slot_class(slot_class),
+      .tm_long   (tm_long),
+      .tm_pd_q   (tm_pd_q),
+      .tm_sr_q   (tm_sr_q),
+      .any_mask  (any_mask),
+      .mrd_mask  (mrd_mask),
+      .pd_mask   (pd_mask),
+      .sr_mask   (sr_mask),
+      .base_mask (base_mask)
+  );
+  wire same_bank = (slot_bank == BANK_ID);
+  wire same_group = !tm_bank16_q && (slot_bank[MDC_BANK_W-1:MDC_BANK_W-MDC_BG_W] == GROUP_ID);
+  wire in_pair = (slot_bank[PAIR_W-1:0] == BANK_ID[PAIR_W-1:0]);
+  wire faw_ok = slot_class[SC_PUSH] ? tm_faw_push_q : tm_faw_hold_q;
 
   // ==========================================================================
   // Counters
@@ -110,25 +143,25 @@ module mdc_timing_bank #(
 
   reg [CNT_W-1:0] act_load;
   reg [CNT_W-1:0] pre_load;
-  wire [CNT_W-1:0] col_load = (slot_act && same_bank) ? ld_trcd : CNT_ZERO;
-  wire [CNT_W-1:0] mwr_load = (slot_wr && same_bank) ? ld_tccdmw : CNT_ZERO;
+  wire [CNT_W-1:0] col_load = (slot_class[SC_ACT] && same_bank) ? ld_trcd : CNT_ZERO;
+  wire [CNT_W-1:0] mwr_load = (slot_class[SC_WR] && same_bank) ? ld_tccdmw : CNT_ZERO;
 
   always @(*) begin
     act_load = CNT_ZERO;
-    if (slot_act) act_load = same_bank ? ld_trc : ld_trrd;
-    if (slot_pre && same_bank) act_load = ld_trppb;
-    if (slot_prea) act_load = ld_trpab;
-    if (slot_rda && same_bank) act_load = ld_trdaact;
-    if (slot_wra && same_bank) act_load = ld_twraact;
-    if (slot_refpb) act_load = in_pair ? ld_trfcpb : ld_far_act;
+    if (slot_class[SC_ACT]) act_load = same_bank ? ld_trc : ld_trrd;
+    if (slot_class[SC_PRE] && same_bank) act_load = ld_trppb;
+    if (slot_class[SC_PREA]) act_load = ld_trpab;
+    if (slot_class[SC_RDA] && same_bank) act_load = ld_trdaact;
+    if (slot_class[SC_WRA] && same_bank) act_load = ld_twraact;
+    if (slot_class[SC_REFPB]) act_load = in_pair ? ld_trfcpb : ld_far_act;
   end
 
   always @(*) begin
     pre_load = CNT_ZERO;
-    if (slot_act && same_bank) pre_load = ld_tras;
-    if (slot_rd && same_bank) pre_load = slot_ap ? ld_rda_pre : ld_trtp;
-    if (slot_wr && same_bank) pre_load = slot_ap ? ld_wra_pre : ld_twtp;
-    if (slot_pre || slot_prea) pre_load = ld_tppd;
+    if (slot_class[SC_ACT] && same_bank) pre_load = ld_tras;
+    if (slot_class[SC_RD] && same_bank) pre_load = slot_ap ? ld_rda_pre : ld_trtp;
+    if (slot_class[SC_WR] && same_bank) pre_load = slot_ap ? ld_wra_pre : ld_twtp;
+    if (slot_class[SC_PRE] || slot_class[SC_PREA]) pre_load = ld_tppd;
   end
 
   wire act_ready;
@@ -179,7 +212,6 @@ module mdc_timing_bank #(
       .drained   (pre_drained)
   );
 
-  assign bank_drained = act_drained && col_drained && mwr_drained && pre_drained;
 
   // ==========================================================================
   // Registered terms
@@ -194,16 +226,18 @@ module mdc_timing_bank #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tm_act_q <= 1'b1;
-      tm_rd_q  <= 1'b1;
-      tm_wr_q  <= 1'b1;
+      tm_rd_q <= 1'b1;
+      tm_wr_q <= 1'b1;
       tm_mwr_q <= 1'b1;
       tm_pre_q <= 1'b1;
+      tm_drained_q <= 1'b1;
     end else begin
       tm_act_q <= base_ready && act_ready;
-      tm_rd_q  <= base_ready && col_ready && rd_group_ready;
-      tm_wr_q  <= base_ready && col_ready && wr_group_ready;
+      tm_rd_q <= base_ready && col_ready && rd_group_ready;
+      tm_wr_q <= base_ready && col_ready && wr_group_ready;
       tm_mwr_q <= base_ready && col_ready && wr_group_ready && mwr_ready;
       tm_pre_q <= base_ready && pre_ready;
+      tm_drained_q <= act_drained && col_drained && mwr_drained && pre_drained;
     end
   end
 
@@ -211,22 +245,29 @@ module mdc_timing_bank #(
   // Slot masks
   // ==========================================================================
 
-  wire act_mask = (slot_act && same_bank && tm_long[TM_TRC]) ||
-                  (slot_act && !same_bank && tm_long[TM_TRRD]) ||
-                  (slot_pre && same_bank && tm_long[TM_TRPPB]) ||
-                  (slot_prea && tm_long[TM_TRPAB]) ||
-                  (slot_rda && same_bank && tm_long[TM_TRDAACT]) ||
-                  (slot_wra && same_bank && tm_long[TM_TWRAACT]) ||
-                  (slot_refpb && in_pair && tm_long[TM_TRFCPB]) ||
-                  (slot_refpb && !in_pair && tm_long[TM_FAR_ACT]);
-  wire col_mask = slot_act && same_bank && tm_long[TM_TRCD];
-  wire mwr_mask = slot_wr && same_bank && tm_long[TM_TCCDMW];
-  wire pre_mask = (slot_act && same_bank && tm_long[TM_TRAS]) ||
-                  (slot_rd && same_bank && tm_long[TM_TRTP]) ||
-                  (slot_rda && same_bank && tm_long[TM_TRDAACT]) ||
-                  (slot_wr && same_bank && tm_long[TM_TWTP]) ||
-                  (slot_wra && same_bank && tm_long[TM_TWRAACT]) ||
-                  ((slot_pre || slot_prea) && tm_long[TM_TPPD]);
+  wire act_mask = (slot_class[SC_ACT] && same_bank && tm_long[TM_TRC]) ||
+                  (slot_class[SC_ACT] && !same_bank && tm_long[TM_TRRD]) ||
+                  (slot_class[SC_PRE] && same_bank && tm_long[TM_TRPPB]) ||
+                  (slot_class[SC_PREA] && tm_long[TM_TRPAB]) ||
+                  (slot_class[SC_RDA] && same_bank && tm_long[TM_TRDAACT]) ||
+                  (slot_class[SC_WRA] && same_bank && tm_long[TM_TWRAACT]) ||
+                  (slot_class[SC_REFPB] && in_pair && tm_long[TM_TRFCPB]) ||
+                  (slot_class[SC_REFPB] && !in_pair && tm_long[TM_FAR_ACT]);
+  wire col_mask = slot_class[SC_ACT] && same_bank && tm_long[TM_TRCD];
+  wire rd_group_mask = (slot_class[SC_RD] && same_group && tm_long[TM_TCCDL]) ||
+                       (slot_class[SC_RD] && !same_group && tm_long[TM_TCCDS]) ||
+                       (slot_class[SC_WR] && same_group && tm_long[TM_TWTRL]) ||
+                       (slot_class[SC_WR] && !same_group && tm_long[TM_TWTRS]);
+  wire wr_group_mask = (slot_class[SC_WR] && same_group && tm_long[TM_TCCDL]) ||
+                       (slot_class[SC_WR] && !same_group && tm_long[TM_TCCDS]) ||
+                       (slot_class[SC_RD] && tm_long[TM_TRTW]);
+  wire mwr_mask = slot_class[SC_WR] && same_bank && tm_long[TM_TCCDMW];
+  wire pre_mask = (slot_class[SC_ACT] && same_bank && tm_long[TM_TRAS]) ||
+                  (slot_class[SC_RD] && same_bank && tm_long[TM_TRTP]) ||
+                  (slot_class[SC_RDA] && same_bank && tm_long[TM_TRDAACT]) ||
+                  (slot_class[SC_WR] && same_bank && tm_long[TM_TWTP]) ||
+                  (slot_class[SC_WRA] && same_bank && tm_long[TM_TWRAACT]) ||
+                  ((slot_class[SC_PRE] || slot_class[SC_PREA]) && tm_long[TM_TPPD]);
 
   // ==========================================================================
   // Outputs

@@ -16,8 +16,8 @@ module mdc_timing_derive #(
     tm_refpb_faw_q
 );
 
-`include "mdc_tset.vh"
-`include "mdc_timing.vh"
+  `include "mdc_tset.vh"
+  `include "mdc_timing.vh"
 
   localparam LOAD_W = TM_NUM_LOADS * CNT_W;
 
@@ -114,8 +114,8 @@ module mdc_timing_derive #(
   wire [CNT_W-1:0] trrd_m1 = spacing_m1(ts_trrd);
   wire [CNT_W-1:0] faw_trrd_m1 = cfg_refpb_faw ? trrd_m1 : CNT_ZERO;
   wire [CNT_W-1:0] caoth_m1 = spacing_m1(ts_caoth);
-  reg  [LOAD_W-1:0] load_d;
-  reg  [TM_NUM_LOADS-1:0] long_d;
+  reg [LOAD_W-1:0] load_d;
+  reg [TM_NUM_LOADS-1:0] long_d;
   integer entry;
 
   always @(*) begin

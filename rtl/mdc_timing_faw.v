@@ -9,8 +9,9 @@ module mdc_timing_faw #(
     input  wire             rst_n,
     input  wire [CNT_W-1:0] tfaw_load,
     input  wire             slot_push,
-    output wire             faw_ok,
-    output wire             faw_drained
+    output reg              tm_faw_push_q,
+    output reg              tm_faw_hold_q,
+    output reg              tm_drained_q
 );
 
   localparam [CNT_W-1:0] CNT_ZERO = {CNT_W{1'b0}};
@@ -56,21 +57,17 @@ module mdc_timing_faw #(
   // Two versions of the window term are kept. With an activate in the next
   // slot, the third entry becomes the fourth most recent, otherwise the
   // fourth entry stays it. The slot decode picks one.
-  reg tm_faw_push_q;
-  reg tm_faw_hold_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tm_faw_push_q <= 1'b1;
       tm_faw_hold_q <= 1'b1;
+      tm_drained_q  <= 1'b1;
     end else begin
       tm_faw_push_q <= (faw2_d <= CNT_ONE);
       tm_faw_hold_q <= (faw3_d <= CNT_ONE);
+      tm_drained_q  <= (faw0_d == CNT_ZERO) && (faw1_d == CNT_ZERO) &&
+                       (faw2_d == CNT_ZERO) && (faw3_d == CNT_ZERO);
     end
   end
-
-  assign faw_ok = slot_push ? tm_faw_push_q : tm_faw_hold_q;
-  assign faw_drained = (faw0_d == CNT_ZERO) && (faw1_d == CNT_ZERO) &&
-                       (faw2_d == CNT_ZERO) && (faw3_d == CNT_ZERO);
 
 endmodule

@@ -50,4 +50,42 @@ localparam TM_PDX_ALL    = 36;
 localparam TM_SRX_ALL    = 37;
 localparam TM_ZQL_ALL    = 38;
 localparam TM_NUM_LOADS  = 39;
+
+// ----------------------------------------------------------------------------
+// Channel counters
+// ----------------------------------------------------------------------------
+localparam TM_CH_ALL     = 0;
+localparam TM_CH_NONMR   = 1;
+localparam TM_CH_MR      = 2;
+localparam TM_CH_REFAB   = 3;
+localparam TM_CH_SRE     = 4;
+localparam TM_CH_PDX     = 5;
+localparam TM_CH_SRX     = 6;
+localparam TM_CH_ZQL     = 7;
+localparam TM_NUM_CHAN   = 8;
+
+// ----------------------------------------------------------------------------
+// Slot classes
+// ----------------------------------------------------------------------------
+// One-hot decode of the slot command. WR covers MWR and MR covers MRW and
+// MRR. RDA and WRA are the auto-precharge forms, and PUSH is an activate for
+// the four-activate window (ACT, or REFPB when it counts as one).
+localparam SC_ACT        = 0;
+localparam SC_RD         = 1;
+localparam SC_WR         = 2;
+localparam SC_PRE        = 3;
+localparam SC_PREA       = 4;
+localparam SC_REFAB      = 5;
+localparam SC_REFPB      = 6;
+localparam SC_MR         = 7;
+localparam SC_PDE        = 8;
+localparam SC_PDX        = 9;
+localparam SC_SRE        = 10;
+localparam SC_SRX        = 11;
+localparam SC_ZQS        = 12;
+localparam SC_ZQL        = 13;
+localparam SC_RDA        = 14;
+localparam SC_WRA        = 15;
+localparam SC_PUSH       = 16;
+localparam SC_NUM        = 17;
 /* verilator lint_on UNUSEDPARAM */

@@ -192,6 +192,34 @@ Module                     Contents
 ``mdc_timing_cnt``         Spacing down counter with its lookahead flags
 =========================  ==============================================================
 
+3.2 Synthesis of the engine
+---------------------------
+
+The engine was synthesized alone (``make synth DESIGN=mdc_timing``) and timed
+at the slow corner with the constraints of section 9.1. Its slot inputs then
+arrive 30% into the cycle and its outputs are due 30% before its end, which
+leaves 617 ps for a path from the slot fields to a legality output. The table
+below compares this source with the engine of source ab510f8, which formed
+its outputs from the counter flags and the pairwise table after the
+registers. Both runs used the same flow settings on the same machine.
+
+========================================  ===================================  ===================================
+Figure                                    Source ab510f8                       This source
+========================================  ===================================  ===================================
+Cells                                     17,912                               25,048
+Slot field to legality output             -51.0 ps (``slot_op[2]`` to          +134.1 ps (``slot_op[0]`` to
+                                          ``tm_act_ok[1]``)                    ``tm_mwr_ok[4]``)
+Slot field to a register of the engine    +359.6 ps (``slot_op[2]`` to a PRE   +188.8 ps (``slot_op[1]`` to the
+                                          counter flag)                        MWR term of bank 10)
+Worst slack of the engine                 -51.0 ps                             +134.1 ps
+========================================  ===================================  ===================================
+
+The worst path to an output runs through the decode and masks of one bank in
+13 cells, four of them buffers. The register paths grew because every counter
+now feeds an AND of registered terms in the same cycle. The cell count grew
+with the per-bank decode and the registered terms. Timing after synthesis is
+an estimate, and the engine has not been laid out in this form.
+
 4. Queue insertion
 ==================
 

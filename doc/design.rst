@@ -150,7 +150,7 @@ value. The slot mask decodes ``slot_valid``, ``slot_op``, ``slot_ap`` and the
 bank, group and pair bits of ``slot_bank`` against the long flags of the
 derived table, which say for each spacing whether it exceeds one cycle. The
 path from the slot register to an output therefore holds the opcode and bank
-decode, an AND-OR of at most ten terms and the final AND. It holds no counter,
+decode, the AND-OR of the masks and the final AND. It holds no counter,
 comparator or adder.
 
 Three outputs differ in form. The four-activate window keeps its registered

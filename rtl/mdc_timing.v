@@ -76,7 +76,6 @@ module mdc_timing #(
       .tm_refpb_faw_q(tm_refpb_faw_q)
   );
 
-
   // ==========================================================================
   // Slot decode and shared masks
   // ==========================================================================
@@ -109,6 +108,7 @@ module mdc_timing #(
       .sr_mask   (sr_mask),
       .base_mask (base_mask)
   );
+
   wire [PAIR_W-1:0] slot_pair = slot_bank[PAIR_W-1:0];
 
   // ==========================================================================

@@ -132,6 +132,7 @@ module mdc_timing_bank #(
       .sr_mask   (sr_mask),
       .base_mask (base_mask)
   );
+
   wire same_bank = (slot_bank == BANK_ID);
   wire same_group = !tm_bank16_q && (slot_bank[MDC_BANK_W-1:MDC_BANK_W-MDC_BG_W] == GROUP_ID);
   wire in_pair = (slot_bank[PAIR_W-1:0] == BANK_ID[PAIR_W-1:0]);

@@ -1826,17 +1826,27 @@ queues and run under the new set.
 4. A channel in power-down or self-refresh leaves it.
 5. The refresh engines restore headroom for MAINT_WIN.SWITCH_WIN (section
    12.4).
-6. On each channel, PREA is requested once step 3 has ended and the refresh
-   engine of that channel has restored its headroom.
+6. PREA is requested on every channel in one cycle. That is the first cycle
+   after step 3 in which every channel shows its headroom as restored
+   (section 12.4) and the registered idle state of step 3 is set for every
+   channel. No channel therefore opens its switch window while the refresh
+   engine of another channel still pays headroom, and no refresh goes out on
+   any channel from the first switch PREA until the switch ends.
 7. After tRPab, MRW commands go out on each channel in this order: MR16 with
    FSP-WR set to the inactive device FSP and FSP-OP to the current one, the
    entries 0 to MRCNT-1 of the mode-register table of the target set, and MR16
    with FSP-WR and FSP-OP both set to the inactive device FSP. Each channel
    steps through this list on its own. Each MRW goes out on the earliest cycle
    that meets the timing rules on its channel, counting tRPab after the PREA
-   for the first one, and the other channel never delays it.
+   for the first one, and the other channel never delays it. The sequencer
+   learns that a command has gone out when it sees the command in the
+   channel's slot, and presents the next one in the cycle after that. Two
+   commands of the sequencer on one channel are therefore at least two cycles
+   apart, and a tRPab, tMRW or tMRD of 0 or 1 costs one cycle.
 8. The sequencer waits until both channels have sent their lists and every
    timing constraint of the issued commands has expired on both channels.
+   It registers the idle state of the timing engines before acting on it, so
+   step 8 ends one cycle after the last constraint has expired.
 9. The frequency-change handshake runs with both PHYs (section 4.5), then the
    clock-manager handshake (section 4.6).
 10. The active copy is loaded from the committed copy of the target in one
@@ -1960,7 +1970,10 @@ refused (section 5.5). A commit to the target is held until the switch
 finishes. A PHY update request, or a retraining request from the PHY or from
 the calibration manager, waits until the switch has finished. A switch
 requested while refresh is postponed to its limit pays refreshes in step 5
-only until the headroom covers SWITCH_WIN.
+only until the headroom covers SWITCH_WIN. When one channel has more
+refreshes to pay than the other, the PREA of step 6 waits for the slower
+channel on both channels, so the window of each channel starts with its
+headroom restored and lasts no longer than the switch itself.
 
 14. Initialization
 ==================
@@ -2023,14 +2036,17 @@ channel of the remaining chunks of such a read is not known, so it blocks
 entry on every channel. Once split, its chunks wait for their channel like
 any other chunk.
 
-Both terms show the port side two cycles late. A chunk that starts to wait
-for the channel in cycle t, or a display read accepted in cycle t (the cycle
-after its AR handshake), is seen from cycle t+2, so an entry command (PREA,
-PDE or SRE) picked in cycle t+1 or earlier still goes out. The channel then
-leaves the state again by the exit rule below, as soon as the timing rules
-allow, so such a request waits for at most one entry and one exit. A chunk
-that reaches the queue in that time is held there, because the queue is
-never emptied by a power state.
+The manager registers both terms once more after the two registers of
+section 7.7, so it sees the port side three cycles late. A chunk that starts
+to wait for the channel in cycle t, or a display read accepted in cycle t
+(the cycle after its AR handshake), holds off entry commands from cycle t+3,
+so an entry command (PREA, PDE or SRE) picked in cycle t+2 or earlier still
+goes out, in cycle t+3 at the latest. The channel then leaves the state again
+by the exit rule below, as soon as the timing rules allow, so such a request
+waits for at most one entry and one exit. A chunk that reaches the queue in
+that time is held there, because the queue is never emptied by a power
+state. The wake latency that this costs an urgent display read is bounded in
+section 15.1.
 
 Every other cause below holds off an entry command from the cycle in which it
 appears.
@@ -2067,6 +2083,32 @@ rules allow, when any of the following happens:
 ZQ calibration and periodic retraining that fall due in self-refresh wait for
 the next exit. The idle time restarts after every exit.
 
+15.1 Wake latency of an urgent display read
+-------------------------------------------
+
+The bound below holds for a read on port 2 whose AR handshake is in cycle h,
+with ``axi2_urgency`` at or above SCHED1.URG_LEVEL from cycle h on, while the
+port holds no earlier read that is still being split. The front end then
+presents the first chunk in cycle h+5 (section 7.7), and the manager of its
+channel sees it from cycle h+8. The read holds off every entry command from
+cycle h+4 until it has been served, so an SRE or PDE that the read has to
+wait for goes out in cycle h+4 at the latest. The exit command then goes out
+no later than the cycle given below, and the channel can issue its next
+command tXSR or tXP after it.
+
+========================= ======================= =========================
+State                     Exit command no later   Latency charged, at most
+========================= ======================= =========================
+Self-refresh              h + max(tSR+4, 10)      max(tSR+4, 10) + tXSR
+Power-down                h + max(tCKE+4, 10)     max(tCKE+4, 10) + tXP
+========================= ======================= =========================
+
+The charged latency is counted from cycle h to the first command of the
+channel after the exit command. For tSR of 6 or more it is tSR + tXSR + 4,
+and for tCKE of 6 or more it is tCKE + tXP + 4. The entry conditions above
+compare only tSR + tXSR and tCKE + tXP with 16 * PWR1.LAT_Un, so the charged
+latency can exceed the compared value by these 4 cycles.
+
 16. Calibration and training
 ============================
 
@@ -2077,10 +2119,11 @@ ticks after it fell due the request reaches its deadline. It issues ZQS and,
 after tZQCAL, ZQL. Traffic continues between the two, and no command follows
 ZQL within tZQLAT.
 
-Before its deadline a ZQS is never requested in a cycle in which the refresh
-engine or the sequencer has a request pending. A ZQS request that meets such
-a request is withdrawn and placed again by the rules above, so a ZQS never
-goes out between the PRE or PREA step of a refresh and its REFAB or REFPB. At
+Before its deadline a ZQS is never requested in a cycle that follows a cycle
+in which the refresh engine or the sequencer had a request pending. A ZQS
+request that meets such a request is withdrawn in the next cycle and placed
+again by the rules above, so a ZQS never goes out between the PRE or PREA
+step of a refresh and its REFAB or REFPB. At
 its deadline the ZQS is requested regardless, and the fixed maintenance order
 of section 11.2 applies. Idle time for placement is taken one cycle late
 from a registered idle term.

@@ -174,7 +174,9 @@ mdc_rd_return_chk  unit-port     Transaction table, ID order, output queue
 mdc_phy_if_chk     unit-phy_if   Read spacing, WDLY minimum, launch and
                                  capture queues, recovery
 mdc_regs_chk       unit-regs     APB4 protocol, held commit, active copy
-mdc_fsp_seq_chk    unit-fsp_seq  No command in a handshake, four-phase rules
+mdc_fsp_seq_chk    unit-fsp_seq  No command in a handshake, four-phase rules,
+                                 PREA after every channel's headroom, no
+                                 refresh inside a switch window
 mdc_refresh_chk    unit-refresh  Request handshake, forced steps, window
 mdc_power_chk      unit-power    Request handshake, entry conditions
 mdc_calib_chk      unit-calib    ZQS to ZQL, windows, state invariants

@@ -26,6 +26,8 @@ module mdc_calib (
     input wire [15:0] sched_bank_open,
     input wire        slot_valid,
     input wire [ 4:0] slot_op,
+    input wire        slot_maint,
+    input wire [ 1:0] slot_mreq,
     input wire        other_mreq_valid,
     input wire        pwr_active,
     input wire        pwr_sr,
@@ -40,7 +42,6 @@ module mdc_calib (
     output wire [ 7:0] mreq_mrop,
     output reg         mreq_force,
     output reg  [15:0] mreq_banks,
-    input  wire        mreq_grant,
     output wire        cal_hold,
     output wire        cal_wake,
 
@@ -93,6 +94,8 @@ module mdc_calib (
 
   localparam KIND_UPDATE = 1'b0;
   localparam KIND_TRAIN = 1'b1;
+
+  localparam [1:0] MREQ_CALIB = MDC_MREQ_CALIB;
 
   // ==========================================================================
   // Configuration fields
@@ -186,13 +189,30 @@ module mdc_calib (
   // ==========================================================================
 
   // Idle placement works from the registered idle term, which is only a
-  // policy input.
+  // policy input. The other requests and the timing engine's idle flag are
+  // registered as well, to keep them off the slot-to-pick path.
   reg cal_idle_q;
+  reg cal_other_q;
+  reg cal_tm_idle_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cal_idle_q <= 1'b0;
-    else cal_idle_q <= chan_idle;
+    if (!rst_n) begin
+      cal_idle_q    <= 1'b0;
+      cal_other_q   <= 1'b0;
+      cal_tm_idle_q <= 1'b0;
+    end else begin
+      cal_idle_q    <= chan_idle;
+      cal_other_q   <= other_mreq_valid;
+      cal_tm_idle_q <= tm_idle;
+    end
   end
+
+  // Own command in the slot register, which stands for the grant
+  wire own_slot = slot_valid && slot_maint && (slot_mreq == MREQ_CALIB);
+
+  // Every counter has expired once the flag was up a cycle ago and nothing
+  // has been loaded since
+  wire tm_quiet = cal_tm_idle_q && !slot_valid;
 
   wire oos_cause = oos_train_req && !oos_train_done;
   wire seq_cause = seq_train_req && !seq_train_done;
@@ -211,12 +231,13 @@ module mdc_calib (
   // ZQ calibration
   // ==========================================================================
 
-  // Before its deadline a ZQS waits while refresh or the sequencer has a
-  // request, so that it never splits a refresh step from its REFAB.
+  // Before its deadline a ZQS waits once refresh or the sequencer has had a
+  // request for a cycle, so that it never splits a refresh step from its
+  // REFAB.
   wire zq_place = cal_ref_seen_q || cal_idle_q || cal_zq_force_q;
   wire zq_allowed = cfg_zq_en && init_done && !seq_busy && !pwr_sr;
-  wire zq_clear = cal_zq_force_q || !other_mreq_valid;
-  wire zq_grant = mreq_grant && !zq_idle;
+  wire zq_clear = cal_zq_force_q || !cal_other_q;
+  wire zq_sent = own_slot && !zq_idle;
 
   reg [1:0] zq_state_d;
   always @(*) begin
@@ -230,11 +251,11 @@ module mdc_calib (
       // A ZQS that has not gone out gives way to a handshake, a switch or
       // another maintenance request.
       ZQ_START: begin
-        if (zq_grant) zq_state_d = ZQ_LATCH;
+        if (zq_sent) zq_state_d = ZQ_LATCH;
         else if (!zq_allowed || !zq_clear || !hs_idle) zq_state_d = ZQ_IDLE;
       end
       ZQ_LATCH: begin
-        if (zq_grant) zq_state_d = ZQ_IDLE;
+        if (zq_sent) zq_state_d = ZQ_IDLE;
       end
       default: zq_state_d = ZQ_IDLE;
     endcase
@@ -249,20 +270,20 @@ module mdc_calib (
   // Update and retraining handshakes
   // ==========================================================================
 
-  wire hs_grant = mreq_grant && (cal_hs_state_q == HS_PREA);
+  wire hs_sent = own_slot && (cal_hs_state_q == HS_PREA);
   wire is_train = (cal_hs_kind_q == KIND_TRAIN);
 
   // Nothing else may be picked in the cycle before the window opens, so the
   // slot is empty from the first cycle of phy_train_start or phy_upd_ack.
   wire prep_ready = pwr_active && ref_prep_req && ref_prep_done && pif_idle && zq_idle &&
-      !other_mreq_valid;
+      !cal_other_q;
   wire banks_closed = !(|sched_bank_open);
 
   // A switch that starts during the preparation goes first. Causes stay
   // pending and are served once it has finished.
   wire hs_yield = seq_busy && !(is_train && seq_cause);
   wire need_prea = prep_ready && is_train && !banks_closed;
-  wire open_window = prep_ready && (!is_train || (banks_closed && tm_idle));
+  wire open_window = prep_ready && (!is_train || (banks_closed && tm_quiet));
 
   reg [1:0] hs_state_d;
   reg hs_kind_d;
@@ -285,7 +306,7 @@ module mdc_calib (
         else if (need_prea) hs_state_d = HS_PREA;
       end
       HS_PREA: begin
-        if (hs_grant) hs_state_d = HS_PREP;
+        if (hs_sent) hs_state_d = HS_PREP;
         else if (hs_yield) hs_state_d = HS_IDLE;
       end
       HS_WINDOW: begin
@@ -389,7 +410,9 @@ module mdc_calib (
   // maintenance request begins.
   wire zq_start_valid = (cal_zq_state_q == ZQ_START) && zq_allowed && zq_clear && hs_idle;
 
-  assign mreq_valid = zq_start_valid || (cal_zq_state_q == ZQ_LATCH) || (cal_hs_state_q == HS_PREA);
+  // The request is masked while its command sits in the slot register
+  assign mreq_valid = !own_slot &&
+      (zq_start_valid || (cal_zq_state_q == ZQ_LATCH) || (cal_hs_state_q == HS_PREA));
   assign mreq_bank = 4'd0;
   assign mreq_mra = 8'd0;
   assign mreq_mrop = 8'd0;

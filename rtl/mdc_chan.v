@@ -105,7 +105,9 @@ module mdc_chan (
     input  wire [ 7:0] seq_mreq_mrop,
     input  wire        seq_mreq_force,
     input  wire [15:0] seq_mreq_banks,
-    output wire        seq_mreq_grant,
+    output wire        chan_slot_valid,
+    output wire        chan_slot_maint,
+    output wire [ 1:0] chan_slot_mreq,
     input  wire        seq_ref_prep,
     output wire        ref_prep_done,
     input  wire        seq_busy,
@@ -210,7 +212,10 @@ module mdc_chan (
   assign mreq_force = {seq_mreq_force, pwr_mreq_force, cal_mreq_force, ref_mreq_force};
   assign mreq_banks = {seq_mreq_banks, pwr_mreq_banks, cal_mreq_banks, ref_mreq_banks};
 
-  assign seq_mreq_grant = mreq_grant[MDC_MREQ_SEQ];
+  // The sequencer sees its own commands in the slot register
+  assign chan_slot_valid = slot_valid;
+  assign chan_slot_maint = slot_maint;
+  assign chan_slot_mreq  = slot_mreq;
 
   wire                   sched_hold = seq_hold || pwr_hold || cal_hold;
 
@@ -623,6 +628,8 @@ module mdc_chan (
       .sched_bank_open (sched_bank_open),
       .slot_valid      (slot_valid),
       .slot_op         (slot_op),
+      .slot_maint      (slot_maint),
+      .slot_mreq       (slot_mreq),
       .other_mreq_valid(ref_mreq_want || seq_mreq_valid),
       .pwr_active      (pwr_active),
       .pwr_sr          (pwr_sr),
@@ -633,7 +640,6 @@ module mdc_chan (
       .mreq_mrop       (cal_mreq_mrop),
       .mreq_force      (cal_mreq_force),
       .mreq_banks      (cal_mreq_banks),
-      .mreq_grant      (mreq_grant[MDC_MREQ_CALIB]),
       .cal_hold        (cal_hold),
       .cal_wake        (cal_wake),
       .ref_prep_req    (cal_ref_prep_req),
@@ -678,6 +684,8 @@ module mdc_chan (
       .sched_bank_open(sched_bank_open),
       .slot_valid     (slot_valid),
       .slot_op        (slot_op),
+      .slot_maint     (slot_maint),
+      .slot_mreq      (slot_mreq),
       .mreq_valid     (pwr_mreq_valid),
       .mreq_op        (pwr_mreq_op),
       .mreq_bank      (pwr_mreq_bank),
@@ -685,7 +693,6 @@ module mdc_chan (
       .mreq_mrop      (pwr_mreq_mrop),
       .mreq_force     (pwr_mreq_force),
       .mreq_banks     (pwr_mreq_banks),
-      .mreq_grant     (mreq_grant[MDC_MREQ_POWER]),
       .ref_prep_req   (pwr_ref_prep_req),
       .ref_prep_win   (pwr_ref_prep_win),
       .ref_prep_done  (ref_prep_done),

@@ -30,7 +30,9 @@ module mdc_fsp_seq #(
     seq_mreq_mrop,
     seq_mreq_force,
     seq_mreq_banks,
-    seq_mreq_grant,
+    chan_slot_valid,
+    chan_slot_maint,
+    chan_slot_mreq,
     chan_idle,
     chan_tm_idle,
     seq_ref_prep,
@@ -55,6 +57,8 @@ module mdc_fsp_seq #(
   // Sizes and constants
   // ==========================================================================
   localparam WORD_W = 32;
+  localparam MREQ_W = 2;
+  localparam [MREQ_W-1:0] MREQ_SEQ = MDC_MREQ_SEQ;
   localparam MR_ENTRY_W = TS_MR_ADDR_LSB + TS_MR_ADDR_W;
   localparam FC_W = TS_TFC_W + 1;
   localparam [MDC_MRA_W-1:0] MR16_ADDR = 8'd16;
@@ -63,6 +67,10 @@ module mdc_fsp_seq #(
   // Shortest swap to first command, in cycles. The timing engine needs the
   // slots empty for five cycles once the active copy has changed.
   localparam [FC_W-1:0] FC_MIN = 6;
+
+  // A command is seen in the slot one cycle after its pick, so the next one
+  // is presented two cycles after that slot at the earliest
+  localparam [TS_TRPAB_W-1:0] RP_LEAD = 2;
 
   // Release ahead of the first command slot: hold, pick and slot registers,
   // and for initialization the late load as well
@@ -124,7 +132,9 @@ module mdc_fsp_seq #(
   output wire [NUM_CH*MDC_MROP_W-1:0] seq_mreq_mrop;
   output wire [NUM_CH-1:0] seq_mreq_force;
   output wire [NUM_CH*MDC_NUM_BANKS-1:0] seq_mreq_banks;
-  input wire [NUM_CH-1:0] seq_mreq_grant;
+  input wire [NUM_CH-1:0] chan_slot_valid;
+  input wire [NUM_CH-1:0] chan_slot_maint;
+  input wire [NUM_CH*MREQ_W-1:0] chan_slot_mreq;
   input wire [NUM_CH-1:0] chan_idle;
   input wire [NUM_CH-1:0] chan_tm_idle;
   output wire [NUM_CH-1:0] seq_ref_prep;
@@ -152,7 +162,8 @@ module mdc_fsp_seq #(
   reg seq_hold_q;
   reg seq_prep_q;
   reg [NUM_CH-1:0] seq_idle_q;
-  reg [NUM_CH-1:0] seq_started_q;
+  reg [NUM_CH-1:0] seq_tm_idle_q;
+  reg seq_started_q;
   reg [NUM_CH-1:0] seq_done_q;
   reg [FC_W-1:0] seq_fc_cnt_q;
   reg seq_fc_first_q;
@@ -191,14 +202,16 @@ module mdc_fsp_seq #(
   // ==========================================================================
   // Command lists, one per channel
   // ==========================================================================
-  // Each channel walks its own list and loads its next command in the cycle
-  // after a grant, so a channel never waits for the other one. A switch starts
-  // a channel's list once that channel is drained and its refresh engine is
-  // done; initialization starts both lists together after tFC.
-  wire [NUM_CH-1:0] cmd_start = {NUM_CH{st_cmd}} & ~seq_started_q &
-                                ({NUM_CH{seq_init_q}} | (ref_prep_done & seq_idle_q));
-  wire [NUM_CH-1:0] cmd_last_grant;
-  wire cmd_all_done = &(seq_done_q | cmd_last_grant);
+  // Each channel walks its own list and loads its next command once it sees
+  // its current one in the slot register, so a channel never waits for the
+  // other one. A switch starts both lists in one cycle, once both channels
+  // are drained and every refresh engine has restored its headroom, so that
+  // no channel opens its window while another still pays refreshes.
+  // Initialization starts both lists together after tFC.
+  wire cmd_go = st_cmd & ~seq_started_q &
+                (seq_init_q | (&ref_prep_done & &seq_idle_q));
+  wire [NUM_CH-1:0] cmd_last_sent;
+  wire cmd_all_done = &(seq_done_q | cmd_last_sent);
 
   genvar ch;
   generate
@@ -219,12 +232,14 @@ module mdc_fsp_seq #(
 
       wire [TSET_MR_IDX_W-1:0] mr_idx = seq_mr_idx[ch*TSET_MR_IDX_W+:TSET_MR_IDX_W];
       wire [MR_ENTRY_W-1:0] mr_entry = seq_mr_entry[ch*MR_ENTRY_W+:MR_ENTRY_W];
-      wire grant = pend_q & seq_mreq_grant[ch];
+      wire own_slot = chan_slot_valid[ch] & chan_slot_maint[ch] &
+                      (chan_slot_mreq[ch*MREQ_W+:MREQ_W] == MREQ_SEQ);
+      wire sent = pend_q & own_slot;
       wire last = (step_q == STEP_ZQL) | ((step_q == STEP_MR16_OP) & ~seq_init_q);
       wire rp_zero = (rp_cnt_q == {TS_TRPAB_W{1'b0}});
       wire entry_last = (mr_left_q == {{(TS_MRCNT_W - 1) {1'b0}}, 1'b1});
 
-      assign cmd_last_grant[ch] = grant & last;
+      assign cmd_last_sent[ch] = sent & last;
 
       // Next command
       always @(*) begin
@@ -267,16 +282,16 @@ module mdc_fsp_seq #(
           mrop_q    <= {MDC_MROP_W{1'b0}};
           pend_q    <= 1'b0;
           mr_left_q <= {TS_MRCNT_W{1'b0}};
-        end else if (cmd_start[ch]) begin
+        end else if (cmd_go) begin
           step_q    <= STEP_PREA;
           op_q      <= MDC_OP_PREA;
           mra_q     <= {MDC_MRA_W{1'b0}};
           mrop_q    <= {MDC_MROP_W{1'b0}};
           pend_q    <= 1'b1;
           mr_left_q <= mr_count_eff;
-        end else if (grant & last) begin
+        end else if (sent & last) begin
           pend_q <= 1'b0;
-        end else if (grant) begin
+        end else if (sent) begin
           step_q <= step_next;
           op_q   <= op_next;
           mra_q  <= mra_next;
@@ -290,26 +305,26 @@ module mdc_fsp_seq #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           seq_mr_idx[ch*TSET_MR_IDX_W+:TSET_MR_IDX_W] <= {TSET_MR_IDX_W{1'b0}};
-        end else if (grant & take_entry) begin
+        end else if (sent & take_entry) begin
           seq_mr_idx[ch*TSET_MR_IDX_W+:TSET_MR_IDX_W] <= entry_last ?
               {TSET_MR_IDX_W{1'b0}} : mr_idx + 1'b1;
         end
       end
 
       // The timing engine has no PREA to MRW rule, so the first MRW is kept
-      // tRPab after the PREA here.
+      // tRPab after the PREA here. The count starts in the PREA's slot cycle.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rp_cnt_q <= {TS_TRPAB_W{1'b0}};
-        end else if (grant & (step_q == STEP_PREA)) begin
-          rp_cnt_q <= (tset_trpab == {TS_TRPAB_W{1'b0}}) ?
-              {TS_TRPAB_W{1'b0}} : tset_trpab - 1'b1;
+        end else if (sent & (step_q == STEP_PREA)) begin
+          rp_cnt_q <= (tset_trpab <= RP_LEAD) ? {TS_TRPAB_W{1'b0}} : tset_trpab - RP_LEAD;
         end else if (!rp_zero) begin
           rp_cnt_q <= rp_cnt_q - 1'b1;
         end
       end
 
-      assign seq_mreq_valid[ch] = pend_q & (rp_zero | (step_q == STEP_PREA));
+      // The request is masked while its command sits in the slot register
+      assign seq_mreq_valid[ch] = pend_q & ~own_slot & (rp_zero | (step_q == STEP_PREA));
       assign seq_mreq_op[ch*MDC_OP_W+:MDC_OP_W] = op_q;
       assign seq_mreq_mra[ch*MDC_MRA_W+:MDC_MRA_W] = mra_q;
       assign seq_mreq_mrop[ch*MDC_MROP_W+:MDC_MROP_W] = mrop_q;
@@ -344,6 +359,11 @@ module mdc_fsp_seq #(
                            fc_load_init ? fc_active_gap - FC_LEAD_INIT : seq_fc_cnt_q;
   wire fc_release = st_fc & (fc_now == {FC_W{1'b0}}) & ~|train_left;
 
+  // The timing engine's idle flag is taken through a flop and qualified with
+  // an empty slot, so that it stays off the slot-to-pick path. This costs one
+  // cycle after the last constraint expires.
+  wire [NUM_CH-1:0] tm_quiet = seq_tm_idle_q & ~chan_slot_valid;
+
   // ==========================================================================
   // Next state
   // ==========================================================================
@@ -375,8 +395,8 @@ module mdc_fsp_seq #(
       st_settle: begin
         // Initialization ends here once tZQLAT has passed
         if (seq_init_q) begin
-          if (&chan_tm_idle) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_FINISH;
-        end else if (&chan_tm_idle & acks_low) begin
+          if (&tm_quiet) seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_FINISH;
+        end else if (&tm_quiet & acks_low) begin
           seq_state_d = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_PHY;
         end
       end
@@ -418,9 +438,11 @@ module mdc_fsp_seq #(
       seq_prep_q     <= 1'b0;
       seq_fc_first_q <= 1'b0;
       seq_idle_q     <= {NUM_CH{1'b0}};
+      seq_tm_idle_q  <= {NUM_CH{1'b0}};
     end else begin
       seq_fc_first_q <= swap_now;
       seq_idle_q     <= chan_idle & {NUM_CH{seq_hold_q}};
+      seq_tm_idle_q  <= chan_tm_idle;
 
       seq_state_q <= seq_state_d;
 
@@ -454,14 +476,14 @@ module mdc_fsp_seq #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_started_q <= {NUM_CH{1'b0}};
+      seq_started_q <= 1'b0;
       seq_done_q    <= {NUM_CH{1'b0}};
     end else if (st_idle) begin
-      seq_started_q <= {NUM_CH{1'b0}};
+      seq_started_q <= 1'b0;
       seq_done_q    <= {NUM_CH{1'b0}};
     end else begin
-      seq_started_q <= seq_started_q | cmd_start;
-      seq_done_q    <= (seq_done_q | cmd_last_grant) & ~cmd_start;
+      seq_started_q <= seq_started_q | cmd_go;
+      seq_done_q    <= (seq_done_q | cmd_last_sent) & ~{NUM_CH{cmd_go}};
     end
   end
 

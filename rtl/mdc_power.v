@@ -36,6 +36,8 @@ module mdc_power (
     input wire [15:0] sched_bank_open,
     input wire        slot_valid,
     input wire [ 4:0] slot_op,
+    input wire        slot_maint,
+    input wire [ 1:0] slot_mreq,
 
     // ------------------------------------------------------------------------
     // Maintenance request
@@ -47,7 +49,6 @@ module mdc_power (
     output wire [ 7:0] mreq_mrop,
     output wire        mreq_force,
     output wire [15:0] mreq_banks,
-    input  wire        mreq_grant,
 
     // ------------------------------------------------------------------------
     // Refresh headroom before SRE
@@ -62,7 +63,7 @@ module mdc_power (
     output wire       pwr_hold,
     output wire       pwr_active,
     output wire       pwr_sr,
-    output reg  [1:0] st_pstate
+    output wire [1:0] st_pstate
 );
 
   `include "mdc_defs.vh"
@@ -91,6 +92,8 @@ module mdc_power (
   localparam [1:0] PSTATE_SR = 2'd2;
 
   localparam [7:0] LAT_NO_LIMIT = 8'hFF;
+
+  localparam [1:0] MREQ_POWER = MDC_MREQ_POWER;
 
   // ==========================================================================
   // Configuration fields
@@ -148,31 +151,35 @@ module mdc_power (
   // Activity and wake causes
   // ==========================================================================
 
-  // The insert strobe comes out of the arbiter late in the cycle, so it is
-  // taken through a flop. The queue count covers the same chunk from the
-  // next cycle on, and the port-side terms are flop outputs at their source.
+  // The port-side terms and the insert strobe arrive over long wires, so
+  // they are taken through a flop here. The queue count covers an inserted
+  // chunk from the next cycle on.
   reg  pwr_ins_q;
+  reg  pwr_chunk_q;
+  reg  pwr_urgent_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pwr_ins_q <= 1'b0;
-    else pwr_ins_q <= ins_valid;
+    if (!rst_n) begin
+      pwr_ins_q    <= 1'b0;
+      pwr_chunk_q  <= 1'b0;
+      pwr_urgent_q <= 1'b0;
+    end else begin
+      pwr_ins_q    <= ins_valid;
+      pwr_chunk_q  <= port_chunk_pend;
+      pwr_urgent_q <= urgent_active && disp_rd_pend;
+    end
   end
 
-  wire traffic_now = pwr_ins_q || !txq_empty || port_chunk_pend;
-  wire urgent_pend = urgent_active && disp_rd_pend;
+  wire traffic_now = pwr_ins_q || !txq_empty || pwr_chunk_q;
+  wire urgent_pend = pwr_urgent_q;
   wire wake_any = traffic_now || cal_wake || seq_busy;
   wire wake_pd = wake_any || ref_mreq_valid || cal_mreq_valid;
 
-  // The manager's own commands in the slot do not end the idle time, so that
-  // the PREA and PDE of an entry leave the count toward self-refresh running.
-  reg  pwr_slot_own_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pwr_slot_own_q <= 1'b0;
-    else pwr_slot_own_q <= mreq_grant;
-  end
-
-  wire busy_now = wake_pd || (!pif_idle && !pwr_slot_own_q);
+  // Own command in the slot register, which stands for the grant. The
+  // manager's own commands do not end the idle time, so that the PREA and
+  // PDE of an entry leave the count toward self-refresh running.
+  wire own_slot = slot_valid && slot_maint && (slot_mreq == MREQ_POWER);
+  wire busy_now = wake_pd || (!pif_idle && !own_slot);
 
   // Entry is abandoned on any of these in the cycle they are seen, so that
   // no PREA, PDE or SRE is granted in that cycle.
@@ -186,7 +193,7 @@ module mdc_power (
   // ==========================================================================
 
   reg [IDLE_W-1:0] pwr_idle_cnt_q;
-  wire grant_exit = mreq_grant && ((pwr_state_q == ST_PD_EXIT) || (pwr_state_q == ST_SR_EXIT));
+  wire grant_exit = own_slot && ((pwr_state_q == ST_PD_EXIT) || (pwr_state_q == ST_SR_EXIT));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pwr_idle_cnt_q <= {IDLE_W{1'b0}};
@@ -216,14 +223,15 @@ module mdc_power (
         else if (pd_go) state_d = any_open ? ST_PD_PREA : ST_PD_ENTER;
       end
 
+      // A command in the slot has gone out, whatever the abort terms say now
       ST_PD_PREA: begin
-        if (pd_abort) state_d = ST_ACTIVE;
-        else if (mreq_grant) state_d = ST_PD_ENTER;
+        if (own_slot) state_d = ST_PD_ENTER;
+        else if (pd_abort) state_d = ST_ACTIVE;
       end
 
       ST_PD_ENTER: begin
-        if (pd_abort || !pd_lat_ok) state_d = ST_ACTIVE;
-        else if (mreq_grant) state_d = ST_PD;
+        if (own_slot) state_d = ST_PD;
+        else if (pd_abort || !pd_lat_ok) state_d = ST_ACTIVE;
       end
 
       ST_PD: begin
@@ -238,7 +246,7 @@ module mdc_power (
 
       ST_PD_EXIT: begin
         if (wake_pd) to_sr_d = 1'b0;
-        if (mreq_grant) state_d = (pwr_to_sr_q && !wake_pd) ? ST_SR_PREP : ST_ACTIVE;
+        if (own_slot) state_d = (pwr_to_sr_q && !wake_pd) ? ST_SR_PREP : ST_ACTIVE;
       end
 
       ST_SR_PREP: begin
@@ -247,13 +255,13 @@ module mdc_power (
       end
 
       ST_SR_PREA: begin
-        if (sr_prep_abort || ref_mreq_valid) state_d = ST_ACTIVE;
-        else if (mreq_grant) state_d = ST_SR_ENTER;
+        if (own_slot) state_d = ST_SR_ENTER;
+        else if (sr_prep_abort || ref_mreq_valid) state_d = ST_ACTIVE;
       end
 
       ST_SR_ENTER: begin
-        if (sr_prep_abort || ref_mreq_valid) state_d = ST_ACTIVE;
-        else if (mreq_grant) state_d = ST_SR;
+        if (own_slot) state_d = ST_SR;
+        else if (sr_prep_abort || ref_mreq_valid) state_d = ST_ACTIVE;
       end
 
       ST_SR: begin
@@ -261,7 +269,7 @@ module mdc_power (
       end
 
       ST_SR_EXIT: begin
-        if (mreq_grant) state_d = ST_ACTIVE;
+        if (own_slot) state_d = ST_ACTIVE;
       end
 
       default: state_d = ST_ACTIVE;
@@ -314,7 +322,8 @@ module mdc_power (
 
   wire req_exit = (pwr_state_q == ST_PD_EXIT) || (pwr_state_q == ST_SR_EXIT);
 
-  assign mreq_valid = req_on && !req_gate;
+  // The request is masked while its command sits in the slot register
+  assign mreq_valid = req_on && !req_gate && !own_slot;
   assign mreq_bank = 4'd0;
   assign mreq_mra = 8'd0;
   assign mreq_mrop = 8'd0;
@@ -343,14 +352,20 @@ module mdc_power (
   // Status
   // ==========================================================================
 
+  // The entry command's own slot cycle already counts as the new state
   wire slot_exit = slot_valid && ((slot_op == MDC_OP_PDX) || (slot_op == MDC_OP_SRX));
+  wire slot_pde = own_slot && (pwr_state_q == ST_PD_ENTER);
+  wire slot_sre = own_slot && (pwr_state_q == ST_SR_ENTER);
+  reg [1:0] pwr_pstate_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) st_pstate <= PSTATE_ACTIVE;
-    else if (mreq_grant && (pwr_state_q == ST_PD_ENTER)) st_pstate <= PSTATE_PD;
-    else if (mreq_grant && (pwr_state_q == ST_SR_ENTER)) st_pstate <= PSTATE_SR;
-    else if (slot_exit) st_pstate <= PSTATE_ACTIVE;
+    if (!rst_n) pwr_pstate_q <= PSTATE_ACTIVE;
+    else if (slot_pde) pwr_pstate_q <= PSTATE_PD;
+    else if (slot_sre) pwr_pstate_q <= PSTATE_SR;
+    else if (slot_exit) pwr_pstate_q <= PSTATE_ACTIVE;
   end
+
+  assign st_pstate = slot_pde ? PSTATE_PD : (slot_sre ? PSTATE_SR : pwr_pstate_q);
 
   assign pwr_hold   = (pwr_state_q != ST_ACTIVE);
   assign pwr_active = (pwr_state_q == ST_ACTIVE);

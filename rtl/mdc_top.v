@@ -338,7 +338,9 @@ module mdc_top #(
   wire [NUM_CH-1:0]         rb_wr_err;
   wire [NUM_CH-1:0]         chan_idle;
   wire [NUM_CH-1:0]         chan_tm_idle;
-  wire [NUM_CH-1:0]         seq_mreq_grant;
+  wire [NUM_CH-1:0]         chan_slot_valid;
+  wire [NUM_CH-1:0]         chan_slot_maint;
+  wire [NUM_CH*2-1:0]       chan_slot_mreq;
 
   // Sequencer
   wire                      seq_ready;
@@ -508,7 +510,9 @@ module mdc_top #(
       .seq_mreq_mrop     (seq_mreq_mrop),
       .seq_mreq_force    (seq_mreq_force),
       .seq_mreq_banks    (seq_mreq_banks),
-      .seq_mreq_grant    (seq_mreq_grant),
+      .chan_slot_valid   (chan_slot_valid),
+      .chan_slot_maint   (chan_slot_maint),
+      .chan_slot_mreq    (chan_slot_mreq),
       .chan_idle         (chan_idle),
       .chan_tm_idle      (chan_tm_idle),
       .seq_ref_prep      (seq_ref_prep),
@@ -1080,7 +1084,9 @@ module mdc_top #(
           .seq_mreq_mrop   (seq_mreq_mrop[ch*8+:8]),
           .seq_mreq_force  (seq_mreq_force[ch]),
           .seq_mreq_banks  (seq_mreq_banks[ch*16+:16]),
-          .seq_mreq_grant  (seq_mreq_grant[ch]),
+          .chan_slot_valid (chan_slot_valid[ch]),
+          .chan_slot_maint (chan_slot_maint[ch]),
+          .chan_slot_mreq  (chan_slot_mreq[ch*2+:2]),
           .chan_idle       (chan_idle[ch]),
           .chan_tm_idle    (chan_tm_idle[ch]),
           .seq_ref_prep    (seq_ref_prep[ch]),

@@ -9,7 +9,10 @@ module mdc_calib_chk (
     input logic [ 1:0] cal_hs_state_q,
     input logic        mreq_valid,
     input logic [ 4:0] mreq_op,
-    input logic        mreq_grant,
+    input logic        slot_valid,
+    input logic [ 4:0] slot_op,
+    input logic        slot_maint,
+    input logic [ 1:0] slot_mreq,
     input logic        mreq_force,
     input logic        other_mreq_valid,
     input logic        cal_hold,
@@ -33,38 +36,48 @@ module mdc_calib_chk (
   // --------------------------------------------------------------------------
   // Request handshake
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n) mreq_grant |-> mreq_valid)
-  else $error("calibration grant without a request");
+  // The manager's command in the slot register stands for its grant
+  wire own_slot = slot_valid && slot_maint && (slot_mreq == 2'(MDC_MREQ_CALIB));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_slot |-> $past(mreq_valid) && (slot_op == $past(mreq_op)))
+  else $error("calibration command %0d in the slot without a request", slot_op);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       mreq_valid |-> (mreq_op inside {MDC_OP_ZQS, MDC_OP_ZQL, MDC_OP_PREA}))
   else $error("calibration manager requested opcode %0d", mreq_op);
 
+  assert property (@(posedge clk) disable iff (!rst_n) own_slot |-> !mreq_valid)
+  else $error("calibration request held while its command was in the slot");
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_grant |=> !mreq_valid || (mreq_op != $past(
-      mreq_op
+      own_slot |=> !mreq_valid || (mreq_op != $past(
+      slot_op
   )))
-  else $error("calibration request repeated after its grant");
+  else $error("calibration request repeated after its command");
 
   // A ZQS is always followed by its ZQL
   assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_grant && (mreq_op == MDC_OP_ZQS) |=> mreq_valid && (mreq_op == MDC_OP_ZQL))
+      own_slot && (slot_op == MDC_OP_ZQS) |=> mreq_valid && (mreq_op == MDC_OP_ZQL))
   else $error("ZQS not followed by a ZQL request");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_valid && (mreq_op == MDC_OP_ZQL) && !mreq_grant |=> mreq_valid &&
-      (mreq_op == MDC_OP_ZQL))
-  else $error("ZQL request dropped before its grant");
+      mreq_valid && (mreq_op == MDC_OP_ZQL) |=> own_slot ||
+      (mreq_valid && (mreq_op == MDC_OP_ZQL)))
+  else $error("ZQL request dropped before it was issued");
 
-  // Before its deadline a ZQS never competes with refresh or the sequencer
+  // Before its deadline a ZQS never follows a cycle with a refresh or
+  // sequencer request
   a_zq_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_valid && (mreq_op == MDC_OP_ZQS) && !mreq_force |-> !other_mreq_valid)
-  else $error("ZQS requested while another maintenance request was pending");
+      mreq_valid && (mreq_op == MDC_OP_ZQS) && !mreq_force |-> !$past(
+      other_mreq_valid
+  ))
+  else $error("ZQS requested after another maintenance request was pending");
 
   c_zq_clear :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (cal_zq_state_q == 2'd1) && !mreq_valid && other_mreq_valid);
+      (cal_zq_state_q == 2'd1) && !mreq_valid && $past(other_mreq_valid));
 
   // --------------------------------------------------------------------------
   // Windows
@@ -138,7 +151,10 @@ bind mdc_calib mdc_calib_chk u_calib_chk (
     .cal_hs_state_q  (cal_hs_state_q),
     .mreq_valid      (mreq_valid),
     .mreq_op         (mreq_op),
-    .mreq_grant      (mreq_grant),
+    .slot_valid      (slot_valid),
+    .slot_op         (slot_op),
+    .slot_maint      (slot_maint),
+    .slot_mreq       (slot_mreq),
     .mreq_force      (mreq_force),
     .other_mreq_valid(other_mreq_valid),
     .cal_hold        (cal_hold),

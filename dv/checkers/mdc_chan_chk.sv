@@ -147,10 +147,11 @@ module mdc_chan_chk (
   // --------------------------------------------------------------------------
   wire cal_zqs_grant = mreq_grant[MDC_MREQ_CALIB] && (cal_mreq_op == MDC_OP_ZQS);
 
+  // The calibration manager sees the refresh request one cycle late
   a_zq_refresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_zqs_grant && !cal_mreq_force |-> !ref_mreq_want)
-  else $error("ZQS picked while the refresh engine held a request");
+      cal_zqs_grant && !cal_mreq_force |-> !$past(ref_mreq_want))
+  else $error("ZQS picked after a cycle in which the refresh engine held a request");
 
   c_zq_refresh :
   cover property (@(posedge clk) disable iff (!rst_n) cal_zqs_grant && $past(ref_mreq_want, 2));
@@ -197,7 +198,7 @@ bind mdc_chan mdc_chan_chk u_chan_chk (
     .phy_wr_valid   (phy_wr_valid),
     .rb_wr_valid    (rb_wr_valid),
     .seq_mreq_valid (seq_mreq_valid),
-    .seq_mreq_grant (seq_mreq_grant),
+    .seq_mreq_grant (mreq_grant[MDC_MREQ_SEQ]),
     .mreq_grant     (mreq_grant),
     .ref_mreq_want  (ref_mreq_want),
     .cal_mreq_op    (cal_mreq_op),

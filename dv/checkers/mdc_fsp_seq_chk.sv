@@ -22,8 +22,14 @@ module mdc_fsp_seq_chk #(
     input logic [NUM_CH*5-1:0] seq_mreq_op,
     input logic [NUM_CH*8-1:0] seq_mreq_mra,
     input logic [NUM_CH*8-1:0] seq_mreq_mrop,
-    input logic [  NUM_CH-1:0] seq_mreq_grant,
+    input logic [  NUM_CH-1:0] seq_ref_prep,
+    input logic [  NUM_CH-1:0] ref_prep_done,
+    input logic [  NUM_CH-1:0] chan_slot_valid,
+    input logic [  NUM_CH-1:0] chan_slot_maint,
+    input logic [NUM_CH*2-1:0] chan_slot_mreq,
     input logic [NUM_CH*5-1:0] phy_cmd_op,
+    input logic [NUM_CH*8-1:0] phy_cmd_mra,
+    input logic [NUM_CH*8-1:0] phy_cmd_mrop,
     input logic                cfg_ref_pb,
     input logic [  NUM_CH-1:0] ref_join_ok
 );
@@ -116,6 +122,41 @@ module mdc_fsp_seq_chk #(
   end
 
   // ==========================================================================
+  // Switch window against refresh headroom (section 13.1)
+  // ==========================================================================
+  // The sequencer's command in a slot register stands for its grant. A
+  // switch window opens with the first switch PREA on any channel and lasts
+  // while the refresh preparation is up. No channel may refresh inside it,
+  // which fails if one channel opens its window while another one still pays
+  // its headroom.
+  logic [NUM_CH-1:0] seq_slot;
+  logic [NUM_CH-1:0] slot_ref;
+  logic              switch_open;
+  logic              switch_open_q;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_slot
+    assign seq_slot[ch] = chan_slot_valid[ch] && chan_slot_maint[ch] &&
+        (chan_slot_mreq[ch*2+:2] == 2'd3);
+    assign slot_ref[ch] = phy_cmd_valid[ch] && ((phy_cmd_op[ch*5+:5] == 5'd7) ||
+        (phy_cmd_op[ch*5+:5] == 5'd8));
+  end
+
+  assign switch_open = (seq_ref_prep != '0) &&
+      (switch_open_q || ((seq_slot & seq_ref_prep) != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) switch_open_q <= 1'b0;
+    else switch_open_q <= switch_open;
+  end
+
+  a_switch_no_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n) switch_open |-> (slot_ref == '0))
+  else $error("refresh on slots %b inside the window of a switch", slot_ref);
+
+  c_switch_open :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(switch_open));
+
+  // ==========================================================================
   // Per channel
   // ==========================================================================
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
@@ -153,21 +194,41 @@ module mdc_fsp_seq_chk #(
         seq_mreq_valid[ch] |-> seq_hold[ch] && !phy_freq_req[ch] && !phy_freq_ack[ch])
     else $error("sequencer request outside its hold or during the handshake");
 
-    a_mreq_held_until_grant :
+    a_mreq_held_until_issued :
     assert property (@(posedge clk) disable iff (!rst_n)
-        seq_mreq_valid[ch] && !seq_mreq_grant[ch] |=> seq_mreq_valid[ch] &&
-        $stable(
+        seq_mreq_valid[ch] |=> seq_slot[ch] || (seq_mreq_valid[ch] && $stable(
         seq_mreq_op[ch*5+:5]
     ) && $stable(
         seq_mreq_mra[ch*8+:8]
     ) && $stable(
         seq_mreq_mrop[ch*8+:8]
-    ))
-    else $error("sequencer request changed before its grant");
+    )))
+    else $error("sequencer request changed before it was issued");
 
-    a_grant_with_request :
-    assert property (@(posedge clk) disable iff (!rst_n) seq_mreq_grant[ch] |-> seq_mreq_valid[ch])
-    else $error("sequencer grant without a request");
+    a_slot_with_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_slot[ch] |-> $past(
+        seq_mreq_valid[ch]
+    ) && (phy_cmd_op[ch*5+:5] == $past(
+        seq_mreq_op[ch*5+:5]
+    )) && (phy_cmd_mra[ch*8+:8] == $past(
+        seq_mreq_mra[ch*8+:8]
+    )) && (phy_cmd_mrop[ch*8+:8] == $past(
+        seq_mreq_mrop[ch*8+:8]
+    )))
+    else $error("sequencer command in the slot without its request");
+
+    a_mask_in_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) seq_slot[ch] |-> !seq_mreq_valid[ch])
+    else $error("sequencer request held while its command was in the slot");
+
+    // A switch PREA is requested only once every channel has restored its
+    // headroom
+    a_prea_after_headroom :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_mreq_valid[ch] && (seq_mreq_op[ch*5+:5] == 5'd6) && seq_ref_prep[ch] |->
+        (ref_prep_done == '1))
+    else $error("switch PREA requested with headroom restored only on %b", ref_prep_done);
   end
 
 endmodule
@@ -194,8 +255,14 @@ bind mdc_top mdc_fsp_seq_chk #(
     .seq_mreq_op   (seq_mreq_op),
     .seq_mreq_mra  (seq_mreq_mra),
     .seq_mreq_mrop (seq_mreq_mrop),
-    .seq_mreq_grant(seq_mreq_grant),
+    .seq_ref_prep  (seq_ref_prep),
+    .ref_prep_done (ref_prep_done),
+    .chan_slot_valid(chan_slot_valid),
+    .chan_slot_maint(chan_slot_maint),
+    .chan_slot_mreq(chan_slot_mreq),
     .phy_cmd_op    (phy_cmd_op),
+    .phy_cmd_mra   (phy_cmd_mra),
+    .phy_cmd_mrop  (phy_cmd_mrop),
     .cfg_ref_pb    (cfg_ctrl[6]),
     .ref_join_ok   (ref_join_ok)
 );

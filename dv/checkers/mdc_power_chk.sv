@@ -8,7 +8,6 @@ module mdc_power_chk (
     input logic [ 3:0] pwr_state_q,
     input logic        mreq_valid,
     input logic [ 4:0] mreq_op,
-    input logic        mreq_grant,
     input logic [15:0] sched_bank_open,
     input logic        txq_empty,
     input logic        ins_valid,
@@ -21,6 +20,8 @@ module mdc_power_chk (
     input logic        pwr_hold,
     input logic        slot_valid,
     input logic [ 4:0] slot_op,
+    input logic        slot_maint,
+    input logic [ 1:0] slot_mreq,
     input logic [ 1:0] st_pstate
 );
 
@@ -31,37 +32,44 @@ module mdc_power_chk (
   // --------------------------------------------------------------------------
   // Request handshake
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n) mreq_grant |-> mreq_valid)
-  else $error("power grant without a request");
+  // The manager's command in the slot register stands for its grant
+  wire own_slot = slot_valid && slot_maint && (slot_mreq == 2'(MDC_MREQ_POWER));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_slot |-> $past(mreq_valid) && (slot_op == $past(mreq_op)))
+  else $error("power command %0d in the slot without a request", slot_op);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       mreq_valid |-> (mreq_op inside {MDC_OP_PREA, MDC_OP_PDE, MDC_OP_PDX, MDC_OP_SRE,
                                        MDC_OP_SRX}))
   else $error("power manager requested opcode %0d", mreq_op);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_grant |=> !mreq_valid || (mreq_op != $past(
-      mreq_op
-  )))
-  else $error("power request repeated after its grant");
+  assert property (@(posedge clk) disable iff (!rst_n) own_slot |-> !mreq_valid)
+  else $error("power request held while its command was in the slot");
 
-  // Exit requests stay up until granted
   assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_valid && !mreq_grant && (mreq_op inside {MDC_OP_PDX, MDC_OP_SRX}) |=>
-      mreq_valid && (mreq_op == $past(
-      mreq_op
+      own_slot |=> !mreq_valid || (mreq_op != $past(
+      slot_op
   )))
-  else $error("power-state exit request dropped before its grant");
+  else $error("power request repeated after its command");
+
+  // Exit requests stay up until issued
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid && (mreq_op inside {MDC_OP_PDX, MDC_OP_SRX}) |=> own_slot ||
+      (mreq_valid && (mreq_op == $past(
+      mreq_op
+  ))))
+  else $error("power-state exit request dropped before it was issued");
 
   // --------------------------------------------------------------------------
   // Entry conditions
   // --------------------------------------------------------------------------
-  // The insert strobe is seen one cycle late, and the queue count covers the
-  // chunk from then on.
+  // The port-side terms and the insert strobe are seen one cycle late, and
+  // the queue count covers an inserted chunk from then on.
   assert property (@(posedge clk) disable iff (!rst_n)
       mreq_valid && entry_op |-> txq_empty && !$past(
-      ins_valid
-  ) && !port_chunk_pend && !(urgent_active && disp_rd_pend))
+      ins_valid || port_chunk_pend || (urgent_active && disp_rd_pend)
+  ))
   else $error("power-state entry requested with work or an urgent read pending");
 
   a_entry_refresh :
@@ -77,7 +85,7 @@ module mdc_power_chk (
   else $error("SRE requested before the refresh debt was paid");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_grant && (mreq_op inside {MDC_OP_PDE, MDC_OP_SRE}) |-> sched_bank_open == 16'd0)
+      own_slot && (slot_op inside {MDC_OP_PDE, MDC_OP_SRE}) |-> $past(sched_bank_open) == 16'd0)
   else $error("power-state entry granted with a bank open");
 
   // --------------------------------------------------------------------------
@@ -110,7 +118,6 @@ bind mdc_power mdc_power_chk u_power_chk (
     .pwr_state_q    (pwr_state_q),
     .mreq_valid     (mreq_valid),
     .mreq_op        (mreq_op),
-    .mreq_grant     (mreq_grant),
     .sched_bank_open(sched_bank_open),
     .txq_empty      (txq_empty),
     .ins_valid      (ins_valid),
@@ -123,5 +130,7 @@ bind mdc_power mdc_power_chk u_power_chk (
     .pwr_hold       (pwr_hold),
     .slot_valid     (slot_valid),
     .slot_op        (slot_op),
+    .slot_maint     (slot_maint),
+    .slot_mreq      (slot_mreq),
     .st_pstate      (st_pstate)
 );

@@ -4,8 +4,9 @@
 
 // The sequencer is composed with one abstract command slot per channel. A
 // slot is loaded by a sequencer grant or by any other command, and the other
-// commands stand for traffic and for the refresh engine. Every other input
-// of the sequencer is free, within the assumptions stated below.
+// commands stand for traffic and for the refresh engine. The sequencer sees
+// its own command in the slot, as in the channel. Every other input of the
+// sequencer is free, within the assumptions stated below.
 module fsp_seq_formal #(
     parameter NUM_CH = 2
 ) (
@@ -85,6 +86,9 @@ module fsp_seq_formal #(
   wire [ NUM_CH*2-1:0] phy_freq_fsp;
   wire                 clkm_req;
   wire [          1:0] clkm_fsp;
+  reg  [   NUM_CH-1:0] slot_q;
+  reg  [   NUM_CH-1:0] slot_seq_q;
+  wire [ NUM_CH*2-1:0] slot_mreq;
 
   mdc_fsp_seq #(
       .NUM_CH(NUM_CH)
@@ -114,7 +118,9 @@ module fsp_seq_formal #(
       .seq_mreq_mrop    (seq_mreq_mrop),
       .seq_mreq_force   (seq_mreq_force),
       .seq_mreq_banks   (seq_mreq_banks),
-      .seq_mreq_grant   (seq_mreq_grant),
+      .chan_slot_valid  (slot_q),
+      .chan_slot_maint  (slot_seq_q),
+      .chan_slot_mreq   (slot_mreq),
       .chan_idle        (chan_idle),
       .chan_tm_idle     (chan_tm_idle),
       .seq_ref_prep     (seq_ref_prep),
@@ -133,17 +139,25 @@ module fsp_seq_formal #(
 
   // INIT_DONE as the register block sets it, without SKIP_INIT
   reg              init_done_q;
-  reg [NUM_CH-1:0] slot_q;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       init_done_q <= 1'b0;
       slot_q      <= {NUM_CH{1'b0}};
+      slot_seq_q  <= {NUM_CH{1'b0}};
     end else begin
       if (seq_init_done) init_done_q <= 1'b1;
-      slot_q <= (seq_mreq_valid & seq_mreq_grant) | other_pick;
+      slot_q     <= (seq_mreq_valid & seq_mreq_grant) | other_pick;
+      slot_seq_q <= seq_mreq_valid & seq_mreq_grant;
     end
   end
+
+  // Other commands carry another requester's id or none
+  genvar sc;
+  generate
+    for (sc = 0; sc < NUM_CH; sc = sc + 1) begin : g_slot
+      assign slot_mreq[sc*2+:2] = slot_seq_q[sc] ? MDC_MREQ_SEQ : MDC_MREQ_REFRESH;
+    end
+  endgenerate
 
   // ==========================================================================
   // Assumptions
@@ -187,8 +201,9 @@ module fsp_seq_formal #(
     if (switch_req) assume (init_done_q && past_valid_q && seq_ready_q);
 
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-      // The scheduler grants only a pending request
-      if (seq_mreq_grant[ch]) assume (seq_mreq_valid[ch]);
+      // The scheduler grants only a pending request, and never together
+      // with another command
+      if (seq_mreq_grant[ch]) assume (seq_mreq_valid[ch] && !other_pick[ch]);
 
       // An acknowledge rises only while its request is high. Its value after
       // reset is free, because the PHY is not reset with the block.

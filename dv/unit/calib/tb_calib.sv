@@ -71,7 +71,7 @@ module tb_calib;
   wire  [ 7:0] mreq_mrop;
   wire         mreq_force;
   wire  [15:0] mreq_banks;
-  logic        mreq_grant;
+  logic        pick_cal;
   wire         cal_hold;
   wire         cal_wake;
   wire         ref_prep_req;
@@ -105,6 +105,8 @@ module tb_calib;
       .sched_bank_open (sched_bank_open),
       .slot_valid      (slot_valid),
       .slot_op         (slot_op),
+      .slot_maint      (slot_maint),
+      .slot_mreq       (slot_mreq),
       .other_mreq_valid(other_mreq_valid),
       .pwr_active      (pwr_active),
       .pwr_sr          (pwr_sr),
@@ -115,7 +117,6 @@ module tb_calib;
       .mreq_mrop       (mreq_mrop),
       .mreq_force      (mreq_force),
       .mreq_banks      (mreq_banks),
-      .mreq_grant      (mreq_grant),
       .cal_hold        (cal_hold),
       .cal_wake        (cal_wake),
       .ref_prep_req    (ref_prep_req),
@@ -191,6 +192,16 @@ module tb_calib;
   int   seq_timer;
 
   assign other_mreq_valid = ref_req || seq_req || ref_hold;
+
+  // Slot broadcast: the manager sees its grant as its own command in the slot
+  wire slot_maint = slot_valid && (slot_src != SRC_TRAFFIC);
+  wire [1:0] slot_mreq = (slot_src == SRC_CAL) ? 2'(MDC_MREQ_CALIB) :
+      ((slot_src == SRC_SEQ) ? 2'(MDC_MREQ_SEQ) : 2'(MDC_MREQ_REFRESH));
+  logic other_prev;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) other_prev <= 1'b0;
+    else other_prev <= other_mreq_valid;
+  end
   assign chan_idle = !traffic_busy && pif_idle;
   assign pif_idle = !slot_valid && (data_busy == 0);
   assign tm_idle = !slot_valid && (tm_left == 0);
@@ -214,17 +225,17 @@ module tb_calib;
     pick_ref = 1'b0;
     pick_seq = 1'b0;
     pick_traffic = 1'b0;
-    mreq_grant = 1'b0;
+    pick_cal = 1'b0;
     if (rst_n && (cyc + 1 >= quiet_until)) begin
       if (ref_req && ref_force && !lowpower) pick_ref = 1'b1;
       else if (mreq_valid && mreq_force && cal_legal(
               mreq_op
           ) && (rnd[1:0] != 0 || cal_wait >= GRANT_MAX_WAIT))
-        mreq_grant = 1'b1;
+        pick_cal = 1'b1;
       else if (seq_req && !lowpower && rnd[2]) pick_seq = 1'b1;
       else if (traffic_wants) pick_traffic = 1'b1;
       else if (ref_req && !lowpower && rnd[3]) pick_ref = 1'b1;
-      else if (mreq_valid && !mreq_force && cal_legal(mreq_op) && rnd[4]) mreq_grant = 1'b1;
+      else if (mreq_valid && !mreq_force && cal_legal(mreq_op) && rnd[4]) pick_cal = 1'b1;
     end
   end
 
@@ -243,7 +254,7 @@ module tb_calib;
       slot_valid <= 1'b0;
       slot_op <= MDC_OP_NOP;
       slot_src <= SRC_NONE;
-      cal_wait <= (mreq_valid && mreq_force && !mreq_grant && cal_legal(
+      cal_wait <= (mreq_valid && mreq_force && !pick_cal && cal_legal(
           mreq_op
       )) ? cal_wait + 1 : 0;
       if (slot_valid) tm_left <= 1 + ($urandom % 16);
@@ -259,7 +270,7 @@ module tb_calib;
         endcase
       end
 
-      if (mreq_grant) begin
+      if (pick_cal) begin
         slot_valid <= 1'b1;
         slot_op <= mreq_op;
         slot_src <= SRC_CAL;
@@ -584,9 +595,10 @@ module tb_calib;
       if (ref_on && ref_debt > postpone)
         fail($sformatf("refresh debt %0d over POSTPONE %0d", ref_debt, postpone));
 
-      // Before its deadline a ZQS waits for the other maintenance requests
-      if (mreq_valid && mreq_op == MDC_OP_ZQS && !mreq_force && other_mreq_valid)
-        fail("ZQS requested before its deadline while another maintenance request was pending");
+      // Before its deadline a ZQS waits for the other maintenance requests,
+      // which the manager sees one cycle late
+      if (mreq_valid && mreq_op == MDC_OP_ZQS && !mreq_force && other_prev)
+        fail("ZQS requested before its deadline after another maintenance request was pending");
 
       // ZQ request placement, checked when the request appears
       zq_req_prev <= mreq_valid && mreq_op == MDC_OP_ZQS;
@@ -607,7 +619,7 @@ module tb_calib;
       end
 
       // Grants to the manager
-      if (mreq_grant) begin
+      if (pick_cal) begin
         case (mreq_op)
           MDC_OP_ZQS: begin
             n_zqs <= n_zqs + 1;

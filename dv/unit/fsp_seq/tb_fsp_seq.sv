@@ -100,7 +100,12 @@ module tb_fsp_seq;
   logic [ NUM_CH*8-1:0] seq_mreq_mrop;
   logic [   NUM_CH-1:0] seq_mreq_force;
   logic [NUM_CH*16-1:0] seq_mreq_banks;
-  logic [   NUM_CH-1:0] seq_mreq_grant;
+  logic [   NUM_CH-1:0] seq_pick;
+  logic [   NUM_CH-1:0] chan_slot_valid;
+  logic [   NUM_CH-1:0] chan_slot_maint;
+  logic [ NUM_CH*2-1:0] chan_slot_mreq;
+  logic [ NUM_CH*8-1:0] phy_cmd_mra;
+  logic [ NUM_CH*8-1:0] phy_cmd_mrop;
   logic [   NUM_CH-1:0] chan_idle;
   logic [   NUM_CH-1:0] chan_tm_idle;
   logic [   NUM_CH-1:0] seq_ref_prep;
@@ -233,7 +238,9 @@ module tb_fsp_seq;
       .seq_mreq_mrop    (seq_mreq_mrop),
       .seq_mreq_force   (seq_mreq_force),
       .seq_mreq_banks   (seq_mreq_banks),
-      .seq_mreq_grant   (seq_mreq_grant),
+      .chan_slot_valid  (chan_slot_valid),
+      .chan_slot_maint  (chan_slot_maint),
+      .chan_slot_mreq   (chan_slot_mreq),
       .chan_idle        (chan_idle),
       .chan_tm_idle     (chan_tm_idle),
       .seq_ref_prep     (seq_ref_prep),
@@ -270,8 +277,14 @@ module tb_fsp_seq;
       .seq_mreq_op   (seq_mreq_op),
       .seq_mreq_mra  (seq_mreq_mra),
       .seq_mreq_mrop (seq_mreq_mrop),
-      .seq_mreq_grant(seq_mreq_grant),
+      .seq_ref_prep  (seq_ref_prep),
+      .ref_prep_done (ref_prep_done),
+      .chan_slot_valid(chan_slot_valid),
+      .chan_slot_maint(chan_slot_maint),
+      .chan_slot_mreq(chan_slot_mreq),
       .phy_cmd_op    (phy_cmd_op),
+      .phy_cmd_mra   (phy_cmd_mra),
+      .phy_cmd_mrop  (phy_cmd_mrop),
       .cfg_ref_pb    (1'b1),
       .ref_join_ok   ('0)
   );
@@ -357,15 +370,20 @@ module tb_fsp_seq;
     for (int c = 0; c < NUM_CH; c++) begin
       ref_pick[c] = seq_ref_prep[c] && ref_armed[c] && !ref_done[c] && (ref_left[c] > 0) &&
           (ref_wait[c] == 0) && (cyc + 1 >= earliest(c, MDC_OP_REFAB));
-      seq_mreq_grant[c] = seq_mreq_valid[c] && !ref_pick[c] &&
+      seq_pick[c] = seq_mreq_valid[c] && !ref_pick[c] &&
           (cyc + 1 >= earliest(c, seq_mreq_op[c*5+:5]));
       traf_pick[c] = !seq_hold[c] && init_done && (traf_pend[c] > 0) && traf_go[c] &&
-          !ref_pick[c] && !seq_mreq_grant[c] && (cyc + 1 >= earliest(c, MDC_OP_ACT));
+          !ref_pick[c] && !seq_pick[c] && (cyc + 1 >= earliest(c, MDC_OP_ACT));
       chan_idle[c] = (!slot_v[c]) && (cyc >= flight_end[c]);
       chan_tm_idle[c] = model_tm_idle(c);
       ref_prep_done[c] = ref_done[c];
       phy_cmd_valid[c] = (slot_v[c]);
       phy_cmd_op[c*5+:5] = slot_op[c];
+      phy_cmd_mra[c*8+:8] = slot_mra[c];
+      phy_cmd_mrop[c*8+:8] = slot_mrop[c];
+      chan_slot_valid[c] = slot_v[c];
+      chan_slot_maint[c] = slot_seq[c] || (slot_v[c] && slot_op[c] == MDC_OP_REFAB);
+      chan_slot_mreq[c*2+:2] = slot_seq[c] ? 2'(MDC_MREQ_SEQ) : 2'(MDC_MREQ_REFRESH);
       phy_cmd_ap[c] = 1'b0;
       phy_train_start[c] = seq_train_req[c] && !seq_train_done[c];
       phy_train_done[c] = seq_train_done[c];
@@ -397,8 +415,8 @@ module tb_fsp_seq;
         seq_train_done[c] <= 1'b0;
         continue;
       end
-      slot_v[c] <= ref_pick[c] || seq_mreq_grant[c] || traf_pick[c];
-      slot_seq[c] <= seq_mreq_grant[c];
+      slot_v[c] <= ref_pick[c] || seq_pick[c] || traf_pick[c];
+      slot_seq[c] <= seq_pick[c];
       slot_mra[c] <= seq_mreq_mra[c*8+:8];
       slot_mrop[c] <= seq_mreq_mrop[c*8+:8];
       if (ref_pick[c]) begin
@@ -407,7 +425,7 @@ module tb_fsp_seq;
         rdy_any[c]   <= max2(rdy_any[c], t + at_least1(act.trfcab));
         ref_left[c]  <= ref_left[c] - 1;
         ref_wait[c]  <= $urandom_range(0, 2);
-      end else if (seq_mreq_grant[c]) begin
+      end else if (seq_pick[c]) begin
         slot_op[c]   <= seq_mreq_op[c*5+:5];
         last_slot[c] <= t;
         case (seq_mreq_op[c*5+:5])
@@ -598,13 +616,16 @@ module tb_fsp_seq;
   endfunction
 
   // Earliest legal slot of the next sequencer command of a channel, from the
-  // channel model and the PREA to MRW spacing of the old set
+  // channel model and the PREA to MRW spacing of the old set. The sequencer
+  // sees its command in the slot one cycle after the pick, so its commands
+  // are at least two cycles apart.
   function automatic int next_earliest(int c);
     int   e;
     cmd_t cmd;
     cmd = exp_q[c][0];
     e   = earliest(c, cmd.op);
     if (seq_seen[c] == 1) e = max2(e, prea_slot[c] + at_least1(run_old.trpab));
+    if (prev_seq_slot[c] >= 0) e = max2(e, prev_seq_slot[c] + 2);
     return e;
   endfunction
 
@@ -696,8 +717,9 @@ module tb_fsp_seq;
             );
           if (exp_cmd.op == MDC_OP_PREA) begin
             prea_slot[c] = cyc;
-            if (run_kind == KIND_SWITCH && !ref_done[c])
-              $fatal(1, "cycle %0d ch%0d: PREA before the refresh engine was done", cyc, c);
+            for (int o = 0; o < NUM_CH; o++)
+            if (run_kind == KIND_SWITCH && !ref_done[o])
+              $fatal(1, "cycle %0d ch%0d: PREA before the refresh engine of ch%0d was done", cyc, c, o);
           end
           if (seq_seen[c] == 1 && cyc < prea_slot[c] + at_least1(run_old.trpab))
             $fatal(

@@ -83,7 +83,7 @@ module tb_power;
   wire  [ 7:0] mreq_mrop;
   wire         mreq_force;
   wire  [15:0] mreq_banks;
-  logic        mreq_grant;
+  logic        pick_pwr;
   wire         ref_prep_req;
   wire  [ 7:0] ref_prep_win;
   logic        ref_prep_done;
@@ -118,6 +118,8 @@ module tb_power;
       .sched_bank_open(sched_bank_open),
       .slot_valid     (slot_valid),
       .slot_op        (slot_op),
+      .slot_maint     (slot_maint),
+      .slot_mreq      (slot_mreq),
       .mreq_valid     (mreq_valid),
       .mreq_op        (mreq_op),
       .mreq_bank      (mreq_bank),
@@ -125,7 +127,6 @@ module tb_power;
       .mreq_mrop      (mreq_mrop),
       .mreq_force     (mreq_force),
       .mreq_banks     (mreq_banks),
-      .mreq_grant     (mreq_grant),
       .ref_prep_req   (ref_prep_req),
       .ref_prep_win   (ref_prep_win),
       .ref_prep_done  (ref_prep_done),
@@ -174,6 +175,11 @@ module tb_power;
   int            lp_state;
 
   always @(posedge clk) rnd <= $urandom;
+
+  // Slot broadcast: the manager sees its grant as its own command in the slot
+  wire slot_maint = slot_valid && (slot_src != SRC_TRAFFIC);
+  wire [1:0] slot_mreq = (slot_src == SRC_POWER) ? 2'(MDC_MREQ_POWER) :
+      ((slot_src == SRC_CAL) ? 2'(MDC_MREQ_CALIB) : 2'(MDC_MREQ_REFRESH));
 
   wire slot_lp_enter = slot_valid && (slot_op == MDC_OP_PDE || slot_op == MDC_OP_SRE);
   wire slot_lp_exit = slot_valid && (slot_op == MDC_OP_PDX || slot_op == MDC_OP_SRX);
@@ -226,7 +232,7 @@ module tb_power;
   always @(*) begin
     pick_ref = 1'b0;
     pick_cal = 1'b0;
-    mreq_grant = 1'b0;
+    pick_pwr = 1'b0;
     pick_traffic = 1'b0;
     if (rst_n && slot_free) begin
       if (ref_req_model && !lowpower && rnd[0]) pick_ref = 1'b1;
@@ -235,7 +241,7 @@ module tb_power;
               mreq_op
           ) && !(stall_on && !stall_cut && (mreq_op == stall_op)) &&
               (rnd[3:2] != 0 || pwr_wait >= GRANT_MAX_WAIT))
-        mreq_grant = 1'b1;
+        pick_pwr = 1'b1;
       else if (txq_count > 0 && !pwr_hold && !lowpower && !traffic_stuck && rnd[4])
         pick_traffic = 1'b1;
     end
@@ -261,7 +267,7 @@ module tb_power;
       slot_valid <= 1'b0;
       slot_op <= MDC_OP_NOP;
       slot_src <= SRC_NONE;
-      pwr_wait <= (mreq_valid && !mreq_grant && power_legal(mreq_op)) ? pwr_wait + 1 : 0;
+      pwr_wait <= (mreq_valid && !pick_pwr && power_legal(mreq_op)) ? pwr_wait + 1 : 0;
 
       // Bank table and device power state from the slot
       if (slot_valid) begin
@@ -275,7 +281,7 @@ module tb_power;
         if (slot_op == MDC_OP_PDX || slot_op == MDC_OP_SRX) lp_state <= 0;
       end
 
-      if (mreq_grant) begin
+      if (pick_pwr) begin
         slot_valid <= 1'b1;
         slot_op <= mreq_op;
         slot_src <= SRC_POWER;
@@ -544,14 +550,24 @@ module tb_power;
   // refreshes paid for its self-refresh entry belong to the entry.
   wire  model_work = (txq_count != 0) || ins_valid || port_chunk_pend;
 
-  // The manager sees a chunk inserted without a port cycle from the cycle
-  // after the insert, and every other cause in the cycle it appears.
+  // The manager sees the insert strobe, the port-side work term and the
+  // urgent display read one cycle late, and every other cause in the cycle
+  // it appears.
   logic ins_seen_q;
+  logic port_seen_q;
+  logic urgent_seen_q;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ins_seen_q <= 1'b0;
-    else ins_seen_q <= ins_valid;
+    if (!rst_n) begin
+      ins_seen_q    <= 1'b0;
+      port_seen_q   <= 1'b0;
+      urgent_seen_q <= 1'b0;
+    end else begin
+      ins_seen_q    <= ins_valid;
+      port_seen_q   <= port_chunk_pend;
+      urgent_seen_q <= urgent_active && disp_rd_pend;
+    end
   end
-  wire model_work_seen = (txq_count != 0) || ins_seen_q || port_chunk_pend;
+  wire model_work_seen = (txq_count != 0) || ins_seen_q || port_seen_q;
   longint entry_grant_cyc;
   wire model_idle_now = !model_work && (data_busy == 0) &&
       !(slot_valid && slot_src != SRC_POWER && !(slot_src == SRC_REF && ref_prep_req)) &&
@@ -575,7 +591,7 @@ module tb_power;
       model_idle <= model_idle_now ? model_idle + 1 : 0;
 
       // Checks on each grant of the manager
-      if (mreq_grant) begin
+      if (pick_pwr) begin
         case (mreq_op)
           MDC_OP_PREA, MDC_OP_PDE, MDC_OP_SRE: begin
             if (model_work_seen)
@@ -583,7 +599,7 @@ module tb_power;
             if (ref_mreq_valid)
               fail("power-state entry step granted while a refresh request was pending");
             entry_grant_cyc <= cyc;
-            if (urgent_active && disp_rd_pend)
+            if (urgent_seen_q)
               fail("power-state entry step granted with an urgent display read pending");
             if (model_pstate != 0) fail("power-state entry step inside a power state");
             if (cal_wake || seq_busy || cal_mreq_valid)
@@ -888,8 +904,9 @@ module tb_power;
   endtask
 
   // A cause that blocks the entry appears in the cycle the stalled entry
-  // request would be granted. A chunk inserted without a port cycle is seen
-  // one cycle late, so only its own cycle may still meet a grant.
+  // request would be granted. An inserted chunk, the port-side work term and
+  // an urgent display read are seen one cycle late, so their own cycle may
+  // still meet a grant.
   function automatic int entry_count(logic [4:0] op);
     case (op)
       MDC_OP_PDE: return n_pde;
@@ -916,7 +933,7 @@ module tb_power;
     if (!race_armed) fail("entry request withdrawn before the race cycle");
     if (entry_count(
             op
-        ) != n0 && !(kind == RACE_INSERT && entry_count(
+        ) != n0 && !((kind == RACE_INSERT || kind == RACE_PORT || kind == RACE_URGENT) && entry_count(
             op
         ) == n0 + 1 && entry_grant_cyc == race_cyc))
       fail($sformatf("entry step %0d granted in or after the cycle of blocking cause %0d", op, kind

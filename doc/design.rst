@@ -362,8 +362,16 @@ recovery it holds ``oos_train_req`` until ``oos_train_done``.
 The sequencer asks each channel's refresh engine to restore postponement
 headroom with ``seq_ref_prep`` and waits for ``ref_prep_done``. The request is
 held until the window ends, and no refresh issues while ``ref_prep_done`` is
-high. Retraining after a switch is requested with ``seq_train_req`` and
-acknowledged with ``seq_train_done``.
+high. The sequencer starts the PREA of a switch on every channel in one
+cycle, once ``ref_prep_done`` of every channel is high. Retraining after a
+switch is requested with ``seq_train_req`` and acknowledged with
+``seq_train_done``.
+
+Each channel passes its slot broadcast to the sequencer as
+``chan_slot_valid``, ``chan_slot_maint`` and ``chan_slot_mreq``. The
+sequencer, like the power-state and calibration managers inside the channel,
+takes its own command in the slot register as its grant and registers
+``chan_tm_idle`` before acting on it.
 
 9. Synthesis and layout
 =======================

@@ -781,6 +781,67 @@ module tb_calib;
     wait_count(n_zqs_after_ref, n0 + 2, 4 * 440 * TICK, "ZQ after a refresh");
   endtask
 
+  // A ZQS that traffic keeps from the slot gives way to an update that is
+  // requested meanwhile, and is placed again afterwards
+  task automatic test_zq_yield();
+    int     n0;
+    longint t0;
+    $display("TEST zq_yield");
+    quiet_env();
+    win_min = 10;
+    win_max = 40;
+    cfg_maint_win = 32'h0001_0101;
+    traffic_level = 2;
+    ref_on = 1'b1;
+    ref_interval = 60;
+    postpone = 8;
+    pullin = 8;
+    cfg_cal0 = {16'd400, 16'd20};
+    set_ctrl(1, 0);
+    repeat (3) begin
+      t0 = cyc;
+      while (!(mreq_valid && (mreq_op == MDC_OP_ZQS) && !mreq_force)) begin
+        @(posedge clk);
+        if (cyc - t0 > 100 * TICK * 30) fail("no unforced ZQS request under traffic");
+      end
+      wait_cycles(2);
+      @(negedge clk);
+      n0 = n_upd;
+      force_upd++;
+      wait_count(n_upd, n0 + 1, SERVE_BOUND, "update while a ZQS waited for the slot");
+      wait_cycles(200);
+    end
+    traffic_level = 0;
+    set_ctrl(0, 0);
+    wait_cycles(2000);
+
+    // A withdrawn ZQS is placed again by the rules, so a refresh request
+    // that goes away without a refresh does not let it back under traffic.
+    // Each refresh is forced here, and the placement check above fails on a
+    // ZQS that comes back between two of them.
+    $display("TEST zq_replace");
+    postpone = 1;
+    traffic_level = 2;
+    set_ctrl(1, 0);
+    repeat (3) begin
+      t0 = cyc;
+      while (!(mreq_valid && (mreq_op == MDC_OP_ZQS) && !mreq_force &&
+               (cyc - last_ref_slot >= 8) && (cyc - last_ref_slot <= 12))) begin
+        @(posedge clk);
+        if (cyc - t0 > 100 * TICK * 30) fail("no unforced ZQS request after a refresh");
+      end
+      @(negedge clk);
+      ref_hold = 1'b1;
+      wait_cycles(4);
+      @(negedge clk);
+      ref_hold = 1'b0;
+      wait_cycles(100);
+    end
+    traffic_level = 0;
+    set_ctrl(0, 0);
+    wait_cycles(2000);
+  endtask
+
   // Deadline force under traffic that never leaves room
   task automatic test_zq_deadline();
     int n0;
@@ -1056,6 +1117,7 @@ module tb_calib;
     test_zq_after_ref();
     test_zq_deadline();
     test_zq_refresh_due();
+    test_zq_yield();
     test_train_triggers();
     test_update();
     test_debt_limit_long_window();

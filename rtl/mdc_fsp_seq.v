@@ -208,8 +208,7 @@ module mdc_fsp_seq #(
   // are drained and every refresh engine has restored its headroom, so that
   // no channel opens its window while another still pays refreshes.
   // Initialization starts both lists together after tFC.
-  wire cmd_go = st_cmd & ~seq_started_q &
-                (seq_init_q | (&ref_prep_done & &seq_idle_q));
+  wire cmd_go = st_cmd & ~seq_started_q & (seq_init_q | (&ref_prep_done & &seq_idle_q));
   wire [NUM_CH-1:0] cmd_last_sent;
   wire cmd_all_done = &(seq_done_q | cmd_last_sent);
 
@@ -444,7 +443,7 @@ module mdc_fsp_seq #(
       seq_idle_q     <= chan_idle & {NUM_CH{seq_hold_q}};
       seq_tm_idle_q  <= chan_tm_idle;
 
-      seq_state_q <= seq_state_d;
+      seq_state_q    <= seq_state_d;
 
       if (st_idle & init_req) begin
         seq_init_q <= 1'b1;

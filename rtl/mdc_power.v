@@ -365,7 +365,7 @@ module mdc_power (
     else if (slot_exit) pwr_pstate_q <= PSTATE_ACTIVE;
   end
 
-  assign st_pstate = slot_pde ? PSTATE_PD : (slot_sre ? PSTATE_SR : pwr_pstate_q);
+  assign st_pstate  = slot_pde ? PSTATE_PD : (slot_sre ? PSTATE_SR : pwr_pstate_q);
 
   assign pwr_hold   = (pwr_state_q != ST_ACTIVE);
   assign pwr_active = (pwr_state_q == ST_ACTIVE);

@@ -645,7 +645,7 @@ that check it.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
-     - Hold, drain, headroom, PREA, MR16 and table MRWs on their earliest cycles, handshakes, one swap in the first cycle that sees clkm_ack low, tFC, the hold released for the first slot after tFC, retraining and done.
+     - Hold, drain, headroom, PREA only once every channel's headroom is restored and no refresh inside a switch window (``mdc_fsp_seq_chk``, shown to fail on a copy whose sequencer starts on the first channel that is done), MR16 and table MRWs on their earliest cycles, handshakes, one swap in the first cycle that sees clkm_ack low, tFC, the hold released for the first slot after tFC, retraining and done.
    * - 13.1
      - Queued traffic runs under the new set
      - fsp_switch (passing)

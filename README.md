@@ -138,7 +138,7 @@ turnarounds.
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
 | Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 17 cycles over 10 back-to-back switches, 19 over all 12 ordered pairs, 10 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
-| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.92% (9,813 of 9,920) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
+| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.61% (9,970 of 10,111) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands, with every sequencer command on its first legal cycle (98.67% on seed 2) | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
 22 cycles over its switches (seeds 1 to 3), and checks on each channel that

@@ -763,11 +763,8 @@ module tb_calib;
     if (n_zqs_idle == 0) fail("no ZQ placed in idle time");
   endtask
 
-  // ZQ placed after a refresh under traffic
-  task automatic test_zq_after_ref();
-    int n0;
-    $display("TEST zq_after_ref");
-    quiet_env();
+  // Busy traffic with refreshes, ZQ due every 20 ticks
+  task automatic busy_with_refresh();
     traffic_level = 2;
     ref_on = 1'b1;
     ref_interval = 60;
@@ -775,6 +772,14 @@ module tb_calib;
     pullin = 8;
     cfg_cal0 = {16'd400, 16'd20};
     set_ctrl(1, 0);
+  endtask
+
+  // ZQ placed after a refresh under traffic
+  task automatic test_zq_after_ref();
+    int n0;
+    $display("TEST zq_after_ref");
+    quiet_env();
+    busy_with_refresh();
     wait_cycles(20);
     traffic_level = 1;
     n0 = n_zqs_after_ref;
@@ -791,13 +796,7 @@ module tb_calib;
     win_min = 10;
     win_max = 40;
     cfg_maint_win = 32'h0001_0101;
-    traffic_level = 2;
-    ref_on = 1'b1;
-    ref_interval = 60;
-    postpone = 8;
-    pullin = 8;
-    cfg_cal0 = {16'd400, 16'd20};
-    set_ctrl(1, 0);
+    busy_with_refresh();
     repeat (3) begin
       t0 = cyc;
       while (!(mreq_valid && (mreq_op == MDC_OP_ZQS) && !mreq_force)) begin

@@ -273,7 +273,12 @@ release: it has known missed refresh deadlines and a missed service bound.
   cannot fail (its RATE is 0), `top-refpb_idle_pair` and the section 12.7
   assertion of the sequencer checker read design-internal signals, and the
   top-level dispatcher would print PASS for a test that returned without
-  calling its finish step (no test does today).
+  calling its finish step (no test does today). The section 12.7 assertion
+  takes the refresh engines' own join flags as its condition, so it cannot
+  catch a wrong join decision; a form on ports alone needs a model of each
+  channel's refresh debt, which is not built. The sequencer checker's switch
+  window assertions are written on ports and fail on a copy whose sequencer
+  starts the switch on the first channel that has restored its headroom.
 - The service-bound checker (`mdc_progress_chk`) checks only chunks queued
   with every maintenance function off, so the refresh, power, calibration and
   switch tests do not exercise it.

@@ -172,7 +172,7 @@ weakness that is known. The failing tests stay in `make test` and are listed
 in `dv/known_failures.txt`. Because of the first three, this source is not a
 release: it has known missed refresh deadlines and a missed service bound.
 
-- `top-soak` fails on seeds 1, 2 and 3 in its per-bank half with the device
+- `top-soak` failed on seeds 1, 2 and 3 in its per-bank half with the device
   model counting one refresh more than POSTPONE. The soak now programs
   MAINT_WIN, PULLIN and POSTPONE for its longest windows at the highest rate
   code, as section 12.4 of the Interface Specification requires. Three causes
@@ -181,11 +181,13 @@ release: it has known missed refresh deadlines and a missed service bound.
   window outlasted SWITCH_WIN. Section 13.1 now makes the sequencer request
   the PREA on every channel in one cycle, once every channel has restored its
   headroom, and `mdc_fsp_seq_chk` fails on any refresh inside a switch
-  window; `top-soak` was not rerun after that change. With the test's
+  window. After that change seeds 2 and 3 pass (`make top-soak SEED=2`,
+  `SEED=3`), and seed 1 still stops on channel 0 with 10 refreshes due
+  against a POSTPONE of 9 at 247,137,047 ps. With the test's
   timing sets at rate code 5 or higher, a per-bank refresh falls due every
   10 cycles against a tpbR2pbR of 9, and section 12 states no minimum
-  interval. On seed 2 no REFPB issued for about 330 cycles after a ZQ
-  calibration; that case is not traced.
+  interval. Before the change, on seed 2 no REFPB issued for about 330
+  cycles after a ZQ calibration; that case is not traced.
 - `top-soak_long` (outside CI) stopped on 12 of 14 seeds in its all-bank half
   on the source before the last refresh fix. Nine stopped because the step
   after a forced PREA of an aligned all-bank refresh was missing for one

@@ -174,7 +174,9 @@ mdc_rd_return_chk  unit-port     Transaction table, ID order, output queue
 mdc_phy_if_chk     unit-phy_if   Read spacing, WDLY minimum, launch and
                                  capture queues, recovery
 mdc_regs_chk       unit-regs     APB4 protocol, held commit, active copy
-mdc_fsp_seq_chk    unit-fsp_seq  No command in a handshake, four-phase rules
+mdc_fsp_seq_chk    unit-fsp_seq  No command in a handshake, four-phase rules,
+                                 PREA after every channel's headroom, no
+                                 refresh inside a switch window
 mdc_refresh_chk    unit-refresh  Request handshake, forced steps, window
 mdc_power_chk      unit-power    Request handshake, entry conditions
 mdc_calib_chk      unit-calib    ZQS to ZQL, windows, state invariants
@@ -643,7 +645,7 @@ that check it.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
-     - Hold, drain, headroom, PREA, MR16 and table MRWs on their earliest cycles, handshakes, one swap in the first cycle that sees clkm_ack low, tFC, the hold released for the first slot after tFC, retraining and done.
+     - Hold, drain, headroom, PREA only once every channel's headroom is restored and no refresh inside a switch window (``mdc_fsp_seq_chk``, shown to fail on a copy whose sequencer starts on the first channel that is done), MR16 and table MRWs on their earliest cycles, handshakes, one swap in the first cycle that sees clkm_ack low, tFC, the hold released for the first slot after tFC, retraining and done.
    * - 13.1
      - Queued traffic runs under the new set
      - fsp_switch (passing)

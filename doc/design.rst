@@ -269,9 +269,11 @@ chunk once both beats have been captured.
 =======================
 
 The scheduler has ``MDC_NUM_MREQ`` (4) maintenance request inputs, in fixed
-priority order refresh, calibration, power and sequencer. A requester holds
-its request until it sees ``mreq_grant`` and then changes or drops it in the
-next cycle.
+priority order refresh, calibration, power and sequencer. Each requester
+builds its request only from its own registers, other registered inputs
+(``sched_bank_open``, for example) and the slot broadcast. A request never
+depends on ``mreq_grant``, ``pick_*`` or ``tm_*_ok`` in the same cycle, so
+the pick path ends in the slot register and in no requester.
 
 .. list-table:: Maintenance request, per requester
    :header-rows: 1
@@ -298,9 +300,56 @@ next cycle.
    * - ``mreq_banks``
      - 16
      - Target banks of the request
-   * - ``mreq_grant``
-     - 1
-     - Picked this cycle, in the slot register next cycle
+
+6.1 Grant
+---------
+
+A requester learns of its grant when its own command is in the slot register,
+that is in the cycle in which ``slot_valid`` and ``slot_maint`` are 1 and
+``slot_mreq`` equals its ``MDC_MREQ_*`` number. It updates its state at the
+end of that cycle and presents its next request, or none, from the cycle
+after. In the slot cycle its request still shows the command that is in the
+slot, so the scheduler grants no requester whose own command is in the slot
+register. Consecutive commands of one requester are therefore at least two
+cycles apart.
+
+The scheduler keeps ``mreq_grant`` (one bit per requester, picked this cycle)
+and ``pick_*`` as outputs for the bound checkers only. No unit reads them.
+
+6.2 Checks made by the scheduler
+--------------------------------
+
+A requester may present a command whose bank state it took from the table of
+the previous cycle. The scheduler checks every request against the timing
+engine and against its own bank state after the command in the slot register:
+
+- A PRE is granted only to a bank that is open and is not closed by the slot
+  command (a PRE, a column command with auto-precharge, a PREA, a REFAB, a
+  REFPB of its pair or an SRE).
+- A REFPB is granted only when both banks of its pair are closed and neither
+  is opened by an ACT in the slot register.
+- A REFAB, PDE or SRE is granted only when every bank is closed and the slot
+  register holds no ACT. A bank that the slot command closes still counts as
+  open for that cycle, which can delay such a command by one cycle and never
+  makes it early.
+
+6.3 Cost against the first legal cycle
+--------------------------------------
+
+Two consecutive commands of one requester are spaced by a rule of the
+Interface Specification, section 5.3: tPPD or tRPpb after a PRE, tRPab after
+a PREA, tMRW or tMRD after an MRW or MRR, tRFCab or tpbR2pbR after a refresh,
+tCKE, tSR, tXP or tXSR around a power state and tZQCAL after a ZQS. Where
+that spacing is at least 2, which holds at every set point of the timing sets
+used by the testbench, the mask of the slot cycle costs no first legal
+cycle. Where that spacing
+and the CA occupancy of the earlier command are both programmed at 1 or 0
+(two PREs of the refresh engine with tPPD and CAPRE at 1, or two MRWs of the
+sequencer with tMRW and CAMR at 1, for example), the second command goes out
+one cycle after its first legal cycle.
+
+6.4 Holds and status
+--------------------
 
 ``sched_hold`` stops new traffic commands (ACT, PRE, RD, WR, MWR from queue
 entries) while maintenance commands still issue. The scheduler reports

@@ -131,6 +131,7 @@ module mdc_sched #(
   // ==========================================================================
 
   wire sched_lowpower;
+  wire sched_dir_next;
 
   mdc_sched_bank u_bank (
       .clk            (clk),
@@ -163,6 +164,7 @@ module mdc_sched #(
       .slot_op        (slot_op),
       .slot_maint     (slot_maint),
       .sched_dir_write(sched_dir_write),
+      .sched_dir_next (sched_dir_next),
       .sched_turn     (sched_turn)
   );
 
@@ -236,11 +238,16 @@ module mdc_sched #(
   wire [    16*5-1:0] head_op;
   wire [        15:0] head_ap_h;
   wire [        15:0] head_starve_h;
-  wire [        15:0] head_urg_h;
   wire [        15:0] head_rd_eff_h;
   wire [        15:0] head_wr_eff_h;
   wire [        15:0] head_depblk_h;
   wire [   16*16-1:0] head_older;
+  wire [   16*16-1:0] head_before;
+  wire [        15:0] head_cls_starve;
+  wire [        15:0] head_cls_urgent;
+  wire [        15:0] head_cls_col;
+  wire [        15:0] head_cls_row_cur;
+  wire [        15:0] head_cls_row_other;
   wire [        15:0] s2_grant_head;
   wire [        15:0] s2_rowchg;
 
@@ -262,6 +269,7 @@ module mdc_sched #(
       .s1_wr_eff_b  (s1_wr_eff_b),
       .s1_depblk_b  (s1_depblk_b),
       .s1_age_b     (s1_age_b),
+      .dir_write_next(sched_dir_next),
       .s2_grant_head(s2_grant_head),
       .s2_rowchg    (s2_rowchg),
       .head_usable  (head_usable),
@@ -269,11 +277,16 @@ module mdc_sched #(
       .head_op      (head_op),
       .head_ap_h    (head_ap_h),
       .head_starve_h(head_starve_h),
-      .head_urg_h   (head_urg_h),
       .head_rd_eff_h(head_rd_eff_h),
       .head_wr_eff_h(head_wr_eff_h),
       .head_depblk_h(head_depblk_h),
-      .head_older   (head_older)
+      .head_older   (head_older),
+      .head_before  (head_before),
+      .head_cls_starve(head_cls_starve),
+      .head_cls_urgent(head_cls_urgent),
+      .head_cls_col(head_cls_col),
+      .head_cls_row_cur(head_cls_row_cur),
+      .head_cls_row_other(head_cls_row_other)
   );
 
   // ==========================================================================
@@ -301,16 +314,24 @@ module mdc_sched #(
       .slot_valid     (slot_valid),
       .slot_op        (slot_op),
       .slot_bank      (slot_bank),
+      .slot_ap        (slot_ap),
+      .slot_maint     (slot_maint),
+      .slot_mreq      (slot_mreq),
       .head_usable    (head_usable),
       .head_idx       (head_idx),
       .head_op        (head_op),
       .head_ap_h      (head_ap_h),
       .head_starve_h  (head_starve_h),
-      .head_urg_h     (head_urg_h),
       .head_rd_eff_h  (head_rd_eff_h),
       .head_wr_eff_h  (head_wr_eff_h),
       .head_depblk_h  (head_depblk_h),
       .head_older     (head_older),
+      .head_before    (head_before),
+      .head_cls_starve(head_cls_starve),
+      .head_cls_urgent(head_cls_urgent),
+      .head_cls_col   (head_cls_col),
+      .head_cls_row_cur(head_cls_row_cur),
+      .head_cls_row_other(head_cls_row_other),
       .tm_act_ok      (tm_act_ok),
       .tm_rd_ok       (tm_rd_ok),
       .tm_wr_ok       (tm_wr_ok),

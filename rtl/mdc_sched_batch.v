@@ -34,8 +34,9 @@ module mdc_sched_batch #(
     // ------------------------------------------------------------------------
     // Direction
     // ------------------------------------------------------------------------
-    output reg sched_dir_write,
-    output reg sched_turn
+    output reg  sched_dir_write,
+    output wire sched_dir_next,
+    output reg  sched_turn
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -85,6 +86,8 @@ module mdc_sched_batch #(
   wire to_read = batch_elig_rd_q && ((past_min && low_water) || at_max || !batch_elig_wr_q ||
       (txq_urg_wait && !txq_wr_starved));
   wire switch_now = sched_dir_write ? to_read : to_write;
+
+  assign sched_dir_next = sched_dir_write ^ switch_now;
 
   wire slot_is_col = slot_valid && !slot_maint &&
       ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));

@@ -24,6 +24,7 @@ module mdc_sched_head #(
     input wire [        15:0] s1_wr_eff_b,
     input wire [        15:0] s1_depblk_b,
     input wire [   16*16-1:0] s1_age_b,
+    input wire                dir_write_next,
 
     // ------------------------------------------------------------------------
     // Second-stage pick
@@ -39,11 +40,16 @@ module mdc_sched_head #(
     output wire [    16*5-1:0] head_op,
     output reg  [        15:0] head_ap_h,
     output reg  [        15:0] head_starve_h,
-    output reg  [        15:0] head_urg_h,
     output reg  [        15:0] head_rd_eff_h,
     output reg  [        15:0] head_wr_eff_h,
     output reg  [        15:0] head_depblk_h,
-    output wire [   16*16-1:0] head_older
+    output wire [   16*16-1:0] head_older,
+    output wire [   16*16-1:0] head_before,
+    output wire [        15:0] head_cls_starve,
+    output wire [        15:0] head_cls_urgent,
+    output wire [        15:0] head_cls_col,
+    output wire [        15:0] head_cls_row_cur,
+    output wire [        15:0] head_cls_row_other
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -52,7 +58,17 @@ module mdc_sched_head #(
 
   localparam [1:0] HOLD_CYCLES = 2'd2;
 
+  // Pick classes of a head, highest first
+  localparam RANK_W = 3;
+  localparam [RANK_W-1:0] RANK_STARVE = 3'd5;
+  localparam [RANK_W-1:0] RANK_URGENT = 3'd4;
+  localparam [RANK_W-1:0] RANK_COL = 3'd3;
+  localparam [RANK_W-1:0] RANK_ROW_CUR = 3'd2;
+  localparam [RANK_W-1:0] RANK_ROW_OTHER = 3'd1;
+  localparam [RANK_W-1:0] RANK_NONE = 3'd0;
+
   reg [     15:0] head_valid_h;
+  reg [     15:0] head_urg_h;
   reg [     15:0] head_wait_h;
   reg [     15:0] head_write_h;
   reg [IDX_W-1:0] head_idx_h   [0:15];
@@ -62,6 +78,8 @@ module mdc_sched_head #(
   reg             head_masked_h[0:15];
   reg [      1:0] head_hold_h  [0:15];
   reg [     15:0] head_older_h [0:15];
+  reg [RANK_W-1:0] head_rank_h [0:15];
+  reg [    119:0] head_before_h;
 
   // ==========================================================================
   // Head per bank
@@ -156,18 +174,82 @@ module mdc_sched_head #(
 
   // Built from the previous cycle's heads. It is always a strict order over
   // the sixteen banks, so the second stage finds exactly one oldest head.
+  wire [15:0] older_next[0:15];
+
   generate
     for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_order
       for (c = 0; c < MDC_NUM_BANKS; c = c + 1) begin : g_other
+        if (b == c) begin : g_self
+          assign older_next[b][c] = 1'b1;
+        end else begin : g_pair
+          assign older_next[b][c] = (head_age_h[b] > head_age_h[c]) ||
+              ((head_age_h[b] == head_age_h[c]) && (b < c));
+        end
+
         always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            head_older_h[b][c] <= (b <= c);
-          end else if (b == c) begin
-            head_older_h[b][c] <= 1'b1;
-          end else begin
-            head_older_h[b][c] <= (head_age_h[b] > head_age_h[c]) ||
-                ((head_age_h[b] == head_age_h[c]) && (b < c));
+          if (!rst_n) head_older_h[b][c] <= (b <= c);
+          else head_older_h[b][c] <= older_next[b][c];
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Pick order for the next cycle
+  // ==========================================================================
+
+  // The class of every head and its order against every other head are set
+  // up one cycle ahead, from the state the head will hold, so that the second
+  // stage only gates them with legality. A head that is picked or closed in
+  // this cycle is not usable in the next one, so its rank there does not
+  // matter, and the late pick is kept out of the order.
+  wire [RANK_W-1:0] rank_next[0:15];
+
+  generate
+    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_rank
+      wire refill = (head_hold_h[b] == 2'd0);
+      wire hit = refill ? s1_hit_b[b] : head_hit_h[b];
+      wire starve = refill ? s1_starve_b[b] : head_starve_h[b];
+      wire urgent = refill ? s1_urg_b[b] : head_urg_h[b];
+      wire rd_eff = refill ? s1_rd_eff_b[b] : head_rd_eff_h[b];
+      wire wr_eff = refill ? s1_wr_eff_b[b] : head_wr_eff_h[b];
+      wire cur = dir_write_next ? wr_eff : rd_eff;
+
+      assign rank_next[b] = starve ? RANK_STARVE :
+          (hit && urgent) ? RANK_URGENT :
+          (hit && cur) ? RANK_COL :
+          (!hit && cur) ? RANK_ROW_CUR :
+          !hit ? RANK_ROW_OTHER : RANK_NONE;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) head_rank_h[b] <= RANK_NONE;
+        else head_rank_h[b] <= rank_next[b];
+      end
+
+      assign head_cls_starve[b] = (head_rank_h[b] == RANK_STARVE);
+      assign head_cls_urgent[b] = (head_rank_h[b] == RANK_URGENT);
+      assign head_cls_col[b] = (head_rank_h[b] == RANK_COL);
+      assign head_cls_row_cur[b] = (head_rank_h[b] == RANK_ROW_CUR);
+      assign head_cls_row_other[b] = (head_rank_h[b] == RANK_ROW_OTHER);
+    end
+
+    // Only the upper half is stored, because the order is strict
+    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_before
+      for (c = 0; c < MDC_NUM_BANKS; c = c + 1) begin : g_other
+        localparam UPPER = 15 * b - (b * (b - 1)) / 2 + c - b - 1;
+        localparam LOWER = 15 * c - (c * (c - 1)) / 2 + b - c - 1;
+        if (b < c) begin : g_upper
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) head_before_h[UPPER] <= 1'b1;
+            else
+              head_before_h[UPPER] <= (rank_next[b] > rank_next[c]) ||
+                  ((rank_next[b] == rank_next[c]) && older_next[b][c]);
           end
+          assign head_before[b*16+c] = head_before_h[UPPER];
+        end else if (b == c) begin : g_self
+          assign head_before[b*16+c] = 1'b0;
+        end else begin : g_lower
+          assign head_before[b*16+c] = !head_before_h[LOWER];
         end
       end
     end

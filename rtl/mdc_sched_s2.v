@@ -26,6 +26,9 @@ module mdc_sched_s2 #(
     input wire        slot_valid,
     input wire [ 4:0] slot_op,
     input wire [ 3:0] slot_bank,
+    input wire        slot_ap,
+    input wire        slot_maint,
+    input wire [ 1:0] slot_mreq,
 
     // ------------------------------------------------------------------------
     // Heads
@@ -35,11 +38,16 @@ module mdc_sched_s2 #(
     input wire [    16*5-1:0] head_op,
     input wire [        15:0] head_ap_h,
     input wire [        15:0] head_starve_h,
-    input wire [        15:0] head_urg_h,
     input wire [        15:0] head_rd_eff_h,
     input wire [        15:0] head_wr_eff_h,
     input wire [        15:0] head_depblk_h,
     input wire [   16*16-1:0] head_older,
+    input wire [   16*16-1:0] head_before,
+    input wire [        15:0] head_cls_starve,
+    input wire [        15:0] head_cls_urgent,
+    input wire [        15:0] head_cls_col,
+    input wire [        15:0] head_cls_row_cur,
+    input wire [        15:0] head_cls_row_other,
 
     // ------------------------------------------------------------------------
     // Timing engine
@@ -98,83 +106,149 @@ module mdc_sched_s2 #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam NUM_REQ = MDC_NUM_MREQ;
+  localparam BANKS_PER_GROUP = MDC_NUM_BANKS / MDC_NUM_BGS;
 
   // ==========================================================================
-  // Bank state including the slot command
+  // Bank state after the slot command
   // ==========================================================================
 
   wire slot_act = slot_valid && (slot_op == MDC_OP_ACT);
+  wire slot_col = slot_valid && !slot_maint &&
+      ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));
+  wire slot_pre = slot_valid && ((slot_op == MDC_OP_PRE) || (slot_col && slot_ap));
+  wire slot_all = slot_valid &&
+      ((slot_op == MDC_OP_PREA) || (slot_op == MDC_OP_REFAB) || (slot_op == MDC_OP_SRE));
+  wire slot_pair = slot_valid && (slot_op == MDC_OP_REFPB);
   wire slot_lp_enter = slot_valid && ((slot_op == MDC_OP_PDE) || (slot_op == MDC_OP_SRE));
   wire slot_lp_exit = slot_valid && ((slot_op == MDC_OP_PDX) || (slot_op == MDC_OP_SRX));
   wire lowpower = (sched_lowpower || slot_lp_enter) && !slot_lp_exit;
 
   reg [15:0] slot_act_bank;
+  reg [15:0] slot_close_bank;
   integer n;
   always @(*) begin
-    for (n = 0; n < MDC_NUM_BANKS; n = n + 1) slot_act_bank[n] = slot_act && (slot_bank == n[3:0]);
+    for (n = 0; n < MDC_NUM_BANKS; n = n + 1) begin
+      slot_act_bank[n] = slot_act && (slot_bank == n[3:0]);
+      slot_close_bank[n] = slot_all || (slot_pre && (slot_bank == n[3:0])) ||
+          (slot_pair && (slot_bank[2:0] == n[2:0]));
+    end
   end
 
-  // A PRE in the slot register still shows its bank open for one cycle. That
-  // can only delay a refresh or a power-state entry, never make one early.
+  // A bank that the slot command closes still counts as open for a refresh
+  // or a power-state entry, which can delay one by a cycle and never makes
+  // one early. A PRE needs the bank open after the slot command.
   wire [15:0] bank_closed = ~sched_bank_open & ~slot_act_bank;
+  wire [15:0] bank_open_after = (sched_bank_open & ~slot_close_bank) | slot_act_bank;
   wire all_closed = &bank_closed;
 
   // ==========================================================================
-  // Maintenance legality
+  // Maintenance requests
   // ==========================================================================
 
-  reg [NUM_REQ-1:0] mreq_legal;
+  // A requester sees its grant in the slot register and changes its request
+  // only after that cycle, so a request whose command is in the slot now is
+  // stale and is not granted.
+  reg [NUM_REQ-1:0] mreq_live;
+  reg [NUM_REQ-1:0] mreq_ready;
+  reg [NUM_REQ-1:0] mreq_timing;
   reg [15:0] force_banks;
+  reg [15:0] req_bank_hot;
+  reg [15:0] req_pair_hot;
+  reg [4:0] req_op;
   integer r;
-  integer f;
+
   always @(*) begin
     force_banks = 16'd0;
-    for (f = 0; f < NUM_REQ; f = f + 1) begin
-      if (mreq_valid[f] && mreq_force[f]) force_banks = force_banks | mreq_banks[f*16+:16];
+    for (r = 0; r < NUM_REQ; r = r + 1) begin
+      mreq_live[r] = mreq_valid[r] && !(slot_valid && slot_maint && (slot_mreq == r[1:0]));
+      if (mreq_valid[r] && mreq_force[r]) force_banks = force_banks | mreq_banks[r*16+:16];
     end
   end
 
+  // Bank state and the row-hit rule decide readiness, and the timing engine
+  // only gates it at the end.
   always @(*) begin
     for (r = 0; r < NUM_REQ; r = r + 1) begin
-      case (mreq_op[r*5+:5])
-        MDC_OP_PRE:
-        mreq_legal[r] = tm_pre_ok[mreq_bank[r*4+:4]] &&
-            (mreq_force[r] || !s1_hitsum_a[mreq_bank[r*4+:4]]);
-        MDC_OP_PREA: mreq_legal[r] = tm_prea_ok && (mreq_force[r] || !(|s1_hitsum_a));
-        MDC_OP_REFAB: mreq_legal[r] = tm_refab_ok && all_closed;
-        MDC_OP_REFPB:
-        mreq_legal[r] = tm_refpb_ok[mreq_bank[r*4+:4]] &&
-            bank_closed[{1'b0, mreq_bank[r*4+:3]}] && bank_closed[{1'b1, mreq_bank[r*4+:3]}];
-        MDC_OP_MRW: mreq_legal[r] = tm_mrw_ok;
-        MDC_OP_MRR: mreq_legal[r] = tm_mrr_ok && !pif_rd_block;
-        MDC_OP_PDE: mreq_legal[r] = tm_pde_ok && all_closed;
-        MDC_OP_SRE: mreq_legal[r] = tm_sre_ok && all_closed;
-        MDC_OP_ZQS: mreq_legal[r] = tm_zqs_ok;
-        MDC_OP_ZQL: mreq_legal[r] = tm_zql_ok;
-        default: mreq_legal[r] = 1'b0;
+      req_op = mreq_op[r*5+:5];
+      for (n = 0; n < MDC_NUM_BANKS; n = n + 1) begin
+        req_bank_hot[n] = (mreq_bank[r*4+:4] == n[3:0]);
+        req_pair_hot[n] = (mreq_bank[r*4+:3] == n[2:0]);
+      end
+      case (req_op)
+        MDC_OP_PRE: begin
+          mreq_ready[r] = |(req_bank_hot & bank_open_after) &&
+              (mreq_force[r] || !(|(req_bank_hot & s1_hitsum_a)));
+          mreq_timing[r] = |(req_bank_hot & tm_pre_ok);
+        end
+        MDC_OP_PREA: begin
+          mreq_ready[r] = mreq_force[r] || !(|s1_hitsum_a);
+          mreq_timing[r] = tm_prea_ok;
+        end
+        MDC_OP_REFAB: begin
+          mreq_ready[r] = all_closed;
+          mreq_timing[r] = tm_refab_ok;
+        end
+        MDC_OP_REFPB: begin
+          mreq_ready[r] = !(|(req_pair_hot & ~bank_closed));
+          mreq_timing[r] = |(req_bank_hot & tm_refpb_ok);
+        end
+        MDC_OP_MRW: begin
+          mreq_ready[r] = 1'b1;
+          mreq_timing[r] = tm_mrw_ok;
+        end
+        MDC_OP_MRR: begin
+          mreq_ready[r] = !pif_rd_block;
+          mreq_timing[r] = tm_mrr_ok;
+        end
+        MDC_OP_PDE: begin
+          mreq_ready[r] = all_closed;
+          mreq_timing[r] = tm_pde_ok;
+        end
+        MDC_OP_SRE: begin
+          mreq_ready[r] = all_closed;
+          mreq_timing[r] = tm_sre_ok;
+        end
+        MDC_OP_PDX: begin
+          mreq_ready[r] = 1'b1;
+          mreq_timing[r] = tm_pdx_ok;
+        end
+        MDC_OP_SRX: begin
+          mreq_ready[r] = 1'b1;
+          mreq_timing[r] = tm_srx_ok;
+        end
+        MDC_OP_ZQS: begin
+          mreq_ready[r] = 1'b1;
+          mreq_timing[r] = tm_zqs_ok;
+        end
+        MDC_OP_ZQL: begin
+          mreq_ready[r] = 1'b1;
+          mreq_timing[r] = tm_zql_ok;
+        end
+        default: begin
+          mreq_ready[r] = 1'b0;
+          mreq_timing[r] = 1'b0;
+        end
       endcase
-      if (mreq_op[r*5+:5] == MDC_OP_PDX) mreq_legal[r] = tm_pdx_ok && lowpower;
-      else if (mreq_op[r*5+:5] == MDC_OP_SRX) mreq_legal[r] = tm_srx_ok && lowpower;
-      else if (lowpower) mreq_legal[r] = 1'b0;
-      mreq_legal[r] = mreq_legal[r] && mreq_valid[r];
+      if ((req_op == MDC_OP_PDX) || (req_op == MDC_OP_SRX))
+        mreq_ready[r] = mreq_ready[r] && lowpower;
+      else mreq_ready[r] = mreq_ready[r] && !lowpower;
+      mreq_ready[r] = mreq_ready[r] && mreq_live[r];
     end
   end
 
-  wire [NUM_REQ-1:0] mreq_forced = mreq_legal & mreq_force;
-  wire [NUM_REQ-1:0] mreq_free = mreq_legal & ~mreq_force;
-
   // ==========================================================================
-  // Head legality and classes
+  // Heads
   // ==========================================================================
 
   wire traffic_on = init_done && !sched_hold && !lowpower;
-  wire [15:0] head_legal;
+  wire [15:0] head_ready;
+  wire [15:0] head_timing;
   wire [15:0] head_is_col;
   wire [15:0] head_cur = dir_write ? head_wr_eff_h : head_rd_eff_h;
 
   genvar b;
   generate
-    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_legal
+    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_head
       wire [4:0] op = head_op[b*5+:5];
       wire is_act = (op == MDC_OP_ACT);
       wire is_pre = (op == MDC_OP_PRE);
@@ -182,8 +256,8 @@ module mdc_sched_s2 #(
       wire is_wr = (op == MDC_OP_WR);
       wire is_mwr = (op == MDC_OP_MWR);
       wire is_col = is_rd || is_wr || is_mwr;
-      wire timing_ok = (is_act && tm_act_ok[b]) || (is_pre && tm_pre_ok[b]) ||
-          (is_rd && tm_rd_ok[b]) || (is_wr && tm_wr_ok[b]) || (is_mwr && tm_mwr_ok[b]);
+      wire in_class = head_cls_starve[b] || head_cls_urgent[b] || head_cls_col[b] ||
+          head_cls_row_cur[b] || head_cls_row_other[b];
       wire state_ok = is_act ? bank_closed[b] : sched_bank_open[b];
       wire mask_ok = !(force_banks[b] && (is_act || is_col));
       wire col_ok = !is_col || (!head_depblk_h[b] && !(is_rd && pif_rd_block));
@@ -191,8 +265,10 @@ module mdc_sched_s2 #(
       wire pre_ok = !is_pre || head_starve_h[b] || !s1_hitsum_a[b];
 
       assign head_is_col[b] = is_col;
-      assign head_legal[b] = head_usable[b] && traffic_on && timing_ok && state_ok &&
-          mask_ok && col_ok && pre_ok;
+      assign head_ready[b] = head_usable[b] && in_class && traffic_on && state_ok && mask_ok &&
+          col_ok && pre_ok;
+      assign head_timing[b] = (is_act && tm_act_ok[b]) || (is_pre && tm_pre_ok[b]) ||
+          (is_rd && tm_rd_ok[b]) || (is_wr && tm_wr_ok[b]) || (is_mwr && tm_mwr_ok[b]);
     end
   endgenerate
 
@@ -200,131 +276,107 @@ module mdc_sched_s2 #(
   // Bank groups
   // ==========================================================================
 
-  wire slot_is_col = slot_valid &&
-      ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));
   reg [MDC_BG_W-1:0] s2_col_group_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) s2_col_group_q <= {MDC_BG_W{1'b0}};
-    else if (slot_is_col) s2_col_group_q <= slot_bank[MDC_BANK_W-1-:MDC_BG_W];
+    else if (slot_col) s2_col_group_q <= slot_bank[MDC_BANK_W-1-:MDC_BG_W];
   end
 
-  wire [MDC_BG_W-1:0] last_col_group = slot_is_col ? slot_bank[MDC_BANK_W-1-:MDC_BG_W] :
+  wire [MDC_BG_W-1:0] last_col_group = slot_col ? slot_bank[MDC_BANK_W-1-:MDC_BG_W] :
       s2_col_group_q;
 
   // A head counts as column work of its group from the moment its ACT has
   // issued, so a group whose row is still in tRCD is not opened twice.
   wire [15:0] head_col_work = head_usable & head_is_col & head_cur & ~head_depblk_h;
-  wire [15:0] near_group;
-  wire [15:0] idle_group;
+  wire [MDC_NUM_BGS-1:0] near_group;
+  wire [MDC_NUM_BGS-1:0] idle_group;
   genvar g;
   generate
     for (g = 0; g < MDC_NUM_BGS; g = g + 1) begin : g_group
       localparam [MDC_BG_W-1:0] GROUP_ID = g;
-      localparam BANKS = MDC_NUM_BANKS / MDC_NUM_BGS;
-      assign near_group[g*BANKS+:BANKS] = {BANKS{!cfg_bank16 && (last_col_group == GROUP_ID)}};
-      assign idle_group[g*BANKS+:BANKS] = {BANKS{!cfg_bank16 && !(|head_col_work[g*BANKS+:BANKS])}};
+      assign near_group[g] = (last_col_group == GROUP_ID);
+      assign idle_group[g] = !(|head_col_work[g*BANKS_PER_GROUP+:BANKS_PER_GROUP]);
     end
   endgenerate
 
   // ==========================================================================
-  // Classes
+  // Pick order
   // ==========================================================================
 
-  wire [15:0] class_starve = head_legal & head_starve_h;
-  wire [15:0] class_urgent = head_legal & head_is_col & head_urg_h;
-  wire [15:0] class_col_all = head_legal & head_is_col & head_cur;
-  wire [15:0] class_row_all = head_legal & ~head_is_col & head_cur;
-  wire [15:0] class_row_other = head_legal & ~head_is_col & ~head_cur;
+  // The heads arrive with their class and their order against each other set
+  // up in the previous cycle. Two refinements inside a class depend on this
+  // cycle and are applied here, between heads of different bank groups only.
+  // In the column class a head outside the group of the last column command
+  // goes first, and in the row class of the current direction a head whose
+  // group has no column work goes first. Age decides otherwise.
+  wire [15:0] head_hi = head_cls_starve | head_cls_urgent | head_cls_col;
+  wire [15:0] head_first[0:15];
 
-  // Column commands to another group than the last one go first, and row
-  // commands that open a group without column work go first.
-  wire [15:0] col_far = class_col_all & ~near_group;
-  wire [15:0] row_idle = class_row_all & idle_group;
-
-  // ==========================================================================
-  // Oldest head of every class
-  // ==========================================================================
-
-  // Each class finds its oldest head in parallel with the class priority,
-  // and the priority only steers the finished grants. Choosing the class
-  // first and the oldest head second put both in series on the pick path.
-  localparam NUM_SETS = 7;
-  localparam SET_STARVE = 0;
-  localparam SET_URGENT = 1;
-  localparam SET_COL_FAR = 2;
-  localparam SET_COL_ALL = 3;
-  localparam SET_ROW_IDLE = 4;
-  localparam SET_ROW_ALL = 5;
-  localparam SET_ROW_OTHER = 6;
-
-  wire [15:0] set_heads [0:NUM_SETS-1];
-  wire [15:0] set_oldest[0:NUM_SETS-1];
-
-  assign set_heads[SET_STARVE] = class_starve;
-  assign set_heads[SET_URGENT] = class_urgent;
-  assign set_heads[SET_COL_FAR] = col_far;
-  assign set_heads[SET_COL_ALL] = class_col_all;
-  assign set_heads[SET_ROW_IDLE] = row_idle;
-  assign set_heads[SET_ROW_ALL] = class_row_all;
-  assign set_heads[SET_ROW_OTHER] = class_row_other;
-
-  genvar s;
+  genvar c;
   generate
-    for (s = 0; s < NUM_SETS; s = s + 1) begin : g_set
-      for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_oldest
-        assign set_oldest[s][b] = set_heads[s][b] && &(~set_heads[s] | head_older[b*16+:16]);
+    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_first
+      for (c = 0; c < MDC_NUM_BANKS; c = c + 1) begin : g_other
+        localparam GROUP_B = b / BANKS_PER_GROUP;
+        localparam GROUP_C = c / BANKS_PER_GROUP;
+        if (GROUP_B == GROUP_C) begin : g_same
+          wire unused_older = head_older[b*16+c];
+          assign head_first[b][c] = head_before[b*16+c];
+        end else begin : g_apart
+          wire both_col = head_cls_col[b] && head_cls_col[c] && !cfg_bank16;
+          wire both_row = head_cls_row_cur[b] && head_cls_row_cur[c] && !cfg_bank16;
+          wire older = head_older[b*16+c];
+          wire far_first = near_group[GROUP_C] || (!near_group[GROUP_B] && older);
+          wire idle_first = (idle_group[GROUP_B] && !idle_group[GROUP_C]) ||
+              ((idle_group[GROUP_B] == idle_group[GROUP_C]) && older);
+          assign head_first[b][c] = both_col ? far_first :
+              (both_row ? idle_first : head_before[b*16+c]);
+        end
       end
     end
   endgenerate
 
   // ==========================================================================
-  // Class priority
+  // Grants
   // ==========================================================================
 
-  // A narrowed class is never larger than its whole class, so the whole
-  // class alone says whether the class is empty.
-  wire any_starve = |class_starve;
-  wire any_urgent = |class_urgent;
-  wire any_col = |class_col_all;
-  wire any_row_cur = |class_row_all;
-  wire any_row_other = |class_row_other;
-  wire any_col_far = |col_far;
-  wire any_row_idle = |row_idle;
+  // Legality enters last: a candidate is granted when no other candidate
+  // that goes before it is legal. A maintenance request at its deadline goes
+  // before every head, one that is not goes after the starved, urgent and
+  // column heads, and requesters of one kind go in index order.
+  wire [15:0] head_cand = head_ready & head_timing;
+  wire [NUM_REQ-1:0] mreq_cand = mreq_ready & mreq_timing;
+  wire [NUM_REQ-1:0] mreq_cand_forced = mreq_cand & mreq_force;
+  wire [NUM_REQ-1:0] mreq_cand_free = mreq_cand & ~mreq_force;
+  wire any_forced = |mreq_cand_forced;
+  wire any_free = |mreq_cand_free;
+  wire any_hi = |(head_cand & head_hi);
 
-  wire take_forced = |mreq_forced;
-  wire take_starve = !take_forced && any_starve;
-  wire take_urgent = !take_forced && !any_starve && any_urgent;
-  wire take_col = !take_forced && !any_starve && !any_urgent && any_col;
-  wire columns_idle = !take_forced && !any_starve && !any_urgent && !any_col;
-  wire take_free = columns_idle && |mreq_free;
-  wire take_row_cur = columns_idle && !take_free && any_row_cur;
-  wire take_row_other = columns_idle && !take_free && !any_row_cur && any_row_other;
+  generate
+    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_grant_head
+      wire [15:0] ahead;
+      for (c = 0; c < MDC_NUM_BANKS; c = c + 1) begin : g_other
+        assign ahead[c] = head_first[c][b];
+      end
+      assign s2_grant_head[b] = head_cand[b] && !(|(head_cand & ahead)) && !any_forced &&
+          !(any_free && !head_hi[b]);
+    end
+  endgenerate
 
-  assign s2_grant_head = ({16{take_starve}} & set_oldest[SET_STARVE]) |
-      ({16{take_urgent}} & set_oldest[SET_URGENT]) |
-      ({16{take_col && any_col_far}} & set_oldest[SET_COL_FAR]) |
-      ({16{take_col && !any_col_far}} & set_oldest[SET_COL_ALL]) |
-      ({16{take_row_cur && any_row_idle}} & set_oldest[SET_ROW_IDLE]) |
-      ({16{take_row_cur && !any_row_idle}} & set_oldest[SET_ROW_ALL]) |
-      ({16{take_row_other}} & set_oldest[SET_ROW_OTHER]);
-
-  // Lowest requester first, found for both kinds before the choice of kind
+  // Lowest requester first
   function automatic [NUM_REQ-1:0] first_req(input [NUM_REQ-1:0] set);
     first_req = set & ~{set[NUM_REQ-2:0] |{set[NUM_REQ-3:0], 1'b0} |{set[0], 2'b0}, 1'b0};
   endfunction
 
-  assign mreq_grant = first_req(mreq_forced) | ({NUM_REQ{take_free}} & first_req(mreq_free));
+  assign mreq_grant = first_req(mreq_cand_forced) |
+      ({NUM_REQ{!any_forced && !any_hi}} & first_req(mreq_cand_free));
 
   // ==========================================================================
   // Pick fields
   // ==========================================================================
 
-  // Every taken class is non-empty, so the take terms alone say whether
-  // anything is picked, without the grant vectors.
-  assign pick_maint = take_forced || take_free;
-  assign pick_valid = pick_maint || take_starve || take_urgent || take_col || take_row_cur ||
-      take_row_other;
+  assign pick_maint = |mreq_grant;
+  assign pick_valid = (|head_cand) || (|mreq_cand);
 
   integer k;
   always @(*) begin

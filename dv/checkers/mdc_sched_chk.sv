@@ -21,6 +21,12 @@ module mdc_sched_chk #(
     input logic [   IDX_W-1:0] pick_qidx,
     input logic                pick_maint,
     input logic [        15:0] sched_bank_open,
+    input logic                slot_valid,
+    input logic [         4:0] slot_op,
+    input logic [         3:0] slot_bank,
+    input logic                slot_ap,
+    input logic                slot_maint,
+    input logic [         1:0] slot_mreq,
     input logic [       255:0] sched_bank_row,
     input logic [        15:0] s2_grant_head,
     input logic [        15:0] head_usable,
@@ -89,6 +95,50 @@ module mdc_sched_chk #(
   else $error("traffic PRE to closed bank %0d", pick_bank);
 
   // ==========================================================================
+  // Maintenance grants
+  // ==========================================================================
+
+  // Bank state after the command in the slot register
+  wire slot_col = slot_valid && !slot_maint && (slot_op inside {MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR});
+  wire slot_all_close = slot_valid && (slot_op inside {MDC_OP_PREA, MDC_OP_REFAB, MDC_OP_SRE});
+  wire slot_bank_close = slot_valid && ((slot_op == MDC_OP_PRE) || (slot_col && slot_ap));
+  wire slot_pair_close = slot_valid && (slot_op == MDC_OP_REFPB);
+  wire slot_opens = slot_valid && (slot_op == MDC_OP_ACT);
+  logic [15:0] open_after;
+  logic [15:0] opening;
+
+  always_comb begin
+    for (int b = 0; b < 16; b++) begin
+      opening[b] = slot_opens && (slot_bank == 4'(b));
+      open_after[b] = (sched_bank_open[b] && !slot_all_close &&
+                       !(slot_bank_close && (slot_bank == 4'(b))) &&
+                       !(slot_pair_close && (slot_bank[2:0] == 3'(b)))) || opening[b];
+    end
+  end
+
+  genvar r;
+  generate
+    for (r = 0; r < 4; r = r + 1) begin : g_req
+      a_grant_not_in_slot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mreq_grant[r] |-> !(slot_valid && slot_maint && (slot_mreq == 2'(r))))
+      else $error("requester %0d granted while its command is in the slot register", r);
+    end
+  endgenerate
+
+  a_maint_pre_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && pick_maint && (pick_op == MDC_OP_PRE) |-> open_after[pick_bank])
+  else $error("maintenance PRE to bank %0d, which is closed after the slot command", pick_bank);
+
+  a_maint_refpb_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && pick_maint && (pick_op == MDC_OP_REFPB) |->
+      !sched_bank_open[{1'b0, pick_bank[2:0]}] && !sched_bank_open[{1'b1, pick_bank[2:0]}] &&
+      !opening[{1'b0, pick_bank[2:0]}] && !opening[{1'b1, pick_bank[2:0]}])
+  else $error("REFPB to pair %0d with a bank open or being opened", pick_bank[2:0]);
+
+  // ==========================================================================
   // Heads
   // ==========================================================================
 
@@ -152,6 +202,12 @@ bind mdc_sched mdc_sched_chk #(
     .pick_qidx      (pick_qidx),
     .pick_maint     (pick_maint),
     .sched_bank_open(sched_bank_open),
+    .slot_valid     (slot_valid),
+    .slot_op        (slot_op),
+    .slot_bank      (slot_bank),
+    .slot_ap        (slot_ap),
+    .slot_maint     (slot_maint),
+    .slot_mreq      (slot_mreq),
     .sched_bank_row (sched_bank_row),
     .s2_grant_head  (s2_grant_head),
     .head_usable    (head_usable),

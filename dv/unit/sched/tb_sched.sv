@@ -640,7 +640,7 @@ module tb_sched;
     case (op)
       MDC_OP_ACT: return !bank_open[bank];
       MDC_OP_RD, MDC_OP_WR, MDC_OP_MWR: return bank_open[bank] && (bank_row[bank] == row);
-      MDC_OP_PRE: return maint || bank_open[bank];
+      MDC_OP_PRE: return bank_open[bank];
       MDC_OP_REFPB: return !bank_open[bank] && !bank_open[bank^8];
       MDC_OP_REFAB, MDC_OP_SRE, MDC_OP_PDE: return all_closed;
       default: return 1'b1;
@@ -802,11 +802,13 @@ module tb_sched;
 
   mreq_t  mreq_list         [NREQ] [$];
   bit     mreq_on           [NREQ];
+  bit     mreq_stale        [NREQ];
   mreq_t  mreq_cur          [NREQ];
   longint mreq_since        [NREQ];
   longint mreq_bound = 0;
   longint mreq_max_wait = 0;
   int     mreq_granted = 0;
+  int     pre_dropped = 0;
   longint last_grant_at     [NREQ];
 
   task automatic add_mreq(int r, int op, int bank, bit force_now, bit [15:0] banks);
@@ -879,13 +881,25 @@ module tb_sched;
       sched_hold   <= sched_hold_force || (int'($urandom % 1000) < hold_rate);
       pif_rd_block <= (int'($urandom % 1000) < block_rate);
 
-      // Maintenance requests, held until granted
+      // Maintenance requests, held until the command is in the slot register.
+      // In its slot cycle a request still shows the granted command, and a
+      // PRE whose bank the scheduler shows closed is dropped, as a requester
+      // that reads only registered state does.
       for (int r = 0; r < NREQ; r++) begin
+        if (mreq_stale[r]) begin
+          mreq_stale[r] = 1'b0;
+          mreq_valid[r] <= 1'b1;
+          continue;
+        end
         if (!mreq_on[r] && (mreq_list[r].size() > 0) &&
             (mreq_list[r][0].chain || ($urandom % 4 == 0))) begin
           mreq_cur[r] = mreq_list[r].pop_front();
           mreq_on[r] = 1'b1;
           mreq_since[r] = cyc;
+        end
+        if (mreq_on[r] && (mreq_cur[r].op == MDC_OP_PRE) && !sched_bank_open[mreq_cur[r].bank]) begin
+          mreq_on[r] = 1'b0;
+          pre_dropped++;
         end
         mreq_valid[r] <= mreq_on[r];
         mreq_op[r*5+:5] <= 5'(mreq_cur[r].op);
@@ -1049,7 +1063,10 @@ module tb_sched;
         if ((pick_mreq != 2'(r)) || (pick_op != 5'(mreq_cur[r].op)))
           $fatal(1, "cycle %0d: grant %0d does not match the pick", cyc, r);
         if (cyc - mreq_since[r] > mreq_max_wait) mreq_max_wait = cyc - mreq_since[r];
+        if (slot_valid && slot_maint && (slot_mreq == 2'(r)))
+          $fatal(1, "cycle %0d: requester %0d granted while its command is in the slot", cyc, r);
         mreq_on[r] = 1'b0;
+        mreq_stale[r] = 1'b1;
         mreq_granted++;
         last_grant_at[r] = cyc;
       end else if (mreq_on[r] && mreq_cur[r].force_now && (mreq_bound > 0) &&
@@ -1075,7 +1092,7 @@ module tb_sched;
     for (int r = 0; r < NREQ; r++) begin
       if (mreq_valid[r] && mreq_force[r]) masked_banks |= mreq_banks[r*16+:16];
     end
-    if (!bank16 && !u_sched.head_starve_h[pick_bank] && !u_sched.head_urg_h[pick_bank]) begin
+    if (!bank16 && !u_sched.head_starve_h[pick_bank] && !u_sched.u_head.head_urg_h[pick_bank]) begin
       spread_checks++;
       if (pick_group != last_col_group) spread_far++;
       else begin
@@ -1118,7 +1135,7 @@ module tb_sched;
       bit cur = sched_dir_write ? u_sched.head_wr_eff_h[b] : u_sched.head_rd_eff_h[b];
       bit is_col = (op == MDC_OP_RD) || (op == MDC_OP_WR) || (op == MDC_OP_MWR);
       bit intended = usable && (cur || u_sched.head_starve_h[b] ||
-                                (is_col && u_sched.head_urg_h[b]));
+                                (is_col && u_sched.u_head.head_urg_h[b]));
       if (is_col) intended &= !u_sched.head_depblk_h[b] && !(op == MDC_OP_RD && pif_rd_block);
       if (op == MDC_OP_PRE) intended &= u_sched.head_starve_h[b] || !u_sched.s1_hitsum_a[b];
       if (intended && sb_legal(
@@ -1161,6 +1178,7 @@ module tb_sched;
     for (int r = 0; r < NREQ; r++) begin
       mreq_list[r].delete();
       mreq_on[r]  = 1'b0;
+      mreq_stale[r] = 1'b0;
       mreq_cur[r] = '{default: 0};
     end
     repeat (4) @(posedge clk);
@@ -1632,6 +1650,7 @@ module tb_sched;
     if (served != inserted) $fatal(1, "served %0d of %0d chunks", served, inserted);
     $display("commands %0d, chunks %0d, maintenance grants %0d, turnarounds %0d", commands, served,
              mreq_granted, turn_count);
+    $display("maintenance PREs dropped on a closed bank: %0d", pre_dropped);
     $display("missed first legal cycle: %0d of %0d opportunities (%0.3f%%)", missed, opportunities,
              (opportunities == 0) ? 0.0 : 100.0 * missed / opportunities);
     if (missed != 0) $fatal(1, "a ready head was left without a pick");

@@ -81,9 +81,22 @@ these four fields are read from that queue entry in the slot cycle, once per
 command and off the pick path. The entry is still in the queue then, because
 a column command removes its entry only at the end of its slot cycle.
 
-Of the pick, only ``pick_valid``, ``pick_op``, ``pick_bank``, ``pick_ap`` and
-``pick_maint`` leave the scheduler. The refresh engine applies them to its
-view of the bank state in the same cycle.
+The slot register closes a loop of one cycle: slot register, timing
+legality, pick and slot register again. The pick therefore takes legality as
+its latest input. In the cycle before, the heads register their class and
+their order against each other from the state that each head will hold, and
+only the two refinements that depend on the slot register (the bank group of
+the last column command and the groups with column work) are applied in the
+pick cycle. Readiness from bank state, masks and holds is formed in parallel
+with legality. A candidate is granted when no candidate that goes before it
+is both ready and legal, and the grant selects the fields into the slot
+register. A head that is picked or closed in a cycle is not usable in the
+next one, so the order set up for it is never used and the pick does not feed
+back into it.
+
+``mreq_grant`` and ``pick_valid``, ``pick_op``, ``pick_bank``, ``pick_ap``
+and ``pick_maint`` leave the scheduler for the bound checkers only
+(section 6.1).
 
 3. Timing engine boundary
 =========================

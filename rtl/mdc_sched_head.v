@@ -67,19 +67,19 @@ module mdc_sched_head #(
   localparam [RANK_W-1:0] RANK_ROW_OTHER = 3'd1;
   localparam [RANK_W-1:0] RANK_NONE = 3'd0;
 
-  reg [     15:0] head_valid_h;
-  reg [     15:0] head_urg_h;
-  reg [     15:0] head_wait_h;
-  reg [     15:0] head_write_h;
-  reg [IDX_W-1:0] head_idx_h   [0:15];
-  reg [     15:0] head_hit_h;
-  reg [     15:0] head_bopen_h;
-  reg [     15:0] head_age_h   [0:15];
-  reg             head_masked_h[0:15];
-  reg [      1:0] head_hold_h  [0:15];
-  reg [     15:0] head_older_h [0:15];
-  reg [RANK_W-1:0] head_rank_h [0:15];
-  reg [    119:0] head_before_h;
+  reg [      15:0] head_valid_h;
+  reg [      15:0] head_urg_h;
+  reg [      15:0] head_wait_h;
+  reg [      15:0] head_write_h;
+  reg [ IDX_W-1:0] head_idx_h    [0:15];
+  reg [      15:0] head_hit_h;
+  reg [      15:0] head_bopen_h;
+  reg [      15:0] head_age_h    [0:15];
+  reg              head_masked_h [0:15];
+  reg [       1:0] head_hold_h   [0:15];
+  reg [      15:0] head_older_h  [0:15];
+  reg [RANK_W-1:0] head_rank_h   [0:15];
+  reg [     119:0] head_before_h;
 
   // ==========================================================================
   // Head per bank

@@ -181,51 +181,51 @@ module mdc_sched_s2 #(
           mreq_timing[r] = |(req_bank_hot & tm_pre_ok);
         end
         MDC_OP_PREA: begin
-          mreq_ready[r] = mreq_force[r] || !(|s1_hitsum_a);
+          mreq_ready[r]  = mreq_force[r] || !(|s1_hitsum_a);
           mreq_timing[r] = tm_prea_ok;
         end
         MDC_OP_REFAB: begin
-          mreq_ready[r] = all_closed;
+          mreq_ready[r]  = all_closed;
           mreq_timing[r] = tm_refab_ok;
         end
         MDC_OP_REFPB: begin
-          mreq_ready[r] = !(|(req_pair_hot & ~bank_closed));
+          mreq_ready[r]  = !(|(req_pair_hot & ~bank_closed));
           mreq_timing[r] = |(req_bank_hot & tm_refpb_ok);
         end
         MDC_OP_MRW: begin
-          mreq_ready[r] = 1'b1;
+          mreq_ready[r]  = 1'b1;
           mreq_timing[r] = tm_mrw_ok;
         end
         MDC_OP_MRR: begin
-          mreq_ready[r] = !pif_rd_block;
+          mreq_ready[r]  = !pif_rd_block;
           mreq_timing[r] = tm_mrr_ok;
         end
         MDC_OP_PDE: begin
-          mreq_ready[r] = all_closed;
+          mreq_ready[r]  = all_closed;
           mreq_timing[r] = tm_pde_ok;
         end
         MDC_OP_SRE: begin
-          mreq_ready[r] = all_closed;
+          mreq_ready[r]  = all_closed;
           mreq_timing[r] = tm_sre_ok;
         end
         MDC_OP_PDX: begin
-          mreq_ready[r] = 1'b1;
+          mreq_ready[r]  = 1'b1;
           mreq_timing[r] = tm_pdx_ok;
         end
         MDC_OP_SRX: begin
-          mreq_ready[r] = 1'b1;
+          mreq_ready[r]  = 1'b1;
           mreq_timing[r] = tm_srx_ok;
         end
         MDC_OP_ZQS: begin
-          mreq_ready[r] = 1'b1;
+          mreq_ready[r]  = 1'b1;
           mreq_timing[r] = tm_zqs_ok;
         end
         MDC_OP_ZQL: begin
-          mreq_ready[r] = 1'b1;
+          mreq_ready[r]  = 1'b1;
           mreq_timing[r] = tm_zql_ok;
         end
         default: begin
-          mreq_ready[r] = 1'b0;
+          mreq_ready[r]  = 1'b0;
           mreq_timing[r] = 1'b0;
         end
       endcase
@@ -265,8 +265,8 @@ module mdc_sched_s2 #(
       wire pre_ok = !is_pre || head_starve_h[b] || !s1_hitsum_a[b];
 
       assign head_is_col[b] = is_col;
-      assign head_ready[b] = head_usable[b] && in_class && traffic_on && state_ok && mask_ok &&
-          col_ok && pre_ok;
+      assign head_ready[b] = head_usable[b] && in_class && traffic_on && state_ok &&
+          mask_ok && col_ok && pre_ok;
       assign head_timing[b] = (is_act && tm_act_ok[b]) || (is_pre && tm_pre_ok[b]) ||
           (is_rd && tm_rd_ok[b]) || (is_wr && tm_wr_ok[b]) || (is_mwr && tm_mwr_ok[b]);
     end
@@ -368,8 +368,11 @@ module mdc_sched_s2 #(
     first_req = set & ~{set[NUM_REQ-2:0] |{set[NUM_REQ-3:0], 1'b0} |{set[0], 2'b0}, 1'b0};
   endfunction
 
-  assign mreq_grant = first_req(mreq_cand_forced) |
-      ({NUM_REQ{!any_forced && !any_hi}} & first_req(mreq_cand_free));
+  assign mreq_grant = first_req(
+      mreq_cand_forced
+  ) | ({NUM_REQ{!any_forced && !any_hi}} & first_req(
+      mreq_cand_free
+  ));
 
   // ==========================================================================
   // Pick fields

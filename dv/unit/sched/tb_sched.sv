@@ -1177,7 +1177,7 @@ module tb_sched;
     for (int p = 0; p < 4; p++) for (int s = 0; s < 128; s++) slot_used[p][s] = 1'b0;
     for (int r = 0; r < NREQ; r++) begin
       mreq_list[r].delete();
-      mreq_on[r]  = 1'b0;
+      mreq_on[r] = 1'b0;
       mreq_stale[r] = 1'b0;
       mreq_cur[r] = '{default: 0};
     end

@@ -185,6 +185,7 @@ module mdc_sched #(
   wire [        15:0] s1_wr_eff_b;
   wire [        15:0] s1_depblk_b;
   wire [   16*16-1:0] s1_age_b;
+  wire [    16*3-1:0] s1_rank_b;
   wire [        15:0] s1_hitsum_a;
 
   mdc_sched_s1 #(
@@ -194,6 +195,7 @@ module mdc_sched #(
       .clk           (clk),
       .rst_n         (rst_n),
       .dir_write     (sched_dir_write),
+      .dir_write_next(sched_dir_next),
       .cfg_page      (cfg_page),
       .slot_valid    (slot_valid),
       .slot_op       (slot_op),
@@ -226,6 +228,7 @@ module mdc_sched #(
       .s1_wr_eff_b   (s1_wr_eff_b),
       .s1_depblk_b   (s1_depblk_b),
       .s1_age_b      (s1_age_b),
+      .s1_rank_b     (s1_rank_b),
       .s1_hitsum_a   (s1_hitsum_a)
   );
 
@@ -269,6 +272,7 @@ module mdc_sched #(
       .s1_wr_eff_b       (s1_wr_eff_b),
       .s1_depblk_b       (s1_depblk_b),
       .s1_age_b          (s1_age_b),
+      .s1_rank_b         (s1_rank_b),
       .dir_write_next    (sched_dir_next),
       .s2_grant_head     (s2_grant_head),
       .s2_rowchg         (s2_rowchg),

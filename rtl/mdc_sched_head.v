@@ -24,6 +24,7 @@ module mdc_sched_head #(
     input wire [        15:0] s1_wr_eff_b,
     input wire [        15:0] s1_depblk_b,
     input wire [   16*16-1:0] s1_age_b,
+    input wire [    16*3-1:0] s1_rank_b,
     input wire                dir_write_next,
 
     // ------------------------------------------------------------------------
@@ -54,32 +55,25 @@ module mdc_sched_head #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mdc_defs.vh"
+  `include "mdc_sched.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [1:0] HOLD_CYCLES = 2'd2;
 
-  // Pick classes of a head, highest first
-  localparam RANK_W = 3;
-  localparam [RANK_W-1:0] RANK_STARVE = 3'd5;
-  localparam [RANK_W-1:0] RANK_URGENT = 3'd4;
-  localparam [RANK_W-1:0] RANK_COL = 3'd3;
-  localparam [RANK_W-1:0] RANK_ROW_CUR = 3'd2;
-  localparam [RANK_W-1:0] RANK_ROW_OTHER = 3'd1;
-  localparam [RANK_W-1:0] RANK_NONE = 3'd0;
 
-  reg [      15:0] head_valid_h;
-  reg [      15:0] head_urg_h;
-  reg [      15:0] head_wait_h;
-  reg [      15:0] head_write_h;
-  reg [ IDX_W-1:0] head_idx_h    [0:15];
-  reg [      15:0] head_hit_h;
-  reg [      15:0] head_bopen_h;
-  reg [      15:0] head_age_h    [0:15];
-  reg              head_masked_h [0:15];
-  reg [       1:0] head_hold_h   [0:15];
-  reg [      15:0] head_older_h  [0:15];
-  reg [RANK_W-1:0] head_rank_h   [0:15];
-  reg [     119:0] head_before_h;
+  reg [            15:0] head_valid_h;
+  reg [            15:0] head_urg_h;
+  reg [            15:0] head_wait_h;
+  reg [            15:0] head_write_h;
+  reg [       IDX_W-1:0] head_idx_h    [0:15];
+  reg [            15:0] head_hit_h;
+  reg [            15:0] head_bopen_h;
+  reg [            15:0] head_age_h    [0:15];
+  reg                    head_masked_h [0:15];
+  reg [             1:0] head_hold_h   [0:15];
+  reg [            15:0] head_older_h  [0:15];
+  reg [SCHED_RANK_W-1:0] head_rank_h   [0:15];
+  reg [           119:0] head_before_h;
 
   // ==========================================================================
   // Head per bank
@@ -203,23 +197,16 @@ module mdc_sched_head #(
   // stage only gates them with legality. A head that is picked or closed in
   // this cycle is not usable in the next one, so its rank there does not
   // matter, and the late pick is kept out of the order.
-  wire [RANK_W-1:0] rank_next[0:15];
+  wire [SCHED_RANK_W-1:0] rank_next[0:15];
 
   generate
     for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_rank
       wire refill = (head_hold_h[b] == 2'd0);
-      wire hit = refill ? s1_hit_b[b] : head_hit_h[b];
-      wire starve = refill ? s1_starve_b[b] : head_starve_h[b];
-      wire urgent = refill ? s1_urg_b[b] : head_urg_h[b];
-      wire rd_eff = refill ? s1_rd_eff_b[b] : head_rd_eff_h[b];
-      wire wr_eff = refill ? s1_wr_eff_b[b] : head_wr_eff_h[b];
-      wire cur = dir_write_next ? wr_eff : rd_eff;
+      wire cur = dir_write_next ? head_wr_eff_h[b] : head_rd_eff_h[b];
 
-      assign rank_next[b] = starve ? RANK_STARVE :
-          (hit && urgent) ? RANK_URGENT :
-          (hit && cur) ? RANK_COL :
-          (!hit && cur) ? RANK_ROW_CUR :
-          !hit ? RANK_ROW_OTHER : RANK_NONE;
+      assign rank_next[b] = refill ? s1_rank_b[b*SCHED_RANK_W+:SCHED_RANK_W] : sched_rank(
+          head_starve_h[b], head_urg_h[b], head_hit_h[b], cur
+      );
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) head_rank_h[b] <= RANK_NONE;

@@ -13,6 +13,7 @@ module mdc_sched_s1 #(
     // Policy
     // ------------------------------------------------------------------------
     input wire       dir_write,
+    input wire       dir_write_next,
     input wire [1:0] cfg_page,
 
     // ------------------------------------------------------------------------
@@ -57,6 +58,7 @@ module mdc_sched_s1 #(
     output wire [        15:0] s1_wr_eff_b,
     output wire [        15:0] s1_depblk_b,
     output wire [   16*16-1:0] s1_age_b,
+    output wire [    16*3-1:0] s1_rank_b,
 
     // ------------------------------------------------------------------------
     // Per-bank summary
@@ -67,6 +69,7 @@ module mdc_sched_s1 #(
   /* verilator lint_off UNUSEDPARAM */
   `include "mdc_defs.vh"
   `include "mdc_regmap.vh"
+  `include "mdc_sched.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam NUM_LEVELS = 5;
@@ -207,6 +210,23 @@ module mdc_sched_s1 #(
   endgenerate
 
   // ==========================================================================
+  // Class of every entry as a head of the next cycle
+  // ==========================================================================
+
+  // The class is formed per entry ahead of the bank select, so that the
+  // heads get it with no logic behind the select.
+  wire [DEPTH*SCHED_RANK_W-1:0] entry_rank;
+
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_entry_rank
+      wire cur_next = dir_write_next ? txq_wr_eff[e] : txq_rd_eff[e];
+      assign entry_rank[e*SCHED_RANK_W+:SCHED_RANK_W] = sched_rank(
+          txq_starve_eff[e], txq_urg_eff[e], s1_hit_a[e], cur_next
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
   // Head select per bank
   // ==========================================================================
 
@@ -222,6 +242,7 @@ module mdc_sched_s1 #(
           .entry_hit     (s1_hit_a),
           .entry_bopen   (s1_bopen_a),
           .entry_ap      (s1_ap_a),
+          .entry_rank    (entry_rank),
           .txq_write     (txq_write),
           .txq_masked    (txq_masked),
           .txq_starve_eff(txq_starve_eff),
@@ -242,7 +263,8 @@ module mdc_sched_s1 #(
           .s1_rd_eff_b   (s1_rd_eff_b[b]),
           .s1_wr_eff_b   (s1_wr_eff_b[b]),
           .s1_depblk_b   (s1_depblk_b[b]),
-          .s1_age_b      (s1_age_b[b*16+:16])
+          .s1_age_b      (s1_age_b[b*16+:16]),
+          .s1_rank_b     (s1_rank_b[b*SCHED_RANK_W+:SCHED_RANK_W])
       );
     end
   endgenerate

@@ -17,6 +17,7 @@ module mdc_sched_s1_bank #(
     input wire [   DEPTH-1:0] entry_hit,
     input wire [   DEPTH-1:0] entry_bopen,
     input wire [   DEPTH-1:0] entry_ap,
+    input wire [ DEPTH*3-1:0] entry_rank,
     input wire [   DEPTH-1:0] txq_write,
     input wire [   DEPTH-1:0] txq_masked,
     input wire [   DEPTH-1:0] txq_starve_eff,
@@ -41,10 +42,12 @@ module mdc_sched_s1_bank #(
     output wire             s1_rd_eff_b,
     output wire             s1_wr_eff_b,
     output wire             s1_depblk_b,
-    output wire [     15:0] s1_age_b
+    output wire [     15:0] s1_age_b,
+    output wire [      2:0] s1_rank_b
 );
 
   localparam AGE_W = 16;
+  localparam RANK_W = 3;
 
   // ==========================================================================
   // Bit columns across entries
@@ -52,8 +55,9 @@ module mdc_sched_s1_bank #(
 
   // Row, column, port and buffer slot are not selected here. The second stage
   // reads them from the queue once, for the granted head, by its index.
-  wire [DEPTH-1:0] idx_bits[0:IDX_W-1];
-  wire [DEPTH-1:0] age_bits[0:AGE_W-1];
+  wire [DEPTH-1:0] idx_bits [ 0:IDX_W-1];
+  wire [DEPTH-1:0] age_bits [ 0:AGE_W-1];
+  wire [DEPTH-1:0] rank_bits[0:RANK_W-1];
 
   genvar e;
   genvar i;
@@ -65,6 +69,9 @@ module mdc_sched_s1_bank #(
       end
       for (i = 0; i < AGE_W; i = i + 1) begin : g_age
         assign age_bits[i][e] = txq_age[e*AGE_W+i];
+      end
+      for (i = 0; i < RANK_W; i = i + 1) begin : g_rank
+        assign rank_bits[i][e] = entry_rank[e*RANK_W+i];
       end
     end
   endgenerate
@@ -79,6 +86,9 @@ module mdc_sched_s1_bank #(
     end
     for (i = 0; i < AGE_W; i = i + 1) begin : g_age_out
       assign s1_age_b[i] = |(pick & age_bits[i]);
+    end
+    for (i = 0; i < RANK_W; i = i + 1) begin : g_rank_out
+      assign s1_rank_b[i] = |(pick & rank_bits[i]);
     end
   endgenerate
 

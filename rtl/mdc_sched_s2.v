@@ -368,11 +368,10 @@ module mdc_sched_s2 #(
     first_req = set & ~{set[NUM_REQ-2:0] |{set[NUM_REQ-3:0], 1'b0} |{set[0], 2'b0}, 1'b0};
   endfunction
 
-  assign mreq_grant = first_req(
-      mreq_cand_forced
-  ) | ({NUM_REQ{!any_forced && !any_hi}} & first_req(
-      mreq_cand_free
-  ));
+  wire [NUM_REQ-1:0] first_forced = first_req(mreq_cand_forced);
+  wire [NUM_REQ-1:0] first_free = first_req(mreq_cand_free);
+
+  assign mreq_grant = first_forced | ({NUM_REQ{!any_forced && !any_hi}} & first_free);
 
   // ==========================================================================
   // Pick fields

@@ -29,6 +29,7 @@ opt_clean
 ../../../rtl/include/mdc_defs.vh
 ../../../rtl/include/mdc_tset.vh
 ../../../rtl/include/mdc_regmap.vh
+../../../rtl/include/mdc_sched.vh
 ../../../rtl/mdc_txq.v
 ../../../rtl/mdc_sched_bank.v
 ../../../rtl/mdc_sched_batch.v

@@ -64,7 +64,7 @@ against its own model, as listed below.
      - A rule model compares every output of the engine in every cycle, over directed pairs, random streams and random sets swapped mid-run in both bank organizations.
    * - unit-sched
      - ``mdc_txq``, ``mdc_sched``
-     - A rule scoreboard checks every pick for timing, bank state, masks, holds and same-chunk order, and counts ready heads left without a pick.
+     - A rule scoreboard checks every pick for timing, bank state, masks, holds and same-chunk order, and counts ready heads left without a pick. Its maintenance requesters keep a granted request through its slot cycle and drop a PRE to a bank that the scheduler shows closed, as the channel's requesters do.
    * - unit-hazard
      - ``mdc_hazard``, ``mdc_qos_arb``
      - A model of the pending pool and the arbiter checks per-port order, write dependencies, admission flags, class priority, work conservation and audio aging.
@@ -165,7 +165,9 @@ Checker            Testbench     Properties
 mdc_timing_chk     unit-timing   No release before any rule, swap gap, idle
 mdc_txq_chk        unit-sched    Admission, occupancy, entry invariants
 mdc_sched_chk      unit-sched    One source per pick, masks, bank state,
-                                 head consistency, head entry still queued
+                                 head consistency, head entry still queued,
+                                 no grant to a requester in the slot,
+                                 maintenance PRE and REFPB bank state
 mdc_hazard_chk     unit-hazard   Front-end handshakes, pool invariants
 mdc_qos_arb_chk    unit-hazard   One grant, admission, priority order
 mdc_port_fe_chk    unit-port     No accept in reset, response stability,

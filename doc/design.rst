@@ -97,7 +97,8 @@ back into it.
 In synthesis of the channel at the slow corner (``make synth
 DESIGN=mdc_chan``) the scheduler takes 609 ps from a timing-engine legality
 output to the slot register and 675 ps to the head registers, and 751 ps
-from a maintenance request to the slot register. Legality must therefore
+from a maintenance request to the slot register and 832 ps to the head
+registers. Legality must therefore
 reach the scheduler within 908 ps of the clock edge, and a maintenance
 request within 750 ps.
 

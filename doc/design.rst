@@ -96,11 +96,10 @@ back into it.
 
 In synthesis of the channel at the slow corner (``make synth
 DESIGN=mdc_chan``) the scheduler takes 609 ps from a timing-engine legality
-output to the slot register and 675 ps to the head registers, and 751 ps
-from a maintenance request to the slot register and 832 ps to the head
-registers. Legality must therefore
-reach the scheduler within 908 ps of the clock edge, and a maintenance
-request within 750 ps.
+output to the slot register and 675 ps to the head registers. From a
+maintenance request it takes 751 ps to the slot register and 832 ps to the
+head registers. Legality must therefore reach the scheduler within 908 ps of
+the clock edge, and a maintenance request within 750 ps.
 
 ``mreq_grant`` and ``pick_valid``, ``pick_op``, ``pick_bank``, ``pick_ap``
 and ``pick_maint`` leave the scheduler for the bound checkers only

@@ -131,6 +131,7 @@ module mdc_sched #(
   // ==========================================================================
 
   wire sched_lowpower;
+  wire sched_dir_next;
 
   mdc_sched_bank u_bank (
       .clk            (clk),
@@ -163,6 +164,7 @@ module mdc_sched #(
       .slot_op        (slot_op),
       .slot_maint     (slot_maint),
       .sched_dir_write(sched_dir_write),
+      .sched_dir_next (sched_dir_next),
       .sched_turn     (sched_turn)
   );
 
@@ -183,6 +185,7 @@ module mdc_sched #(
   wire [        15:0] s1_wr_eff_b;
   wire [        15:0] s1_depblk_b;
   wire [   16*16-1:0] s1_age_b;
+  wire [    16*3-1:0] s1_rank_b;
   wire [        15:0] s1_hitsum_a;
 
   mdc_sched_s1 #(
@@ -192,6 +195,7 @@ module mdc_sched #(
       .clk           (clk),
       .rst_n         (rst_n),
       .dir_write     (sched_dir_write),
+      .dir_write_next(sched_dir_next),
       .cfg_page      (cfg_page),
       .slot_valid    (slot_valid),
       .slot_op       (slot_op),
@@ -224,6 +228,7 @@ module mdc_sched #(
       .s1_wr_eff_b   (s1_wr_eff_b),
       .s1_depblk_b   (s1_depblk_b),
       .s1_age_b      (s1_age_b),
+      .s1_rank_b     (s1_rank_b),
       .s1_hitsum_a   (s1_hitsum_a)
   );
 
@@ -236,44 +241,56 @@ module mdc_sched #(
   wire [    16*5-1:0] head_op;
   wire [        15:0] head_ap_h;
   wire [        15:0] head_starve_h;
-  wire [        15:0] head_urg_h;
   wire [        15:0] head_rd_eff_h;
   wire [        15:0] head_wr_eff_h;
   wire [        15:0] head_depblk_h;
   wire [   16*16-1:0] head_older;
+  wire [   16*16-1:0] head_before;
+  wire [        15:0] head_cls_starve;
+  wire [        15:0] head_cls_urgent;
+  wire [        15:0] head_cls_col;
+  wire [        15:0] head_cls_row_cur;
+  wire [        15:0] head_cls_row_other;
   wire [        15:0] s2_grant_head;
   wire [        15:0] s2_rowchg;
 
   mdc_sched_head #(
       .IDX_W(IDX_W)
   ) u_head (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s1_valid_b   (s1_valid_b),
-      .s1_idx_b     (s1_idx_b),
-      .s1_hit_b     (s1_hit_b),
-      .s1_bopen_b   (s1_bopen_b),
-      .s1_ap_b      (s1_ap_b),
-      .s1_write_b   (s1_write_b),
-      .s1_masked_b  (s1_masked_b),
-      .s1_starve_b  (s1_starve_b),
-      .s1_urg_b     (s1_urg_b),
-      .s1_rd_eff_b  (s1_rd_eff_b),
-      .s1_wr_eff_b  (s1_wr_eff_b),
-      .s1_depblk_b  (s1_depblk_b),
-      .s1_age_b     (s1_age_b),
-      .s2_grant_head(s2_grant_head),
-      .s2_rowchg    (s2_rowchg),
-      .head_usable  (head_usable),
-      .head_idx     (head_idx),
-      .head_op      (head_op),
-      .head_ap_h    (head_ap_h),
-      .head_starve_h(head_starve_h),
-      .head_urg_h   (head_urg_h),
-      .head_rd_eff_h(head_rd_eff_h),
-      .head_wr_eff_h(head_wr_eff_h),
-      .head_depblk_h(head_depblk_h),
-      .head_older   (head_older)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s1_valid_b        (s1_valid_b),
+      .s1_idx_b          (s1_idx_b),
+      .s1_hit_b          (s1_hit_b),
+      .s1_bopen_b        (s1_bopen_b),
+      .s1_ap_b           (s1_ap_b),
+      .s1_write_b        (s1_write_b),
+      .s1_masked_b       (s1_masked_b),
+      .s1_starve_b       (s1_starve_b),
+      .s1_urg_b          (s1_urg_b),
+      .s1_rd_eff_b       (s1_rd_eff_b),
+      .s1_wr_eff_b       (s1_wr_eff_b),
+      .s1_depblk_b       (s1_depblk_b),
+      .s1_age_b          (s1_age_b),
+      .s1_rank_b         (s1_rank_b),
+      .dir_write_next    (sched_dir_next),
+      .s2_grant_head     (s2_grant_head),
+      .s2_rowchg         (s2_rowchg),
+      .head_usable       (head_usable),
+      .head_idx          (head_idx),
+      .head_op           (head_op),
+      .head_ap_h         (head_ap_h),
+      .head_starve_h     (head_starve_h),
+      .head_rd_eff_h     (head_rd_eff_h),
+      .head_wr_eff_h     (head_wr_eff_h),
+      .head_depblk_h     (head_depblk_h),
+      .head_older        (head_older),
+      .head_before       (head_before),
+      .head_cls_starve   (head_cls_starve),
+      .head_cls_urgent   (head_cls_urgent),
+      .head_cls_col      (head_cls_col),
+      .head_cls_row_cur  (head_cls_row_cur),
+      .head_cls_row_other(head_cls_row_other)
   );
 
   // ==========================================================================
@@ -288,64 +305,72 @@ module mdc_sched #(
   mdc_sched_s2 #(
       .IDX_W(IDX_W)
   ) u_s2 (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_bank16     (cfg_ctrl[CTRL_BANK16]),
-      .init_done      (init_done),
-      .sched_hold     (sched_hold),
-      .pif_rd_block   (pif_rd_block),
-      .dir_write      (sched_dir_write),
-      .sched_lowpower (sched_lowpower),
-      .sched_bank_open(sched_bank_open),
-      .s1_hitsum_a    (s1_hitsum_a),
-      .slot_valid     (slot_valid),
-      .slot_op        (slot_op),
-      .slot_bank      (slot_bank),
-      .head_usable    (head_usable),
-      .head_idx       (head_idx),
-      .head_op        (head_op),
-      .head_ap_h      (head_ap_h),
-      .head_starve_h  (head_starve_h),
-      .head_urg_h     (head_urg_h),
-      .head_rd_eff_h  (head_rd_eff_h),
-      .head_wr_eff_h  (head_wr_eff_h),
-      .head_depblk_h  (head_depblk_h),
-      .head_older     (head_older),
-      .tm_act_ok      (tm_act_ok),
-      .tm_rd_ok       (tm_rd_ok),
-      .tm_wr_ok       (tm_wr_ok),
-      .tm_mwr_ok      (tm_mwr_ok),
-      .tm_pre_ok      (tm_pre_ok),
-      .tm_refpb_ok    (tm_refpb_ok),
-      .tm_prea_ok     (tm_prea_ok),
-      .tm_refab_ok    (tm_refab_ok),
-      .tm_mrw_ok      (tm_mrw_ok),
-      .tm_mrr_ok      (tm_mrr_ok),
-      .tm_pde_ok      (tm_pde_ok),
-      .tm_pdx_ok      (tm_pdx_ok),
-      .tm_sre_ok      (tm_sre_ok),
-      .tm_srx_ok      (tm_srx_ok),
-      .tm_zqs_ok      (tm_zqs_ok),
-      .tm_zql_ok      (tm_zql_ok),
-      .mreq_valid     (mreq_valid),
-      .mreq_op        (mreq_op),
-      .mreq_bank      (mreq_bank),
-      .mreq_mra       (mreq_mra),
-      .mreq_mrop      (mreq_mrop),
-      .mreq_force     (mreq_force),
-      .mreq_banks     (mreq_banks),
-      .mreq_grant     (mreq_grant),
-      .pick_valid     (pick_valid),
-      .pick_op        (pick_op),
-      .pick_bank      (pick_bank),
-      .pick_ap        (pick_ap),
-      .pick_mra       (pick_mra),
-      .pick_mrop      (pick_mrop),
-      .pick_qidx      (pick_qidx),
-      .pick_maint     (pick_maint),
-      .pick_mreq      (pick_mreq),
-      .s2_grant_head  (s2_grant_head),
-      .s2_rowchg      (s2_rowchg)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_bank16        (cfg_ctrl[CTRL_BANK16]),
+      .init_done         (init_done),
+      .sched_hold        (sched_hold),
+      .pif_rd_block      (pif_rd_block),
+      .dir_write         (sched_dir_write),
+      .sched_lowpower    (sched_lowpower),
+      .sched_bank_open   (sched_bank_open),
+      .s1_hitsum_a       (s1_hitsum_a),
+      .slot_valid        (slot_valid),
+      .slot_op           (slot_op),
+      .slot_bank         (slot_bank),
+      .slot_ap           (slot_ap),
+      .slot_maint        (slot_maint),
+      .slot_mreq         (slot_mreq),
+      .head_usable       (head_usable),
+      .head_idx          (head_idx),
+      .head_op           (head_op),
+      .head_ap_h         (head_ap_h),
+      .head_starve_h     (head_starve_h),
+      .head_rd_eff_h     (head_rd_eff_h),
+      .head_wr_eff_h     (head_wr_eff_h),
+      .head_depblk_h     (head_depblk_h),
+      .head_older        (head_older),
+      .head_before       (head_before),
+      .head_cls_starve   (head_cls_starve),
+      .head_cls_urgent   (head_cls_urgent),
+      .head_cls_col      (head_cls_col),
+      .head_cls_row_cur  (head_cls_row_cur),
+      .head_cls_row_other(head_cls_row_other),
+      .tm_act_ok         (tm_act_ok),
+      .tm_rd_ok          (tm_rd_ok),
+      .tm_wr_ok          (tm_wr_ok),
+      .tm_mwr_ok         (tm_mwr_ok),
+      .tm_pre_ok         (tm_pre_ok),
+      .tm_refpb_ok       (tm_refpb_ok),
+      .tm_prea_ok        (tm_prea_ok),
+      .tm_refab_ok       (tm_refab_ok),
+      .tm_mrw_ok         (tm_mrw_ok),
+      .tm_mrr_ok         (tm_mrr_ok),
+      .tm_pde_ok         (tm_pde_ok),
+      .tm_pdx_ok         (tm_pdx_ok),
+      .tm_sre_ok         (tm_sre_ok),
+      .tm_srx_ok         (tm_srx_ok),
+      .tm_zqs_ok         (tm_zqs_ok),
+      .tm_zql_ok         (tm_zql_ok),
+      .mreq_valid        (mreq_valid),
+      .mreq_op           (mreq_op),
+      .mreq_bank         (mreq_bank),
+      .mreq_mra          (mreq_mra),
+      .mreq_mrop         (mreq_mrop),
+      .mreq_force        (mreq_force),
+      .mreq_banks        (mreq_banks),
+      .mreq_grant        (mreq_grant),
+      .pick_valid        (pick_valid),
+      .pick_op           (pick_op),
+      .pick_bank         (pick_bank),
+      .pick_ap           (pick_ap),
+      .pick_mra          (pick_mra),
+      .pick_mrop         (pick_mrop),
+      .pick_qidx         (pick_qidx),
+      .pick_maint        (pick_maint),
+      .pick_mreq         (pick_mreq),
+      .s2_grant_head     (s2_grant_head),
+      .s2_rowchg         (s2_rowchg)
   );
 
   // ==========================================================================

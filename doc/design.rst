@@ -412,9 +412,9 @@ A requester learns of its grant when its own command is in the slot register,
 that is in the cycle in which ``slot_valid`` and ``slot_maint`` are 1 and
 ``slot_mreq`` equals its ``MDC_MREQ_*`` number. It updates its state at the
 end of that cycle and presents its next request, or none, from the cycle
-after. In the slot cycle its request still shows the command that is in the
-slot, so the scheduler grants no requester whose own command is in the slot
-register. Consecutive commands of one requester are therefore at least two
+after. In the slot cycle its request may still show the command that is in
+the slot (the calibration, power and sequencer units withdraw it), so the
+scheduler grants no requester whose own command is in the slot register. Consecutive commands of one requester are therefore at least two
 cycles apart.
 
 The scheduler keeps ``mreq_grant`` (one bit per requester, picked this cycle)

@@ -202,19 +202,14 @@
   // Timing set of the throughput measurements: a two-cycle read window,
   // because a four-cycle window caps reads at one every four cycles.
   // A trained PHY returns every burst at one latency, so the PHY models hold
-  // one read return offset for the whole run. Seed 1 runs the start of the
-  // window and seed 2 its end, so that both ends run in the suite; any other
-  // seed draws the offset. +rd_offset=N sets it directly.
-  function automatic void vt_perf_set();
+  // one read return offset for the whole run: the start of the window, or its
+  // end for the _late tests. +rd_offset=N sets it directly. The traffic seed
+  // does not choose the offset.
+  function automatic void vt_perf_set(bit window_end = 1'b0);
     int offset;
     vt_ts[0].rwin = 1;
-    if (!$value$plusargs("rd_offset=%d", offset)) begin
-      case (seed)
-        1:       offset = 0;
-        2:       offset = int'(vt_ts[0].rwin);
-        default: offset = int'($urandom_range(int'(vt_ts[0].rwin)));
-      endcase
-    end
+    offset = window_end ? int'(vt_ts[0].rwin) : 0;
+    void'($value$plusargs("rd_offset=%d", offset));
     if (offset < 0 || offset > int'(vt_ts[0].rwin)) begin
       vt_fail($sformatf("read return offset %0d outside the window 0 to %0d", offset, vt_ts[0].rwin));
       $fatal(1, "%s: bad read return offset", vt_name);

@@ -973,8 +973,40 @@
     return int'(vt_cfg.qos[3][31:16]) + 8 + 2 * vt_service_bound() + int'(vt_ts[0].rdly + vt_ts[0].rwin) + 2;
   endfunction
 
+  // Service of each port per channel in the share window: cycles with a head
+  // at the arbiter and insertions, from the arbiter's inputs and the queue's
+  // insertion port, and column commands from the command slot. A chunk's port
+  // is the region of its row (row bits [15:8] hold 0x0E plus the port).
+  bit     vt_qs_on;
+  longint vt_qs_head   [2][MDC_NUM_PORTS];
+  longint vt_qs_ins    [2][MDC_NUM_PORTS];
+  longint vt_qs_col    [2][MDC_NUM_PORTS];
+  longint vt_qs_cycles;
+
+  function automatic int vt_qs_port(bit [15:0] row);
+    return int'(row[15:8]) - int'(VT_MT_BASE[31:24]);
+  endfunction
+
+  function automatic void vt_qs_sample(int ch, bit [3:0] head_rd, bit [3:0] head_wr, bit ins, bit [15:0] ins_row);
+    int p;
+    for (int q = 0; q < MDC_NUM_PORTS; q++) if (head_rd[q] || head_wr[q]) vt_qs_head[ch][q]++;
+    p = vt_qs_port(ins_row);
+    if (ins && p >= 0 && p < MDC_NUM_PORTS) vt_qs_ins[ch][p]++;
+    p = vt_qs_port(phy_cmd_row[16*ch+:16]);
+    if (phy_cmd_valid[ch] && mdc_dev_model::is_col(phy_cmd_op[5*ch+:5]) && p >= 0 && p < MDC_NUM_PORTS) vt_qs_col[ch][p]++;
+  endfunction
+
+  always @(negedge clk)
+    if (vt_qs_on) begin
+      vt_qs_cycles++;
+      vt_qs_sample(0, u_dut.g_ch[0].u_qos_arb.hz_rd_valid, u_dut.g_ch[0].u_qos_arb.hz_wr_valid,
+                   u_dut.g_ch[0].u_chan.ins_valid, u_dut.g_ch[0].u_chan.ins_row);
+      vt_qs_sample(1, u_dut.g_ch[1].u_qos_arb.hz_rd_valid, u_dut.g_ch[1].u_qos_arb.hz_wr_valid,
+                   u_dut.g_ch[1].u_chan.ins_valid, u_dut.g_ch[1].u_chan.ins_row);
+    end
+
   task automatic vt_test_qos_share();
-    int         rates [MDC_NUM_PORTS] = '{32, 0, 12, 8};
+    int         rates [MDC_NUM_PORTS] = '{32, 8, 12, 8};
     int         window = 20000;
     longint     bytes0 [MDC_NUM_PORTS];
     longint     start;
@@ -983,6 +1015,8 @@
     int         bound;
     mdc_axi_txn audio [$];
     vt_cfg.txq_cfg = 32'h0200_2004;
+    // +qos_rateP=N sets the RATE of port P and its expected share
+    foreach (rates[p]) void'($value$plusargs($sformatf("qos_rate%0d=%%d", p), rates[p]));
     foreach (rates[p]) vt_cfg.qos[p] = {16'd512, 8'd16, 8'(rates[p])};
     vt_bring_up();
     bound = vt_mt_audio_bound();
@@ -991,6 +1025,9 @@
     vt_cycles(2000);
     for (int p = 0; p < MDC_NUM_PORTS; p++) bytes0[p] = get_agent(p).rd_bytes + get_agent(p).w_bytes;
     start = vt_cycle;
+    vt_qs_on = 1'b1;
+    vt_buf_clear();
+    vt_buf_on = 1'b1;
     while (vt_cycle < start + window) begin
       for (int p = 0; p < 3; p++) vt_mt_saturate(p, 24, p);
       if (audio.size() == 0 || audio[$].done) begin
@@ -999,6 +1036,14 @@
       end
       vt_cycles(20);
     end
+    vt_qs_on = 1'b0;
+    vt_buf_on = 1'b0;
+    vt_buf_port_rows();
+    for (int ch = 0; ch < 2; ch++)
+      for (int p = 0; p < MDC_NUM_PORTS; p++)
+        $display("RESULT qos_share ch%0d port %0d: head at the arbiter %0.1f%% of %0d cycles, %0d inserted, %0d column commands, share %0.1f",
+                 ch, p, 100.0 * real'(vt_qs_head[ch][p]) / real'(vt_qs_cycles), vt_qs_cycles, vt_qs_ins[ch][p],
+                 vt_qs_col[ch][p], real'(rates[p]) * real'(vt_qs_cycles) / 256.0 - 16.0);
     for (int p = 0; p < MDC_NUM_PORTS; p++) begin
       real chunks = real'(get_agent(p).rd_bytes + get_agent(p).w_bytes - bytes0[p]) / 32.0;
       real floor_share = 2.0 * real'(rates[p]) * real'(vt_cycle - start) / 256.0 - 2.0 * 16.0;

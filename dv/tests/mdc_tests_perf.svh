@@ -26,10 +26,14 @@
   localparam int VT_LOSS_HAZARD     = 7;
   localparam int VT_LOSS_ARBITER    = 8;
   localparam int VT_LOSS_REFRESH    = 9;
-  localparam int VT_LOSS_COLUMN     = 10;
-  localparam int VT_LOSS_OFFSET     = 11;
-  localparam int VT_LOSS_OTHER      = 12;
-  localparam int VT_LOSS_CLASSES    = 13;
+  localparam int VT_LOSS_TCCDL      = 10;
+  localparam int VT_LOSS_TCCDS      = 11;
+  localparam int VT_LOSS_RD_SPACING = 12;
+  localparam int VT_LOSS_CA         = 13;
+  localparam int VT_LOSS_TCCDMW     = 14;
+  localparam int VT_LOSS_OFFSET     = 15;
+  localparam int VT_LOSS_OTHER      = 16;
+  localparam int VT_LOSS_CLASSES    = 17;
 
   function automatic string vt_loss_name(int k);
     case (k)
@@ -43,7 +47,11 @@
       VT_LOSS_HAZARD:     return "queue short, hazard tracker";
       VT_LOSS_ARBITER:    return "queue short, arbiter";
       VT_LOSS_REFRESH:    return "refresh";
-      VT_LOSS_COLUMN:     return "column spacing";
+      VT_LOSS_TCCDL:      return "column tCCD_L";
+      VT_LOSS_TCCDS:      return "column tCCD_S";
+      VT_LOSS_RD_SPACING: return "column read spacing";
+      VT_LOSS_CA:         return "column CA occupancy";
+      VT_LOSS_TCCDMW:     return "column tCCDMW";
       VT_LOSS_OFFSET:     return "read return offset";
       default:            return "other";
     endcase
@@ -189,12 +197,15 @@
     string row_rules[] = '{"tRCD", "own ACT", "tRAS", "tRC", "tRRD", "tFAW", "tRPpb", "tRPab", "own PRE", "own PREA",
                            "tPPD", "tRTP", "tWTP", "tRDA_ACT", "tWRA_ACT", "own auto-precharge"};
     string ref_rules[] = '{"tRFCab", "tRFCpb", "tpbR2pbR", "tpbR2act"};
-    string col_rules[] = '{"tCCD_L", "tCCD_S", "tCCDMW", "read spacing", "CA occupancy"};
     if (rule == "tRTW") return VT_LOSS_RD_WR;
     if (rule == "tWTR_L" || rule == "tWTR_S") return VT_LOSS_WR_RD;
     foreach (row_rules[i]) if (rule == row_rules[i]) return VT_LOSS_ROW;
     foreach (ref_rules[i]) if (rule == ref_rules[i]) return VT_LOSS_REFRESH;
-    foreach (col_rules[i]) if (rule == col_rules[i]) return VT_LOSS_COLUMN;
+    if (rule == "tCCD_L") return VT_LOSS_TCCDL;
+    if (rule == "tCCD_S") return VT_LOSS_TCCDS;
+    if (rule == "read spacing") return VT_LOSS_RD_SPACING;
+    if (rule == "CA occupancy") return VT_LOSS_CA;
+    if (rule == "tCCDMW") return VT_LOSS_TCCDMW;
     return VT_LOSS_OTHER;
   endfunction
 
@@ -261,8 +272,7 @@
   endfunction
 
   // Classify cycles [t0, t1) of the recording of one channel
-  function automatic void vt_loss_report(string name, int ch, longint t0, longint t1);
-    int    n[VT_LOSS_CLASSES];
+  function automatic void vt_loss_report(string name, int ch, longint t0, longint t1, output int n[VT_LOSS_CLASSES]);
     int    low = 0;
     int    total = 0;
     string line;
@@ -278,30 +288,264 @@
     foreach (n[k])
       if (n[k] != 0) line = {line, $sformatf(", %s %0d (%0.1f%%)", vt_loss_name(k), n[k], 100.0 * n[k] / real'(t1 - t0))};
     $display("%s", line);
+    total = 0;
+    for (int k = VT_LOSS_TCCDL; k <= VT_LOSS_TCCDMW; k++) total += n[k];
+    $display("RESULT loss %s ch%0d: column spacing %0d cycles (%0.1f%%) in all", name, ch, total,
+             100.0 * total / real'(t1 - t0));
   endfunction
 
   // Data-bus window of a channel: its first to its last data cycle
   function automatic void vt_loss_span(string name, int ch);
     longint first = -1;
     longint last = -1;
+    int     n[VT_LOSS_CLASSES];
     foreach (vt_rec[ch][t])
       if (vt_rec[ch][t].busy) begin
         if (first < 0) first = longint'(t);
         last = longint'(t);
       end
-    if (first >= 0) vt_loss_report(name, ch, first, last + 1);
+    if (first >= 0) vt_loss_report(name, ch, first, last + 1, n);
+  endfunction
+
+  // ==========================================================================
+  // Buffer occupancy on the request path
+  // ==========================================================================
+  // Sampled at the falling edge inside the measured window. A port's
+  // transaction slots are full while AR or AW waits with ready low, and the
+  // write buffer of the current chunk's channel is full while an accepted
+  // write waits with wready low (Interface Specification, section 7.6). Read
+  // buffer use is not visible at the ports, so it is bounded from above by
+  // the chunks of accepted reads whose last R beat has not been sent. The
+  // queue count is read from the design, because no port shows it.
+  bit     vt_buf_on;
+  longint vt_buf_cycles;
+  longint vt_buf_ar_full    [MDC_NUM_PORTS];
+  longint vt_buf_aw_full    [MDC_NUM_PORTS];
+  longint vt_buf_wb_full    [MDC_NUM_PORTS];
+  longint vt_buf_ar_free    [MDC_NUM_PORTS];
+  longint vt_buf_aw_free    [MDC_NUM_PORTS];
+  longint vt_buf_rd_held    [MDC_NUM_PORTS];
+  longint vt_buf_wr_held    [MDC_NUM_PORTS];
+  longint vt_buf_rb_full    [MDC_NUM_PORTS][2];
+  longint vt_buf_rb_sum     [MDC_NUM_PORTS][2];
+  longint vt_buf_flight_sum [2];
+  int     vt_buf_flight_max [2];
+  longint vt_buf_rd_cmds    [2];
+  longint vt_buf_rd_beats   [2];
+
+  localparam int VT_RD_BUFFER [MDC_NUM_PORTS] = '{48, 128, 48, 16};
+  localparam int VT_RD_SLOTS  [MDC_NUM_PORTS] = '{32, 32, 32, 8};
+  localparam int VT_WR_SLOTS  [MDC_NUM_PORTS] = '{16, 16, 16, 4};
+
+  function automatic void vt_buf_clear();
+    vt_buf_cycles = 0;
+    for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+      vt_buf_ar_full[p] = 0;
+      vt_buf_aw_full[p] = 0;
+      vt_buf_wb_full[p] = 0;
+      vt_buf_ar_free[p] = 0;
+      vt_buf_aw_free[p] = 0;
+      vt_buf_rd_held[p] = 0;
+      vt_buf_wr_held[p] = 0;
+      for (int ch = 0; ch < 2; ch++) begin
+        vt_buf_rb_full[p][ch] = 0;
+        vt_buf_rb_sum[p][ch]  = 0;
+      end
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      vt_buf_flight_sum[ch] = 0;
+      vt_buf_flight_max[ch] = 0;
+    end
+  endfunction
+
+  // Chunks of accepted reads of a port per channel whose last beat is not out
+  function automatic void vt_buf_read_chunks(int p, output int count[2]);
+    mdc_axi_agent a = get_agent(p);
+    mdc_addr_map  map = get_ref().map;
+    count = '{0, 0};
+    foreach (a.rd_out[i]) begin
+      mdc_axi_txn t = a.rd_out[i];
+      for (int n = 0; n <= t.len; n++) begin
+        int        ch;
+        bit [3:0]  bank;
+        bit [15:0] row;
+        bit [5:0]  col;
+        if (n < t.len && (t.beat_addr[n+1] >> 5) == (t.beat_addr[n] >> 5)) continue;
+        if (t.beats_seen > n) continue;
+        if (map.decode(longint'(t.beat_addr[n]), ch, bank, row, col)) count[ch]++;
+      end
+    end
+  endfunction
+
+  function automatic bit vt_buf_w_owed(int p);
+    mdc_axi_agent a = get_agent(p);
+    foreach (a.wr_out[i]) if (a.wr_out[i].w_beats <= a.wr_out[i].len) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void vt_buf_sample();
+    for (int ch = 0; ch < 2; ch++) begin
+      if (phy_cmd_valid[ch] && phy_cmd_op[5*ch+:5] == MDC_OP_RD) vt_buf_rd_cmds[ch]++;
+      if (phy_rd_valid[ch]) vt_buf_rd_beats[ch]++;
+    end
+    if (vt_buf_on) begin
+      bit [3:0] ar_wait = {axi3_arvalid & ~axi3_arready, axi2_arvalid & ~axi2_arready,
+                           axi1_arvalid & ~axi1_arready, axi0_arvalid & ~axi0_arready};
+      bit [3:0] aw_wait = {axi3_awvalid & ~axi3_awready, axi2_awvalid & ~axi2_awready,
+                           axi1_awvalid & ~axi1_awready, axi0_awvalid & ~axi0_awready};
+      bit [3:0] w_wait  = {axi3_wvalid & ~axi3_wready, axi2_wvalid & ~axi2_wready,
+                           axi1_wvalid & ~axi1_wready, axi0_wvalid & ~axi0_wready};
+      vt_buf_cycles++;
+      for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+        int count[2];
+        if (ar_wait[p]) vt_buf_ar_full[p]++;
+        if (aw_wait[p]) vt_buf_aw_full[p]++;
+        if (ar_wait[p] && get_agent(p).rd_out.size() < VT_RD_SLOTS[p]) vt_buf_ar_free[p]++;
+        if (aw_wait[p] && get_agent(p).wr_out.size() < VT_WR_SLOTS[p]) vt_buf_aw_free[p]++;
+        vt_buf_rd_held[p] += longint'(get_agent(p).rd_out.size());
+        vt_buf_wr_held[p] += longint'(get_agent(p).wr_out.size());
+        if (w_wait[p] && vt_buf_w_owed(p)) vt_buf_wb_full[p]++;
+        vt_buf_read_chunks(p, count);
+        for (int ch = 0; ch < 2; ch++) begin
+          vt_buf_rb_sum[p][ch] += longint'(count[ch]);
+          if (count[ch] >= VT_RD_BUFFER[p]) vt_buf_rb_full[p][ch]++;
+        end
+      end
+      for (int ch = 0; ch < 2; ch++) begin
+        int flight = int'(vt_buf_rd_cmds[ch] - vt_buf_rd_beats[ch] / 2);
+        vt_buf_flight_sum[ch] += longint'(flight);
+        if (flight > vt_buf_flight_max[ch]) vt_buf_flight_max[ch] = flight;
+      end
+    end
+  endfunction
+
+  always @(negedge clk) vt_buf_sample();
+
+  function automatic string vt_pct(longint part, longint whole);
+    return $sformatf("%6.1f%%", (whole == 0) ? 0.0 : 100.0 * real'(part) / real'(whole));
+  endfunction
+
+  // Command-bus slots taken by the commands of a channel in [t0, t1)
+  function automatic void vt_cmd_bus(int ch, longint t0, longint t1, output int act, output int col,
+                                     output int pre, output int other, output int slots);
+    mdc_timing_set s = vt_ts[0];
+    act   = 0;
+    col   = 0;
+    pre   = 0;
+    other = 0;
+    slots = 0;
+    foreach (vt_cmdr[ch][i]) begin
+      vt_cmd_t c = vt_cmdr[ch][i];
+      if (c.at < t0 || c.at >= t1) continue;
+      if (c.op == MDC_OP_ACT) begin
+        act++;
+        slots += int'(s.ca_act);
+      end else if (mdc_dev_model::is_col(c.op)) begin
+        col++;
+        slots += int'(s.ca_col);
+      end else if (mdc_dev_model::is_pre(c.op)) begin
+        pre++;
+        slots += int'(s.ca_pre);
+      end else begin
+        other++;
+        slots += int'((c.op == MDC_OP_REFAB || c.op == MDC_OP_REFPB) ? s.ca_ref : s.ca_mr);
+      end
+    end
+  endfunction
+
+  // Port rows of the buffer table: transaction slots and write buffers
+  function automatic void vt_buf_port_rows();
+    $display("MEASURE   %-40s %8s %8s %8s %8s", "port, share of the window", "p0", "p1", "p2", "p3");
+    $display("MEASURE   %-40s %8.1f %8.1f %8.1f %8.1f", "mean reads holding a slot",
+             real'(vt_buf_rd_held[0]) / real'(vt_buf_cycles), real'(vt_buf_rd_held[1]) / real'(vt_buf_cycles),
+             real'(vt_buf_rd_held[2]) / real'(vt_buf_cycles), real'(vt_buf_rd_held[3]) / real'(vt_buf_cycles));
+    $display("MEASURE   %-40s %8.1f %8.1f %8.1f %8.1f", "mean writes holding a slot",
+             real'(vt_buf_wr_held[0]) / real'(vt_buf_cycles), real'(vt_buf_wr_held[1]) / real'(vt_buf_cycles),
+             real'(vt_buf_wr_held[2]) / real'(vt_buf_cycles), real'(vt_buf_wr_held[3]) / real'(vt_buf_cycles));
+    $display("MEASURE   %-40s %s %s %s %s", "AR waits", vt_pct(vt_buf_ar_full[0], vt_buf_cycles),
+             vt_pct(vt_buf_ar_full[1], vt_buf_cycles), vt_pct(vt_buf_ar_full[2], vt_buf_cycles),
+             vt_pct(vt_buf_ar_full[3], vt_buf_cycles));
+    $display("MEASURE   %-40s %s %s %s %s", "AW waits", vt_pct(vt_buf_aw_full[0], vt_buf_cycles),
+             vt_pct(vt_buf_aw_full[1], vt_buf_cycles), vt_pct(vt_buf_aw_full[2], vt_buf_cycles),
+             vt_pct(vt_buf_aw_full[3], vt_buf_cycles));
+    $display("MEASURE   %-40s %s %s %s %s", "AR waits with a read slot free", vt_pct(vt_buf_ar_free[0], vt_buf_cycles),
+             vt_pct(vt_buf_ar_free[1], vt_buf_cycles), vt_pct(vt_buf_ar_free[2], vt_buf_cycles),
+             vt_pct(vt_buf_ar_free[3], vt_buf_cycles));
+    $display("MEASURE   %-40s %s %s %s %s", "AW waits with a write slot free", vt_pct(vt_buf_aw_free[0], vt_buf_cycles),
+             vt_pct(vt_buf_aw_free[1], vt_buf_cycles), vt_pct(vt_buf_aw_free[2], vt_buf_cycles),
+             vt_pct(vt_buf_aw_free[3], vt_buf_cycles));
+    $display("MEASURE   %-40s %s %s %s %s", "W waits, write buffer full", vt_pct(vt_buf_wb_full[0], vt_buf_cycles),
+             vt_pct(vt_buf_wb_full[1], vt_buf_cycles), vt_pct(vt_buf_wb_full[2], vt_buf_cycles),
+             vt_pct(vt_buf_wb_full[3], vt_buf_cycles));
+  endfunction
+
+  // Loss classes, buffer occupancy and command-bus demand of the window
+  function automatic void vt_buf_table(string name, longint t0, longint t1, int loss[2][VT_LOSS_CLASSES]);
+    longint window = t1 - t0;
+    int     urg_rsv = int'(vt_cfg.txq_cfg[5:0]);
+    $display("MEASURE table %s, %0d cycles, share of the window per channel", name, window);
+    $display("MEASURE   %-40s %8s %8s", "item", "ch0", "ch1");
+    for (int k = 0; k < VT_LOSS_CLASSES; k++)
+      if (loss[0][k] != 0 || loss[1][k] != 0)
+        $display("MEASURE   %-40s %s %s", k == VT_LOSS_DATA ? "data" : {"idle: ", vt_loss_name(k)},
+                 vt_pct(longint'(loss[0][k]), window), vt_pct(longint'(loss[1][k]), window));
+    begin
+      int full[2] = '{0, 0};
+      for (int ch = 0; ch < 2; ch++)
+        for (longint t = t0; t < t1; t++) if (vt_rec[ch][t].count >= 48 - urg_rsv) full[ch]++;
+      $display("MEASURE   %-40s %s %s", $sformatf("queue at admission limit (%0d, design)", 48 - urg_rsv),
+               vt_pct(longint'(full[0]), window), vt_pct(longint'(full[1]), window));
+    end
+    for (int p = 0; p < MDC_NUM_PORTS; p++)
+      $display("MEASURE   %-40s %s %s", $sformatf("port %0d reads at read buffer (%0d chunks)", p, VT_RD_BUFFER[p]),
+               vt_pct(vt_buf_rb_full[p][0], vt_buf_cycles), vt_pct(vt_buf_rb_full[p][1], vt_buf_cycles));
+    for (int p = 0; p < MDC_NUM_PORTS; p++)
+      $display("MEASURE   %-40s %8.1f %8.1f", $sformatf("port %0d mean read chunks outstanding", p),
+               real'(vt_buf_rb_sum[p][0]) / real'(vt_buf_cycles), real'(vt_buf_rb_sum[p][1]) / real'(vt_buf_cycles));
+    for (int ch = 0; ch < 2; ch++) begin
+      int act;
+      int col;
+      int pre;
+      int other;
+      int slots;
+      vt_cmd_bus(ch, t0, t1, act, col, pre, other, slots);
+      $display("MEASURE   ch%0d reads at the PHY: mean %0.2f, most %0d", ch,
+               real'(vt_buf_flight_sum[ch]) / real'(vt_buf_cycles), vt_buf_flight_max[ch]);
+      $display("MEASURE   ch%0d command bus: %0d ACT, %0d column, %0d PRE, %0d other take %0d of %0d slots (%0.1f%%), %0.3f slots per data cycle",
+               ch, act, col, pre, other, slots, window, 100.0 * real'(slots) / real'(window),
+               (col == 0) ? 0.0 : real'(slots) / real'(2 * col));
+    end
+    vt_buf_port_rows();
   endfunction
 
   // ==========================================================================
   // Throughput measurements
   // ==========================================================================
-  // Bank groups rotate with every chunk: bank bits 2 and 3 come from D[1:0].
-  localparam bit [31:0] VT_PERF_AMAP1 = 32'h0100_0302;
+  // Bank map of every throughput test. The channel changes every 128 bytes
+  // (CH_BIT 2), so a 128-byte access stays in one bank and needs one ACT.
+  // Bank bits 2 and 3 (the group) come from D[3:2] and bits 0 and 1 from
+  // D[9:8], so consecutive 128-byte blocks of a channel rotate through the
+  // four groups and a sequential stream interleaves them.
+  localparam bit [31:0] VT_PERF_AMAP0 = 32'h0010_0A02;
+  localparam bit [31:0] VT_PERF_AMAP1 = 32'h0302_0908;
 
   // Per-bank refresh at the nominal rate of the timing set, with the device
   // model's deadline check on. A target counts as met on these runs.
   function automatic void vt_perf_refresh_cfg(bit refresh);
     if (refresh) vt_cfg.ctrl |= (32'd1 << CTRL_REF_EN) | (32'd1 << CTRL_REF_PB);
+  endfunction
+
+  // Register settings of a tuning run: +amap0=, +amap1=, +sched0=, +sched1=
+  // and +txq_cfg= (hexadecimal) replace the values of the test.
+  function automatic void vt_perf_knobs();
+    bit [31:0] value;
+    if ($value$plusargs("amap0=%h", value)) vt_cfg.amap0 = value;
+    if ($value$plusargs("amap1=%h", value)) vt_cfg.amap1 = value;
+    if ($value$plusargs("sched0=%h", value)) vt_cfg.sched0 = value;
+    if ($value$plusargs("sched1=%h", value)) vt_cfg.sched1 = value;
+    if ($value$plusargs("txq_cfg=%h", value)) vt_cfg.txq_cfg = value;
+    $display("NOTE AMAP0 %08h, AMAP1 %08h, SCHED0 %08h, SCHED1 %08h, TXQ_CFG %08h", vt_cfg.amap0, vt_cfg.amap1,
+             vt_cfg.sched0, vt_cfg.sched1, vt_cfg.txq_cfg);
   endfunction
 
   function automatic void vt_perf_refresh_check(bit refresh);
@@ -310,14 +554,16 @@
     $display("NOTE %s", refresh ? "per-bank refresh on at the nominal rate" : "refresh off");
   endfunction
 
-  task automatic vt_test_perf_seq(int p, bit two_channels, int bytes, real target, string name, bit refresh = 1'b0);
+  task automatic vt_test_perf_seq(int p, bit two_channels, int bytes, real target, string name, bit refresh = 1'b0,
+                                  bit late = 1'b0);
     mdc_axi_agent a = get_agent(p);
     int           beats = 16;
     int           step = PORT_BYTES[p] * beats;
     real          rate;
-    vt_perf_set();
-    vt_cfg.amap0 = two_channels ? 32'h0010_0A00 : 32'h0010_0A1A;
+    vt_perf_set(late);
+    vt_cfg.amap0 = two_channels ? VT_PERF_AMAP0 : 32'h0010_0A1A;
     vt_cfg.amap1 = VT_PERF_AMAP1;
+    vt_perf_knobs();
     vt_perf_refresh_cfg(refresh);
     vt_bring_up();
     vt_perf_refresh_check(refresh);
@@ -336,7 +582,7 @@
   endtask
 
   // Four-port mix, two reads per write, half row hits, auto-precharge policy
-  task automatic vt_test_perf_mix(bit refresh = 1'b0);
+  task automatic vt_test_perf_mix(bit refresh = 1'b0, bit late = 1'b0);
     longint       start_bytes;
     longint       end_bytes;
     longint       start_at;
@@ -344,18 +590,19 @@
     int           window = 8000;
     bit [31:0]    pointer [MDC_NUM_PORTS];
     real          rate;
-    string        name = refresh ? "mix_ref" : "mix";
-    vt_perf_set();
-    // The bank map keeps the reset value, so a continuing access stays in its
-    // row, and the page policy is the reset value for mixed traffic (adaptive).
-    vt_cfg.amap1  = 32'h0908_0706;
-    vt_cfg.amap0  = 32'h0010_0A00;
+    int           loss [2][VT_LOSS_CLASSES];
+    string        name = {refresh ? "mix_ref" : "mix", late ? "_late" : ""};
+    vt_perf_set(late);
+    // Adaptive page policy, and write batches that start at WR_HI 32 (the
+    // write cap) and end at WR_LO 16
+    vt_cfg.amap0  = VT_PERF_AMAP0;
+    vt_cfg.amap1  = VT_PERF_AMAP1;
     vt_cfg.sched1 = 32'h0000_0202;
-    vt_cfg.sched0 = 32'h200C_0818;
+    vt_cfg.sched0 = 32'h200C_1020;
+    vt_perf_knobs();
     vt_perf_refresh_cfg(refresh);
     vt_bring_up();
     vt_perf_refresh_check(refresh);
-    $display("NOTE page policy adaptive (SCHED1.PAGE 2), BATCH_MIN 12, reset bank map");
     foreach (pointer[p]) pointer[p] = 32'h0100_0000 * (p + 1);
     for (int i = 0; i < 1500; i++)
       for (int p = 0; p < MDC_NUM_PORTS; p++) begin
@@ -373,7 +620,10 @@
     start_at = longint'(vt_rec[0].size());
     start_bytes = 0;
     for (int p = 0; p < MDC_NUM_PORTS; p++) start_bytes += get_agent(p).rd_bytes + get_agent(p).w_bytes;
+    vt_buf_clear();
+    vt_buf_on = 1'b1;
     vt_cycles(window);
+    vt_buf_on = 1'b0;
     end_at = longint'(vt_rec[0].size());
     end_bytes = 0;
     for (int p = 0; p < MDC_NUM_PORTS; p++) end_bytes += get_agent(p).rd_bytes + get_agent(p).w_bytes;
@@ -384,8 +634,9 @@
     vt_recording = 1'b0;
     rate = real'(end_bytes - start_bytes) / real'(window);
     $display("RESULT %s: %0d bytes of R and W data in %0d cycles", name, end_bytes - start_bytes, window);
-    for (int ch = 0; ch < 2; ch++) vt_loss_report(name, ch, start_at, end_at);
-    vt_measure(refresh ? "mix_ref_bytes_per_cycle" : "mix_bytes_per_cycle", rate, 0.65 * 32.0);
+    for (int ch = 0; ch < 2; ch++) vt_loss_report(name, ch, start_at, end_at, loss[ch]);
+    vt_buf_table(name, start_at, end_at, loss);
+    vt_measure({name, "_bytes_per_cycle"}, rate, 0.65 * 32.0);
     for (int p = 0; p < MDC_NUM_PORTS; p++) get_agent(p).cut();
     vt_wait_idle(400000, "mix drain");
     vt_finish();
@@ -817,13 +1068,72 @@
   endtask
 
   // ==========================================================================
+  // Write-high turn against BATCH_MIN
+  // ==========================================================================
+  // Writes open four rows of channel 0 first, so that the read batch under
+  // test starts at length 0 with every read a row hit. The reads are queued
+  // far past BATCH_MIN, and writes past WR_HI join once the first read has
+  // issued. No other turn cause can hold: BATCH_MAX is 0, starvation is off
+  // and reads stay eligible until the turn.
+  task automatic vt_test_sched_wrhi_min();
+    mdc_addr_map map;
+    int          batch_min = 20;
+    int          wr_hi = 4;
+    int          reads = 36;
+    int          writes = 6;
+    int          reads_issued = 0;
+    int          reads_before_turn = -1;
+    int          n;
+    vt_cfg.sched1  = 32'h0000_0200;
+    vt_cfg.sched0  = {10'd0, 6'(batch_min), 10'd0, 6'(wr_hi)};
+    vt_cfg.txq_cfg = 32'h0000_2004;
+    vt_bring_up();
+    map = get_ref().map;
+
+    // Rows 5 of banks 0 to 3 open, direction write
+    for (int b = 0; b < 4; b++) void'(get_agent(0).write(6'(b), 32'(map.encode(0, 4'(b), 5, 0)), 1));
+    vt_wait_idle(20000, "row opening writes");
+    vt_cycles(50);
+
+    // Read batch of row hits to banks 0 and 1
+    for (int i = 0; i < reads; i++) void'(get_agent(0).read(6'(i % 16), 32'(map.encode(0, 4'(i % 2), 5, 6'(1 + i / 2))), 1));
+    // The slot is sampled between edges
+    for (n = 0; n < 5000 && !(phy_cmd_valid[0] && phy_cmd_op[4:0] == MDC_OP_RD); n++) @(negedge clk);
+    for (int j = 0; j < writes; j++) void'(get_agent(2).write(6'(j), 32'(map.encode(0, 4'(2 + j % 2), 5, 6'(1 + j / 2))), 1));
+
+    // Reads on channel 0 up to the first write
+    for (n = 0; n < 5000 && reads_before_turn < 0; n++) begin
+      if (phy_cmd_valid[0] && phy_cmd_op[4:0] == MDC_OP_RD) reads_issued++;
+      if (phy_cmd_valid[0] && (phy_cmd_op[4:0] == MDC_OP_WR || phy_cmd_op[4:0] == MDC_OP_MWR))
+        reads_before_turn = reads_issued;
+      @(negedge clk);
+    end
+    vt_wait_idle(20000, "read batch and writes");
+    $display("RESULT sched_wrhi_min: %0d RD of the batch before the first WR, BATCH_MIN %0d, WR_HI %0d, %0d reads queued",
+             reads_before_turn, batch_min, wr_hi, reads);
+    if (reads_before_turn < 0) vt_fail("no write issued on channel 0");
+    else if (reads_before_turn < batch_min)
+      vt_fail($sformatf("read batch turned to writes after %0d RD, before BATCH_MIN %0d (section 11.3)",
+                        reads_before_turn, batch_min));
+    else if (reads_before_turn >= reads) vt_fail("the writes waited for the read batch to run dry, WR_HI never turned it");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
   // Test list
   // ==========================================================================
   `VT_TEST("perf_seq_npu",     300000, vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_bytes_per_cycle"))
   `VT_TEST("perf_seq_cpu",     300000, vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_bytes_per_cycle"))
   `VT_TEST("perf_mix",         600000, vt_test_perf_mix())
+  `VT_TEST("perf_seq_npu_late", 300000, vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_late_bytes_per_cycle", 1'b0, 1'b1))
+  `VT_TEST("perf_seq_cpu_late", 300000, vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_late_bytes_per_cycle", 1'b0, 1'b1))
+  `VT_TEST("perf_mix_late",     600000, vt_test_perf_mix(1'b0, 1'b1))
   `VT_TEST("perf_seq_npu_ref", 300000, vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_ref_bytes_per_cycle", 1'b1))
   `VT_TEST("perf_seq_cpu_ref", 300000, vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_ref_bytes_per_cycle", 1'b1))
   `VT_TEST("perf_mix_ref",     600000, vt_test_perf_mix(1'b1))
+  `VT_TEST("perf_seq_npu_ref_late", 300000, vt_test_perf_seq(1, 1'b1, 262144, 0.85 * 32.0, "npu_seq_read_ref_late_bytes_per_cycle", 1'b1, 1'b1))
+  `VT_TEST("perf_seq_cpu_ref_late", 300000, vt_test_perf_seq(0, 1'b0, 131072, 0.85 * 16.0, "cpu_seq_read_ref_late_bytes_per_cycle", 1'b1, 1'b1))
+  `VT_TEST("perf_mix_ref_late",     600000, vt_test_perf_mix(1'b1, 1'b1))
   `VT_TEST("perf_b2b",         400000, vt_test_perf_b2b())
   `VT_TEST("perf_b2b_full",    2000000, vt_test_perf_b2b_full())
+  `VT_TEST("sched_wrhi_min",   200000, vt_test_sched_wrhi_min())

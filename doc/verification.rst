@@ -135,9 +135,10 @@ The PHY model returns each read burst at an offset k inside its read window
 burst, so a burst that lands later than the one before leaves a gap on the
 data bus and the controller must accept any k. A trained PHY returns every
 burst at one latency, so in the throughput tests (perf_*) the PHY model holds
-one k for the whole run: k is 0 on seed 1, RWIN on seed 2 and drawn from the
-seed otherwise, and ``+rd_offset=N`` sets it. Both ends of the window run in
-``make test`` because each throughput test is listed with seeds 1 and 2.
+one k for the whole run. k is 0 in each throughput test and RWIN in its
+``_late`` copy, whatever the traffic seed, and ``+rd_offset=N`` sets it. Every
+throughput test and its ``_late`` copy are listed with seeds 1 and 2, so each
+traffic seed runs at both ends of the window.
 
 The PHY and clock-manager models have a reset of their own, released once at
 the start of a run, so a reset of the block alone leaves their state, as the
@@ -329,8 +330,8 @@ planned     Not yet written
 =========== ================================================================
 
 Every unit test is passing. The top-level tests that fail are listed in
-``dv/known_failures.txt`` and in the README's known issues: perf_mix and
-perf_mix_ref miss their target, fsp_all_pairs, fsp_back_to_back,
+``dv/known_failures.txt`` and in the README's known issues: sched_wrhi_min
+fails on the write-high turn, qos_share misses port 0's share, fsp_all_pairs, fsp_back_to_back,
 fsp_train_mid_drain and fsp_uncommitted fail on a late mode-register write or
 a SWITCH_CYC one cycle high, ref_temp fails on the refresh debt limits, and
 soak fails on a refresh-debt violation. These states are those of the last
@@ -598,12 +599,12 @@ that check it.
      - A hit of the other direction does not keep a row open.
    * - 11.3
      - Batching and write starvation
-     - unit-sched (passing), causes (planned)
-     - A starved write holds every RD until it issues. The four causes of each turn are not checked.
+     - unit-sched (passing), sched_wrhi_min (failing)
+     - A starved write holds every RD until it issues. At the top level the write-high turn is checked against BATCH_MIN. The other causes of a turn are not checked.
    * - 11.4
      - Page policy
-     - perf_mix (failing)
-     - Performance only, under the closed policy.
+     - perf_mix (passing)
+     - Performance only, under the adaptive policy.
    * - 11.5
      - Masks and holds
      - unit-sched (passing)
@@ -747,11 +748,11 @@ the run with per-bank refresh at the nominal rate.
 ========================== ================ =============== ================ ========
 Target                     Test             Limit           Measured         Status
 ========================== ================ =============== ================ ========
-Sequential read, NPU port  perf_seq_npu_ref >= 85 % of peak 97.6 % (31.22    passing
+Sequential read, NPU port  perf_seq_npu_ref >= 85 % of peak 99.7 % (31.90    passing
                                                             B per cycle)
-Sequential read, CPU port  perf_seq_cpu_ref >= 85 % of peak 93.9 % (15.03    passing
+Sequential read, CPU port  perf_seq_cpu_ref >= 85 % of peak 99.4 % (15.91    passing
                                                             B per cycle)
-Four-port random mix       perf_mix_ref     >= 65 % of peak 63.5 % (20.33    failing
+Four-port random mix       perf_mix_ref     >= 65 % of peak 72.1 % (23.06    passing
                                                             B per cycle)
 Switch overhead            fsp_back_to_back <= 64 cycles    19 cycles worst  failing
                                                             (other checks)
@@ -761,11 +762,23 @@ First legal cycle          perf_b2b_full    >= 98 %         98.92 % (9,813   pas
 
 The CPU port reads one channel, so its peak is 16 bytes per cycle, and the
 other targets count both channels (32 bytes per cycle). Without refresh the
-same tests (perf_seq_npu, perf_seq_cpu, perf_mix) measure 99.2 %, 99.3 % and
-64.6 %. These figures were measured with a read return offset drawn afresh
-for every burst. The throughput tests now hold one offset for a whole run
-(section 1.3), seed 1 at the start and seed 2 at the end of the window, and
-their figures at the two ends have not yet been measured.
+same tests (perf_seq_npu, perf_seq_cpu, perf_mix) measure 99.2 %, 99.2 % and
+73.3 %. Every figure of both seeds and both read return offsets is in the
+README. The throughput tests program AMAP0 0x00100A02 and AMAP1 0x03020908,
+and the mix also programs SCHED0 0x200C1020 and SCHED1 0x00000202.
+
+The mix prints a table of its measured window (lines starting with MEASURE).
+Every idle cycle of a channel's data bus is charged to one class, as in the
+RESULT loss lines, and the column spacing is split into tCCD_L, tCCD_S, the
+read spacing of section 4.3, tCCDMW and CA occupancy (the command bus was held
+by the command before). The table also gives the share of the window in which
+each buffer on the path is full. Transaction slots and write buffers are seen
+at the ports (section 7.6). Read buffer use is not visible at the ports, so it
+is bounded from above by the chunks of accepted reads whose last R beat has
+not been sent, and the queue count is read from the design. Reads at the PHY
+count RD commands whose burst has not yet returned. The command-bus line
+gives the slots that the window's commands take (CA occupancy per command)
+against the slots of the window, and per data cycle.
 
 The switch overhead is computed by the testbench from the ports with the
 waits of section 13.3 and checked against 64 cycles on every switch of the
@@ -807,6 +820,7 @@ cal_zq_mr4            The same with MR4 polling on                              
 cal_train_update      Random retraining and PHY update requests under traffic      passing
 ref_temp              MR4 temperature through every rate step                      passing
 qos_share             Regulator shares and audio latency under saturation          failing
+sched_wrhi_min        Write-high turn of a read batch against BATCH_MIN            failing
 qos_urgency           Display urgency at every level                               passing
 reset_banks_open      Reset with banks open, access in the first cycle after it    passing
 reset_powerdown       Reset in power-down                                          passing
@@ -1087,7 +1101,7 @@ revision have not yet been run.
      - ref_temp
      - Enforced
    * - Read bursts at the start and at the end of the read window for a whole run
-     - perf_seq_npu, perf_seq_cpu, perf_mix and their _ref runs (seeds 1 and 2)
+     - perf_seq_npu, perf_seq_cpu, perf_mix, their _ref runs and the _late copies of all six (seeds 1 and 2)
      - Directed
    * - Power-down entry, self-refresh through power-down
      - unit-power

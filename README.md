@@ -115,25 +115,35 @@ The specification is `doc/interface.rst`. The C register header is
 The figures below were measured by the top-level tests at the top set point
 (600 MHz). Each throughput target is measured with per-bank refresh at the
 nominal rate and with refresh off, and counts as met only on the refresh-on
-figure. In the throughput tests the PHY model returns every read burst at
-one offset inside its read window for the whole run, as a trained PHY does:
-seed 1 holds the start of the window and seed 2 its end. Each test is run by
-`make top-NAME` (and by `make test`).
+figure. The PHY model returns every read burst of a run at one offset inside
+its read window, as a trained PHY does: at the start of the window in
+`top-perf_*` and at its end in `top-perf_*_late`. Each test runs on traffic
+seeds 1 and 2 (`make top-NAME`, and `make test`). The throughput tests
+program AMAP0 0x00100A02 and AMAP1 0x03020908, so the channel changes every
+128 bytes and consecutive 128-byte blocks of a channel rotate through the
+bank groups. The mix also programs SCHED0 0x200C1020 (write batches from 32
+to 16 write entries) and the adaptive page policy.
 
-| Target | Requirement | Refresh on, seed 1 / 2 | Refresh off, seed 1 / 2 | Make targets | Result |
+| Target | Requirement | Refresh on, seed 1 / 2, window start and end | Refresh off, seed 1 / 2, window start and end | Make targets | Result |
 |---|---|---|---|---|---|
-| Sequential read, NPU port over both channels | at least 27.2 bytes per cycle (85%) | 31.19 / 31.19 (97.5%) | 31.75 / 31.75 (99.2%) | `top-perf_seq_npu_ref`, `top-perf_seq_npu` | met |
-| Sequential read, CPU port over one channel | at least 13.6 bytes per cycle (85%) | 15.00 / 14.98 (93.8%, 93.6%) | 15.88 / 15.88 (99.3%) | `top-perf_seq_cpu_ref`, `top-perf_seq_cpu` | met |
-| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 20.20 / 19.16 (63.1%, 59.9%) | 20.29 / 19.40 (63.4%, 60.6%) | `top-perf_mix_ref`, `top-perf_mix` | missed |
+| Sequential read, NPU port over both channels | at least 27.2 bytes per cycle (85%) | 31.90 on all four (99.7%) | 31.73 on all four (99.2%) | `top-perf_seq_npu_ref`, `top-perf_seq_npu` and their `_late` copies | met |
+| Sequential read, CPU port over one channel | at least 13.6 bytes per cycle (85%) | 15.91 on all four (99.4%) | 15.87 on all four (99.2%) | `top-perf_seq_cpu_ref`, `top-perf_seq_cpu` and their `_late` copies | met |
+| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 23.06 / 22.68 at the start, 23.08 / 22.85 at the end (70.9% or more) | 23.45 / 23.16 at the start, 23.45 / 23.21 at the end | `top-perf_mix_ref`, `top-perf_mix` and their `_late` copies | met |
 
-The mix uses the adaptive page policy, which the specification gives as the
-reset value and the policy for mixed traffic, and the reset bank map. The
-tests print each channel's data-bus cycles by class. In the refresh-on mix on
-seed 1, channel 0 moved data in 63.3% of the window and lost 18.6% to column
-spacing, 8.9% to row-command timing, 5.8% to write-to-read turnaround, 0.9%
-to refresh and the rest in classes under 1.1% each. With the offset at the
-end of the read window (seed 2), 7.1% is lost to the read return offset at
-turnarounds.
+The mix prints each channel's data-bus cycles by class and the buffer table
+described in the verification plan (section 2.4). In the refresh-on mix on
+seed 1 with the offset at the start of the window, channel 0 moved data in
+72.6% of the window and lost 11.3% to CA occupancy (a column command waiting
+for the command bus after an ACT), 7.3% to write-to-read turnaround, 3.5% to
+tCCD_L, 3.2% to row-command timing and the rest in classes under 1.1% each.
+Its 1,049 ACT, 2,905 column commands and 248 PRE took 66.0% of the command
+slots, 0.91 slots per data cycle. With the settings used before (AMAP0
+0x00100A00, AMAP1 0x09080706, SCHED0 0x200C0818) the same run gave 20.20
+bytes per cycle. Channel 0 then moved data in 63.3% of the window, lost
+14.5% to CA occupancy, 8.9% to row-command timing, 5.8% to write-to-read
+turnaround and 4.1% to tCCD_L, and its commands needed 1.07 command slots
+per data cycle, because a 128-byte access was split into two chunks per
+channel and nearly every access needed its own ACT on both channels.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
@@ -203,18 +213,44 @@ release: it has known missed refresh deadlines and a missed service bound.
   kept; the difference is not traced.
 - `top-qos_share` fails. Read batches now end at SCHED0.BATCH_MAX when a
   write is eligible and BATCH_MAX 0 means no limit (section 11.3), which
-  silences the service-bound checker on seeds 1 and 3, but port 0 then moves
-  4,769.5 chunks against its share of 4,968 on seed 1 (not traced). The bound T
+  silences the service-bound checker on seeds 1 and 3, but port 0 (RATE 32)
+  moves 4,770 chunks against its share of 4,968 on seed 1. Port 1 now has a
+  RATE of 8, so its share check can fail. The test prints each port's service
+  per channel. Port 0 was inserted 2,436 and 2,380 times on channels 0 and 1
+  against 2,484 each, and its head was at the arbiter in only 84.7% and 76.6%
+  of the window, as were the heads of ports 1 and 2. At the port, AR waited
+  with `arready` low in 47.7% of the window while port 0 held on average 21.3
+  of its 32 read slots, which section 7.6 does not allow. Port 1 moved 1,855
+  chunks against its share of 1,218. In a copy of the test whose port 1
+  master accepts R beats in 5% of cycles, port 1 moved 1,246 chunks and port
+  0 reached 5,010, so port 0 loses its service to grants of port 1 beyond
+  port 1's tokens. Whether those grants come from aged heads (AGE_LIMIT 512)
+  or from cycles without a port 0 head is not seen at the ports. The bound T
   of section 11.6 covers one starved entry per bank. Each older starved entry
   of the same bank on another row adds about one row cycle, which the bound
-  does not yet include. The WR_HI switch to writes may ignore BATCH_MIN
-  (found by reading, not tested).
-- The four-port random mix misses 65% of the two-channel peak (figures under
-  Measured results, `make top-perf_mix_ref`, `make top-perf_mix`). Ending read
-  batches at BATCH_MAX lowered the refresh-on figure on seed 1 from 20.52 to
-  MIXFIG bytes per cycle. Nearly every transaction needs an ACT, which holds
-  the command bus for two cycles, and column spacing costs about 17% of the
-  data-bus cycles. Batch thresholds were not tuned.
+  does not yet include.
+- `top-sched_wrhi_min` fails. With BATCH_MIN 20 and WR_HI 4, a read batch of
+  row hits turned to writes after 6 RD, once the 4 writes had been
+  accepted, while 30 reads of the batch had not yet issued (their RD
+  followed the write batch at the read spacing). Section 11.3 turns on WR_HI
+  only once the batch has reached BATCH_MIN.
+- Ports 0 to 2 hold `arready` and `awready` low while they have free
+  transaction slots. In the refresh-on mix on seed 1, AR waited in 97.4% to
+  97.6% of the window and AW in 97.2% to 97.7%, while each port held on
+  average 13.7 to 15.0 of its 32 read slots and 3.7 or 3.8 of its 16 write
+  slots (`make top-perf_mix_ref`).
+  Section 7.6 keeps both high while a slot is free. The cause is not traced
+  at the ports. The hazard tracker's limit of 16 waiting reads per port and
+  channel, listed below, is one candidate.
+- The mix figure is counted in bytes at the ports over an 8,000-cycle window,
+  so R data still held in read buffers at the window's edges moves it. With
+  the settings used before (channel bit 0), the read return offset at the end
+  of the window lowered seed 1 with refresh from 20.20 to 19.60 bytes per
+  cycle, while the data buses of both channels lost only 141 of 16,000
+  cycles (0.28 bytes per cycle). On seed 2 and on both seeds without refresh
+  the offset changed the figure by 0.05 bytes per cycle or less, and with
+  the present settings the end of the window measured 0.02 and 0.17 bytes
+  per cycle higher than the start.
 - Timing closure at 600 MHz is not reached. `make synth` on the full design
   gives 650,011 cells and a worst slack of -885.9 ps at the slow corner
   (total -592 ns), on the source before the last refresh-engine and batch
@@ -261,8 +297,7 @@ release: it has known missed refresh deadlines and a missed service bound.
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).
 - Some checks are weaker than they look: the negative pull-in branch of
-  `top-ref_temp` can never be true, port 1's share check in `top-qos_share`
-  cannot fail (its RATE is 0), `top-refpb_idle_pair` and the section 12.7
+  `top-ref_temp` can never be true, `top-refpb_idle_pair` and the section 12.7
   assertion of the sequencer checker read design-internal signals, and the
   top-level dispatcher would print PASS for a test that returned without
   calling its finish step (no test does today).

@@ -331,7 +331,8 @@ planned     Not yet written
 
 Every unit test is passing. The top-level tests that fail are listed in
 ``dv/known_failures.txt`` and in the README's known issues: sched_wrhi_min
-fails on the write-high turn, qos_share misses port 0's share, fsp_all_pairs, fsp_back_to_back,
+fails on the write-high turn, qos_share misses port 0's share,
+fsp_all_pairs, fsp_back_to_back,
 fsp_train_mid_drain and fsp_uncommitted fail on a late mode-register write or
 a SWITCH_CYC one cycle high, ref_temp fails on the refresh debt limits, and
 soak fails on a refresh-debt violation. These states are those of the last

@@ -215,16 +215,18 @@ release: it has known missed refresh deadlines and a missed service bound.
   write is eligible and BATCH_MAX 0 means no limit (section 11.3), which
   silences the service-bound checker on seeds 1 and 3, but port 0 (RATE 32)
   moves 4,770 chunks against its share of 4,968 on seed 1. Port 1 now has a
-  RATE of 8, so its share check can fail. The test prints each port's service
+  RATE of 8, so its share check can fail: a copy of the test whose port 1
+  master accepts R beats in only 1% of cycles (a deliberate test bug) failed
+  it with 235 chunks against 1,218. The test prints each port's service
   per channel. Port 0 was inserted 2,436 and 2,380 times on channels 0 and 1
   against 2,484 each, and its head was at the arbiter in only 84.7% and 76.6%
   of the window, as were the heads of ports 1 and 2. At the port, AR waited
   with `arready` low in 47.7% of the window while port 0 held on average 21.3
   of its 32 read slots, which section 7.6 does not allow. Port 1 moved 1,855
-  chunks against its share of 1,218. In a copy of the test whose port 1
-  master accepts R beats in 5% of cycles, port 1 moved 1,246 chunks and port
-  0 reached 5,010, so port 0 loses its service to grants of port 1 beyond
-  port 1's tokens. Whether those grants come from aged heads (AGE_LIMIT 512)
+  chunks against its share of 1,218. In copies of the test whose port 1
+  master accepts R beats in 5% or 1% of cycles, port 1 moved 1,246 or 235
+  chunks and port 0 reached 5,010 or 5,022, so port 0 loses its service to
+  grants of port 1 beyond port 1's tokens. Whether those grants come from aged heads (AGE_LIMIT 512)
   or from cycles without a port 0 head is not seen at the ports. The bound T
   of section 11.6 covers one starved entry per bank. Each older starved entry
   of the same bank on another row adds about one row cycle, which the bound

@@ -147,12 +147,14 @@ channel and nearly every access needed its own ACT on both channels.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
-| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 20 cycles over 10 back-to-back switches, 16 over all 12 ordered pairs, 8 with refresh postponed to its limit, 7 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
-| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.92% (9,813 of 9,920) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
+| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 17 cycles over 10 back-to-back switches, 19 over all 12 ordered pairs, 10 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
+| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.61% (9,970 of 10,111) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands, with every sequencer command on its first legal cycle (98.67% on seed 2) | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
-14 cycles over its switches, and checks on each channel that every command
-of a switch after its PREA is presented on its first legal cycle. SWITCH_CYC
+22 cycles over its switches (seeds 1 to 3), and checks on each channel that
+every command of a switch after its PREA is presented on its first legal
+cycle, or two cycles after the sequencer's previous command where the
+timing rules allow it sooner. SWITCH_CYC
 is compared with the testbench's own count on every switch of the top-level
 tests.
 
@@ -180,18 +182,22 @@ weakness that is known. The failing tests stay in `make test` and are listed
 in `dv/known_failures.txt`. Because of the first three, this source is not a
 release: it has known missed refresh deadlines and a missed service bound.
 
-- `top-soak` fails on seeds 1, 2 and 3 in its per-bank half with the device
+- `top-soak` failed on seeds 1, 2 and 3 in its per-bank half with the device
   model counting one refresh more than POSTPONE. The soak now programs
   MAINT_WIN, PULLIN and POSTPONE for its longest windows at the highest rate
   code, as section 12.4 of the Interface Specification requires. Three causes
-  were traced. In a switch, one channel can send its PREA while the other is
-  still paying headroom at one REFPB per tpbR2pbR, so the first channel's
-  window outlasts SWITCH_WIN (sections 12.4 and 13.1 have no rule that
-  makes the sequencer wait for both channels' headroom). With the test's
+  were traced. In a switch, one channel could send its PREA while the other
+  was still paying headroom at one REFPB per tpbR2pbR, so the first channel's
+  window outlasted SWITCH_WIN. Section 13.1 now makes the sequencer request
+  the PREA on every channel in one cycle, once every channel has restored its
+  headroom, and `mdc_fsp_seq_chk` fails on any refresh inside a switch
+  window. After that change seeds 2 and 3 pass (`make top-soak SEED=2`,
+  `SEED=3`), and seed 1 still stops on channel 0 with 10 refreshes due
+  against a POSTPONE of 9 at 247,137,047 ps. With the test's
   timing sets at rate code 5 or higher, a per-bank refresh falls due every
   10 cycles against a tpbR2pbR of 9, and section 12 states no minimum
-  interval. On seed 2 no REFPB issued for about 330 cycles after a ZQ
-  calibration; that case is not traced.
+  interval. Before the change, on seed 2 no REFPB issued for about 330
+  cycles after a ZQ calibration; that case is not traced.
 - `top-soak_long` (outside CI) stopped on 12 of 14 seeds in its all-bank half
   on the source before the last refresh fix. Nine stopped because the step
   after a forced PREA of an aligned all-bank refresh was missing for one
@@ -267,7 +273,11 @@ release: it has known missed refresh deadlines and a missed service bound.
   audio write buffer (-24.0 ps) also miss. The refresh engine takes the
   scheduler's pick of the same cycle to build its next request, and the
   requesters take their grant in the same cycle; cutting this loop without
-  losing the first legal cycle is not done. Alone, the scheduler meets the
+  losing the first legal cycle is not done. The sequencer, power-state and
+  calibration managers no longer read the grant, the pick or the timing
+  engine's outputs in the same cycle (they see their own command in the slot
+  register and register the idle flag); synthesis was not rerun after that
+  change. Alone, the scheduler meets the
   cycle on every internal path but misses its 30% output budget on the pick
   terms that feed the refresh engine (-239.6 ps).
 - `make pnr` made seven runs on the source before this source's scheduler,
@@ -302,14 +312,21 @@ release: it has known missed refresh deadlines and a missed service bound.
   `top-ref_temp` can never be true, `top-refpb_idle_pair` and the section 12.7
   assertion of the sequencer checker read design-internal signals, and the
   top-level dispatcher would print PASS for a test that returned without
-  calling its finish step (no test does today).
+  calling its finish step (no test does today). The section 12.7 assertion
+  takes the refresh engines' own join flags as its condition, so it cannot
+  catch a wrong join decision; a form on ports alone needs a model of each
+  channel's refresh debt, which is not built. The sequencer checker's switch
+  window assertions are written on ports and fail on a copy whose sequencer
+  starts the switch on the first channel that has restored its headroom.
 - The service-bound checker (`mdc_progress_chk`) checks only chunks queued
   with every maintenance function off, so the refresh, power, calibration and
   switch tests do not exercise it.
 - The wake latency charged to an urgent display read accepted just before a
-  power-state entry can exceed tSR+tXSR by the two cycles by which the
-  port-side terms arrive late; `top-sr_urgent_display` measured 185 of 192
-  allowed cycles over 8 rounds through self-refresh.
+  power-state entry can exceed tSR+tXSR by 4 cycles, because the power-state
+  manager sees the port-side terms three cycles late. Section 15.1 of the
+  Interface Specification gives the exact bound, max(tSR+4, 10) + tXSR from
+  the AR handshake; `top-sr_urgent_display` measured 186 against that bound
+  of 186 (tSR 9, tXSR 173) and still checks only against 16 * LAT_Un (192).
 - The hazard tracker holds 16 waiting reads per port and channel, fewer than
   the read buffer slots. A port direction stalls while its queue is full.
 - With a read window (RWIN) of 3 or more, reads are spaced RWIN+1 cycles

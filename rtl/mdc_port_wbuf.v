@@ -63,6 +63,7 @@ module mdc_port_wbuf #(
   localparam OFFER_W = SLOT_IW + 4 + 16 + 6 + 1 + TXN_W;
   localparam OFFER_AW = $clog2(OFFER_DEPTH);
   localparam OFFER_CW = $clog2(OFFER_DEPTH + 1);
+  localparam FLOP_MAX_BITS = 4096;
 
   // ------------------------------------------------------------------------
   // Slot allocators
@@ -189,8 +190,7 @@ module mdc_port_wbuf #(
     for (c = 0; c < NUM_CH; c = c + 1) begin : g_ch
       wire               push = cmp_valid & (cmp_ch == c);
       wire [OFFER_W-1:0] head;
-      wire [  BUF_W-1:0] rd_word;
-      reg  [  BUF_W-1:0] rd_word_q;
+      wire [  BUF_W-1:0] rd_word_q;
       wire [SLOT_IW-1:0] head_slot;
       wire               head_masked;
 
@@ -209,6 +209,10 @@ module mdc_port_wbuf #(
           .cand_idx  (slot_cand[c*SLOT_IW+:SLOT_IW])
       );
 
+      wire               ram_rd_en;
+      wire [SLOT_IW-1:0] ram_rd_addr;
+      wire [  BUF_W-1:0] ram_rd_word;
+
       mdc_ram_1r1w #(
           .DEPTH (SLOTS),
           .WIDTH (BUF_W),
@@ -218,14 +222,45 @@ module mdc_port_wbuf #(
           .wr_en  (push),
           .wr_addr(cmp_slot),
           .wr_data({cmp_strb, cmp_data}),
-          .rd_en  (wb_rd_valid[c]),
-          .rd_addr(wb_rd_bslot[c*7+:SLOT_IW]),
-          .rd_data(rd_word)
+          .rd_en  (ram_rd_en),
+          .rd_addr(ram_rd_addr),
+          .rd_data(ram_rd_word)
       );
 
-      // Second cycle of the two-cycle read
-      always @(posedge clk) begin
-        rd_word_q <= rd_word;
+      // Two-cycle read
+      // A flop array has no address register of its own, so its request is
+      // registered ahead of the read mux. A macro read is registered after.
+      if (SLOTS * BUF_W <= FLOP_MAX_BITS) begin : g_flop_read
+        reg               rd_valid_q;
+        reg [SLOT_IW-1:0] rd_slot_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            rd_valid_q <= 1'b0;
+          end else begin
+            rd_valid_q <= wb_rd_valid[c];
+          end
+        end
+
+        always @(posedge clk) begin
+          if (wb_rd_valid[c]) begin
+            rd_slot_q <= wb_rd_bslot[c*7+:SLOT_IW];
+          end
+        end
+
+        assign ram_rd_en   = rd_valid_q;
+        assign ram_rd_addr = rd_slot_q;
+        assign rd_word_q   = ram_rd_word;
+      end else begin : g_macro_read
+        reg [BUF_W-1:0] rd_word_hold_q;
+
+        always @(posedge clk) begin
+          rd_word_hold_q <= ram_rd_word;
+        end
+
+        assign ram_rd_en   = wb_rd_valid[c];
+        assign ram_rd_addr = wb_rd_bslot[c*7+:SLOT_IW];
+        assign rd_word_q   = rd_word_hold_q;
       end
 
       assign wb_rd_data[c*256+:256] = rd_word_q[255:0];

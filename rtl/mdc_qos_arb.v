@@ -54,37 +54,6 @@ module mdc_qos_arb (
   localparam DISPLAY = 2;
   localparam [TOKEN_W:0] ONE_CHUNK = 17'd256;
 
-  // Requester k is port k/2, a write when k is odd
-  function [NREQ-1:0] rr_pick;
-    input [NREQ-1:0] request;
-    input [REQ_W-1:0] start;
-    integer offset;
-    reg [REQ_W-1:0] index;
-    reg found;
-    begin
-      rr_pick = {NREQ{1'b0}};
-      found   = 1'b0;
-      for (offset = 0; offset < NREQ; offset = offset + 1) begin
-        index = start + offset[REQ_W-1:0];
-        if (!found && request[index]) begin
-          rr_pick[index] = 1'b1;
-          found          = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  function [REQ_W-1:0] req_of;
-    input [NREQ-1:0] onehot;
-    integer index;
-    begin
-      req_of = {REQ_W{1'b0}};
-      for (index = 0; index < NREQ; index = index + 1) begin
-        if (onehot[index]) req_of = index[REQ_W-1:0];
-      end
-    end
-  endfunction
-
   // --------------------------------------------------------------------------
   // Requests and admission
   // --------------------------------------------------------------------------
@@ -115,38 +84,48 @@ module mdc_qos_arb (
   // --------------------------------------------------------------------------
   // Priority: aged, urgent display, with tokens, without tokens
   // --------------------------------------------------------------------------
+  // Requester k is port k/2, a write when k is odd. The order between every
+  // pair of requesters is worked out from flops (tiers and round-robin
+  // pointer) ahead of the head and admission inputs, which arrive late, so
+  // only one AND-OR level lies between those inputs and the grant.
   reg  [REQ_W-1:0] qos_rr_q;
-  wire [ NREQ-1:0] qos_tier_aged;
-  wire [ NREQ-1:0] qos_tier_urgent;
-  wire [ NREQ-1:0] qos_tier_tokens;
-  reg  [ NREQ-1:0] qos_grant;
-  wire [REQ_W-1:0] qos_grant_req;
+  wire [ NREQ-1:0] qos_grant;
+  reg  [REQ_W-1:0] qos_grant_req;
 
-  assign qos_tier_aged   = qos_candidate & qos_aged;
-  assign qos_tier_urgent = qos_candidate & qos_urgent;
-  assign qos_tier_tokens = qos_candidate & qos_with_tokens;
+  wire [1:0] qos_level[0:NREQ-1];
+  wire [REQ_W-1:0] qos_distance[0:NREQ-1];
 
-  wire [NREQ-1:0] qos_pick_aged;
-  wire [NREQ-1:0] qos_pick_tokens;
-  wire [NREQ-1:0] qos_pick_any;
+  genvar gi;
+  genvar gj;
+  generate
+    for (gi = 0; gi < NREQ; gi = gi + 1) begin : g_level
+      localparam [REQ_W-1:0] SELF = gi;
+      assign qos_level[gi] = qos_aged[gi] ? 2'd3 :
+          qos_urgent[gi] ? 2'd2 : qos_with_tokens[gi] ? 2'd1 : 2'd0;
+      assign qos_distance[gi] = SELF - qos_rr_q;
+    end
 
-  assign qos_pick_aged   = rr_pick(qos_tier_aged, qos_rr_q);
-  assign qos_pick_tokens = rr_pick(qos_tier_tokens, qos_rr_q);
-  assign qos_pick_any    = rr_pick(qos_candidate, qos_rr_q);
+    for (gi = 0; gi < NREQ; gi = gi + 1) begin : g_grant
+      wire [NREQ-1:0] beats;
+      for (gj = 0; gj < NREQ; gj = gj + 1) begin : g_pair
+        if (gj == gi) begin : g_self
+          assign beats[gj] = 1'b1;
+        end else begin : g_other
+          assign beats[gj] = (qos_level[gi] > qos_level[gj]) ||
+              ((qos_level[gi] == qos_level[gj]) && (qos_distance[gi] < qos_distance[gj]));
+        end
+      end
+      assign qos_grant[gi] = qos_candidate[gi] && (&(beats | ~qos_candidate));
+    end
+  endgenerate
 
+  integer k;
   always @(*) begin
-    if (|qos_tier_aged) begin
-      qos_grant = qos_pick_aged;
-    end else if (|qos_tier_urgent) begin
-      qos_grant = qos_tier_urgent;
-    end else if (|qos_tier_tokens) begin
-      qos_grant = qos_pick_tokens;
-    end else begin
-      qos_grant = qos_pick_any;
+    qos_grant_req = {REQ_W{1'b0}};
+    for (k = 0; k < NREQ; k = k + 1) begin
+      qos_grant_req = qos_grant_req | ({REQ_W{qos_grant[k]}} & k[REQ_W-1:0]);
     end
   end
-
-  assign qos_grant_req = req_of(qos_grant);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,8 +138,26 @@ module mdc_qos_arb (
   // --------------------------------------------------------------------------
   // Grant outputs
   // --------------------------------------------------------------------------
-  wire [        1:0] qos_grant_port;
-  wire [CADDR_W-1:0] qos_grant_caddr;
+  // The insertion fields are an AND-OR of the one-hot grant, with no encode
+  // and decode in between
+  reg [CADDR_W-1:0] qos_grant_caddr;
+  reg [ SLOT_W-1:0] qos_grant_bslot;
+  reg               qos_grant_masked;
+
+  always @(*) begin
+    qos_grant_caddr  = {CADDR_W{1'b0}};
+    qos_grant_bslot  = {SLOT_W{1'b0}};
+    qos_grant_masked = 1'b0;
+    for (k = 0; k < NP; k = k + 1) begin
+      qos_grant_caddr = qos_grant_caddr |
+          ({CADDR_W{qos_grant[2*k]}} & hz_rd_caddr[k*CADDR_W+:CADDR_W]) |
+          ({CADDR_W{qos_grant[2*k+1]}} & hz_wr_caddr[k*CADDR_W+:CADDR_W]);
+      qos_grant_bslot = qos_grant_bslot |
+          ({SLOT_W{qos_grant[2*k]}} & hz_rd_bslot[k*SLOT_W+:SLOT_W]) |
+          ({SLOT_W{qos_grant[2*k+1]}} & hz_wr_bslot[k*SLOT_W+:SLOT_W]);
+      qos_grant_masked = qos_grant_masked | (qos_grant[2*k+1] & hz_wr_masked[k]);
+    end
+  end
 
   generate
     for (gp = 0; gp < NP; gp = gp + 1) begin : g_take
@@ -169,19 +166,14 @@ module mdc_qos_arb (
     end
   endgenerate
 
-  assign qos_grant_port = qos_grant_req[REQ_W-1:1];
-  assign qos_grant_caddr = qos_grant_req[0] ? hz_wr_caddr[qos_grant_port*CADDR_W+:CADDR_W]
-                                    : hz_rd_caddr[qos_grant_port*CADDR_W+:CADDR_W];
-
-  assign ins_valid = |qos_grant;
-  assign ins_write = qos_grant_req[0];
-  assign ins_port = qos_grant_port;
-  assign ins_bslot   = qos_grant_req[0] ? hz_wr_bslot[qos_grant_port*SLOT_W+:SLOT_W]
-                                    : hz_rd_bslot[qos_grant_port*SLOT_W+:SLOT_W];
-  assign ins_bank = qos_grant_caddr[MDC_ROW_W+MDC_COL_W+:MDC_BANK_W];
-  assign ins_row = qos_grant_caddr[MDC_COL_W+:MDC_ROW_W];
-  assign ins_col = qos_grant_caddr[0+:MDC_COL_W];
-  assign ins_masked = qos_grant_req[0] && hz_wr_masked[qos_grant_port];
+  assign ins_valid  = |qos_grant;
+  assign ins_write  = qos_grant_req[0];
+  assign ins_port   = qos_grant_req[REQ_W-1:1];
+  assign ins_bslot  = qos_grant_bslot;
+  assign ins_bank   = qos_grant_caddr[MDC_ROW_W+MDC_COL_W+:MDC_BANK_W];
+  assign ins_row    = qos_grant_caddr[MDC_COL_W+:MDC_ROW_W];
+  assign ins_col    = qos_grant_caddr[0+:MDC_COL_W];
+  assign ins_masked = qos_grant_masked;
 
   // --------------------------------------------------------------------------
   // Head ages

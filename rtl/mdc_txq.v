@@ -26,9 +26,9 @@ module mdc_txq #(
     input  wire [15:0] ins_row,
     input  wire [ 5:0] ins_col,
     input  wire        ins_masked,
-    output reg         txq_acc_rd,
-    output reg         txq_acc_urg,
-    output reg         txq_acc_wr,
+    output wire        txq_acc_rd,
+    output wire        txq_acc_urg,
+    output wire        txq_acc_wr,
 
     // ------------------------------------------------------------------------
     // Slot broadcast
@@ -402,20 +402,41 @@ module mdc_txq #(
   wire [6:0] wcount_next = txq_wcount + {6'd0, txq_ins_valid_i & txq_ins_write_i} -
       {6'd0, leave_write};
 
-  // Room is counted for the insertion that arrives in this cycle, which
-  // enters the entry array only at the end of the next one.
-  wire [CNT_W:0] occupancy = {1'b0, count_next} + {{CNT_W{1'b0}}, ins_valid};
-  wire [CNT_W:0] write_occupancy = {1'b0, wcount_next} + {{CNT_W{1'b0}}, ins_valid & ins_write};
-  wire [8:0] reserved_room = {1'b0, occupancy} + {1'b0, cfg_urg_rsv};
+  // The flags are registered once for each outcome of the insertion offered
+  // in this cycle and picked in the next one by the insertion stage register.
+  // That keeps the arbiter's grant, and the hazard heads behind it, off the
+  // occupancy adders.
+  wire [CNT_W:0] occupancy_idle = {1'b0, count_next};
+  wire [CNT_W:0] occupancy_ins = {1'b0, count_next} + {{CNT_W{1'b0}}, 1'b1};
+  wire [CNT_W:0] write_occupancy_idle = {1'b0, wcount_next};
+  wire [CNT_W:0] write_occupancy_ins = {1'b0, wcount_next} + {{CNT_W{1'b0}}, 1'b1};
+  wire [8:0] reserved_room_idle = {1'b0, occupancy_idle} + {1'b0, cfg_urg_rsv};
+  wire [8:0] reserved_room_ins = {1'b0, occupancy_ins} + {1'b0, cfg_urg_rsv};
+  wire room_idle = (reserved_room_idle < {1'b0, DEPTH_CNT});
+  wire room_ins = (reserved_room_ins < {1'b0, DEPTH_CNT});
+  wire write_room_idle = ({1'b0, write_occupancy_idle} < {1'b0, cfg_wr_cap});
+  wire write_room_ins = ({1'b0, write_occupancy_ins} < {1'b0, cfg_wr_cap});
   wire write_starved_any = |(txq_valid_q & txq_write_q & txq_starved_q);
+
+  reg txq_acc_rd_idle_q;
+  reg txq_acc_rd_ins_q;
+  reg txq_acc_urg_idle_q;
+  reg txq_acc_urg_ins_q;
+  reg txq_acc_wr_idle_q;
+  reg txq_acc_wr_after_rd_q;
+  reg txq_acc_wr_after_wr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txq_count <= 7'd0;
       txq_wcount <= 7'd0;
-      txq_acc_rd <= 1'b0;
-      txq_acc_urg <= 1'b0;
-      txq_acc_wr <= 1'b0;
+      txq_acc_rd_idle_q <= 1'b0;
+      txq_acc_rd_ins_q <= 1'b0;
+      txq_acc_urg_idle_q <= 1'b0;
+      txq_acc_urg_ins_q <= 1'b0;
+      txq_acc_wr_idle_q <= 1'b0;
+      txq_acc_wr_after_rd_q <= 1'b0;
+      txq_acc_wr_after_wr_q <= 1'b0;
       txq_wr_starved <= 1'b0;
       txq_urg_wait <= 1'b0;
     end else begin
@@ -423,12 +444,20 @@ module mdc_txq #(
       txq_wcount <= wcount_next;
       txq_wr_starved <= write_starved_any;
       txq_urg_wait <= |txq_urgent;
-      txq_acc_urg <= (occupancy < DEPTH_CNT) && !write_starved_any;
-      txq_acc_rd <= (reserved_room < {1'b0, DEPTH_CNT}) && !write_starved_any;
-      txq_acc_wr <= (reserved_room < {1'b0, DEPTH_CNT}) &&
-          ({1'b0, write_occupancy} < {1'b0, cfg_wr_cap});
+      txq_acc_urg_idle_q <= (occupancy_idle < DEPTH_CNT) && !write_starved_any;
+      txq_acc_urg_ins_q <= (occupancy_ins < DEPTH_CNT) && !write_starved_any;
+      txq_acc_rd_idle_q <= room_idle && !write_starved_any;
+      txq_acc_rd_ins_q <= room_ins && !write_starved_any;
+      txq_acc_wr_idle_q <= room_idle && write_room_idle;
+      txq_acc_wr_after_rd_q <= room_ins && write_room_idle;
+      txq_acc_wr_after_wr_q <= room_ins && write_room_ins;
     end
   end
+
+  assign txq_acc_rd = txq_ins_valid_i ? txq_acc_rd_ins_q : txq_acc_rd_idle_q;
+  assign txq_acc_urg = txq_ins_valid_i ? txq_acc_urg_ins_q : txq_acc_urg_idle_q;
+  assign txq_acc_wr = !txq_ins_valid_i ? txq_acc_wr_idle_q :
+      txq_ins_write_i ? txq_acc_wr_after_wr_q : txq_acc_wr_after_rd_q;
 
   // ==========================================================================
   // Outputs

@@ -15,13 +15,16 @@ module mdc_qos_arb_chk (
     input wire       txq_acc_urg,
     input wire       txq_acc_wr,
     input wire [7:0] candidate,
-    input wire [7:0] tier_aged,
-    input wire [7:0] tier_urgent,
-    input wire [7:0] tier_tokens,
+    input wire [7:0] aged,
+    input wire [7:0] urgent,
+    input wire [7:0] with_tokens,
     input wire [7:0] grant
 );
 
   wire urgent_read;
+  wire [7:0] tier_aged = candidate & aged;
+  wire [7:0] tier_urgent = candidate & urgent;
+  wire [7:0] tier_tokens = candidate & with_tokens;
 
   assign urgent_read = !ins_write && (ins_port == 2'd2) && urgent_active;
 
@@ -78,8 +81,8 @@ bind mdc_qos_arb mdc_qos_arb_chk u_qos_arb_chk (
     .txq_acc_urg  (txq_acc_urg),
     .txq_acc_wr   (txq_acc_wr),
     .candidate    (qos_candidate),
-    .tier_aged    (qos_tier_aged),
-    .tier_urgent  (qos_tier_urgent),
-    .tier_tokens  (qos_tier_tokens),
+    .aged         (qos_aged),
+    .urgent       (qos_urgent),
+    .with_tokens  (qos_with_tokens),
     .grant        (qos_grant)
 );

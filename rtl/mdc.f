@@ -30,5 +30,8 @@ rtl/mdc_power.v
 rtl/mdc_calib.v
 rtl/mdc_chan.v
 rtl/mdc_regs.v
+rtl/mdc_regs_cfg.v
+rtl/mdc_regs_cnt.v
+rtl/mdc_regs_tset.v
 rtl/mdc_fsp_seq.v
 rtl/mdc_top.v

@@ -175,5 +175,11 @@ endmodule
 bind mdc_regs mdc_regs_chk #(
     .NUM_SETS(NUM_SETS),
     .SET_BITS(TSET_W),
-    .MR_BITS (MR_W)
-) u_regs_chk (.*);
+    .MR_BITS (TSET_MR_ENTRIES * MR_ENTRY_W)
+) u_regs_chk (
+    .*,
+    .regs_shadow_q   (u_tset.regs_shadow_q),
+    .regs_shadow_mr_q(u_tset.regs_shadow_mr_q),
+    .regs_commit_q   (u_tset.regs_commit_q),
+    .regs_commit_mr_q(u_tset.regs_commit_mr_q)
+);

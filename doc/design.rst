@@ -180,6 +180,16 @@ what the queue's admission flags allow.
 A read from port 2 is urgent while ``urgent_active`` is high, which the top
 level derives from the port's urgency input and ``SCHED1.URG_LEVEL``.
 
+The admission flags of cycle t allow an insertion in cycle t and already
+count the chunk inserted in cycle t-1, so the arbiter can insert in every
+cycle. The queue computes each flag in cycle t-1 twice, once with and once
+without an insertion in that cycle, and in cycle t picks one of the two with
+its own insertion stage register. A flag is therefore a flop output behind one
+multiplexer and never depends on ``ins_valid`` of the same cycle. The arbiter
+orders every pair of requesters from its own flops (age, urgency, token and
+round-robin state) before the heads and flags arrive, and it forms the
+insertion fields as an AND-OR of the one-hot grant.
+
 5. Port side to channel
 =======================
 
@@ -222,7 +232,10 @@ response.
 
 The write buffer is read by the PHY interface unit at launch. The read data
 arrives exactly ``MDC_WB_RD_LAT`` (2) cycles after the request, and the slot
-is free for reuse from the cycle after the request.
+is free for reuse from the cycle after the request. A buffer bank of 4,096
+bits or fewer is held in flops (the audio port) and registers the request
+ahead of its read multiplexer. A bank on register-file macros registers the
+macro output instead.
 
 .. list-table:: Write-buffer read, per channel
    :header-rows: 1

@@ -1631,15 +1631,54 @@ commands still issue.
 
 An entry whose command is held only by the policy above issues its column
 command within the bound T below, counted from the cycle it entered the queue.
-The bound holds while SCHED0.BATCH_MAX is not 0, every maintenance function is
-disabled (CTRL.REF_EN, ZQ_EN, TRAIN_EN, PD_EN, SR_EN and REF1.MR4_EN all 0)
-and no switch, update, retraining or out-of-step recovery is in progress.
+The bound holds while TXQ_CFG.STARVE and SCHED0.BATCH_MAX are not 0, after
+initialization and outside out-of-step recovery. It is built from the row
+cycle U, the longest time from the moment a starved entry becomes the oldest
+starved entry of its bank to its column command.
 
 ::
 
-    T = TXQ_CFG.STARVE + BATCH_MAX * max(tCCD_L, CACOL) + max(tWTR_L, tRTW)
-        + tRAS + max(tRTP, tWTP) + tRPpb + tRCD + 64
+    U = BATCH_MAX * max(tCCD_L, CACOL) + max(tWTR_L, tRTW)
+        + tRAS + max(tRTP, tWTP) + tRPpb + tRCD
 
+    T = TXQ_CFG.STARVE + (1 + k + w) * U + W + 64
+
+The terms k, w and W are defined as follows.
+
+- k is the number of entries of the same bank that entered the queue before
+  the entry and were still queued in the cycle the entry reached STARVE. They
+  pass their starvation limits first and are served first (section 11.1), and
+  each one that is on another row costs at most one row cycle.
+- w is the number of maintenance windows that overlap the wait, and W is the
+  sum of their lengths in cycles. A maintenance window is a run of cycles in
+  which traffic is held for maintenance, and each window costs one row cycle
+  to reopen the row afterwards.
+
+A cycle belongs to a maintenance window while the scheduler holds traffic
+(a set-point switch, PHY update, retraining or power-state transition), while
+a maintenance request is at its deadline, while the channel is in power-down
+or self-refresh, or while a maintenance command or the device time after it
+runs. The device times are listed below.
+
+============================  ==============================================
+Maintenance command           Time after the command counted in the window
+============================  ==============================================
+PREA                          tRPab
+PRE (refresh)                 tRPpb
+REFab                         tRFCab
+REFpb                         tRFCpb
+MRW                           max(tMRW, tMRD)
+MRR                           tMRD
+PDX                           tXP
+SRX                           tXSR
+ZQS, ZQL                      tZQLAT
+PDE, SRE                      1
+============================  ==============================================
+
+The length of each window is limited by its own rules: refreshes by the
+postponement limit of section 12.2 and the headroom of section 12.4, the
+switch, retraining and PHY update windows by MAINT_WIN, and power states by
+section 15. With k = 0 and no window, T is the bound of one starved entry.
 Tests of starvation and of cross-port write-then-read ordering use this
 bound.
 

@@ -414,8 +414,9 @@ module mdc_txq #(
   wire [8:0] reserved_room_ins = {1'b0, occupancy_ins} + {1'b0, cfg_urg_rsv};
   wire room_idle = (reserved_room_idle < {1'b0, DEPTH_CNT});
   wire room_ins = (reserved_room_ins < {1'b0, DEPTH_CNT});
-  wire write_room_idle = ({1'b0, write_occupancy_idle} < {1'b0, cfg_wr_cap});
-  wire write_room_ins = ({1'b0, write_occupancy_ins} < {1'b0, cfg_wr_cap});
+  wire write_uncapped = (cfg_wr_cap == 8'd0);
+  wire write_room_idle = write_uncapped || ({1'b0, write_occupancy_idle} < {1'b0, cfg_wr_cap});
+  wire write_room_ins = write_uncapped || ({1'b0, write_occupancy_ins} < {1'b0, cfg_wr_cap});
   wire write_starved_any = |(txq_valid_q & txq_write_q & txq_starved_q);
 
   reg txq_acc_rd_idle_q;

@@ -8,19 +8,20 @@ module mdc_progress_chk #(
 ) (
     input logic                clk,
     input logic                rst_n,
-    input logic [        31:0] cfg_ctrl,
     input logic [        31:0] cfg_txq,
     input logic [        31:0] cfg_sched0,
-    input logic [        31:0] cfg_ref1,
     input logic [       511:0] tset_active,
     input logic                tset_swap,
     input logic                init_done,
     input logic                sched_hold,
+    input logic [         3:0] mreq_force,
+    input logic [         1:0] st_pstate,
     input logic                st_oos,
     input logic                ins_valid,
     input logic                ins_write,
     input logic [         1:0] ins_port,
     input logic [         6:0] ins_bslot,
+    input logic [         3:0] ins_bank,
     input logic                slot_valid,
     input logic [         4:0] slot_op,
     input logic [   IDX_W-1:0] slot_qidx,
@@ -50,26 +51,57 @@ module mdc_progress_chk #(
 
   int unsigned starve;
   int unsigned batch_max;
-  int unsigned after_limit;
+  int unsigned row_cycle;
   int unsigned bound;
+  int unsigned window_hold;
 
   always_comb begin
-    starve      = int'(cfg_txq[TXQ_STARVE_LSB+:TXQ_STARVE_W]);
-    batch_max   = int'(cfg_sched0[SCHED_BATCH_MAX_LSB+:6]);
-    after_limit = batch_max * larger(field(TS_TCCDL_LSB, TS_TCCDL_W), field(TS_CACOL_LSB, TS_CACOL_W)) +
-                  larger(field(TS_TWTRL_LSB, TS_TWTRL_W), field(TS_TRTW_LSB, TS_TRTW_W)) +
-                  field(TS_TRAS_LSB, TS_TRAS_W) +
-                  larger(field(TS_TRTP_LSB, TS_TRTP_W), field(TS_TWTP_LSB, TS_TWTP_W)) +
-                  field(TS_TRPPB_LSB, TS_TRPPB_W) + field(TS_TRCD_LSB, TS_TRCD_W) + 64;
-    bound       = starve + after_limit;
+    starve    = int'(cfg_txq[TXQ_STARVE_LSB+:TXQ_STARVE_W]);
+    batch_max = int'(cfg_sched0[SCHED_BATCH_MAX_LSB+:6]);
+    row_cycle = batch_max * larger(field(TS_TCCDL_LSB, TS_TCCDL_W), field(TS_CACOL_LSB, TS_CACOL_W)) +
+                larger(field(TS_TWTRL_LSB, TS_TWTRL_W), field(TS_TRTW_LSB, TS_TRTW_W)) +
+                field(TS_TRAS_LSB, TS_TRAS_W) +
+                larger(field(TS_TRTP_LSB, TS_TRTP_W), field(TS_TWTP_LSB, TS_TWTP_W)) +
+                field(TS_TRPPB_LSB, TS_TRPPB_W) + field(TS_TRCD_LSB, TS_TRCD_W);
+    bound     = starve + row_cycle + 64;
   end
 
-  // The bound is stated only with every maintenance function off, a batch
-  // limit set and no switch, update, retraining or recovery under way. A
-  // chunk that was queued in any cycle outside these conditions is exempt.
-  wire maint_on = cfg_ctrl[CTRL_REF_EN] || cfg_ctrl[CTRL_ZQ_EN] || cfg_ctrl[CTRL_TRAIN_EN] ||
-                  cfg_ctrl[CTRL_PD_EN] || cfg_ctrl[CTRL_SR_EN] || cfg_ref1[REF_MR4_EN];
-  wire disturbed = maint_on || (batch_max == 0) || !init_done || sched_hold || tset_swap || st_oos;
+  // The bound is stated with a starvation limit and a batch limit set, after
+  // initialization and outside out-of-step recovery. A chunk that was queued
+  // in any cycle outside these conditions is exempt.
+  wire disturbed = (starve == 0) || (batch_max == 0) || !init_done || st_oos;
+
+  // ==========================================================================
+  // Maintenance windows
+  // ==========================================================================
+  // A window is a run of cycles in which traffic is held for maintenance: a
+  // hold, a maintenance deadline, a power state, a maintenance command in the
+  // slot, or the time after one during which the device takes no traffic.
+
+  always_comb begin
+    window_hold = 0;
+    if (slot_valid && slot_maint) begin
+      case (slot_op)
+        MDC_OP_PREA:  window_hold = field(TS_TRPAB_LSB, TS_TRPAB_W);
+        MDC_OP_PRE:   window_hold = field(TS_TRPPB_LSB, TS_TRPPB_W);
+        MDC_OP_REFAB: window_hold = field(TS_TRFCAB_LSB, TS_TRFCAB_W);
+        MDC_OP_REFPB: window_hold = field(TS_TRFCPB_LSB, TS_TRFCPB_W);
+        MDC_OP_MRW:   window_hold = larger(field(TS_TMRW_LSB, TS_TMRW_W), field(TS_TMRD_LSB, TS_TMRD_W));
+        MDC_OP_MRR:   window_hold = field(TS_TMRD_LSB, TS_TMRD_W);
+        MDC_OP_PDX:   window_hold = field(TS_TXP_LSB, TS_TXP_W);
+        MDC_OP_SRX:   window_hold = field(TS_TXSR_LSB, TS_TXSR_W);
+        MDC_OP_ZQS:   window_hold = field(TS_TZQLAT_LSB, TS_TZQLAT_W);
+        MDC_OP_ZQL:   window_hold = field(TS_TZQLAT_LSB, TS_TZQLAT_W);
+        default:      window_hold = 1;
+      endcase
+    end
+  end
+
+  int unsigned window_left;
+  logic        in_window_q;
+
+  wire in_window = sched_hold || tset_swap || (|mreq_force) || (st_pstate != 2'd0) ||
+                   (slot_valid && slot_maint) || (window_left != 0);
 
   // ==========================================================================
   // Queued chunks
@@ -87,11 +119,17 @@ module mdc_progress_chk #(
   name_t       rec_name    [RECS];
   logic        rec_valid   [RECS];
   longint      rec_arrival [RECS];
+  logic [3:0]  rec_bank    [RECS];
+  int unsigned rec_older   [RECS];
+  int unsigned rec_windows [RECS];
+  longint      rec_held    [RECS];
+  longint      rec_bound   [RECS];
   longint      now;
   longint      last_disturbed;
   int unsigned served;
   int unsigned starved_served;
   int unsigned exempt_served;
+  int unsigned windows_seen;
   longint      worst_age;
 
   wire depart = slot_valid && !slot_maint &&
@@ -116,9 +154,15 @@ module mdc_progress_chk #(
       if (rec_valid[i] && depart && (rec_name[i] == depart_name)) depart_index = i;
       if (!rec_valid[i] && free_index < 0) free_index = i;
     end
+
+    // Bound of each chunk: one row cycle for itself and for every older chunk
+    // of its bank still queued when it passed STARVE, and one row cycle and
+    // the length of every maintenance window during its wait
     for (int i = 0; i < RECS; i++) begin
+      rec_bound[i] = longint'(bound) + longint'(rec_older[i]) * longint'(row_cycle) +
+                     longint'(rec_windows[i]) * longint'(row_cycle) + rec_held[i];
       if (rec_valid[i] && (i != depart_index) && !disturbed && (rec_arrival[i] > last_disturbed) &&
-          (now - rec_arrival[i] >= longint'(bound))) begin
+          (now - rec_arrival[i] >= rec_bound[i])) begin
         late       = 1'b1;
         late_index = i;
       end
@@ -127,11 +171,30 @@ module mdc_progress_chk #(
     depart_exempt = (depart_index >= 0) && (disturbed || (rec_arrival[depart_index] <= last_disturbed));
   end
 
+  // Older chunks of the same bank, counted up to the cycle a chunk passes
+  // STARVE. No older chunk can arrive after it, so the last count stands.
+  int unsigned older_count[RECS];
+
+  always_comb begin
+    for (int i = 0; i < RECS; i++) begin
+      older_count[i] = 0;
+      if (rec_valid[i] && (now - rec_arrival[i] <= longint'(starve))) begin
+        for (int j = 0; j < RECS; j++) begin
+          if (j != i && rec_valid[j] && (rec_bank[j] == rec_bank[i]) && (rec_arrival[j] < rec_arrival[i]))
+            older_count[i]++;
+        end
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < RECS; i++) rec_valid[i] <= 1'b0;
       now               <= 0;
       last_disturbed    <= 0;
+      window_left       <= 0;
+      in_window_q       <= 1'b0;
+      windows_seen      <= 0;
       served            <= 0;
       starved_served    <= 0;
       exempt_served     <= 0;
@@ -139,6 +202,19 @@ module mdc_progress_chk #(
     end else begin
       now <= now + 1;
       if (disturbed) last_disturbed <= now;
+
+      in_window_q <= in_window;
+      if (in_window && !in_window_q) windows_seen <= windows_seen + 1;
+      if (window_hold > window_left) window_left <= window_hold;
+      else if (window_left != 0) window_left <= window_left - 1;
+
+      for (int i = 0; i < RECS; i++) begin
+        if (rec_valid[i] && (now >= rec_arrival[i])) begin
+          if (now - rec_arrival[i] <= longint'(starve)) rec_older[i] <= older_count[i];
+          if (in_window) rec_held[i] <= rec_held[i] + 1;
+          if (in_window && (!in_window_q || now == rec_arrival[i])) rec_windows[i] <= rec_windows[i] + 1;
+        end
+      end
 
       if (depart_index >= 0) begin
         rec_valid[depart_index] <= 1'b0;
@@ -155,6 +231,10 @@ module mdc_progress_chk #(
         rec_valid[free_index]   <= 1'b1;
         rec_name[free_index]    <= '{ins_port, ins_write, ins_bslot};
         rec_arrival[free_index] <= now + 1;
+        rec_bank[free_index]    <= ins_bank;
+        rec_older[free_index]   <= 0;
+        rec_windows[free_index] <= 0;
+        rec_held[free_index]    <= 0;
       end
     end
   end
@@ -175,17 +255,19 @@ module mdc_progress_chk #(
   // A chunk past its starvation limit issues within the rest of the bound
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n) !late)
-  else $error("chunk port %0d %s slot %0d queued %0d cycles without its column command, bound %0d (STARVE %0d + %0d)",
+  else $error("chunk port %0d %s slot %0d bank %0d queued %0d cycles without its column command, bound %0d (STARVE %0d, %0d older on the bank, %0d windows of %0d cycles, row cycle %0d)",
               rec_name[late_index].port, rec_name[late_index].write ? "write" : "read",
-              rec_name[late_index].bslot, now - rec_arrival[late_index], bound, starve, after_limit);
+              rec_name[late_index].bslot, rec_bank[late_index], now - rec_arrival[late_index],
+              rec_bound[late_index], starve, rec_older[late_index], rec_windows[late_index],
+              rec_held[late_index], row_cycle);
 
   c_progress_starved :
   cover property (@(posedge clk) disable iff (!rst_n)
       depart && (depart_index >= 0) && !depart_exempt && (depart_age >= longint'(starve)));
 
   final
-    $display("NOTE progress %m: %0d column commands checked against the service bound of %0d cycles, longest wait %0d cycles, %0d of them past STARVE, %0d exempt",
-             served, bound, worst_age, starved_served, exempt_served);
+    $display("NOTE progress %m: %0d column commands checked against the service bound of %0d cycles and more, longest wait %0d cycles, %0d of them past STARVE, %0d exempt, %0d maintenance windows",
+             served, bound, worst_age, starved_served, exempt_served, windows_seen);
 
 endmodule
 
@@ -195,19 +277,20 @@ bind mdc_chan mdc_progress_chk #(
 ) u_progress_chk (
     .clk        (clk),
     .rst_n      (rst_n),
-    .cfg_ctrl   (cfg_ctrl),
     .cfg_txq    (cfg_txq),
     .cfg_sched0 (cfg_sched0),
-    .cfg_ref1   (cfg_ref1),
     .tset_active(tset_active),
     .tset_swap  (tset_swap),
     .init_done  (init_done),
     .sched_hold (sched_hold),
+    .mreq_force (mreq_force),
+    .st_pstate  (st_pstate),
     .st_oos     (st_oos),
     .ins_valid  (ins_valid),
     .ins_write  (ins_write),
     .ins_port   (ins_port),
     .ins_bslot  (ins_bslot),
+    .ins_bank   (ins_bank),
     .slot_valid (slot_valid),
     .slot_op    (slot_op),
     .slot_qidx  (slot_qidx),

@@ -18,7 +18,10 @@ module mdc_qos_arb_chk (
     input wire [7:0] aged,
     input wire [7:0] urgent,
     input wire [7:0] with_tokens,
-    input wire [7:0] grant
+    input wire [7:0] grant,
+    input wire [7:0] head_valid,
+    input wire [127:0] cfg_qos,
+    input wire [63:0] token_level
 );
 
   wire urgent_read;
@@ -66,6 +69,47 @@ module mdc_qos_arb_chk (
   cover property (@(posedge clk) disable iff (!rst_n) |(grant & tier_urgent));
   cover property (@(posedge clk) disable iff (!rst_n) (|grant) && !(|(grant & tier_tokens)));
 
+  // --------------------------------------------------------------------------
+  // Regulator credit lost at a full bucket
+  // --------------------------------------------------------------------------
+  // A bucket at its depth drops the RATE units of the cycle. Each such cycle
+  // is counted by what kept the port from a grant, so a share shortfall can
+  // be traced to the port's own supply, to admission or to arbitration.
+  longint full_cycles[4];
+  longint full_no_head[4];
+  longint full_not_admitted[4];
+  longint full_outranked[4];
+  longint grants[4];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < 4; p++) begin
+        full_cycles[p]       <= 0;
+        full_no_head[p]      <= 0;
+        full_not_admitted[p] <= 0;
+        full_outranked[p]    <= 0;
+        grants[p]            <= 0;
+      end
+    end else begin
+      for (int p = 0; p < 4; p++) begin
+        if (|grant[2*p+:2]) grants[p] <= grants[p] + 1;
+        if ((cfg_qos[32*p+:8] != 8'd0) && (token_level[16*p+:16] >= {cfg_qos[32*p+8+:8], 8'd0}) &&
+            !(|grant[2*p+:2])) begin
+          full_cycles[p] <= full_cycles[p] + 1;
+          if (!(|head_valid[2*p+:2])) full_no_head[p] <= full_no_head[p] + 1;
+          else if (!(|candidate[2*p+:2])) full_not_admitted[p] <= full_not_admitted[p] + 1;
+          else full_outranked[p] <= full_outranked[p] + 1;
+        end
+      end
+    end
+  end
+
+  final
+    for (int p = 0; p < 4; p++)
+      if (full_cycles[p] != 0)
+        $display("NOTE qos %m port %0d: %0d grants, bucket full without a grant in %0d cycles (no head %0d, not admitted %0d, outranked %0d)",
+                 p, grants[p], full_cycles[p], full_no_head[p], full_not_admitted[p], full_outranked[p]);
+
 endmodule
 
 bind mdc_qos_arb mdc_qos_arb_chk u_qos_arb_chk (
@@ -84,5 +128,9 @@ bind mdc_qos_arb mdc_qos_arb_chk u_qos_arb_chk (
     .aged         (qos_aged),
     .urgent       (qos_urgent),
     .with_tokens  (qos_with_tokens),
-    .grant        (qos_grant)
+    .grant        (qos_grant),
+    .head_valid   (qos_head_valid),
+    .cfg_qos      (cfg_qos),
+    .token_level  ({g_bucket[3].qos_token_q, g_bucket[2].qos_token_q, g_bucket[1].qos_token_q,
+                    g_bucket[0].qos_token_q})
 );

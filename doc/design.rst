@@ -534,6 +534,34 @@ aligned all-bank refresh carries the path from one channel's slot to the
 other channel's refresh engine. The queue's accept path starts at the hazard
 tracker's write-queue pointer.
 
+The three port-side paths that missed in that run were changed afterwards
+(sections 4 and 5), and the full design has not been synthesized since. The
+queue's admission flags no longer depend on the insertion of the same cycle,
+the arbiter's grant is an AND-OR of pairwise orders held in flops, and the
+audio port's flop write buffer registers its read request ahead of the read
+multiplexer. Each changed unit was synthesized alone at full size, with
+``make synth DESIGN=<module> NUM_CORES=2`` and the port delays of section
+9.1, which gives the worst slacks below. The write buffer ran with the audio
+port's parameters (``VERILOG_TOP_PARAMS="DATA_W 64 SLOTS 4 SLOT_IW 2 TXN_W
+2"``). An output row is a path that ends at an output port with its 30%
+output budget.
+
+=================  ======  ==========  ===============================================  ============
+Unit               Cells   Slack (ps)  Worst path (start to end)                        Before (ps)
+=================  ======  ==========  ===============================================  ============
+``mdc_txq``        57,531       428.1  slot_qidx[3] to txq_acc_wr_after_wr_q            -251.7
+``mdc_txq``        output       449.3  txq_ins_valid_i to txq_acc_rd
+``mdc_qos_arb``     2,308       208.3  txq_acc_wr to ins_bslot[0] (output)              -200.7
+``mdc_port_wbuf``  16,150       193.3  desc_beats[0] to desc_ready (output)             -24.0
+``mdc_port_wbuf``  (bank)     1,157.1  cmp_valid to g_ch[1].u_buf ram_mem[2][267]
+=================  ======  ==========  ===============================================  ============
+
+The column Before gives the slack of the same path before the change: in the
+full-size run above for the queue and the write buffer, and alone with the
+same command for the arbiter. The path from the hazard tracker through the
+arbiter into the queue's insertion stage register is timed only in the full
+design, which was not run again.
+
 9.3 Layout
 ----------
 
@@ -582,17 +610,19 @@ Run                 Module              Parameters  Cells  Setup WC  Hold BC  DR
 ``mdc_fsp_seq``     ``mdc_fsp_seq``     none        1,321     484.5     11.1    0  yes     pass
 ``mdc_calib``       ``mdc_calib``       none        1,288     349.2     15.8    0  yes     pass
 ``mdc_port_bresp``  ``mdc_port_bresp``  none        2,776     625.4     15.0    0  yes     pass
-``mdc_qos_arb``     ``mdc_qos_arb``     none        4,001    -188.7     16.0    0  yes     fail
+``mdc_qos_arb``     ``mdc_qos_arb``     none        2,937     103.0     14.7    0  yes     pass
 ``mdc_addr_map``    ``mdc_addr_map``    none        3,169     328.3     12.6    0  yes     pass
 ``mdc_port_split``  ``mdc_port_split``  none        4,252     352.2     15.3    0  yes     pass
 ==================  ==================  ==========  =====  ========  =======  ===  ======  ======
 
-``mdc_port_bresp`` and ``mdc_qos_arb`` were laid out before the port delays
-were moved onto the clock tree. Their routed layouts were timed again under
-the final constraints (``syn/reset_timing.tcl`` on the extracted final
-layout, without repair). ``mdc_port_bresp`` then has 420.7 ps of setup slack
-at WC and 15.0 ps of hold slack at BC, and ``mdc_qos_arb`` -177.8 ps and
-16.0 ps.
+``mdc_port_bresp`` was laid out before the port delays were moved onto the
+clock tree. Its routed layout was timed again under the final constraints
+(``syn/reset_timing.tcl`` on the extracted final layout, without repair) and
+then has 420.7 ps of setup slack at WC and 15.0 ps of hold slack at BC. The
+``mdc_qos_arb`` row is a later run on the changed arbiter of section 4, made
+with ``make pnr RUNS=mdc_qos_arb NUM_CORES=2`` under the final constraints.
+It took 1 h 0 min and peaked at 2.6 GB, with 55.4 ps of hold slack at WC and
+389.5 ps of setup slack at BC.
 
 The other runs of ``syn/pnr_runs.txt``
 (``mdc_refresh``, ``mdc_port_wbuf``, ``mdc_phy_if``, ``mdc_hazard_rd4``,
@@ -600,11 +630,11 @@ The other runs of ``syn/pnr_runs.txt``
 ``mdc_port_fe`` and ``mdc_regs``) were not run on this release. The finished
 runs took 10 to 55 minutes each and peaked below 4 GB.
 
-``mdc_qos_arb`` fails setup on its combinational path from the queue's accept
-inputs (``txq_acc_rd``, ``txq_acc_wr``) through the grant to the insertion
-outputs (``ins_row``, ``ins_bslot``). The path holds about 17 cell levels
-between a 30% input budget and a 30% output budget, and it is a path of the
-RTL, not of the constraints. The recovery and removal paths of ``rst_n`` meet
+Before that change ``mdc_qos_arb`` failed setup by 188.7 ps on its
+combinational path from the queue's accept inputs (``txq_acc_rd``,
+``txq_acc_wr``) through the grant to the insertion outputs (``ins_row``,
+``ins_bslot``), about 17 cell levels between a 30% input budget and a 30%
+output budget. The recovery and removal paths of ``rst_n`` meet
 in every run, with over 900 ps of recovery slack.
 
 9.4 Gate-level check

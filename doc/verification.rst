@@ -167,7 +167,8 @@ mdc_txq_chk        unit-sched    Admission, occupancy, entry invariants
 mdc_sched_chk      unit-sched    One source per pick, masks, bank state,
                                  head consistency, head entry still queued
 mdc_hazard_chk     unit-hazard   Front-end handshakes, pool invariants
-mdc_qos_arb_chk    unit-hazard   One grant, admission, priority order
+mdc_qos_arb_chk    unit-hazard   One grant, admission, priority order,
+                                 regulator credit lost at a full bucket
 mdc_port_fe_chk    unit-port     No accept in reset, response stability,
                                  whole read bursts, B order
 mdc_rd_return_chk  unit-port     Transaction table, ID order, output queue
@@ -195,7 +196,9 @@ checker that runs in Verilator. The progress proof assumes that every command
 is legal, which no testbench arranges, so its concurrent form
 (``mdc_progress_chk``, bound to every channel of the top level) checks the
 service bound of Interface Specification, section 11.6, with the programmed
-device spacings instead.
+device spacings instead. It applies the bound with maintenance on as well,
+counting the older entries of each bank and the maintenance windows it sees
+during each wait.
 
 .. list-table:: Formal proofs
    :header-rows: 1

@@ -80,6 +80,7 @@ module mdc_regs #(
   localparam WORD_W = 32;
   localparam NUM_SETS = MDC_NUM_FSP;
   localparam MR_ENTRY_W = TS_MR_ADDR_LSB + TS_MR_ADDR_W;
+  localparam CFG_WORDS = 16;
   localparam QOS_WORDS = MDC_NUM_PORTS;
   localparam QOS_W = QOS_WORDS * WORD_W;
   localparam CNT_W = 32;
@@ -465,6 +466,7 @@ module mdc_regs #(
   // --------------------------------------------------------------------------
   wire [WORD_W-1:0] regs_cfg_rdata;
   wire [WORD_W-1:0] regs_qos_rdata;
+  wire [CFG_WORDS*WORD_W-1:0] regs_cfg_words;
 
   mdc_regs_cfg u_cfg (
       .clk           (clk),
@@ -476,26 +478,27 @@ module mdc_regs #(
       .regs_rd_addr  (regs_rd_addr),
       .regs_cfg_rdata(regs_cfg_rdata),
       .regs_qos_rdata(regs_qos_rdata),
-      .cfg_amap0     (cfg_amap0),
-      .cfg_amap1     (cfg_amap1),
-      .cfg_amap_xor01(cfg_amap_xor01),
-      .cfg_amap_xor23(cfg_amap_xor23),
-      .cfg_txq       (cfg_txq),
-      .cfg_sched0    (cfg_sched0),
-      .cfg_sched1    (cfg_sched1),
-      .cfg_phy       (cfg_phy),
-      .cfg_ref0      (cfg_ref0),
-      .cfg_ref1      (cfg_ref1),
-      .cfg_ref_rate  (cfg_ref_rate),
-      .cfg_pwr0      (cfg_pwr0),
-      .cfg_pwr1      (cfg_pwr1),
-      .cfg_cal0      (cfg_cal0),
-      .cfg_cal1      (cfg_cal1),
-      .cfg_maint_win (cfg_maint_win),
+      .regs_cfg_words(regs_cfg_words),
       .cfg_qos       (cfg_qos)
   );
 
-  assign cfg_ctrl = regs_ctrl_q;
+  assign cfg_ctrl       = regs_ctrl_q;
+  assign cfg_amap0      = regs_cfg_words[0*WORD_W+:WORD_W];
+  assign cfg_amap1      = regs_cfg_words[1*WORD_W+:WORD_W];
+  assign cfg_amap_xor01 = regs_cfg_words[2*WORD_W+:WORD_W];
+  assign cfg_amap_xor23 = regs_cfg_words[3*WORD_W+:WORD_W];
+  assign cfg_txq        = regs_cfg_words[4*WORD_W+:WORD_W];
+  assign cfg_sched0     = regs_cfg_words[5*WORD_W+:WORD_W];
+  assign cfg_sched1     = regs_cfg_words[6*WORD_W+:WORD_W];
+  assign cfg_phy        = regs_cfg_words[7*WORD_W+:WORD_W];
+  assign cfg_ref0       = regs_cfg_words[8*WORD_W+:WORD_W];
+  assign cfg_ref1       = regs_cfg_words[9*WORD_W+:WORD_W];
+  assign cfg_ref_rate   = regs_cfg_words[10*WORD_W+:WORD_W];
+  assign cfg_pwr0       = regs_cfg_words[11*WORD_W+:WORD_W];
+  assign cfg_pwr1       = regs_cfg_words[12*WORD_W+:WORD_W];
+  assign cfg_cal0       = regs_cfg_words[13*WORD_W+:WORD_W];
+  assign cfg_cal1       = regs_cfg_words[14*WORD_W+:WORD_W];
+  assign cfg_maint_win  = regs_cfg_words[15*WORD_W+:WORD_W];
 
   // --------------------------------------------------------------------------
   // Interrupts

@@ -14,22 +14,7 @@ module mdc_regs_cfg (
     regs_rd_addr,
     regs_cfg_rdata,
     regs_qos_rdata,
-    cfg_amap0,
-    cfg_amap1,
-    cfg_amap_xor01,
-    cfg_amap_xor23,
-    cfg_txq,
-    cfg_sched0,
-    cfg_sched1,
-    cfg_phy,
-    cfg_ref0,
-    cfg_ref1,
-    cfg_ref_rate,
-    cfg_pwr0,
-    cfg_pwr1,
-    cfg_cal0,
-    cfg_cal1,
-    cfg_maint_win,
+    regs_cfg_words,
     cfg_qos
 );
 
@@ -103,22 +88,7 @@ module mdc_regs_cfg (
   output wire [WORD_W-1:0] regs_cfg_rdata;
   output wire [WORD_W-1:0] regs_qos_rdata;
 
-  output wire [WORD_W-1:0] cfg_amap0;
-  output wire [WORD_W-1:0] cfg_amap1;
-  output wire [WORD_W-1:0] cfg_amap_xor01;
-  output wire [WORD_W-1:0] cfg_amap_xor23;
-  output wire [WORD_W-1:0] cfg_txq;
-  output wire [WORD_W-1:0] cfg_sched0;
-  output wire [WORD_W-1:0] cfg_sched1;
-  output wire [WORD_W-1:0] cfg_phy;
-  output wire [WORD_W-1:0] cfg_ref0;
-  output wire [WORD_W-1:0] cfg_ref1;
-  output wire [WORD_W-1:0] cfg_ref_rate;
-  output wire [WORD_W-1:0] cfg_pwr0;
-  output wire [WORD_W-1:0] cfg_pwr1;
-  output wire [WORD_W-1:0] cfg_cal0;
-  output wire [WORD_W-1:0] cfg_cal1;
-  output wire [WORD_W-1:0] cfg_maint_win;
+  output wire [CFG_WORDS*WORD_W-1:0] regs_cfg_words;
   output wire [QOS_W-1:0] cfg_qos;
 
   // --------------------------------------------------------------------------
@@ -153,22 +123,7 @@ module mdc_regs_cfg (
     end
   end
 
-  assign cfg_amap0      = regs_cfg_q[0*WORD_W+:WORD_W];
-  assign cfg_amap1      = regs_cfg_q[1*WORD_W+:WORD_W];
-  assign cfg_amap_xor01 = regs_cfg_q[2*WORD_W+:WORD_W];
-  assign cfg_amap_xor23 = regs_cfg_q[3*WORD_W+:WORD_W];
-  assign cfg_txq        = regs_cfg_q[4*WORD_W+:WORD_W];
-  assign cfg_sched0     = regs_cfg_q[5*WORD_W+:WORD_W];
-  assign cfg_sched1     = regs_cfg_q[6*WORD_W+:WORD_W];
-  assign cfg_phy        = regs_cfg_q[7*WORD_W+:WORD_W];
-  assign cfg_ref0       = regs_cfg_q[8*WORD_W+:WORD_W];
-  assign cfg_ref1       = regs_cfg_q[9*WORD_W+:WORD_W];
-  assign cfg_ref_rate   = regs_cfg_q[10*WORD_W+:WORD_W];
-  assign cfg_pwr0       = regs_cfg_q[11*WORD_W+:WORD_W];
-  assign cfg_pwr1       = regs_cfg_q[12*WORD_W+:WORD_W];
-  assign cfg_cal0       = regs_cfg_q[13*WORD_W+:WORD_W];
-  assign cfg_cal1       = regs_cfg_q[14*WORD_W+:WORD_W];
-  assign cfg_maint_win  = regs_cfg_q[15*WORD_W+:WORD_W];
+  assign regs_cfg_words = regs_cfg_q;
   assign cfg_qos        = regs_qos_q;
 
   // Read port

@@ -160,7 +160,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Reset-value mutants M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on this source |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.2% of lines and 99.3% of branches, no exclusions, 26 of 26 cover properties hit |
-| Mutants (51 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 48 killed; M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
+| Mutants (50 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 47 killed in the last full run (M24 has since left the table with its line, and the rows of the queue, arbiter and register block were run again one by one with `make mutant-<id>` and killed); M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 650,011 cells, worst slack -885.9 ps, total negative slack -592 ns, missed (see known issues); the earlier figure was 703,238 cells and -1563.2 ps |
 
 ## Known issues
@@ -226,7 +226,11 @@ release: it has known missed refresh deadlines and a missed service bound.
   calibration -553.5 ps, scheduler heads -425.2 ps, slot register -362.5 ps,
   sequencer -286.5 ps, power -195.9 ps); the aligned all-bank refresh takes
   the paths across the channels. The queue's accept path (-251.7 ps) and the
-  audio write buffer (-24.0 ps) also miss. The refresh engine takes the
+  audio write buffer (-24.0 ps) missed in that run and have been changed
+  since. Alone, the queue meets with 428.1 ps and the audio write buffer with
+  193.3 ps (`make synth DESIGN=mdc_txq`, `make synth DESIGN=mdc_port_wbuf`
+  with the audio port's parameters, Design Description, section 9.2), and
+  the full design has not been synthesized again. The refresh engine takes the
   scheduler's pick of the same cycle to build its next request, and the
   requesters take their grant in the same cycle; cutting this loop without
   losing the first legal cycle is not done. Alone, the scheduler meets the
@@ -236,9 +240,11 @@ release: it has known missed refresh deadlines and a missed service bound.
   sequencer and refresh changes. Six pass with every net routed, no DRC
   violation and setup and hold met at both corners (`mdc_power`,
   `mdc_fsp_seq`, `mdc_calib`, `mdc_port_bresp`, `mdc_addr_map`,
-  `mdc_port_split`). `mdc_qos_arb` fails setup at the slow corner by 188.7 ps
-  on its combinational path from the queue's accept terms through the grant
-  to the insertion fields. The runs of the refresh engine, write buffer, PHY
+  `mdc_port_split`). `mdc_qos_arb` failed setup by 188.7 ps on its path from
+  the queue's accept terms through the grant to the insertion fields. On this
+  source's arbiter it passes with 103.0 ps of setup slack at the slow corner
+  and 14.7 ps of hold slack at the fast corner (`make pnr
+  RUNS=mdc_qos_arb`). The runs of the refresh engine, write buffer, PHY
   interface, hazard tracker, timing engine, queue, scheduler, read return,
   port front end and register block were not started, and the channel wrapper
   and top level cannot be laid out on this machine.
@@ -266,9 +272,13 @@ release: it has known missed refresh deadlines and a missed service bound.
   assertion of the sequencer checker read design-internal signals, and the
   top-level dispatcher would print PASS for a test that returned without
   calling its finish step (no test does today).
-- The service-bound checker (`mdc_progress_chk`) checks only chunks queued
-  with every maintenance function off, so the refresh, power, calibration and
-  switch tests do not exercise it.
+- The service-bound checker (`mdc_progress_chk`) takes the length of each
+  maintenance window from what it sees on the channel. It does not check a
+  window against its programmed maximum, which the refresh, power,
+  calibration and sequencer checks cover each for their own window.
+- A TXQ_CFG.WR_CAP of 0 admitted no write at all, against section 10.3 of the
+  Interface Specification (found by reading). It now sets no cap, and no test
+  programs it yet.
 - The wake latency charged to an urgent display read accepted just before a
   power-state entry can exceed tSR+tXSR by the two cycles by which the
   port-side terms arrive late; `top-sr_urgent_display` measured 185 of 192

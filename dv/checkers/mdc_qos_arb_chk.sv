@@ -104,11 +104,15 @@ module mdc_qos_arb_chk (
     end
   end
 
-  final
+  string where;
+  initial where = $sformatf("%m");
+
+  final begin
     for (int p = 0; p < 4; p++)
       if (full_cycles[p] != 0)
-        $display("NOTE qos %m port %0d: %0d grants, bucket full without a grant in %0d cycles (no head %0d, not admitted %0d, outranked %0d)",
-                 p, grants[p], full_cycles[p], full_no_head[p], full_not_admitted[p], full_outranked[p]);
+        $display("NOTE qos %s port %0d: %0d grants, bucket full without a grant in %0d cycles (no head %0d, not admitted %0d, outranked %0d)",
+                 where, p, grants[p], full_cycles[p], full_no_head[p], full_not_admitted[p], full_outranked[p]);
+  end
 
 endmodule
 

@@ -14,6 +14,7 @@ module mdc_progress_chk #(
     input logic                tset_swap,
     input logic                init_done,
     input logic                sched_hold,
+    input logic [         3:0] mreq_valid,
     input logic [         3:0] mreq_force,
     input logic [         1:0] st_pstate,
     input logic                st_oos,
@@ -100,7 +101,9 @@ module mdc_progress_chk #(
   int unsigned window_left;
   logic        in_window_q;
 
-  wire in_window = sched_hold || tset_swap || (|mreq_force) || (st_pstate != 2'd0) ||
+  // Some requesters tie their deadline flag high, so it counts only with a
+  // request pending
+  wire in_window = sched_hold || tset_swap || (|(mreq_valid & mreq_force)) || (st_pstate != 2'd0) ||
                    (slot_valid && slot_maint) || (window_left != 0);
 
   // ==========================================================================
@@ -283,6 +286,7 @@ bind mdc_chan mdc_progress_chk #(
     .tset_swap  (tset_swap),
     .init_done  (init_done),
     .sched_hold (sched_hold),
+    .mreq_valid (mreq_valid),
     .mreq_force (mreq_force),
     .st_pstate  (st_pstate),
     .st_oos     (st_oos),

@@ -201,14 +201,22 @@ release: it has known missed refresh deadlines and a missed service bound.
   `top-ref_temp` fail on one model build (four refreshes pulled in against a
   PULLIN of 2) with the block's own debt assertions silent, so it was not
   kept; the difference is not traced.
-- `top-qos_share` fails. Read batches now end at SCHED0.BATCH_MAX when a
-  write is eligible and BATCH_MAX 0 means no limit (section 11.3), which
-  silences the service-bound checker on seeds 1 and 3, but port 0 then moves
-  4,769.5 chunks against its share of 4,968 on seed 1 (not traced). The bound T
-  of section 11.6 covers one starved entry per bank. Each older starved entry
-  of the same bank on another row adds about one row cycle, which the bound
-  does not yet include. The WR_HI switch to writes may ignore BATCH_MIN
-  (found by reading, not tested).
+- `top-qos_share` fails. On seed 1 port 0 moves 4,922.0 chunks against its
+  share of 4,968, while port 1 (RATE 0) moves 1,751. The share in the test
+  assumes that port 0 always has an admissible head, but the regulators only
+  order the grants (Interface Specification, section 10). Aged heads of the
+  other ports come first (up to one grant per head and AGE_LIMIT of 512
+  cycles, about 470 chunks over the window), a full queue admits nothing
+  while port 0's bucket stays at its depth of 16 chunks, and port 0 has at
+  most 24 transactions outstanding. The grant order was checked by
+  `mdc_qos_arb_chk` in that run, and a Yosys equivalence check outside the
+  make targets showed the arbiter after its timing change equal to the one
+  before, apart from the insertion fields while `ins_valid` is low. Which of the three costs the 46
+  chunks is not measured, because the checker's count of lost credit by
+  cause prints only when a test ends without failing. Read batches end at
+  SCHED0.BATCH_MAX when a write is eligible and BATCH_MAX 0 means no limit
+  (section 11.3). The WR_HI switch to writes may ignore BATCH_MIN (found by
+  reading, not tested).
 - The four-port random mix misses 65% of the two-channel peak (figures under
   Measured results, `make top-perf_mix_ref`, `make top-perf_mix`). Ending read
   batches at BATCH_MAX lowered the refresh-on figure on seed 1 from 20.52 to

@@ -283,7 +283,11 @@ release: it has known missed refresh deadlines and a missed service bound.
 - The service-bound checker (`mdc_progress_chk`) takes the length of each
   maintenance window from what it sees on the channel. It does not check a
   window against its programmed maximum, which the refresh, power,
-  calibration and sequencer checks cover each for their own window.
+  calibration and sequencer checks cover each for their own window. In the
+  refresh, power, calibration and switch tests run on this source no chunk
+  waited past STARVE (2048), so there the bound was applied but not
+  approached. It was approached only in tests that lower STARVE, such as
+  `top-audio_starve` and `top-qos_urgency`.
 - A TXQ_CFG.WR_CAP of 0 admitted no write at all, against section 10.3 of the
   Interface Specification (found by reading). It now sets no cap, and no test
   programs it yet.

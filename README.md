@@ -172,7 +172,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Reset-value mutants M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on this source |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.2% of lines and 99.3% of branches, no exclusions, 26 of 26 cover properties hit |
-| Mutants (51 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 48 killed; M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
+| Mutants (50 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 47 killed in the last full run (M24 has since left the table with its line, and the rows of the queue, arbiter and register block were run again one by one with `make mutant-<id>` and killed); M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 650,011 cells, worst slack -885.9 ps, total negative slack -592 ns, missed (see known issues); the earlier figure was 703,238 cells and -1563.2 ps |
 
 ## Known issues
@@ -217,26 +217,18 @@ release: it has known missed refresh deadlines and a missed service bound.
   `top-ref_temp` fail on one model build (four refreshes pulled in against a
   PULLIN of 2) with the block's own debt assertions silent, so it was not
   kept; the difference is not traced.
-- `top-qos_share` fails. Read batches now end at SCHED0.BATCH_MAX when a
-  write is eligible and BATCH_MAX 0 means no limit (section 11.3), which
-  silences the service-bound checker on seeds 1 and 3, but port 0 (RATE 32)
-  moves 4,770 chunks against its share of 4,968 on seed 1. Port 1 now has a
-  RATE of 8, so its share check can fail: a copy of the test whose port 1
-  master accepts R beats in only 1% of cycles (a deliberate test bug) failed
-  it with 235 chunks against 1,218. The test prints each port's service
-  per channel. Port 0 was inserted 2,436 and 2,380 times on channels 0 and 1
-  against 2,484 each, and its head was at the arbiter in only 84.7% and 76.6%
-  of the window, as were the heads of ports 1 and 2. At the port, AR waited
-  with `arready` low in 47.7% of the window while port 0 held on average 21.3
-  of its 32 read slots, which section 7.6 does not allow. Port 1 moved 1,855
-  chunks against its share of 1,218. In copies of the test whose port 1
-  master accepts R beats in 5% or 1% of cycles, port 1 moved 1,246 or 235
-  chunks and port 0 reached 5,010 or 5,022, so port 0 loses its service to
-  grants of port 1 beyond port 1's tokens. Whether those grants come from aged heads (AGE_LIMIT 512)
-  or from cycles without a port 0 head is not seen at the ports. The bound T
-  of section 11.6 covers one starved entry per bank. Each older starved entry
-  of the same bank on another row adds about one row cycle, which the bound
-  does not yet include.
+- `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves fewer chunks than
+  its share of 4,968 (4,922.0 on the queue and arbiter change alone with
+  port 1 at RATE 0, 4,770 before it with port 1 at RATE 8). The share in the
+  test assumes that port 0 always has an admissible head, but the regulators
+  only order the grants (Interface Specification, section 10). Aged heads of
+  the other ports come first (up to one grant per head and AGE_LIMIT of 512
+  cycles, about 470 chunks over the window), a full queue admits nothing
+  while port 0's bucket stays at its depth of 16 chunks, and port 0 has at
+  most 24 transactions outstanding. Which of these costs the missing chunks
+  is not measured. Port 1 now has a RATE of 8, so its share check can fail: a
+  copy of the test whose port 1 master accepts R beats in only 1% of cycles
+  (a deliberate test bug) failed it with 235 chunks against 1,218.
 - `top-sched_wrhi_min` fails. With BATCH_MIN 20 and WR_HI 4, a read batch of
   row hits turned to writes after 6 RD, once the 4 writes had been
   accepted, while 30 reads of the batch had not yet issued (their RD
@@ -270,7 +262,11 @@ release: it has known missed refresh deadlines and a missed service bound.
   calibration -553.5 ps, scheduler heads -425.2 ps, slot register -362.5 ps,
   sequencer -286.5 ps, power -195.9 ps); the aligned all-bank refresh takes
   the paths across the channels. The queue's accept path (-251.7 ps) and the
-  audio write buffer (-24.0 ps) also miss. The refresh engine takes the
+  audio write buffer (-24.0 ps) missed in that run and have been changed
+  since. Alone, the queue meets with 428.1 ps and the audio write buffer with
+  193.3 ps (`make synth DESIGN=mdc_txq`, `make synth DESIGN=mdc_port_wbuf`
+  with the audio port's parameters, Design Description, section 9.2), and
+  the full design has not been synthesized again. The refresh engine takes the
   scheduler's pick of the same cycle to build its next request, and the
   requesters take their grant in the same cycle; cutting this loop without
   losing the first legal cycle is not done. The sequencer, power-state and
@@ -284,9 +280,11 @@ release: it has known missed refresh deadlines and a missed service bound.
   sequencer and refresh changes. Six pass with every net routed, no DRC
   violation and setup and hold met at both corners (`mdc_power`,
   `mdc_fsp_seq`, `mdc_calib`, `mdc_port_bresp`, `mdc_addr_map`,
-  `mdc_port_split`). `mdc_qos_arb` fails setup at the slow corner by 188.7 ps
-  on its combinational path from the queue's accept terms through the grant
-  to the insertion fields. The runs of the refresh engine, write buffer, PHY
+  `mdc_port_split`). `mdc_qos_arb` failed setup by 188.7 ps on its path from
+  the queue's accept terms through the grant to the insertion fields. On this
+  source's arbiter it passes with 103.0 ps of setup slack at the slow corner
+  and 14.7 ps of hold slack at the fast corner (`make pnr
+  RUNS=mdc_qos_arb`). The runs of the refresh engine, write buffer, PHY
   interface, hazard tracker, timing engine, queue, scheduler, read return,
   port front end and register block were not started, and the channel wrapper
   and top level cannot be laid out on this machine.
@@ -318,9 +316,17 @@ release: it has known missed refresh deadlines and a missed service bound.
   channel's refresh debt, which is not built. The sequencer checker's switch
   window assertions are written on ports and fail on a copy whose sequencer
   starts the switch on the first channel that has restored its headroom.
-- The service-bound checker (`mdc_progress_chk`) checks only chunks queued
-  with every maintenance function off, so the refresh, power, calibration and
-  switch tests do not exercise it.
+- The service-bound checker (`mdc_progress_chk`) takes the length of each
+  maintenance window from what it sees on the channel. It does not check a
+  window against its programmed maximum, which the refresh, power,
+  calibration and sequencer checks cover each for their own window. In the
+  refresh, power, calibration and switch tests run on this source no chunk
+  waited past STARVE (2048), so there the bound was applied but not
+  approached. It was approached only in tests that lower STARVE, such as
+  `top-audio_starve` and `top-qos_urgency`.
+- A TXQ_CFG.WR_CAP of 0 admitted no write at all, against section 10.3 of the
+  Interface Specification (found by reading). It now sets no cap, and no test
+  programs it yet.
 - The wake latency charged to an urgent display read accepted just before a
   power-state entry can exceed tSR+tXSR by 4 cycles, because the power-state
   manager sees the port-side terms three cycles late. Section 15.1 of the

@@ -618,24 +618,24 @@ that check it.
      - Debt never above POSTPONE and no bank past (POSTPONE+1) intervals, with one tick of tolerance and TICK changed mid-run.
    * - 12.2
      - Postponement and pull-in
-     - unit-refresh (passing), ref_temp (failing)
-     - A refresh at its limit is forced and pull-in never takes the debt below -PULLIN, at every refresh-rate code.
+     - unit-refresh (passing), ref_temp (failing), every top-level test with refresh on
+     - A refresh at its limit is forced and pull-in never takes the debt below -PULLIN, at every refresh-rate code. The device model checks the pull-in limit at every REFAB and REFPB, with the dues counted up to one tick early, and no pull-in starts later than the bound after a read arrives that was sent just before a due.
    * - 12.3
      - Per-bank rounds and pair choice
      - unit-refresh (passing), refpb_idle_pair
-     - No pair is refreshed twice in a round, and a pair without queued work is preferred. At the top level the queued work of each pair is counted from the queue insertions and column commands, and the choices paid before an update window are made with the queue frozen.
+     - No pair is refreshed twice in a round, and a pair without queued work is preferred. At the top level the work of each pair is counted at the ports, from the AR or AW handshake of a chunk to its column command on the PHY slot, and the choices paid before an update window are made with the queue frozen.
    * - 12.2
      - REFAB and PREA alignment across channels
      - none
      - The specification leaves this performance feature unchecked.
    * - 12.4
      - Headroom before a window
-     - unit-refresh, unit-calib, unit-power (passing)
-     - Refreshes are paid until debt plus window is within POSTPONE, and none issues in the window.
+     - unit-refresh, unit-calib, unit-power (passing), fsp_ref_headroom
+     - Refreshes are paid until debt plus window is within POSTPONE, and none issues in the window. At the top level no switch PREA goes out on either channel before both channels have restored their headroom, with one channel at POSTPONE and the other pulled in.
    * - 12.5
      - Temperature polling
-     - unit-refresh (passing)
-     - MR4 every MR4_PERIOD ticks, the code selects the multiplier and a discarded result keeps the old code.
+     - unit-refresh (passing), ref_temp
+     - MR4 every MR4_PERIOD ticks, the code selects the multiplier and a discarded result keeps the old code. The device model takes up a new code for the intervals that start at a due two cycles or more after the result reaches the block (section 12.1).
    * - 12.6
      - Debt at self-refresh entry
      - unit-power (passing)
@@ -670,8 +670,8 @@ that check it.
      - The boot set is loaded without device commands.
    * - 15
      - Power-down and self-refresh
-     - unit-power (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing)
-     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause.
+     - unit-power (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display
+     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1.
    * - 16
      - ZQ calibration and periodic retraining
      - unit-calib (passing), cal_zq and cal_train_update (passing), cal_zq_ref_owed
@@ -791,12 +791,14 @@ fsp_train_mid_drain   Retraining request in the drain of a switch               
 fsp_train_ref_limit   Retraining at the refresh limit, alone and in a switch drain passing
 fsp_uncommitted       Switch to a set with a rewritten, uncommitted shadow         failing
 fsp_model_carry       Device model check of a constraint carried across a switch   passing
+fsp_ref_headroom      Switch with one channel postponed to its limit, per-bank     not run
 axi_sideband          Exclusive accesses with random AxCACHE, AxPROT and AxQOS     passing
 reset_hs_switch       Block-alone reset at seven handshake steps of a switch         passing
 reset_hs_update       Block-alone reset at three steps of a PHY update             passing
 reset_hs_train        Block-alone reset at four steps of a retraining              passing
 cal_zq_ref_owed       ZQ calibration due while a refresh is owed                   passing
-refpb_idle_pair       Per-bank refresh pair choice, idle pairs preferred           passing
+refpb_idle_pair       Per-bank refresh pair choice, idle pairs preferred           not run
+ref_unmet             Refresh programming outside the condition of section 12.8    not run
 sr_urgent_display     Urgent display read pending at self-refresh entry            passing
 refpb_faw_on/off      Per-bank refresh inside four-activate windows                passing
 pwr_idle              Idle-timed power-down and self-refresh under bursty traffic  passing
@@ -815,7 +817,10 @@ reset_mid_switch_fsp0 Reset at six points of a switch to device FSP 0           
 reset_mid_switch_fsp1 Reset at six points of a switch to device FSP 1              passing
 reset_mid_refresh     Reset during REFAB and REFPB                                 passing
 soak                  Every feature at once, short seed                            failing
-soak_long             Every feature at once, long seeds outside CI (section 2.6)   failing
+soak_refpb_gap        The soak on seed 2, kept for its per-bank refresh gap        not run
+soak_long_ab          All-bank half of the long soak, outside CI (section 2.6)     not run
+soak_long_pb          Per-bank half of the long soak, outside CI (section 2.6)     not run
+soak_long             Both halves at 4,000,000 cycles, outside the runner's limit  not run
 ===================== ============================================================ ========
 
 2.6 Long soak

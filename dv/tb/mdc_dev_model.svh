@@ -18,6 +18,7 @@ class mdc_dev_model;
   bit                   check_col_row                       = 1'b0;
   bit                   track_misses                        = 1'b1;
   bit                   prea_tras_check                     = 1'b1;
+  bit                   trace_dues                          = 1'b0;
   mdc_timing_set        tset                 [MDC_NUM_FSP];
   int unsigned          active_sp;
 
@@ -26,6 +27,8 @@ class mdc_dev_model;
   string                ref_check_off_reason;
   bit                   ref_pb_mode;
   int unsigned          ref_postpone;
+  int                   ref_pullin;
+  bit                   deadline_pullin                     = 1'b1;
   bit                   mr4_en;
   bit            [31:0] ref_rate                            = 32'h1112_4888;
 
@@ -66,6 +69,8 @@ class mdc_dev_model;
   longint               prev_bank_refi;
   longint               rate_change_t;
   bit                   mr4_read;
+  bit           [  7:0] mr4_value_q        [$];
+  longint               mr4_arrive_q       [$];
   bit                   swap_pending;
   longint               swap_t;
 
@@ -87,6 +92,7 @@ class mdc_dev_model;
 
   function new(string model_name);
     name = model_name;
+    trace_dues = $test$plusargs("vt_trace");
     mr4_value = 8'h03;
     mr4_seen = 8'h03;
     reset_state();
@@ -104,6 +110,8 @@ class mdc_dev_model;
       ref_overdue[b] = 1'b0;
     end
     power_state = PS_ACTIVE;
+    mr4_value_q.delete();
+    mr4_arrive_q.delete();
     history.delete();
     faw_window.delete();
     last_cmd = null;
@@ -119,13 +127,15 @@ class mdc_dev_model;
   endfunction
 
   // Refresh deadlines count from the start time, with every bank refreshed.
-  function void start_refresh_check(longint t, bit pb_mode, int unsigned postpone);
+  // A pull-in limit below 0 leaves the pull-in check off.
+  function void start_refresh_check(longint t, bit pb_mode, int unsigned postpone, int pullin = -1);
     ref_check_en = 1'b1;
     ref_pb_mode  = pb_mode;
     ref_postpone = postpone;
+    ref_pullin   = pullin;
     restart_refresh(t);
-    $display("%s: refresh deadline check on, %s refresh, postpone %0d, limit %0d ps", name,
-             pb_mode ? "per-bank" : "all-bank", postpone, bank_limit_ps());
+    $display("%s: refresh deadline check on, %s refresh, postpone %0d, pull-in %0d, limit %0d ps", name,
+             pb_mode ? "per-bank" : "all-bank", postpone, pullin, bank_limit_ps());
   endfunction
 
   function void stop_refresh_check(string reason);
@@ -554,9 +564,18 @@ class mdc_dev_model;
 
   // One refresh interval of the current mode, in ps
   function longint interval_ps();
+    return scaled_interval_ps(rate_scale());
+  endfunction
+
+  function longint scaled_interval_ps(int unsigned scale);
     mdc_timing_set s = tset[active_sp];
     int unsigned   base = ref_pb_mode ? s.refipb : s.refiab;
-    return longint'((base * rate_scale()) / 4) * tick_ps();
+    return longint'((base * scale) / 4) * tick_ps();
+  endfunction
+
+  static function int unsigned code_scale(bit [31:0] rate, bit [7:0] value);
+    int unsigned e = int'(rate[4*int'(value[2:0])+:4]);
+    return (e == 0) ? 1 : e;
   endfunction
 
   // Longest gap a bank may see without refresh
@@ -574,6 +593,7 @@ class mdc_dev_model;
     ref_due        = 0;
     ref_issued     = 0;
     debt_reported  = 0;
+    apply_results(t);
     next_due_t     = t + interval_ps();
     prev_bank_refi = 0;
   endfunction
@@ -583,17 +603,54 @@ class mdc_dev_model;
     ref_overdue[bank] = 1'b0;
   endfunction
 
+  // Dues up to one tick ahead of time t, which the block may count already
+  // (section 12.1)
+  function longint due_early(longint t);
+    longint due = ref_due;
+    longint step = interval_ps();
+    for (longint at = next_due_t; at <= t + tick_ps() && step > 0; at += step) due++;
+    return due;
+  endfunction
+
+  // A refresh never takes the debt below -PULLIN (section 12.2). The debt is
+  // counted with every due the block may already have counted. While an MR4
+  // result settles the model may place a due one interval late, so one more
+  // refresh is allowed then.
+  function void check_pullin(longint t, string where);
+    longint debt;
+    longint slack;
+    if (!ref_check_en || ref_pullin < 0) return;
+    debt  = due_early(t) - ref_issued;
+    slack = (prev_bank_refi != 0) ? 1 : 0;
+    foreach (mr4_value_q[i]) if (mr4_en && code_scale(ref_rate, mr4_value_q[i]) != rate_scale()) slack = 1;
+    if (debt < -longint'(ref_pullin) - slack)
+      violation("refresh pull-in", $sformatf("%s takes the debt to %0d, pull-in limit %0d", where, debt, ref_pullin));
+  endfunction
+
+  // A refresh of banks that have reached their deadline may take the debt
+  // past the pull-in limit, in either mode (section 12.2). A bank counts as
+  // there within one round of intervals of the limit of section 12.6.
+  function bit near_deadline(int bank, longint t);
+    longint round = interval_ps() * (ref_pb_mode ? 8 : 1);
+    return t - last_ref_t[bank] > bank_limit_ps() - round - tick_ps();
+  endfunction
+
   // Called every cycle. Refreshes fall due one tick late, which is the
   // tolerance the check allows.
   function void tick(longint t, longint p);
     longint limit;
     longint debt;
     cur_period = p;
-    if (!ref_check_en || power_state == PS_SELF_REFRESH) return;
+    if (!ref_check_en || power_state == PS_SELF_REFRESH) begin
+      apply_results(t);
+      return;
+    end
 
     while (t >= next_due_t + tick_ps()) begin
       ref_due++;
-      next_due_t += interval_ps();
+      if (trace_dues)
+        $display("%s: due %0d at %0d ps, %0d issued, code %0d", name, ref_due, next_due_t, ref_issued, mr4_seen[2:0]);
+      next_due_t += interval_from(next_due_t);
       if (prev_bank_refi != 0 && t > rate_change_t + 2 * prev_bank_refi * (longint'(ref_postpone) + 1))
         prev_bank_refi = 0;
     end
@@ -618,8 +675,15 @@ class mdc_dev_model;
     mr4_value[2:0] = code;
   endfunction
 
-  // An MR4 result changes the multiplier. The longer of the old and new
-  // bank intervals applies while the change settles.
+  // An MR4 result is handed over by the PHY with the time its data reaches
+  // the controller.
+  function void mr4_result(bit [7:0] value, longint arrive_t);
+    mr4_value_q.push_back(value);
+    mr4_arrive_q.push_back(arrive_t);
+  endfunction
+
+  // A result changes the multiplier. The longer of the old and new bank
+  // intervals applies to the deadline check while the change settles.
   function void new_rate(bit [7:0] value, longint t);
     longint old_refi = interval_ps() * (ref_pb_mode ? 8 : 1);
     mr4_seen = value;
@@ -628,6 +692,32 @@ class mdc_dev_model;
       if (old_refi > prev_bank_refi) prev_bank_refi = old_refi;
       rate_change_t = t;
     end
+  endfunction
+
+  // Take up every result that arrived two cycles or more before time t
+  function void apply_results(longint t);
+    while (mr4_arrive_q.size() > 0 && mr4_arrive_q[0] + 2 * cur_period <= t) begin
+      void'(mr4_arrive_q.pop_front());
+      new_rate(mr4_value_q.pop_front(), t);
+    end
+  endfunction
+
+  // Length of the interval that starts at the nominal due due_t. A new code
+  // sets every interval that starts at a due two or more cycles after its
+  // result arrives. The block can count a due up to one tick before its
+  // nominal time, so a due within one tick after that point may start
+  // either interval, and the longer one is taken.
+  function longint interval_from(longint due_t);
+    longint stale;
+    longint fresh;
+    apply_results(due_t - tick_ps());
+    if (mr4_arrive_q.size() == 0 || mr4_arrive_q[0] + 2 * cur_period > due_t) return interval_ps();
+    stale = interval_ps();
+    fresh = scaled_interval_ps((mr4_en) ? code_scale(ref_rate, mr4_value_q[0]) : 4);
+    if (fresh != stale)
+      $display("%s: refresh due at %0d ps falls within a tick of a new MR4 code, interval %0d ps", name, due_t,
+               (fresh > stale) ? fresh : stale);
+    return (fresh > stale) ? fresh : stale;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -721,19 +811,21 @@ class mdc_dev_model;
       MDC_OP_PRE: bank_open[bank] = 1'b0;
       MDC_OP_PREA: foreach (bank_open[b]) bank_open[b] = 1'b0;
       MDC_OP_REFAB: begin
+        bit near = 1'b0;
+        foreach (last_ref_t[b]) near |= near_deadline(b, t);
         foreach (last_ref_t[b]) refreshed(b, t);
         ref_issued += ref_pb_mode ? 8 : 1;
+        if (!(deadline_pullin && near)) check_pullin(t, where);
       end
       MDC_OP_REFPB: begin
+        bit near = near_deadline(int'({1'b0, bank[2:0]}), t) || near_deadline(int'({1'b1, bank[2:0]}), t);
         ref_issued++;
         refreshed(int'(bank), t);
         refreshed(int'({~bank[3], bank[2:0]}), t);
+        if (!(deadline_pullin && near)) check_pullin(t, where);
       end
       MDC_OP_MRW: mode_write(mra, mrop, where);
-      MDC_OP_MRR: begin
-        result = mode_read(mra);
-        if (mra == 8'd4) new_rate(result, t);
-      end
+      MDC_OP_MRR: result = mode_read(mra);
       MDC_OP_PDE: power_state = PS_POWER_DOWN;
       MDC_OP_PDX: power_state = PS_ACTIVE;
       MDC_OP_SRE: power_state = PS_SELF_REFRESH;

@@ -302,6 +302,9 @@ module mdc_phy_model
           );
         rq.push_back(r);
         last_beat0 = r.beat0;
+        // A result in an out-of-step window is discarded by the block.
+        if (r.mrr && phy_cmd_mra == 8'd4 && fault_next == FAULT_NONE)
+          dev.mr4_result(mr_value, last_edge + (r.beat0 - cycle) * period);
       end
       if (fault_next != FAULT_NONE) faults_done++;
       fault_next = FAULT_NONE;

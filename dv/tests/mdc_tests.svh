@@ -93,7 +93,7 @@
       if (rst_n && phy_cmd_valid[ch]) begin
         vt_cmds[ch]++;
         if (vt_trace)
-          $display("TRACE ch%0d cycle %0d %s bank %0d row %0d col %0d ap %0d", ch, vt_cycle,
+          $display("TRACE ch%0d cycle %0d (%0d ps) %s bank %0d row %0d col %0d ap %0d", ch, vt_cycle, $time,
                    mdc_dev_model::op_name(phy_cmd_op[5*ch+:5]), phy_cmd_bank[4*ch+:4], phy_cmd_row[16*ch+:16],
                    phy_cmd_col[6*ch+:6], phy_cmd_ap[ch]);
         if (vt_pat_first[ch] < 0) vt_pat_first[ch] = vt_cycle;
@@ -858,7 +858,13 @@
     vt_go = 1'b1;
     @(posedge clk);
     found = vt_claimed;
-    if (found) wait (vt_done);
+    if (!found) return;
+    wait (vt_done);
+
+    // Every test ends in vt_finish, which checks the models and stops the
+    // run, so a test that returns here has skipped its checks.
+    vt_fail("the test returned without its finish step");
+    $fatal(1, "%s: no finish step", vt_name);
   endtask
 
   // ==========================================================================

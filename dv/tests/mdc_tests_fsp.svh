@@ -514,7 +514,8 @@
     u_clkm.random_delays = 1'b1;
     vt_fw_on = 1'b1;
     if (ctrl[CTRL_REF_EN])
-      for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, ctrl[CTRL_REF_PB], int'(vt_cfg.ref0[3:0]));
+      for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, ctrl[CTRL_REF_PB], int'(vt_cfg.ref0[3:0]),
+                                                                     int'(vt_cfg.ref0[7:4]));
     vt_reg_wr(REG_CTRL, ctrl);
   endtask
 
@@ -954,12 +955,19 @@
   // ==========================================================================
   // PWR1 allows the self-refresh wake latency at urgency levels 2 and 3 with
   // the least margin. Each round waits for the PDX that comes before SRE and
-  // then reads one chunk on port 2 with urgency on. The wake latency charged to
-  // that read, from its AR acceptance to the channel's first command after
-  // leaving the power state, must be within 16 * LAT_Un (section 15).
+  // then reads one chunk on port 2 with urgency on. The latency charged to
+  // that read, from its AR handshake to the channel's first command after
+  // SRX, must be within max(tSR+4, 10) + tXSR (section 15.1).
+  function automatic int vt_sr_wake_bound(mdc_timing_set s);
+    int exit_by = int'(s.tsr) + 4;
+    if (exit_by < 10) exit_by = 10;
+    return exit_by + int'(s.txsr);
+  endfunction
+
   task automatic vt_test_sr_urgent_display();
     mdc_timing_set s = vt_ts[0];
     int            wake = int'(s.tsr + s.txsr);
+    int            bound = vt_sr_wake_bound(s);
     int            lat = (wake + 15) / 16;
     int            pending_at_sre = 0;
     int            charged_rounds = 0;
@@ -1008,17 +1016,17 @@
       if (entered && vt_fw_sre_t[ch] >= accept) pending_at_sre++;
       if (entered) charged_rounds++;
       if (charged > worst) worst = charged;
-      $display("RESULT round %0d channel %0d urgency %0d: AR at %0d, %s, first command %0d, wake latency charged %0d, allowed %0d, read latency %0d",
+      $display("RESULT round %0d channel %0d urgency %0d: AR at %0d, %s, first command %0d, wake latency charged %0d, bound %0d, read latency %0d",
                k, ch, level, accept, entered ? $sformatf("SRE at %0d SRX at %0d", vt_fw_sre_t[ch], vt_fw_srx_t[ch]) :
-               "no self-refresh", first, charged, 16 * lat, r.t_resp - r.t_addr);
-      if (entered && charged > 16 * lat)
-        vt_fail($sformatf("round %0d: wake latency %0d charged to an urgent read, level %0d allows %0d", k, charged,
-                          level, 16 * lat));
+               "no self-refresh", first, charged, bound, r.t_resp - r.t_addr);
+      if (entered && (first < 0 || charged > bound))
+        vt_fail($sformatf("round %0d: wake latency %0d charged to an urgent read, bound %0d (section 15.1)", k, charged,
+                          bound));
       vt_wait_idle(100000, "urgent read");
     end
     axi2_urgency = 2'd0;
-    $display("RESULT sr_urgent_display: %0d of 12 rounds entered self-refresh after the urgent read was accepted, worst charge %0d, allowed %0d",
-             pending_at_sre, worst, 16 * lat);
+    $display("RESULT sr_urgent_display: %0d of 12 rounds entered self-refresh after the urgent read was accepted, worst charge %0d, bound %0d",
+             pending_at_sre, worst, bound);
     // The wake latency is checked only in rounds that passed through
     // self-refresh, so a run without one has checked nothing.
     if (charged_rounds == 0) vt_fail("no round entered self-refresh, so no wake latency was checked");
@@ -1187,6 +1195,132 @@
   endtask
 
   // ==========================================================================
+  // Switch while the channels owe different headroom
+  // ==========================================================================
+  // Per-bank refresh, with traffic on one channel only, so that its debt
+  // reaches POSTPONE while the other channel idles and pulls refreshes in.
+  // The busy channel then pays its headroom one REFPB per tpbR2pbR, and no
+  // switch PREA may go out on either channel until both have restored their
+  // headroom (sections 12.4 and 13.1). At each switch PREA the debt of both
+  // channels is taken from the device models, with dues counted at the end
+  // of their tick, so a due the block counts early cannot fail the check.
+  // No refresh may go out on a channel between its PREA and the frequency
+  // change. The device models check every bank deadline throughout.
+  bit     vt_hr_on;
+  int     vt_hr_win;
+  int     vt_hr_prea     [2];
+  int     vt_hr_checked;
+  int     vt_hr_worst    [2];
+
+  function automatic int vt_hr_debt(int ch);
+    return int'(vt_dev(ch).ref_due - vt_dev(ch).ref_issued);
+  endfunction
+
+  function automatic bit vt_hr_is_ref(int ch);
+    return phy_cmd_valid[ch] && (phy_cmd_op[5*ch+:5] == MDC_OP_REFPB || phy_cmd_op[5*ch+:5] == MDC_OP_REFAB);
+  endfunction
+
+  function automatic void vt_hr_sample();
+    int postpone = int'(vt_cfg.ref0[3:0]);
+    int pullin = int'(vt_cfg.ref0[7:4]);
+    if (vt_fw_pre_sw < 0) begin
+      vt_hr_prea = '{0, 0};
+      return;
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      if (!phy_cmd_valid[ch]) continue;
+      if (vt_hr_prea[ch] > 0 && vt_hr_is_ref(ch))
+        vt_fail($sformatf("switch %0d channel %0d: %s at cycle %0d after the switch PREA (section 12.4)", vt_fw_pre_sw,
+                          ch, mdc_dev_model::op_name(phy_cmd_op[5*ch+:5]), vt_cycle));
+      if (phy_cmd_op[5*ch+:5] == MDC_OP_PREA && vt_hr_prea[ch]++ == 0) begin
+        vt_hr_checked++;
+        for (int other = 0; other < 2; other++) begin
+          // A refresh of the other channel in the cycle of this PREA counts as paid.
+          int debt = vt_hr_debt(other) - ((other != ch && vt_hr_is_ref(other)) ? 1 : 0);
+          $display("RESULT switch %0d: PREA of channel %0d at cycle %0d, channel %0d debt %0d, SWITCH_WIN %0d, POSTPONE %0d",
+                   vt_fw_pre_sw, ch, vt_cycle, other, debt, vt_hr_win, postpone);
+          if (debt + vt_hr_win > vt_hr_worst[other]) vt_hr_worst[other] = debt + vt_hr_win;
+          if (debt + vt_hr_win > postpone && debt > -pullin)
+            vt_fail($sformatf("switch %0d: PREA of channel %0d at cycle %0d while channel %0d owes %0d refreshes, so its headroom for SWITCH_WIN %0d is not restored (sections 12.4 and 13.1)",
+                              vt_fw_pre_sw, ch, vt_cycle, other, debt, vt_hr_win));
+        end
+      end
+    end
+  endfunction
+
+  always @(negedge clk) if (rst_n && vt_hr_on) vt_hr_sample();
+
+  // Single-chunk reads and writes to random banks and rows of one channel
+  bit vt_hr_traffic_on;
+  int vt_hr_busy;
+
+  task automatic vt_hr_traffic(int p);
+    mdc_addr_map map = get_ref().map;
+    int          len = (32 / PORT_BYTES[p]) - 1;
+    while (vt_hr_traffic_on) begin
+      if (get_agent(p).outstanding() < 12) begin
+        bit [31:0] addr = 32'(map.encode(vt_hr_busy, 4'($urandom_range(15)), 16'($urandom_range(4000, 100)),
+                                         6'($urandom_range(63))));
+        if (pct_hit(30)) void'(get_agent(p).write(6'($urandom_range(7)), addr, len));
+        else void'(get_agent(p).read(6'($urandom_range(7)), addr, len));
+      end
+      vt_cycles(2);
+    end
+  endtask
+
+  task automatic vt_test_fsp_ref_headroom();
+    int targets[] = '{1, 0, 2, 0};
+    int postpone = 4;
+    int pullin = 8;
+    mdc_timing_set s = vt_ts[0];
+    vt_cfg.ctrl = vt_fw_bit(CTRL_REF_EN) | vt_fw_bit(CTRL_REF_PB);
+    vt_cfg.ref0 = {16'd0, 8'd255, 4'(pullin), 4'(postpone)};
+    vt_hr_win = 4;
+    vt_fw_start(0);
+    vt_reg_wr(REG_MAINT_WIN, {8'd0, 8'd1, 8'd1, 8'(vt_hr_win)});
+    vt_hr_checked = 0;
+    vt_hr_worst   = '{-100, -100};
+    vt_hr_on      = 1'b1;
+    foreach (targets[k]) begin
+      int  busy = k % 2;
+      int  idle = 1 - busy;
+      int  limit = 4 * (postpone + 1) * int'(vt_ts[vt_fw_active].refipb) *
+                   ((vt_ts[vt_fw_active].tick == 0) ? 1 : int'(vt_ts[vt_fw_active].tick));
+      bit  reached = 1'b0;
+      vt_hr_busy       = busy;
+      vt_hr_traffic_on = 1'b1;
+      fork
+        vt_hr_traffic(0);
+        vt_hr_traffic(1);
+        vt_hr_traffic(2);
+      join_none
+      for (int i = 0; i < limit && !reached; i++) begin
+        vt_cycles(1);
+        reached = vt_fw_debt_early(busy) >= postpone && vt_hr_debt(idle) + vt_hr_win <= postpone;
+      end
+      if (!reached) begin
+        vt_fail($sformatf("round %0d: channel %0d debt %0d and channel %0d debt %0d after %0d cycles, POSTPONE %0d", k,
+                          busy, vt_hr_debt(busy), idle, vt_hr_debt(idle), limit, postpone));
+        vt_hr_traffic_on = 1'b0;
+        break;
+      end
+      $display("NOTE round %0d: switch to %0d requested at cycle %0d, channel %0d debt %0d (%0d counted one tick early), channel %0d debt %0d",
+               k, targets[k], vt_cycle, busy, vt_hr_debt(busy), vt_fw_debt_early(busy), idle, vt_hr_debt(idle));
+      vt_fw_switch(targets[k]);
+      vt_hr_traffic_on = 1'b0;
+      vt_wait_idle(400000, "traffic after the switch");
+      vt_cycles(int'(s.tick) * 40);
+    end
+    vt_hr_on = 1'b0;
+    $display("RESULT fsp_ref_headroom: %0d switch PREAs checked, largest debt plus SWITCH_WIN at a PREA %0d and %0d, POSTPONE %0d",
+             vt_hr_checked, vt_hr_worst[0], vt_hr_worst[1], postpone);
+    if (vt_hr_checked != 2 * targets.size())
+      vt_fail($sformatf("%0d switch PREAs seen for %0d switches", vt_hr_checked, targets.size()));
+    vt_fw_summary(targets.size());
+    vt_finish();
+  endtask
+
+  // ==========================================================================
   // Test list
   // ==========================================================================
   `VT_TEST("fsp_switch",        300000, vt_test_fsp_switch())
@@ -1200,3 +1334,4 @@
   `VT_TEST("refpb_faw_off",     500000, vt_test_refpb_faw(1'b0))
   `VT_TEST("fsp_uncommitted",   600000, vt_test_fsp_uncommitted())
   `VT_TEST("fsp_model_carry",   600000, vt_test_fsp_model_carry())
+  `VT_TEST("fsp_ref_headroom",  600000, vt_test_fsp_ref_headroom())

@@ -14,7 +14,7 @@
     int        interval;
     vt_cfg.ctrl = (32'd1 << CTRL_REF_EN) | (per_bank ? (32'd1 << CTRL_REF_PB) : 32'd0);
     vt_bring_up();
-    for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, per_bank, 8);
+    for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, per_bank, 8, 8);
     start    = vt_cycle;
     interval = int'((per_bank ? s.refipb : s.refiab) * ((s.tick == 0) ? 1 : s.tick));
     while (vt_cycle < start + 12 * interval * (per_bank ? 8 : 1)) begin
@@ -208,7 +208,7 @@
       vt_dev(ch).mr4_en   = ref1[19];
       vt_dev(ch).ref_rate = 32'h1112_4888;
       if (vt_cfg.ctrl[CTRL_REF_EN])
-        vt_dev(ch).start_refresh_check($time, vt_cfg.ctrl[CTRL_REF_PB], int'(vt_cfg.ref0[3:0]));
+        vt_dev(ch).start_refresh_check($time, vt_cfg.ctrl[CTRL_REF_PB], int'(vt_cfg.ref0[3:0]), int'(vt_cfg.ref0[7:4]));
     end
     vt_mt_reset();
     vt_mt_on = 1'b1;
@@ -611,7 +611,10 @@
   // arrives. No refresh may be pulled in later than the bound after it and
   // up to its first data beat. Later pull-ins are legal again once the
   // channel has been idle for REF0.IDLE cycles, so they are not counted.
-  task automatic vt_mt_pullin_stop(int code, ref int worst);
+  // The reads are timed from a pull-in at the limit, which shows when the
+  // block counts its dues, so that they arrive about twelve cycles before
+  // the next due. A pull-in for that due would then go out after the bound.
+  task automatic vt_mt_pullin_stop(int code, int interval, ref int worst);
     mdc_addr_map map = get_ref().map;
     mdc_axi_txn  r [2];
     int          n;
@@ -620,6 +623,19 @@
       vt_fail($sformatf("code %0d: no refresh pulled in on both channels in idle time", code));
       return;
     end
+    // A pull-in more than half an interval after the one before was set off
+    // by a due.
+    vt_mt_pullin_t[0].delete();
+    vt_mt_pullin_t[0].push_back(vt_cycle);
+    for (n = 0; n < 4 * interval; n++) begin
+      @(negedge clk);
+      if (vt_mt_pullin_t[0].size() >= 2 && vt_mt_pullin_t[0][$] - vt_mt_pullin_t[0][$-1] > longint'(interval / 2)) break;
+    end
+    if (n == 4 * interval) begin
+      vt_fail($sformatf("code %0d: no pull-in set off by a due within %0d cycles", code, 4 * interval));
+      return;
+    end
+    while (vt_cycle < vt_mt_pullin_t[0][$] + longint'(interval) - 12) @(negedge clk);
     for (int ch = 0; ch < 2; ch++) vt_mt_pullin_t[ch].delete();
     for (int ch = 0; ch < 2; ch++)
       r[ch] = get_agent(0).read(6'(60 + ch), 32'(map.encode(ch, 4'($urandom_range(15)), 16'($urandom_range(4000, 100)),
@@ -633,9 +649,7 @@
       $display("RESULT ref_temp code %0d channel %0d: read arrived at cycle %0d with debt %0d, last pulled-in refresh %0d cycles after it (bound %0d)",
                code, ch, r[ch].t_addr, vt_mt_debt(ch), late, vt_mt_pullin_bound());
       if (late > longint'(worst)) worst = int'(late);
-      if (vt_mt_pullin_bound() < 0)
-        vt_fail("the specification gives no bound for a pull-in to stop once traffic arrives, so it is not checked");
-      else if (late > longint'(vt_mt_pullin_bound()))
+      if (late > longint'(vt_mt_pullin_bound()))
         vt_fail($sformatf("code %0d channel %0d: refresh pulled in %0d cycles after a read arrived, bound %0d (section 12.2)",
                           code, ch, late, vt_mt_pullin_bound()));
     end
@@ -687,7 +701,7 @@
         vt_cycles(40);
       end
       vt_wait_idle(200000, "traffic");
-      vt_mt_pullin_stop(code, pullin_late);
+      vt_mt_pullin_stop(code, interval, pullin_late);
       vt_wait_idle(200000, "reads during pull-in");
 
       // Pull-in to its limit in idle time
@@ -781,40 +795,39 @@
   // Per-bank refresh pair choice
   // ==========================================================================
   // A REFPB refreshes a pair not yet refreshed in its round, and among those
-  // the engine prefers one without queued work (section 12.3). Queued work
-  // per bank is counted from the queue insertions and the column commands.
-  // The choice is made at the grant of the first step, a PRE or the REFPB
-  // itself, and a PRE can come long before its REFPB. A choice fails only
-  // when, in every one of the VT_PB_SLACK cycles up to that grant, its pair
-  // had queued work while another pair of the round had none, which allows
-  // for the time the queue takes to show an inserted entry.
-  localparam int VT_PB_SLACK = 16;
+  // the engine prefers one without queued work (section 12.3). Work per bank
+  // is counted at the ports, from each AR or AW handshake to the column
+  // command of the chunk on the PHY slot. A pair without any such chunk has
+  // no queued work. A pair counts as busy only for a chunk that was accepted
+  // VT_PB_SETTLE cycles or more before, by which time it has reached the
+  // queue. The choice is made up to three cycles before the grant of the
+  // first step of the refresh, a PRE or the REFPB itself, which the ports do
+  // not show, so every cycle of a window before the REFPB long enough for
+  // that PRE is looked at. A choice fails only when, in every cycle of the
+  // window, its pair was busy while another pair of the round had no work.
+  // A refresh that may have reached its deadline is free to take any pair,
+  // so a REFPB issued with the debt at POSTPONE, counted one tick early, or
+  // to a pair within one round of its deadline in the device model, is not
+  // held to the rule.
+  localparam int VT_PB_SETTLE = 16;
 
   bit         vt_pb_on;
-  int         vt_pb_queued  [2][16];
-  bit [7:0]   vt_pb_work    [2][$];
-  bit [7:0]   vt_pb_chosen  [2][$];
+  longint     vt_pb_accept  [2][16][$];
+  bit [7:0]   vt_pb_busy    [2][$];
+  bit [7:0]   vt_pb_free    [2][$];
+  int         vt_pb_window;
   bit [7:0]   vt_pb_round   [2];
   int         vt_pb_refpb   [2];
   int         vt_pb_strict  [2];
   int         vt_pb_rounds  [2];
-  longint     vt_pb_step_t  [2];
-  bit         vt_pb_step_forced [2];
-
-  `define VT_PB_PROBE(C) \
-    begin \
-      ins_valid = u_dut.g_ch[C].u_chan.ins_valid; \
-      ins_bank  = u_dut.g_ch[C].u_chan.ins_bank; \
-      step      = u_dut.g_ch[C].u_chan.u_refresh.mreq_grant && !u_dut.g_ch[C].u_chan.u_refresh.ref_lock_q && \
-                  (u_dut.g_ch[C].u_chan.u_refresh.mreq_op inside {MDC_OP_PRE, MDC_OP_REFPB}); \
-      forced    = u_dut.g_ch[C].u_chan.u_refresh.ref_req_force_q; \
-    end
 
   function automatic void vt_pb_reset();
+    mdc_timing_set s = vt_ts[0];
+    vt_pb_window = VT_PB_SETTLE + int'(s.trppb + s.tpbr2pbr + s.tppd) + 8;
     for (int ch = 0; ch < 2; ch++) begin
-      foreach (vt_pb_queued[ch][b]) vt_pb_queued[ch][b] = 0;
-      vt_pb_work[ch].delete();
-      vt_pb_chosen[ch].delete();
+      foreach (vt_pb_accept[ch][b]) vt_pb_accept[ch][b].delete();
+      vt_pb_busy[ch].delete();
+      vt_pb_free[ch].delete();
       vt_pb_round[ch]  = '0;
       vt_pb_refpb[ch]  = 0;
       vt_pb_strict[ch] = 0;
@@ -826,19 +839,23 @@
     bit [7:0] candidates = ~vt_pb_round[ch];
     bit       ok = 1'b0;
     bit       strict = 1'b1;
+    bit       forced = vt_fw_debt_early(ch) >= int'(vt_cfg.ref0[3:0]) ||
+                       vt_dev(ch).near_deadline(pair, $time) || vt_dev(ch).near_deadline(pair + 8, $time);
     vt_pb_refpb[ch]++;
     if (vt_pb_round[ch][pair])
       vt_fail($sformatf("channel %0d REFPB of pair %0d at cycle %0d: pair already refreshed in this round (round %b)", ch,
                         pair, vt_cycle, vt_pb_round[ch]));
-    foreach (vt_pb_chosen[ch][k]) begin
-      bit [7:0] idle = ~vt_pb_chosen[ch][k] & candidates;
-      if (!vt_pb_chosen[ch][k][pair] || idle == '0) ok = 1'b1;
+    foreach (vt_pb_busy[ch][k]) begin
+      bit [7:0] idle = vt_pb_free[ch][k] & candidates;
+      if (!vt_pb_busy[ch][k][pair] || idle == '0) ok = 1'b1;
       if (idle == '0) strict = 1'b0;
     end
-    if (strict) vt_pb_strict[ch]++;
+    if (vt_pb_busy[ch].size() == 0 || forced) ok = 1'b1;
+    if (forced) strict = 1'b0;
+    if (strict && vt_pb_busy[ch].size() > 0) vt_pb_strict[ch]++;
     if (!ok)
-      vt_fail($sformatf("channel %0d REFPB of pair %0d at cycle %0d has queued work while pairs %b of the round had none (section 12.3), first step granted at cycle %0d, forced %0d",
-                        ch, pair, vt_cycle, ~vt_pb_chosen[ch][$] & candidates, vt_pb_step_t[ch], vt_pb_step_forced[ch]));
+      vt_fail($sformatf("channel %0d REFPB of pair %0d at cycle %0d: the pair had queued work in each of the %0d cycles before it while pairs %b of the round had none (section 12.3)",
+                        ch, pair, vt_cycle, vt_pb_busy[ch].size(), vt_pb_free[ch][$] & candidates));
     vt_pb_round[ch][pair] = 1'b1;
     if (vt_pb_round[ch] == 8'hFF) begin
       vt_pb_round[ch] = '0;
@@ -846,30 +863,51 @@
     end
   endfunction
 
+  // A chunk accepted on an AR or AW channel. The test sends single-chunk
+  // bursts only, so each handshake is one chunk.
+  function automatic void vt_pb_accepted(int port, bit [31:0] addr, bit [7:0] len, bit [2:0] size);
+    mdc_addr_map map = get_ref().map;
+    int          ch;
+    bit [3:0]    bank;
+    bit [15:0]   row;
+    bit [5:0]    col;
+    if ((addr % 32) + ((int'(len) + 1) << size) > 32)
+      vt_fail($sformatf("port %0d burst at %08h spans more than one chunk, which the pair monitor does not count", port,
+                        addr));
+    if (map.decode(longint'(addr), ch, bank, row, col)) vt_pb_accept[ch][bank].push_back(vt_cycle);
+  endfunction
+
+  `define VT_PB_PORT(P) \
+    begin \
+      if (axi``P``_arvalid && axi``P``_arready) vt_pb_accepted(P, axi``P``_araddr, axi``P``_arlen, axi``P``_arsize); \
+      if (axi``P``_awvalid && axi``P``_awready) vt_pb_accepted(P, axi``P``_awaddr, axi``P``_awlen, axi``P``_awsize); \
+    end
+
   function automatic void vt_pb_sample();
+    `VT_PB_PORT(0)
+    `VT_PB_PORT(1)
+    `VT_PB_PORT(2)
+    `VT_PB_PORT(3)
     for (int ch = 0; ch < 2; ch++) begin
-      bit       ins_valid;
-      bit [3:0] ins_bank;
-      bit [7:0] work = '0;
-      bit       step;
-      bit       forced;
-      if (ch == 0) `VT_PB_PROBE(0)
-      else `VT_PB_PROBE(1)
-      if (step) begin
-        vt_pb_step_t[ch]      = vt_cycle;
-        vt_pb_step_forced[ch] = forced;
-        vt_pb_chosen[ch]      = vt_pb_work[ch];
-      end
+      bit [7:0] busy = '0;
+      bit [7:0] free = '1;
       if (phy_cmd_valid[ch]) begin
         bit [4:0] op = phy_cmd_op[5*ch+:5];
         bit [3:0] bank = phy_cmd_bank[4*ch+:4];
-        if (mdc_dev_model::is_col(op) && vt_pb_queued[ch][bank] > 0) vt_pb_queued[ch][bank]--;
         if (op == MDC_OP_REFPB) vt_pb_choice(ch, int'(bank[2:0]));
+        if (mdc_dev_model::is_col(op) && vt_pb_accept[ch][bank].size() > 0) void'(vt_pb_accept[ch][bank].pop_front());
       end
-      if (ins_valid) vt_pb_queued[ch][ins_bank]++;
-      for (int b = 0; b < 16; b++) if (vt_pb_queued[ch][b] > 0) work[b%8] = 1'b1;
-      vt_pb_work[ch].push_back(work);
-      if (vt_pb_work[ch].size() > VT_PB_SLACK) void'(vt_pb_work[ch].pop_front());
+      for (int b = 0; b < 16; b++)
+        if (vt_pb_accept[ch][b].size() > 0) begin
+          free[b%8] = 1'b0;
+          if (vt_pb_accept[ch][b][0] + VT_PB_SETTLE <= vt_cycle) busy[b%8] = 1'b1;
+        end
+      vt_pb_busy[ch].push_back(busy);
+      vt_pb_free[ch].push_back(free);
+      if (vt_pb_busy[ch].size() > vt_pb_window) begin
+        void'(vt_pb_busy[ch].pop_front());
+        void'(vt_pb_free[ch].pop_front());
+      end
     end
   endfunction
 
@@ -900,7 +938,7 @@
     vt_bring_up();
     vt_reg_wr(REG_MAINT_WIN, {8'd0, 8'd15, 8'd1, 8'd1});
     vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN) | vt_mt_bit(CTRL_REF_PB);
-    for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, 1'b1, 8);
+    for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, 1'b1, 8, 8);
     vt_pb_reset();
     vt_pb_on = 1'b1;
     vt_reg_wr(REG_CTRL, vt_cfg.ctrl | vt_mt_bit(CTRL_SKIP_INIT));
@@ -952,6 +990,105 @@
         vt_fail($sformatf("channel %0d: only %0d choices were checked against an idle pair", ch, vt_pb_strict[ch]));
     end
     vt_pb_on = 1'b0;
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Refresh programming outside the condition of section 12
+  // ==========================================================================
+  // Set 0 is given a tpbR2pbR longer than the per-bank interval at the
+  // shortest multiplier of REF_RATE, so no engine can keep up once the device
+  // reports a code with that multiplier (section 12.8). STATUS.REF_UNMET of
+  // both channels must follow REF_EN and REF_RATE within 30 cycles, and
+  // IRQ_STATUS.REF_UNMET_CHc must be set on each rise only. The device then
+  // runs hot with no traffic, and every REFPB must follow the one before
+  // within max(tpbR2pbR, tRPpb) + 8 cycles, the spacing the condition allows
+  // the engine per refresh, while refreshes are owed. The deadline check of the device models
+  // is off only while STATUS.REF_UNMET is 1 and the device runs hot. Every
+  // other rule stays checked.
+  task automatic vt_ru_expect(bit [1:0] status_exp, bit [1:0] irq_exp, string what);
+    bit [31:0] status;
+    bit [31:0] irq_bits;
+    vt_cycles(30);
+    vt_reg_rd(REG_STATUS, status);
+    vt_reg_rd(REG_IRQ_STATUS, irq_bits);
+    $display("RESULT ref_unmet %s: STATUS.REF_UNMET %b, IRQ_STATUS.REF_UNMET %b%b", what, status[STATUS_REF_UNMET_LSB+:2],
+             irq_bits[IRQ_REF_UNMET_CH1], irq_bits[IRQ_REF_UNMET_CH0]);
+    if (status[STATUS_REF_UNMET_LSB+:2] != status_exp)
+      vt_fail($sformatf("%s: STATUS.REF_UNMET %b, %b expected (section 12.8)", what, status[STATUS_REF_UNMET_LSB+:2],
+                        status_exp));
+    if ({irq_bits[IRQ_REF_UNMET_CH1], irq_bits[IRQ_REF_UNMET_CH0]} != irq_exp)
+      vt_fail($sformatf("%s: IRQ_STATUS.REF_UNMET %b%b, %b expected (section 12.8)", what, irq_bits[IRQ_REF_UNMET_CH1],
+                        irq_bits[IRQ_REF_UNMET_CH0], irq_exp));
+    vt_reg_wr(REG_IRQ_STATUS, vt_mt_bit(IRQ_REF_UNMET_CH0) | vt_mt_bit(IRQ_REF_UNMET_CH1));
+  endtask
+
+  task automatic vt_test_ref_unmet();
+    mdc_timing_set s = vt_ts[0];
+    bit [31:0]     inside_rate = 32'h2224_4888;
+    bit [31:0]     reset_rate = 32'h1112_4888;
+    int            tick = vt_mt_tick();
+    int            hot_interval = ((int'(s.refipb) * 1) / 4) * tick;
+    int            gaps [2];
+    int            slow [2];
+    longint        last [2];
+    int            n;
+    int            best;
+    vt_ts[0].tpbr2pbr = 8'(hot_interval + 10);
+    best = ((vt_ts[0].tpbr2pbr > vt_ts[0].trppb) ? int'(vt_ts[0].tpbr2pbr) : int'(vt_ts[0].trppb)) + 8;
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_PB);
+    vt_cfg.ref0 = {16'd0, 8'd32, 4'd4, 4'd4};
+    vt_bring_up();
+    $display("NOTE ref_unmet: per-bank interval %0d cycles at the shortest multiplier, tpbR2pbR %0d cycles",
+             hot_interval, vt_ts[0].tpbr2pbr);
+    vt_ru_expect(2'b00, 2'b00, "refresh off");
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN) | vt_mt_bit(CTRL_REF_PB);
+    vt_mt_start('0, {16'd4096, 16'd64}, VT_MT_PWR1_FREE, VT_MT_CAL_RESET, VT_MT_CAL_RESET,
+                vt_mt_bit(REF_MR4_EN) | (32'd7 << REF_TEMP_CODE_LSB) | 32'd4);
+    vt_ru_expect(2'b11, 2'b11, "refresh on, outside the condition");
+
+    // Back inside with a longer shortest interval, and out again
+    vt_reg_wr(REG_REF_RATE, inside_rate);
+    for (int ch = 0; ch < 2; ch++) vt_dev(ch).ref_rate = inside_rate;
+    vt_ru_expect(2'b00, 2'b00, "REF_RATE inside the condition");
+    vt_reg_wr(REG_REF_RATE, reset_rate);
+    for (int ch = 0; ch < 2; ch++) vt_dev(ch).ref_rate = reset_rate;
+    vt_ru_expect(2'b11, 2'b11, "REF_RATE outside the condition again");
+
+    // Hot device, no traffic
+    for (int ch = 0; ch < 2; ch++) begin
+      vt_dev(ch).stop_refresh_check("programming outside the condition of section 12 while the device runs hot");
+      vt_dev(ch).set_temperature(3'd5);
+      gaps[ch] = 0;
+      slow[ch] = 0;
+      last[ch] = -1;
+    end
+    for (n = 0; n < 40 * hot_interval; n++) begin
+      @(negedge clk);
+      for (int ch = 0; ch < 2; ch++)
+        if (phy_cmd_valid[ch] && phy_cmd_op[5*ch+:5] == MDC_OP_REFPB) begin
+          if (last[ch] >= 0 && n > 10 * hot_interval) begin
+            gaps[ch]++;
+            if (vt_cycle - last[ch] > longint'(best)) begin
+              slow[ch]++;
+              if (slow[ch] <= 4)
+                $display("NOTE ref_unmet channel %0d: REFPB %0d cycles after the one before at cycle %0d", ch,
+                         vt_cycle - last[ch], vt_cycle);
+            end
+          end
+          last[ch] = vt_cycle;
+        end
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      $display("RESULT ref_unmet channel %0d: %0d REFPB gaps measured while the device ran hot, %0d longer than %0d cycles (tpbR2pbR %0d)",
+               ch, gaps[ch], slow[ch], best, vt_ts[0].tpbr2pbr);
+      if (gaps[ch] < 20) vt_fail($sformatf("channel %0d: only %0d REFPB gaps while refreshes were owed", ch, gaps[ch]));
+      if (slow[ch] != 0)
+        vt_fail($sformatf("channel %0d: %0d REFPB gaps longer than %0d cycles while refreshes were owed", ch, slow[ch], best));
+    end
+    vt_ru_expect(2'b11, 2'b00, "after the device ran hot");
+    for (int ch = 0; ch < 2; ch++) vt_dev(ch).set_temperature(3'd0);
+    vt_mt_on = 1'b0;
     vt_finish();
   endtask
 
@@ -1099,3 +1236,4 @@
   `VT_TEST("qos_urgency", 600000, vt_test_qos_urgency())
   `VT_TEST("cal_zq_ref_owed", 600000, vt_test_cal_zq_ref_owed())
   `VT_TEST("refpb_idle_pair", 500000, vt_test_refpb_idle_pair())
+  `VT_TEST("ref_unmet", 400000, vt_test_ref_unmet())

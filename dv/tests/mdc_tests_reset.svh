@@ -64,7 +64,8 @@
   function automatic void vt_refresh_check(bit on, string reason);
     for (int ch = 0; ch < 2; ch++)
       if (on && vt_cfg.ctrl[CTRL_REF_EN])
-        vt_dev(ch).start_refresh_check($time, vt_cfg.ctrl[CTRL_REF_PB], int'(vt_cfg.ref0[REF_POSTPONE_LSB+:4]));
+        vt_dev(ch).start_refresh_check($time, vt_cfg.ctrl[CTRL_REF_PB], int'(vt_cfg.ref0[REF_POSTPONE_LSB+:4]),
+                                       int'(vt_cfg.ref0[REF_PULLIN_LSB+:4]));
       else vt_dev(ch).stop_refresh_check(reason);
   endfunction
 
@@ -541,6 +542,13 @@
   // Longest random update or retraining window of the PHY models, in cycles
   localparam int VT_SOAK_HOLD_MAX = 40;
 
+  // Refresh-rate multipliers of the soak. Codes 5 to 7 give half the
+  // programmed interval rather than the quarter of the reset value, which
+  // keeps the per-bank interval of every set point inside the programming
+  // condition of section 12.8 (a quarter gives 2 ticks against a tpbR2pbR
+  // of 9 ticks in cycles).
+  localparam bit [31:0] VT_SOAK_REF_RATE = 32'h2224_4888;
+
   // Largest mode-register table and timing increase of a rewritten set
   localparam int VT_SOAK_MR_MAX = 6;
   localparam int VT_SOAK_SLACK  = 2;
@@ -714,16 +722,23 @@
       vt_dev(ch).mr16     = 8'h00;
       vt_dev(ch).mr4_en   = 1'b1;
       vt_dev(ch).mr4_read = 1'b0;
+      vt_dev(ch).ref_rate = VT_SOAK_REF_RATE;
     end
     vt_soak_windows(per_bank, vt_cfg.ref0, maint_win);
     vt_bring_up();
     vt_reg_wr(REG_MAINT_WIN, maint_win);
+    vt_reg_wr(REG_REF_RATE, VT_SOAK_REF_RATE);
     pwr1 = {8'd2, 8'd12, 8'd64, 8'hFF};
     vt_reg_wr(REG_PWR0, {16'd400, 16'd24});
     vt_reg_wr(REG_PWR1, pwr1);
     vt_reg_wr(REG_REF1, (32'd1 << REF_MR4_EN) | (32'd6 << REF_TEMP_CODE_LSB) | 32'd60);
     vt_reg_wr(REG_CAL0, (32'd40 << CAL_LIMIT_LSB) | 32'd60);
     vt_reg_wr(REG_CAL1, (32'd60 << CAL_LIMIT_LSB) | 32'd150);
+    // REF_EN is on from the bring-up, so the condition can be unmet for a
+    // few cycles before REF_RATE is written. Its interrupt is cleared once
+    // STATUS has followed the writes (within 30 cycles).
+    vt_cycles(32);
+    vt_reg_wr(REG_IRQ_STATUS, (32'd1 << IRQ_REF_UNMET_CH0) | (32'd1 << IRQ_REF_UNMET_CH1));
     vt_refresh_check(1'b1, "");
     vt_phy_fsp_zero();
     vt_soak_maint(1'b1);
@@ -746,20 +761,37 @@
     vt_cycles(200);
   endtask
 
-  task automatic vt_test_soak(longint budget);
+  // With halves at 3 the run has an all-bank and a per-bank segment of
+  // budget/2 cycles each. At 1 or 2 it runs only that one of them, for the
+  // whole budget, so that a long run fits the time limit of the runner.
+  // The soak programs inside the condition of section 12.8, so neither
+  // channel may report it unmet.
+  task automatic vt_soak_check_condition();
+    bit [31:0] status;
+    bit [31:0] irq_bits;
+    vt_reg_rd(REG_STATUS, status);
+    vt_reg_rd(REG_IRQ_STATUS, irq_bits);
+    $display("RESULT soak: STATUS.REF_UNMET %b, IRQ_STATUS.REF_UNMET %b%b at cycle %0d", status[STATUS_REF_UNMET_LSB+:2],
+             irq_bits[IRQ_REF_UNMET_CH1], irq_bits[IRQ_REF_UNMET_CH0], vt_cycle);
+    if (status[STATUS_REF_UNMET_LSB+:2] != 2'b00 || irq_bits[IRQ_REF_UNMET_CH0] || irq_bits[IRQ_REF_UNMET_CH1])
+      vt_fail("refresh programming reported outside the condition of section 12.8");
+  endtask
+
+  task automatic vt_test_soak(longint budget, bit [1:0] halves = 2'b11);
     longint plus;
     int     active = 0;
     int     switches = 0;
     int     rewrites = 0;
     int     quiet_spells = 0;
     if ($value$plusargs("soak_cycles=%d", plus)) budget = plus;
-    $display("NOTE soak: %0d cycles in two segments", budget);
+    $display("NOTE soak: %0d cycles in %0d segment%s", budget, $countones(halves), (halves == 2'b11) ? "s" : "");
     for (int segment = 0; segment < 2; segment++) begin
       longint stop;
       bit     per_bank = (segment == 1);
+      if (!halves[segment]) continue;
       vt_soak_segment_start(per_bank);
       active = 0;
-      stop   = vt_cycle + budget / 2;
+      stop   = vt_cycle + budget / $countones(halves);
       while (vt_cycle < stop) begin
         int action = int'($urandom_range(99));
 
@@ -793,7 +825,8 @@
         end else vt_cycles(200 + int'($urandom_range(800)));
       end
       vt_soak_quiesce();
-      if (segment == 0) vt_switch(0);
+      vt_soak_check_condition();
+      if (segment == 0 && halves[1]) vt_switch(0);
     end
     for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, 0, 100, 100);
     for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0D00_0000 + 8192 * p, 8192);
@@ -811,7 +844,9 @@
                vt_soak_ops[ch][MDC_OP_SRE], vt_soak_ops[ch][MDC_OP_ZQS], vt_soak_ops[ch][MDC_OP_MRR],
                vt_soak_ops[ch][MDC_OP_MRW], vt_soak_ops[ch][MDC_OP_MWR]);
       foreach (ops[i])
-        if (vt_soak_ops[ch][ops[i]] == 0) missing = {missing, " ", mdc_dev_model::op_name(5'(ops[i]))};
+        if (vt_soak_ops[ch][ops[i]] == 0 && !(ops[i] == int'(MDC_OP_REFAB) && !halves[0]) &&
+            !(ops[i] == int'(MDC_OP_REFPB) && !halves[1]))
+          missing = {missing, " ", mdc_dev_model::op_name(5'(ops[i]))};
       if (missing != "") vt_fail($sformatf("channel %0d never issued:%s", ch, missing));
     end
     if (switches < 4) vt_fail($sformatf("only %0d switches ran", switches));
@@ -836,3 +871,6 @@
   `VT_TEST("reset_hs_train",        1000000, vt_test_reset_handshake(VT_HS_TRAIN))
   `VT_TEST("soak",                  1000000, vt_test_soak(100000))
   `VT_TEST("soak_long",             10000000, vt_test_soak(4000000))
+  `VT_TEST("soak_long_ab",          1000000, vt_test_soak(200000, 2'b01))
+  `VT_TEST("soak_long_pb",          1000000, vt_test_soak(200000, 2'b10))
+  `VT_TEST("soak_refpb_gap",        1000000, vt_test_soak(100000))

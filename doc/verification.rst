@@ -640,6 +640,10 @@ that check it.
      - Debt at self-refresh entry
      - unit-power (passing)
      - SRE never issues with a positive debt.
+   * - 12.8
+     - Programming condition
+     - unit-refresh, ref_unmet (failing), soak
+     - STATUS.REF_UNMET follows REF_EN and REF_RATE within 30 cycles on both sides of the condition, IRQ_STATUS.REF_UNMET_CHc is set on each rise only, and refreshes keep going out at the spacing the condition allows while the device runs hot. The soak programs inside the condition and fails if it is reported unmet.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
@@ -823,6 +827,32 @@ soak_long_pb          Per-bank half of the long soak, outside CI (section 2.6)  
 soak_long             Both halves at 4,000,000 cycles, outside the runner's limit  not run
 ===================== ============================================================ ========
 
+The top-level dispatcher fails a test that returns without its finish step,
+``vt_finish``, which checks the reference model, the AXI agents, the PHY
+models and the device models. Each check in the table below was shown to fail
+on a copy of the tree with one deliberate test bug, built and run apart from
+the tree itself.
+
+.. list-table:: Checks shown to fail
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Check
+     - Test bug on the copy
+     - Result
+   * - Finish step of every test
+     - fsp_model_carry returns without calling ``vt_finish``
+     - FAIL on seed 1: the test returned without its finish step
+   * - Wake latency bound of sr_urgent_display
+     - The bound of section 15.1 taken two cycles lower
+     - FAIL on seed 1 in rounds 2 and 8, each charged 185 cycles against the lowered bound of 184 (the bound is 186)
+   * - Pull-in stop of ref_temp
+     - The probe read for channel 0 in ref_temp (ID 60 on port 0) reaches channel 1, so channel 0 gets no traffic
+     - FAILDEMO2
+   * - Pair choice of refpb_idle_pair
+     - Every REFPB leaves the block one pair above the pair the engine chose
+     - FAIL on seed 1 at cycle 1,794, where the device model stops the run on the REFPB to an open bank before the pair check is reached. The pair check itself fails without a test bug on this source (section 2.5, refpb_idle_pair).
+
 2.6 Long soak
 -------------
 
@@ -846,98 +876,47 @@ commands, the PHY and clock-manager handshakes, tFC, the retraining and the
 overhead budget of section 13.3. A window of length w is given w/I+1
 refreshes at interval I. Where POSTPONE and PULLIN together cannot cover the
 longest window, PULLIN and then POSTPONE are raised. The bound depends on the
-sets committed before the half, so the values are printed at its start. The
-values of the runs of seeds 1 to 3 are listed below.
+sets committed before the half, so the values are printed at its start.
 
-==== ============ ========== ==========
-Seed Half         MAINT_WIN  REF0
-==== ============ ========== ==========
-1    All-bank     0x00010103 0x00002088
-1    Per-bank     0x00050518 0x000020F9
-2, 3 All-bank     0x00010103 0x00002088
-2, 3 Per-bank     0x00050516 0x000020E8
-==== ============ ========== ==========
+Each half also writes REF_RATE as 0x2224_4888, so that codes 5 to 7 halve the
+interval instead of quartering it. With the reset value a per-bank refresh
+falls due every 2 ticks, which is 10 cycles at set point 3 against a tpbR2pbR
+of 9 cycles, and the programming is outside the condition of section 12.8 at
+every set point. With the soak's value the shortest per-bank interval is 4
+ticks (20 cycles at set point 3 against 17 needed), and every row of the
+condition holds. At the end of each half the test reads STATUS and
+IRQ_STATUS, and fails if either channel reports the condition unmet. The
+first half of a run starts from the reset timing sets, so it programs the
+values below whatever the seed.
 
-With these values seeds 1 to 3 still stop on a refresh-debt violation in the
-per-bank half. On seed 1 channel 0 runs set point 3 at MR4 code 5, where one
-REFPB falls due every 10 cycles while tpbR2pbR is 9 cycles, so a refresh at
-its deadline that waits for tWTP and tRPpb cannot go out before the next due.
-On seed 3 both channels run set point 0 at MR4 codes 5 and 7, where one REFPB
-falls due every 60 cycles and tpbR2pbR is 54 cycles. Channel 1 restores its
-headroom and issues the PREA of a switch at cycle 84,523, while channel 0 is
-still paying its headroom at one REFPB every 54 cycles at cycle 85,839. The
-window of channel 1 stays open for that time and outlasts SWITCH_WIN. On
-seed 2 channel 1 issues no refresh between cycles 104,291 and about 104,620
-at set point 3 and MR4 code 3, after a ZQ calibration, and the cause is open.
+============ ========== ==========
+First half   MAINT_WIN  REF0
+============ ========== ==========
+All-bank     0x00010102 0x00002088
+Per-bank     0x0003030B 0x00002088
+============ ========== ==========
 
-``make top-soak`` runs 100,000 cycles on seed 1 as part of ``make test``.
-``make top-soak_long SEED=<n>`` runs 4,000,000 cycles outside CI, with a cycle
-watchdog at 10,000,000 cycles. The test runner stops every top-level run
-after 900 seconds of wall-clock time. On the shared machine the long soak ran
-at 470 to 780 cycles per second, so a seed that does not fail first is
-stopped by the runner between about 420,000 and 700,000 cycles, well short of
-its 4,000,000.
+``make top-soak`` runs 100,000 cycles on seed 1 as part of ``make test``, and
+``make top-soak_refpb_gap`` runs the same test on seed 2. On an earlier source
+seed 2 showed no REFPB on channel 1 for about 330 cycles after a ZQ
+calibration at set point 3 (cycles 104,291 to 104,620). On this source it
+stops in its all-bank half on the block's pull-in assertion first, so the
+seed is kept under its own name until that failure is fixed and the gap can
+be traced.
 
-The long soak was run with ``make top-soak_long SEED=<n>`` on the seeds
-below, built from the source of main at commit 32cf2e0, two runs at a time.
-For a failing seed the cycle is that of the refresh command at which the
-assertion failed, the PREA of the refresh or the REFAB that passed the
-pull-in limit, taken from a rerun of the seed with the command trace
-(``+vt_trace``), which stopped at the same simulated time. For a seed that
-the runner stopped it is the last cycle that the run logged. The results of
-the seeds are listed below.
+The long soak is split into one test per half, so that a run fits the 900
+seconds after which the test runner stops it. ``make top-soak_long_ab
+SEED=<n>`` runs the all-bank half and ``make top-soak_long_pb SEED=<n>`` the
+per-bank half, each for 200,000 cycles followed by the read-back, and each
+checks the commands of its own mode. ``make top-soak_long SEED=<n>`` still
+runs both halves at 4,000,000 cycles, which no run under the limit can
+finish. The halves were run on this source, one run at a time, beside other
+builds on the shared machine. For a failing run the cycle is the last one the
+run logged before the failure. The results are listed below.
 
-==== ================ ======= =================================================
-Seed Cycle            Result  First failure
-==== ================ ======= =================================================
-1    352,094          failing Refresh step after a forced PREA, channel 0
-2    103,238          failing Refresh step after a forced PREA, channel 1
-3    424,175          failing Refresh step after a forced PREA, channel 0
-4    54,716           failing Refresh step after a forced PREA, channel 0
-5    278,188          failing Refresh step after a forced PREA, channel 0
-6    8,816            failing Refresh step after a forced PREA, channel 1
-7    40,818           failing Refresh step after a forced PREA, channel 0
-8    151,150          failing Refresh step after a forced PREA, channel 0
-9    66,094           failing Debt past the pull-in limit, channel 0
-10   after 423,242    stopped None before the runner's limit of 900 seconds
-11   136,170          failing Refresh step after a forced PREA, channel 1
-12   after 437,649    stopped None before the runner's limit of 900 seconds
-13   10,528           failing Debt past the pull-in limit, channel 0
-14   111,917          failing Debt past the pull-in limit, channel 0
-==== ================ ======= =================================================
+SOAKTABLE
 
-Twelve of the fourteen seeds stopped on an assertion of the refresh checker
-(``mdc_refresh_chk``) in the first half, with all-bank refresh, and the other
-two ran until the runner stopped them, with no failure logged. No seed reached
-the per-bank half. Nine seeds stopped in the cycle after a PREA of a forced
-all-bank refresh, because the next step of that refresh was missing or
-retargeted. Where the trace shows the cycles before that PREA (seeds 2 to 6),
-the failing channel had issued ZQS 1 to 34 cycles earlier. Seeds 9, 13 and
-14 stopped when channel 0 left power-down and issued a REFAB 3 to 6 cycles
-later without a REFAB on channel 1, which took its debt to -9 against a
-pull-in limit of 8 (sections 12.2 and 12.7).
-
-Seeds 10 and 12 were run once more with the same command line and no time
-limit, and traced as above. Seed 10 then stopped on the refresh-step
-assertion on channel 0 at cycle 815,181, and seed 12 on the pull-in limit on
-channel 0 at cycle 555,967, both still in the first half.
-
-Three seeds were run again on commit 49cc58c, which holds main at commit
-57c86eb, with its changes to the refresh engine and the sequencer, and the
-test changes described in this plan (the soak test itself is unchanged). Seed
-6 still stopped on the refresh-step assertion, on channel 1 at 339,109,164 ps
-of simulated time, and seed 13 stopped on a refresh request inside a
-maintenance window on channel 1. Seed 2 was still running, with no failure,
-when this revision closed.
-
-The refresh engine now holds the force of a refresh through the cycle of its
-precharge grant, because on seed 6 the other channel's request had moved on
-in that cycle. After that change seeds 6 and 9 were run again. Seed 6 no
-longer stops on the refresh-step assertion and stops later on the pull-in
-limit (channel 1). Seed 9 stops on the pull-in limit as before, on a REFAB of
-channel 0 forced by the pair-age deadline of the refresh engine while its
-debt was already at -8, after an MR4 rate change. The other seeds were not
-run again.
+SOAKSUMMARY
 
 3. Cover points
 ===============

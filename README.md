@@ -163,6 +163,16 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Mutants (51 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 48 killed; M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 650,011 cells, worst slack -885.9 ps, total negative slack -592 ns, missed (see known issues); the earlier figure was 703,238 cells and -1563.2 ps |
 
+### Long soak
+
+The long soak runs outside CI as one test per refresh mode, each for 200,000
+cycles and its read-back, with every feature on (Verification Plan, section
+2.6). A run is started by `make top-soak_long_ab SEED=<n>` (all-bank) or
+`make top-soak_long_pb SEED=<n>` (per-bank). The runs of this source are
+listed below.
+
+READMESOAKTABLE
+
 ## Known issues
 
 Each line below is a missed target, a failing test, a missing feature or a
@@ -170,37 +180,32 @@ weakness that is known. The failing tests stay in `make test` and are listed
 in `dv/known_failures.txt`. Because of the first three, this source is not a
 release: it has known missed refresh deadlines and a missed service bound.
 
-- `top-soak` fails on seeds 1, 2 and 3 in its per-bank half with the device
-  model counting one refresh more than POSTPONE. The soak now programs
-  MAINT_WIN, PULLIN and POSTPONE for its longest windows at the highest rate
-  code, as section 12.4 of the Interface Specification requires. Three causes
-  were traced. In a switch, one channel can send its PREA while the other is
-  still paying headroom at one REFPB per tpbR2pbR, so the first channel's
-  window outlasts SWITCH_WIN (sections 12.4 and 13.1 have no rule that
-  makes the sequencer wait for both channels' headroom). With the test's
-  timing sets at rate code 5 or higher, a per-bank refresh falls due every
-  10 cycles against a tpbR2pbR of 9, and section 12 states no minimum
-  interval. On seed 2 no REFPB issued for about 330 cycles after a ZQ
-  calibration; that case is not traced.
-- `top-soak_long` (outside CI) stopped on 12 of 14 seeds in its all-bank half
-  on the source before the last refresh fix. Nine stopped because the step
-  after a forced PREA of an aligned all-bank refresh was missing for one
-  cycle, when the other channel's request moved on in the grant cycle; the
-  force is now held through the grant cycle, and seed 6 no longer stops
-  there. Seeds 6, 9, 13 and 14 stop when a REFAB forced by the pair-age
-  deadline, after an MR4 rate change, takes the debt to -9 against a pull-in
-  limit of 8: the refresh checker allows a refresh past the pull-in limit at
-  a deadline in per-bank mode but not in all-bank mode, and which rule is
-  right is open. Seed 13 also stopped once on a refresh request inside a
-  maintenance window (not traced). The long soak runs 470 to 780 cycles per
-  second here, so its 4,000,000 cycles do not fit the runner's 900-second
-  limit.
-- The device model applies a new MR4 refresh rate from the MRR that reads
-  it, while the Interface Specification, section 12.1, applies it from the
-  first due after the result arrives. A model that follows section 12.1 made
-  `top-ref_temp` fail on one model build (four refreshes pulled in against a
-  PULLIN of 2) with the block's own debt assertions silent, so it was not
-  kept; the difference is not traced.
+- `top-soak` fails on seed 1 in its per-bank half with the device model
+  counting one refresh more than POSTPONE, and `top-soak_refpb_gap` (the soak
+  on seed 2) stops in its all-bank half on the block's own pull-in assertion,
+  a REFAB that takes the debt to -9 against a PULLIN of 8. Both halves now
+  program REF_RATE so that codes 5 to 7 halve the interval, which keeps every
+  set point inside the programming condition of the Interface Specification,
+  section 12.8, and each half fails if STATUS.REF_UNMET or its interrupt is
+  set at its end. The per-bank refresh gap of about 330 cycles after a ZQ
+  calibration, seen on seed 2 of an earlier source, cannot be reached on this
+  source before the pull-in failure, so `top-soak_refpb_gap` keeps the seed
+  until the fix of that failure lands.
+- `top-fsp_ref_headroom` fails. In a switch with per-bank refresh, the channel
+  whose debt is low sends its switch PREA while the other channel still owes
+  POSTPONE refreshes and pays them one REFPB per tpbR2pbR (sections 12.4 and
+  13.1 require every switch PREA to wait until both channels show their
+  headroom restored).
+- `top-ref_unmet` fails: STATUS.REF_UNMET and IRQ_STATUS.REF_UNMET_CHc stay 0
+  with per-bank programming outside the condition of section 12.8, and the
+  block's own checker stops on a debt above POSTPONE once the device runs
+  hot, which section 12.8 allows outside the condition.
+- `top-refpb_idle_pair` fails on seed 1 since its check moved to the ports:
+  channel 0 refreshes pair 0 at cycle 24,256, while paying headroom before a
+  PHY update window, with a read for bank 8 still queued and pairs 1, 2, 4
+  and 7 of the round without any work (section 12.3).
+- The long soak (outside CI) runs as one test per half, `top-soak_long_ab`
+  and `top-soak_long_pb`, with its results listed under Long soak.
 - `top-qos_share` fails. Read batches now end at SCHED0.BATCH_MAX when a
   write is eligible and BATCH_MAX 0 means no limit (section 11.3), which
   silences the service-bound checker on seeds 1 and 3, but port 0 then moves
@@ -260,19 +265,15 @@ release: it has known missed refresh deadlines and a missed service bound.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).
-- Some checks are weaker than they look: the negative pull-in branch of
-  `top-ref_temp` can never be true, port 1's share check in `top-qos_share`
-  cannot fail (its RATE is 0), `top-refpb_idle_pair` and the section 12.7
-  assertion of the sequencer checker read design-internal signals, and the
-  top-level dispatcher would print PASS for a test that returned without
-  calling its finish step (no test does today).
+- Some checks are weaker than they look: port 1's share check in
+  `top-qos_share` cannot fail (its RATE is 0), and the section 12.7 assertion
+  of the sequencer checker reads design-internal signals. The pair-choice
+  check of `top-refpb_idle_pair` sees work at the ports, so a choice counts
+  as checked only where the pair's work was accepted 16 cycles or more before
+  and no refresh can be at its deadline.
 - The service-bound checker (`mdc_progress_chk`) checks only chunks queued
   with every maintenance function off, so the refresh, power, calibration and
   switch tests do not exercise it.
-- The wake latency charged to an urgent display read accepted just before a
-  power-state entry can exceed tSR+tXSR by the two cycles by which the
-  port-side terms arrive late; `top-sr_urgent_display` measured 185 of 192
-  allowed cycles over 8 rounds through self-refresh.
 - The hazard tracker holds 16 waiting reads per port and channel, fewer than
   the read buffer slots. A port direction stalls while its queue is full.
 - With a read window (RWIN) of 3 or more, reads are spaced RWIN+1 cycles

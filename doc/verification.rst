@@ -618,11 +618,11 @@ that check it.
      - Debt never above POSTPONE and no bank past (POSTPONE+1) intervals, with one tick of tolerance and TICK changed mid-run.
    * - 12.2
      - Postponement and pull-in
-     - unit-refresh (passing), ref_temp (failing), every top-level test with refresh on
+     - unit-refresh (passing), ref_temp (passing), every top-level test with refresh on
      - A refresh at its limit is forced and pull-in never takes the debt below -PULLIN, at every refresh-rate code. The device model checks the pull-in limit at every REFAB and REFPB, with the dues counted up to one tick early, and no pull-in starts later than the bound after a read arrives that was sent just before a due.
    * - 12.3
      - Per-bank rounds and pair choice
-     - unit-refresh (passing), refpb_idle_pair
+     - unit-refresh (passing), refpb_idle_pair (failing)
      - No pair is refreshed twice in a round, and a pair without queued work is preferred. At the top level the work of each pair is counted at the ports, from the AR or AW handshake of a chunk to its column command on the PHY slot, and the choices paid before an update window are made with the queue frozen.
    * - 12.2
      - REFAB and PREA alignment across channels
@@ -630,11 +630,11 @@ that check it.
      - The specification leaves this performance feature unchecked.
    * - 12.4
      - Headroom before a window
-     - unit-refresh, unit-calib, unit-power (passing), fsp_ref_headroom
+     - unit-refresh, unit-calib, unit-power (passing), fsp_ref_headroom (failing)
      - Refreshes are paid until debt plus window is within POSTPONE, and none issues in the window. At the top level no switch PREA goes out on either channel before both channels have restored their headroom, with one channel at POSTPONE and the other pulled in.
    * - 12.5
      - Temperature polling
-     - unit-refresh (passing), ref_temp
+     - unit-refresh (passing), ref_temp (passing)
      - MR4 every MR4_PERIOD ticks, the code selects the multiplier and a discarded result keeps the old code. The device model takes up a new code for the intervals that start at a due two cycles or more after the result reaches the block (section 12.1).
    * - 12.6
      - Debt at self-refresh entry
@@ -674,7 +674,7 @@ that check it.
      - The boot set is loaded without device commands.
    * - 15
      - Power-down and self-refresh
-     - unit-power (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display
+     - unit-power (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing)
      - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1.
    * - 16
      - ZQ calibration and periodic retraining
@@ -795,14 +795,14 @@ fsp_train_mid_drain   Retraining request in the drain of a switch               
 fsp_train_ref_limit   Retraining at the refresh limit, alone and in a switch drain passing
 fsp_uncommitted       Switch to a set with a rewritten, uncommitted shadow         failing
 fsp_model_carry       Device model check of a constraint carried across a switch   passing
-fsp_ref_headroom      Switch with one channel postponed to its limit, per-bank     not run
+fsp_ref_headroom      Switch with one channel postponed to its limit, per-bank     failing
 axi_sideband          Exclusive accesses with random AxCACHE, AxPROT and AxQOS     passing
 reset_hs_switch       Block-alone reset at seven handshake steps of a switch         passing
 reset_hs_update       Block-alone reset at three steps of a PHY update             passing
 reset_hs_train        Block-alone reset at four steps of a retraining              passing
 cal_zq_ref_owed       ZQ calibration due while a refresh is owed                   passing
-refpb_idle_pair       Per-bank refresh pair choice, idle pairs preferred           not run
-ref_unmet             Refresh programming outside the condition of section 12.8    not run
+refpb_idle_pair       Per-bank refresh pair choice, idle pairs preferred           failing
+ref_unmet             Refresh programming outside the condition of section 12.8    failing
 sr_urgent_display     Urgent display read pending at self-refresh entry            passing
 refpb_faw_on/off      Per-bank refresh inside four-activate windows                passing
 pwr_idle              Idle-timed power-down and self-refresh under bursty traffic  passing
@@ -821,9 +821,9 @@ reset_mid_switch_fsp0 Reset at six points of a switch to device FSP 0           
 reset_mid_switch_fsp1 Reset at six points of a switch to device FSP 1              passing
 reset_mid_refresh     Reset during REFAB and REFPB                                 passing
 soak                  Every feature at once, short seed                            failing
-soak_refpb_gap        The soak on seed 2, kept for its per-bank refresh gap        not run
-soak_long_ab          All-bank half of the long soak, outside CI (section 2.6)     not run
-soak_long_pb          Per-bank half of the long soak, outside CI (section 2.6)     not run
+soak_refpb_gap        The soak on seed 2, kept for its per-bank refresh gap        failing
+soak_long_ab          All-bank half of the long soak, outside CI (section 2.6)     failing
+soak_long_pb          Per-bank half of the long soak, outside CI (section 2.6)     failing
 soak_long             Both halves at 4,000,000 cycles, outside the runner's limit  not run
 ===================== ============================================================ ========
 
@@ -848,7 +848,7 @@ the tree itself.
      - FAIL on seed 1 in rounds 2 and 8, each charged 185 cycles against the lowered bound of 184 (the bound is 186)
    * - Pull-in stop of ref_temp
      - The probe read for channel 0 in ref_temp (ID 60 on port 0) reaches channel 1, so channel 0 gets no traffic
-     - FAILDEMO2
+     - FAIL on seed 1 at code 0: channel 0 pulled a refresh in 11 cycles after its probe read was sent, against the bound of 9
    * - Pair choice of refpb_idle_pair
      - Every REFPB leaves the block one pair above the pair the engine chose
      - FAIL on seed 1 at cycle 1,794, where the device model stops the run on the REFPB to an open bank before the pair check is reached. The pair check itself fails without a test bug on this source (section 2.5, refpb_idle_pair).
@@ -914,9 +914,31 @@ finish. The halves were run on this source, one run at a time, beside other
 builds on the shared machine. For a failing run the cycle is the last one the
 run logged before the failure. The results are listed below.
 
-SOAKTABLE
+==== ============ ========= ======= =========================================================================
+Seed Test         Cycles    Result  First failure
+==== ============ ========= ======= =========================================================================
+1    soak_long_ab 203,616   passing None
+2    soak_long_ab 72,628    failing REFAB of channel 0 at cycle 73,288 takes the debt to -9 against PULLIN 8
+3    soak_long_ab 95,184    failing The block's all-bank pull-in assertion on channel 0, debt -9 against PULLIN 8
+4    soak_long_ab 203,350   passing None
+5    soak_long_ab 203,580   passing None
+1    soak_long_pb 99,150    failing Debt 9 against POSTPONE 8 on channel 1, first event after a switch
+2    soak_long_pb 30,872    failing Debt 9 against POSTPONE 8 on channel 1, not traced
+3    soak_long_pb 89,230    failing Debt 9 against POSTPONE 8 on channel 1, first event after a switch
+4    soak_long_pb 25,954    failing Debt 9 against POSTPONE 8 on channel 1, first event after a switch
+5    soak_long_pb 32,895    failing Debt 9 against POSTPONE 8 on channel 0, not traced
+==== ============ ========= ======= =========================================================================
 
-SOAKSUMMARY
+Every failing run stopped on a refresh rule in the block. In the all-bank
+half, seeds 2 and 3 stop when a REFAB takes the debt to -9 against a PULLIN of
+8, which section 12.2 does not allow in all-bank mode (the device model and
+the block's own assertion each caught it first on one seed). In the per-bank
+half every seed stops with the debt at POSTPONE+1. On seeds 1, 3 and 4 that
+is the first event logged after a switch, and fsp_ref_headroom shows the
+cause of that case on its own: one channel opens its switch window while the
+other still pays headroom (sections 12.4 and 13.1). Seeds 2 and 5 are not
+traced. The three runs of the all-bank half that passed took 181, 298 and 757
+seconds.
 
 3. Cover points
 ===============

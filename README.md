@@ -169,9 +169,21 @@ The long soak runs outside CI as one test per refresh mode, each for 200,000
 cycles and its read-back, with every feature on (Verification Plan, section
 2.6). A run is started by `make top-soak_long_ab SEED=<n>` (all-bank) or
 `make top-soak_long_pb SEED=<n>` (per-bank). The runs of this source are
-listed below.
+listed below. For a failing run the cycle is the last one the run logged
+before the failure.
 
-READMESOAKTABLE
+| Seed | Test | Cycles | Result | First failure |
+|---|---|---|---|---|
+| 1 | `top-soak_long_ab` | 203,616 | passing | None |
+| 2 | `top-soak_long_ab` | 72,628 | failing | REFAB of channel 0 at cycle 73,288 takes the debt to -9 against PULLIN 8 |
+| 3 | `top-soak_long_ab` | 95,184 | failing | The block's all-bank pull-in assertion on channel 0, debt -9 against PULLIN 8 |
+| 4 | `top-soak_long_ab` | 203,350 | passing | None |
+| 5 | `top-soak_long_ab` | 203,580 | passing | None |
+| 1 | `top-soak_long_pb` | 99,150 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
+| 2 | `top-soak_long_pb` | 30,872 | failing | Debt 9 against POSTPONE 8 on channel 1, not traced |
+| 3 | `top-soak_long_pb` | 89,230 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
+| 4 | `top-soak_long_pb` | 25,954 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
+| 5 | `top-soak_long_pb` | 32,895 | failing | Debt 9 against POSTPONE 8 on channel 0, not traced |
 
 ## Known issues
 
@@ -205,7 +217,20 @@ release: it has known missed refresh deadlines and a missed service bound.
   PHY update window, with a read for bank 8 still queued and pairs 1, 2, 4
   and 7 of the round without any work (section 12.3).
 - The long soak (outside CI) runs as one test per half, `top-soak_long_ab`
-  and `top-soak_long_pb`, with its results listed under Long soak.
+  and `top-soak_long_pb`, with its results listed under Long soak. Seven of
+  its ten runs fail on refresh rules of the block.
+- The device model now applies a new MR4 code to the intervals that start at
+  a due two cycles or more after the result reaches the block (section 12.1),
+  and checks the pull-in limit at every refresh. `top-ref_temp` passes on
+  seed 1 with it on the plain and on the coverage build (`make top-ref_temp`,
+  `make top-ref_temp COVERAGE=1`). The earlier failure on the coverage build
+  (four refreshes pulled in against a PULLIN of 2) was not reproduced, so its
+  cause is not traced. In that run the block's REFAB commands in idle time
+  follow the model's nominal dues by 36 to 39 cycles, more than the one tick
+  (30 cycles) by which the model counts a due late, because the model starts
+  counting when the CTRL write begins. The model can therefore count one due
+  a few cycles before the block does, which no run has yet turned into a
+  false debt failure.
 - `top-qos_share` fails. Read batches now end at SCHED0.BATCH_MAX when a
   write is eligible and BATCH_MAX 0 means no limit (section 11.3), which
   silences the service-bound checker on seeds 1 and 3, but port 0 then moves

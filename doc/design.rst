@@ -92,8 +92,8 @@ view of the bank state in the same cycle.
 (``tset_active``, packed as in ``mdc_tset.vh``), ``cfg_bank16`` and
 ``cfg_refpb_faw``. Its outputs say, in cycle n, whether a command may be in
 the slot register in cycle n+1. They are exact: they account for every
-command up to and including the one in the slot register in cycle n (counters
-for the older ones, the pairwise table for the slot one). The scheduler
+command up to and including the one in the slot register in cycle n (the
+registered terms for the older ones, the slot mask for the slot one). The scheduler
 therefore applies no timing correction of its own.
 
 .. list-table:: Timing engine legality outputs
@@ -135,6 +135,90 @@ therefore applies no timing correction of its own.
 
 The timing engine knows nothing of open rows. Bank state (open row per bank)
 is kept by the scheduler from the slot broadcast.
+
+3.1 Output structure
+--------------------
+
+Every legality output is the AND of a registered term and the inverse of a
+slot mask. The registered term that is read in cycle n is formed in cycle
+n-1 from the counters, which then hold every command up to cycle n-2, and from
+the slot command of cycle n-1. It says that the command is legal in cycle n+1
+unless the slot of cycle n holds a command that constrains it. Each counter
+gives its share of the term from its own operands (the count is at most 2 and
+the new load is at most 1), so the term never waits for the counter's next
+value. The slot mask decodes ``slot_valid``, ``slot_op``, ``slot_ap`` and the
+bank, group and pair bits of ``slot_bank`` against the long flags of the
+derived table, which say for each spacing whether it exceeds one cycle. The
+path from the slot register to an output therefore holds the opcode and bank
+decode, the AND-OR of the masks and the final AND. It holds no counter,
+comparator or adder.
+
+Three outputs differ in form. The four-activate window keeps its registered
+term in two versions, one for an ACT (or a REFPB that counts as one) in the
+slot and one for any other slot, and the slot decode selects one of them. PDX
+and SRX are legal only in the power state that they end, so their slot term
+also accepts the entry command (PDE or SRE) in the slot when tCKE or tSR is at
+most one cycle. ``tm_idle`` is the AND of registered expiry flags of every
+counter, cleared by a valid slot.
+
+The derived table is registered from ``tset_active`` and takes up a new set
+one cycle after the swap. Up to the swap cycle, the registered terms carry
+only spacings of commands that issued before the swap. Those spacings keep
+the values of the old set (Interface Specification, section 5.3), so the old
+table is right for them. The engine therefore needs the slot to be empty in
+the swap cycle only, because a command there would load the old values. The
+switch sequence keeps the slot empty for max(tFC, 6) cycles from the swap, and
+the bound checker asserts the first five of them. No output is forced low
+after a swap, so the first command after tFC goes out on its first legal
+cycle. The timing proof lets a swap fall on any cycle and keeps only the swap
+cycle empty.
+
+The engine is split into the modules below. Each bank and the counter
+block decode the slot on their own, so that the slot fields reach the outputs
+through a small decode per bank and not through the fanout of the counter
+loads.
+
+=========================  ==============================================================
+Module                     Contents
+=========================  ==============================================================
+``mdc_timing``             Power state, bank-pair REFPB outputs, channel terms and
+                           outputs
+``mdc_timing_bank``        Counters, terms and masks of one bank (16 instances)
+``mdc_timing_chan``        Channel, bank-group and bank-pair counters
+``mdc_timing_faw``         Four-activate window with its two terms
+``mdc_timing_derive``      Derived table, a load value and a long flag per spacing
+``mdc_timing_slot``        Slot command decode
+``mdc_timing_mask``        Slot masks shared by every command
+``mdc_timing_cnt``         Spacing down counter with its lookahead flags
+=========================  ==============================================================
+
+3.2 Synthesis of the engine
+---------------------------
+
+The engine was synthesized alone (``make synth DESIGN=mdc_timing``) and timed
+at the slow corner with the constraints of section 9.1. Its slot inputs then
+arrive 30% into the cycle and its outputs are due 30% before its end, which
+leaves 617 ps for a path from the slot fields to a legality output. The table
+below compares this source with the engine of source ab510f8, which formed
+its outputs from the counter flags and the pairwise table after the
+registers. Both runs used the same flow settings on the same machine.
+
+========================================  ===================================  ===================================
+Figure                                    Source ab510f8                       This source
+========================================  ===================================  ===================================
+Cells                                     17,912                               25,048
+Slot field to legality output             -51.0 ps (``slot_op[2]`` to          +134.1 ps (``slot_op[0]`` to
+                                          ``tm_act_ok[1]``)                    ``tm_mwr_ok[4]``)
+Slot field to a register of the engine    +359.6 ps (``slot_op[2]`` to a PRE   +188.8 ps (``slot_op[1]`` to the
+                                          counter flag)                        MWR term of bank 10)
+Worst slack of the engine                 -51.0 ps                             +134.1 ps
+========================================  ===================================  ===================================
+
+The worst path to an output runs through the decode and masks of one bank in
+13 cells, four of them buffers. The register paths grew because every counter
+now feeds an AND of registered terms in the same cycle. The cell count grew
+with the per-bank decode and the registered terms. Timing after synthesis is
+an estimate, and the engine has not been laid out in this form.
 
 4. Queue insertion
 ==================
@@ -362,8 +446,16 @@ recovery it holds ``oos_train_req`` until ``oos_train_done``.
 The sequencer asks each channel's refresh engine to restore postponement
 headroom with ``seq_ref_prep`` and waits for ``ref_prep_done``. The request is
 held until the window ends, and no refresh issues while ``ref_prep_done`` is
-high. Retraining after a switch is requested with ``seq_train_req`` and
-acknowledged with ``seq_train_done``.
+high. The sequencer starts the PREA of a switch on every channel in one
+cycle, once ``ref_prep_done`` of every channel is high. Retraining after a
+switch is requested with ``seq_train_req`` and acknowledged with
+``seq_train_done``.
+
+Each channel passes its slot broadcast to the sequencer as
+``chan_slot_valid``, ``chan_slot_maint`` and ``chan_slot_mreq``. The
+sequencer, like the power-state and calibration managers inside the channel,
+takes its own command in the slot register as its grant and registers
+``chan_tm_idle`` before acting on it.
 
 9. Synthesis and layout
 =======================

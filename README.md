@@ -137,12 +137,14 @@ turnarounds.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
-| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 20 cycles over 10 back-to-back switches, 16 over all 12 ordered pairs, 8 with refresh postponed to its limit, 7 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
-| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.92% (9,813 of 9,920) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
+| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 17 cycles over 10 back-to-back switches, 19 over all 12 ordered pairs, 10 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
+| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.61% (9,970 of 10,111) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands, with every sequencer command on its first legal cycle (98.67% on seed 2) | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
-14 cycles over its switches, and checks on each channel that every command
-of a switch after its PREA is presented on its first legal cycle. SWITCH_CYC
+22 cycles over its switches (seeds 1 to 3), and checks on each channel that
+every command of a switch after its PREA is presented on its first legal
+cycle, or two cycles after the sequencer's previous command where the
+timing rules allow it sooner. SWITCH_CYC
 is compared with the testbench's own count on every switch of the top-level
 tests.
 
@@ -192,18 +194,35 @@ weakness that is known. The failing tests stay in `make test` and are listed
 in `dv/known_failures.txt`. Because of the first three, this source is not a
 release: it has known missed refresh deadlines and a missed service bound.
 
-- `top-soak` fails on seed 1 in its per-bank half with the device model
+- `top-soak` failed on seeds 1, 2 and 3 in its per-bank half with the device
+  model counting one refresh more than POSTPONE. The soak now programs
+  MAINT_WIN, PULLIN and POSTPONE for its longest windows at the highest rate
+  code, as section 12.4 of the Interface Specification requires. Three causes
+  were traced. In a switch, one channel could send its PREA while the other
+  was still paying headroom at one REFPB per tpbR2pbR, so the first channel's
+  window outlasted SWITCH_WIN. Section 13.1 now makes the sequencer request
+  the PREA on every channel in one cycle, once every channel has restored its
+  headroom, and `mdc_fsp_seq_chk` fails on any refresh inside a switch
+  window. After that change seeds 2 and 3 pass (`make top-soak SEED=2`,
+  `SEED=3`), and seed 1 still stops on channel 0 with 10 refreshes due
+  against a POSTPONE of 9 at 247,137,047 ps. With the test's
+  timing sets at rate code 5 or higher, a per-bank refresh falls due every
+  10 cycles against a tpbR2pbR of 9, and section 12 states no minimum
+  interval. Before the change, on seed 2 no REFPB issued for about 330
+  cycles after a ZQ calibration; that case is not traced.
+- The refresh tests below were last run on the RTL of main ab510f8, before
+  the sequencer change above, and were not run again since. There,
+  `top-soak` fails on seed 1 in its per-bank half with the device model
   counting one refresh more than POSTPONE, and `top-soak_refpb_gap` (the soak
   on seed 2) stops in its all-bank half on the block's own pull-in assertion,
-  a REFAB that takes the debt to -9 against a PULLIN of 8. Both halves now
-  program REF_RATE so that codes 5 to 7 halve the interval, which keeps every
-  set point inside the programming condition of the Interface Specification,
-  section 12.8, and each half fails if STATUS.REF_UNMET or its interrupt is
-  set at its end. The per-bank refresh gap of about 330 cycles after a ZQ
-  calibration, seen on seed 2 of an earlier source, cannot be reached on this
-  source before the pull-in failure, so `top-soak_refpb_gap` keeps the seed
-  until the fix of that failure lands.
-- `top-fsp_ref_headroom` fails. In a switch with per-bank refresh, the channel
+  a REFAB that takes the debt to -9 against a PULLIN of 8. Both halves of the
+  soak now program REF_RATE so that codes 5 to 7 halve the interval, which
+  keeps every set point inside the programming condition of the Interface
+  Specification, section 12.8, and each half fails if STATUS.REF_UNMET or its
+  interrupt is set at its end. The per-bank refresh gap after a ZQ
+  calibration cannot be reached on that RTL before the pull-in failure, so
+  `top-soak_refpb_gap` keeps seed 2 until the fix of that failure lands.
+- `top-fsp_ref_headroom` fails on that RTL. In a switch with per-bank refresh, the channel
   whose debt is low sends its switch PREA while the other channel still owes
   POSTPONE refreshes and pays them one REFPB per tpbR2pbR (sections 12.4 and
   13.1 require every switch PREA to wait until both channels show their
@@ -242,7 +261,7 @@ release: it has known missed refresh deadlines and a missed service bound.
 - The four-port random mix misses 65% of the two-channel peak (figures under
   Measured results, `make top-perf_mix_ref`, `make top-perf_mix`). Ending read
   batches at BATCH_MAX lowered the refresh-on figure on seed 1 from 20.52 to
-  MIXFIG bytes per cycle. Nearly every transaction needs an ACT, which holds
+  20.20 bytes per cycle. Nearly every transaction needs an ACT, which holds
   the command bus for two cycles, and column spacing costs about 17% of the
   data-bus cycles. Batch thresholds were not tuned.
 - Timing closure at 600 MHz is not reached. `make synth` on the full design
@@ -259,7 +278,11 @@ release: it has known missed refresh deadlines and a missed service bound.
   audio write buffer (-24.0 ps) also miss. The refresh engine takes the
   scheduler's pick of the same cycle to build its next request, and the
   requesters take their grant in the same cycle; cutting this loop without
-  losing the first legal cycle is not done. Alone, the scheduler meets the
+  losing the first legal cycle is not done. The sequencer, power-state and
+  calibration managers no longer read the grant, the pick or the timing
+  engine's outputs in the same cycle (they see their own command in the slot
+  register and register the idle flag); synthesis was not rerun after that
+  change. Alone, the scheduler meets the
   cycle on every internal path but misses its 30% output budget on the pick
   terms that feed the refresh engine (-239.6 ps).
 - `make pnr` made seven runs on the source before this source's scheduler,
@@ -291,14 +314,24 @@ release: it has known missed refresh deadlines and a missed service bound.
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).
 - Some checks are weaker than they look: port 1's share check in
-  `top-qos_share` cannot fail (its RATE is 0), and the section 12.7 assertion
-  of the sequencer checker reads design-internal signals. The pair-choice
-  check of `top-refpb_idle_pair` sees work at the ports, so a choice counts
-  as checked only where the pair's work was accepted 16 cycles or more before
-  and no refresh can be at its deadline.
+  `top-qos_share` cannot fail (its RATE is 0). The section 12.7 assertion
+  takes the refresh engines' own join flags as its condition, so it cannot
+  catch a wrong join decision; a form on ports alone needs a model of each
+  channel's refresh debt, which is not built. The sequencer checker's switch
+  window assertions are written on ports and fail on a copy whose sequencer
+  starts the switch on the first channel that has restored its headroom. The
+  pair-choice check of `top-refpb_idle_pair` sees work at the ports, so a
+  choice counts as checked only where the pair's work was accepted 16 cycles
+  or more before and no refresh can be at its deadline.
 - The service-bound checker (`mdc_progress_chk`) checks only chunks queued
   with every maintenance function off, so the refresh, power, calibration and
   switch tests do not exercise it.
+- The wake latency charged to an urgent display read accepted just before a
+  power-state entry can exceed tSR+tXSR by 4 cycles, because the power-state
+  manager sees the port-side terms three cycles late. `top-sr_urgent_display`
+  now checks every round through self-refresh against the bound of section
+  15.1, max(tSR+4, 10) + tXSR from the AR handshake (186 cycles at set point
+  0), and measured a worst charge of 185 on the RTL of main ab510f8.
 - The hazard tracker holds 16 waiting reads per port and channel, fewer than
   the read buffer slots. A port direction stalls while its queue is full.
 - With a read window (RWIN) of 3 or more, reads are spaced RWIN+1 cycles

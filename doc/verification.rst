@@ -901,10 +901,13 @@ Per-bank     0x0003030B 0x00002088
 ``make top-soak`` runs 100,000 cycles on seed 1 as part of ``make test``, and
 ``make top-soak_refpb_gap`` runs the same test on seed 2. On an earlier source
 seed 2 showed no REFPB on channel 1 for about 330 cycles after a ZQ
-calibration at set point 3 (cycles 104,291 to 104,620). On this source it
-stops in its all-bank half on the block's pull-in assertion first, so the
-seed is kept under its own name until that failure is fixed and the gap can
-be traced.
+calibration at set point 3 (cycles 104,291 to 104,620). On the RTL of main
+ab510f8 with the soak's programming of this source, seed 2 passes its
+all-bank half and stops in the per-bank half with the debt at POSTPONE+1 on
+channel 0, the first event after a switch at cycle 62,636. With the soak's
+earlier programming it stopped in the all-bank half on the block's pull-in
+assertion. The gap was not seen before either failure, so the seed is kept
+under its own name until they are fixed and the gap can be looked for.
 
 The long soak is split into one test per half, so that a run fits the 900
 seconds after which the test runner stops it. ``make top-soak_long_ab

@@ -213,15 +213,17 @@ release: it has known missed refresh deadlines and a missed service bound.
 - The refresh tests below were last run on the RTL of main ab510f8, before
   the sequencer change above, and were not run again since. There,
   `top-soak` fails on seed 1 in its per-bank half with the device model
-  counting one refresh more than POSTPONE, and `top-soak_refpb_gap` (the soak
-  on seed 2) stops in its all-bank half on the block's own pull-in assertion,
-  a REFAB that takes the debt to -9 against a PULLIN of 8. Both halves of the
+  counting one refresh more than POSTPONE, and so does `top-soak_refpb_gap`
+  (the soak on seed 2), on channel 0 just after a switch at cycle 62,636. With
+  the soak's earlier programming seed 2 stopped in its all-bank half on the
+  block's own pull-in assertion instead, a REFAB that took the debt to -9
+  against a PULLIN of 8. Both halves of the
   soak now program REF_RATE so that codes 5 to 7 halve the interval, which
   keeps every set point inside the programming condition of the Interface
   Specification, section 12.8, and each half fails if STATUS.REF_UNMET or its
   interrupt is set at its end. The per-bank refresh gap after a ZQ
-  calibration cannot be reached on that RTL before the pull-in failure, so
-  `top-soak_refpb_gap` keeps seed 2 until the fix of that failure lands.
+  calibration was not seen before either failure, so `top-soak_refpb_gap`
+  keeps seed 2 until those failures are fixed and the gap can be looked for.
 - `top-fsp_ref_headroom` fails on that RTL. In a switch with per-bank refresh, the channel
   whose debt is low sends its switch PREA while the other channel still owes
   POSTPONE refreshes and pays them one REFPB per tpbR2pbR (sections 12.4 and

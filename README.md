@@ -212,9 +212,10 @@ release: it has known missed refresh deadlines and a missed service bound.
   cycles after a ZQ calibration; that case is not traced.
 - The refresh tests below were last run on the RTL of main ab510f8, before
   the sequencer change above, and were not run again since. There,
-  `top-soak` fails on seed 1 in its per-bank half with the device model
-  counting one refresh more than POSTPONE, and so does `top-soak_refpb_gap`
-  (the soak on seed 2), on channel 0 just after a switch at cycle 62,636. With
+  `top-soak` passes on seed 1 with the soak's programming of this source
+  (106,989 cycles), and `top-soak_refpb_gap` (the soak on seed 2) stops in
+  its per-bank half with the device model counting one refresh more than
+  POSTPONE on channel 0, just after a switch at cycle 62,636. With
   the soak's earlier programming seed 2 stopped in its all-bank half on the
   block's own pull-in assertion instead, a REFAB that took the debt to -9
   against a PULLIN of 8. Both halves of the

@@ -632,7 +632,7 @@ that check it.
      - The specification leaves this performance feature unchecked.
    * - 12.4
      - Headroom before a window
-     - unit-refresh, unit-calib, unit-power (passing), fsp_ref_headroom (failing)
+     - unit-refresh, unit-calib, unit-power (passing), fsp_ref_headroom (passing)
      - Refreshes are paid until debt plus window is within POSTPONE, and none issues in the window. At the top level no switch PREA goes out on either channel before both channels have restored their headroom, with one channel at POSTPONE and the other pulled in.
    * - 12.5
      - Temperature polling
@@ -797,7 +797,7 @@ fsp_train_mid_drain   Retraining request in the drain of a switch               
 fsp_train_ref_limit   Retraining at the refresh limit, alone and in a switch drain passing
 fsp_uncommitted       Switch to a set with a rewritten, uncommitted shadow         failing
 fsp_model_carry       Device model check of a constraint carried across a switch   passing
-fsp_ref_headroom      Switch with one channel postponed to its limit, per-bank     failing
+fsp_ref_headroom      Switch with one channel postponed to its limit, per-bank     passing
 axi_sideband          Exclusive accesses with random AxCACHE, AxPROT and AxQOS     passing
 reset_hs_switch       Block-alone reset at seven handshake steps of a switch         passing
 reset_hs_update       Block-alone reset at three steps of a PHY update             passing

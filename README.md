@@ -225,11 +225,12 @@ release: it has known missed refresh deadlines and a missed service bound.
   interrupt is set at its end. The per-bank refresh gap after a ZQ
   calibration was not seen before either failure, so `top-soak_refpb_gap`
   keeps seed 2 until those failures are fixed and the gap can be looked for.
-- `top-fsp_ref_headroom` fails on that RTL. In a switch with per-bank refresh, the channel
-  whose debt is low sends its switch PREA while the other channel still owes
-  POSTPONE refreshes and pays them one REFPB per tpbR2pbR (sections 12.4 and
-  13.1 require every switch PREA to wait until both channels show their
-  headroom restored).
+- `top-fsp_ref_headroom` failed on that RTL: in a switch with per-bank
+  refresh, the channel whose debt was low sent its switch PREA while the
+  other channel still owed POSTPONE refreshes. On this source, after the
+  sequencer change, it passes on seed 1 with both PREAs in one cycle, and
+  `top-ref_unmet`, `top-refpb_idle_pair` and `top-sr_urgent_display` give
+  the results below (worst wake charge 186 against the bound of 186).
 - `top-ref_unmet` fails: STATUS.REF_UNMET and IRQ_STATUS.REF_UNMET_CHc stay 0
   with per-bank programming outside the condition of section 12.8, and the
   block's own checker stops on a debt above POSTPONE once the device runs

@@ -822,7 +822,7 @@ reset_selfrefresh     Reset in self-refresh                                     
 reset_mid_switch_fsp0 Reset at six points of a switch to device FSP 0              passing
 reset_mid_switch_fsp1 Reset at six points of a switch to device FSP 1              passing
 reset_mid_refresh     Reset during REFAB and REFPB                                 passing
-soak                  Every feature at once, short seed                            passing
+soak                  Every feature at once, short seed                            failing
 soak_refpb_gap        The soak on seed 2, kept for its per-bank refresh gap        failing
 soak_long_ab          All-bank half of the long soak, outside CI (section 2.6)     failing
 soak_long_pb          Per-bank half of the long soak, outside CI (section 2.6)     failing

@@ -231,6 +231,9 @@ release: it has known missed refresh deadlines and a missed service bound.
   sequencer change, it passes on seed 1 with both PREAs in one cycle, and
   `top-ref_unmet`, `top-refpb_idle_pair` and `top-sr_urgent_display` give
   the results below (worst wake charge 186 against the bound of 186).
+  `top-soak` (seed 1) ran both halves on this source without a rule failure
+  but fails its feature count: channel 0 issued no SRE in 104,639 cycles
+  (channel 1 issued one), so it stays a known failure.
 - `top-ref_unmet` fails: STATUS.REF_UNMET and IRQ_STATUS.REF_UNMET_CHc stay 0
   with per-bank programming outside the condition of section 12.8, and the
   block's own checker stops on a debt above POSTPONE once the device runs

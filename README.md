@@ -175,6 +175,28 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Mutants (50 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 47 killed in the last full run (M24 has since left the table with its line, and the rows of the queue, arbiter and register block were run again one by one with `make mutant-<id>` and killed); M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 650,011 cells, worst slack -885.9 ps, total negative slack -592 ns, missed (see known issues); the earlier figure was 703,238 cells and -1563.2 ps |
 
+### Long soak
+
+The long soak runs outside CI as one test per refresh mode, each for 200,000
+cycles and its read-back, with every feature on (Verification Plan, section
+2.6). A run is started by `make top-soak_long_ab SEED=<n>` (all-bank) or
+`make top-soak_long_pb SEED=<n>` (per-bank). The runs of this source are
+listed below. For a failing run the cycle is the last one the run logged
+before the failure.
+
+| Seed | Test | Cycles | Result | First failure |
+|---|---|---|---|---|
+| 1 | `top-soak_long_ab` | 203,616 | passing | None |
+| 2 | `top-soak_long_ab` | 72,628 | failing | REFAB of channel 0 at cycle 73,288 takes the debt to -9 against PULLIN 8 |
+| 3 | `top-soak_long_ab` | 95,184 | failing | The block's all-bank pull-in assertion on channel 0, debt -9 against PULLIN 8 |
+| 4 | `top-soak_long_ab` | 203,350 | passing | None |
+| 5 | `top-soak_long_ab` | 203,580 | passing | None |
+| 1 | `top-soak_long_pb` | 99,150 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
+| 2 | `top-soak_long_pb` | 30,872 | failing | Debt 9 against POSTPONE 8 on channel 1, not traced |
+| 3 | `top-soak_long_pb` | 89,230 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
+| 4 | `top-soak_long_pb` | 25,954 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
+| 5 | `top-soak_long_pb` | 32,895 | failing | Debt 9 against POSTPONE 8 on channel 0, not traced |
+
 ## Known issues
 
 Each line below is a missed target, a failing test, a missing feature or a
@@ -251,6 +273,67 @@ release: it has known missed refresh deadlines and a missed service bound.
   the offset changed the figure by 0.05 bytes per cycle or less, and with
   the present settings the end of the window measured 0.02 and 0.17 bytes
   per cycle higher than the start.
+- The refresh tests below were last run on the RTL of main ab510f8, before
+  the sequencer change above, and were not run again since. There,
+  `top-soak` passes on seed 1 with the soak's programming of this source
+  (106,989 cycles), and `top-soak_refpb_gap` (the soak on seed 2) stops in
+  its per-bank half with the device model counting one refresh more than
+  POSTPONE on channel 0, just after a switch at cycle 62,636. With
+  the soak's earlier programming seed 2 stopped in its all-bank half on the
+  block's own pull-in assertion instead, a REFAB that took the debt to -9
+  against a PULLIN of 8. Both halves of the
+  soak now program REF_RATE so that codes 5 to 7 halve the interval, which
+  keeps every set point inside the programming condition of the Interface
+  Specification, section 12.8, and each half fails if STATUS.REF_UNMET or its
+  interrupt is set at its end. The per-bank refresh gap after a ZQ
+  calibration was not seen before either failure, so `top-soak_refpb_gap`
+  keeps seed 2 until those failures are fixed and the gap can be looked for.
+- `top-fsp_ref_headroom` failed on that RTL: in a switch with per-bank
+  refresh, the channel whose debt was low sent its switch PREA while the
+  other channel still owed POSTPONE refreshes. On this source, after the
+  sequencer change, it passes on seed 1 with both PREAs in one cycle, and
+  `top-ref_unmet`, `top-refpb_idle_pair` and `top-sr_urgent_display` give
+  the results below (worst wake charge 186 against the bound of 186).
+  `top-soak` (seed 1) ran both halves on this source without a rule failure
+  but fails its feature count: channel 0 issued no SRE in 104,639 cycles
+  (channel 1 issued one), so it stays a known failure.
+- `top-ref_unmet` fails: STATUS.REF_UNMET and IRQ_STATUS.REF_UNMET_CHc stay 0
+  with per-bank programming outside the condition of section 12.8, and the
+  block's own checker stops on a debt above POSTPONE once the device runs
+  hot, which section 12.8 allows outside the condition.
+- `top-refpb_idle_pair` fails on seed 1 since its check moved to the ports:
+  channel 0 refreshes pair 0 at cycle 24,256, while paying headroom before a
+  PHY update window, with a read for bank 8 still queued and pairs 1, 2, 4
+  and 7 of the round without any work (section 12.3).
+- The long soak (outside CI) runs as one test per half, `top-soak_long_ab`
+  and `top-soak_long_pb`, with its results listed under Long soak. Seven of
+  its ten runs fail on refresh rules of the block.
+- The device model now applies a new MR4 code to the intervals that start at
+  a due two cycles or more after the result reaches the block (section 12.1),
+  and checks the pull-in limit at every refresh. `top-ref_temp` passes on
+  seed 1 with it on the plain and on the coverage build (`make top-ref_temp`,
+  `make top-ref_temp COVERAGE=1`). The earlier failure on the coverage build
+  (four refreshes pulled in against a PULLIN of 2) was not reproduced, so its
+  cause is not traced. In that run the block's REFAB commands in idle time
+  follow the model's nominal dues by 36 to 39 cycles, more than the one tick
+  (30 cycles) by which the model counts a due late, because the model starts
+  counting when the CTRL write begins. The model can therefore count one due
+  a few cycles before the block does, which no run has yet turned into a
+  false debt failure.
+- `top-qos_share` fails. Read batches now end at SCHED0.BATCH_MAX when a
+  write is eligible and BATCH_MAX 0 means no limit (section 11.3), which
+  silences the service-bound checker on seeds 1 and 3, but port 0 then moves
+  4,769.5 chunks against its share of 4,968 on seed 1 (not traced). The bound T
+  of section 11.6 covers one starved entry per bank. Each older starved entry
+  of the same bank on another row adds about one row cycle, which the bound
+  does not yet include. The WR_HI switch to writes may ignore BATCH_MIN
+  (found by reading, not tested).
+- The four-port random mix misses 65% of the two-channel peak (figures under
+  Measured results, `make top-perf_mix_ref`, `make top-perf_mix`). Ending read
+  batches at BATCH_MAX lowered the refresh-on figure on seed 1 from 20.52 to
+  20.20 bytes per cycle. Nearly every transaction needs an ACT, which holds
+  the command bus for two cycles, and column spacing costs about 17% of the
+  data-bus cycles. Batch thresholds were not tuned.
 - Timing closure at 600 MHz is not reached. `make synth` on the full design
   gives 650,011 cells and a worst slack of -885.9 ps at the slow corner
   (total -592 ns), on the source before the last refresh-engine and batch
@@ -311,6 +394,8 @@ release: it has known missed refresh deadlines and a missed service bound.
   assertion of the sequencer checker read design-internal signals, and the
   top-level dispatcher would print PASS for a test that returned without
   calling its finish step (no test does today). The section 12.7 assertion
+- Some checks are weaker than they look: port 1's share check in
+  `top-qos_share` cannot fail (its RATE is 0). The section 12.7 assertion
   takes the refresh engines' own join flags as its condition, so it cannot
   catch a wrong join decision; a form on ports alone needs a model of each
   channel's refresh debt, which is not built. The sequencer checker's switch
@@ -327,12 +412,19 @@ release: it has known missed refresh deadlines and a missed service bound.
 - A TXQ_CFG.WR_CAP of 0 admitted no write at all, against section 10.3 of the
   Interface Specification (found by reading). It now sets no cap, and no test
   programs it yet.
+  starts the switch on the first channel that has restored its headroom. The
+  pair-choice check of `top-refpb_idle_pair` sees work at the ports, so a
+  choice counts as checked only where the pair's work was accepted 16 cycles
+  or more before and no refresh can be at its deadline.
+- The service-bound checker (`mdc_progress_chk`) checks only chunks queued
+  with every maintenance function off, so the refresh, power, calibration and
+  switch tests do not exercise it.
 - The wake latency charged to an urgent display read accepted just before a
   power-state entry can exceed tSR+tXSR by 4 cycles, because the power-state
-  manager sees the port-side terms three cycles late. Section 15.1 of the
-  Interface Specification gives the exact bound, max(tSR+4, 10) + tXSR from
-  the AR handshake; `top-sr_urgent_display` measured 186 against that bound
-  of 186 (tSR 9, tXSR 173) and still checks only against 16 * LAT_Un (192).
+  manager sees the port-side terms three cycles late. `top-sr_urgent_display`
+  now checks every round through self-refresh against the bound of section
+  15.1, max(tSR+4, 10) + tXSR from the AR handshake (186 cycles at set point
+  0), and measured a worst charge of 185 on the RTL of main ab510f8.
 - The hazard tracker holds 16 waiting reads per port and channel, fewer than
   the read buffer slots. A port direction stalls while its queue is full.
 - With a read window (RWIN) of 3 or more, reads are spaced RWIN+1 cycles

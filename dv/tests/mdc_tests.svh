@@ -848,6 +848,7 @@
   `include "mdc_tests_perf.svh"
   `include "mdc_tests_fsp.svh"
   `include "mdc_tests_maint.svh"
+  `include "mdc_tests_review.svh"
 
   // ==========================================================================
   // Dispatch

@@ -277,5 +277,9 @@ release: it has known missed refresh deadlines and a missed service bound.
   the read buffer slots. A port direction stalls while its queue is full.
 - With a read window (RWIN) of 3 or more, reads are spaced RWIN+1 cycles
   apart, which caps a read stream at 50% of the channel.
+- `top-review_urgency_race` fails. With LAT_U3 at 0, a rise of
+  `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
+  u+1, while the Interface Specification, section 15, holds off an entry
+  command from the cycle in which its cause appears (design review T5).
 - Only NUM_CH = 2 is built and tested. The STATUS and IRQ layouts have room
   for two channels only.

@@ -183,3 +183,158 @@ below with the result of its last run (seed 1).
    * - A switch to a set point whose registers were rewritten but not committed
      - fsp_uncommitted
      - Passing; the devices see exactly the committed values
+
+4. Review of the timing-closure change
+======================================
+
+The change that closes the 600 MHz cycle was reviewed in the same way as the
+plan (section 1). The change forms every legality output of the timing engine as a
+registered term with a mask for the command in the slot register, lets every
+maintenance requester learn of its grant from its own command in the slot
+register, registers the aligned all-bank refresh between the channels, and
+makes the sequencer start the PREA of a switch on both channels together. The
+review read the requirements, the Interface Specification, the Design
+Description with the whole change applied (section 6 on the maintenance contract,
+sections 12, 13 and 15 of the specification) and the port list of the top
+level. No RTL was read. Each case was worked cycle by cycle through the
+documents and then driven at the ports by a top-level test, which checks the
+outcome with the device model, the AXI reference model and its own log of the
+command slots. The tests ran on this source, which holds the timing-engine
+part of the change, and on the whole change applied to it (the scheduler,
+refresh, maintenance and queue parts merged in as well).
+
+4.1 Findings
+------------
+
+The findings are listed in the table below, with the severities of section 2
+and one more, exactness, for a command that goes out later than its first
+legal cycle where the scheduler intends it (Interface Specification,
+section 5.4). Results are for seed 1.
+
+.. list-table:: Findings on the timing-closure change
+   :header-rows: 1
+   :widths: 5 25 10 25 25 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix proposed
+     - Covered by
+     - Status
+   * - T1
+     - Slot mask with a spacing programmed at 1. Eight reads to closed banks are queued behind a REFAB with tRRD, CAACT and tFAW imposing nothing beyond one command per cycle, so the ACTs have consecutive first legal cycles. A mask decoded from the opcode alone (an ACT in the slot holds every ACT for tRRD and CAACT, normally 2) would send each ACT one cycle late.
+     - Exactness
+     - Derive the slot mask from the programmed values of the active set, as the pairwise table of the Interface Specification, section 5.4, requires.
+     - top-level review_act_one (42 ACT pairs, each checked against the first legal cycle of the device model)
+     - Passing on this source and with the whole change applied, 42 ACTs on their first legal cycle
+   * - T2
+     - Two commands of one maintenance requester are at least two cycles apart, because a requester sees its grant only in the slot register (Design Description, section 6.1). Where the spacing and the CA occupancy of the first are at most 1 (MRW after MRW with tMRW and CAMR at 1, PRE after PRE of the refresh engine with tPPD and CAPRE at 1) the second goes out one cycle after its first legal cycle. The Interface Specification, section 5.4, lists no such case, and section 13.1, step 7, requires each MRW on its earliest cycle.
+     - Exactness, switch overhead
+     - List the case among the late-by-design cases of section 5.4 for every requester, not only in section 13.1, step 7 (as the change now does for the sequencer), and count it in the overhead budget of section 13.3 (up to MRCNT+1 cycles per switch).
+     - top-level review_mrw_one (switch with MRCNT 16 and tMRW, CAMR at 1, MRW spacing and overhead checked by the switch monitor)
+     - Passing on this source (MRWs one cycle apart). With the change applied the MRWs go two cycles apart, as its section 13.1, step 7, allows, and the switch monitor, which checks step 7 as written in this source, fails on 34 MRWs. Section 5.4 open
+   * - T3
+     - The Design Description, section 6.3, claims that the two-cycle spacing of T2 costs no first legal cycle at every set point of the testbench, but its list of spacings has no rule between a REFPB and the next PRE of the refresh engine. Only CAREF (1 in every timing set of the testbench) spaces them, so a per-bank headroom payment with rows open (a PRE of the next pair right after a REFPB) sends each such PRE one cycle late.
+     - Exactness
+     - Correct the claim and add the pair to the list of section 6.3 and to the exceptions of the Interface Specification, section 5.4.
+     - None (found by reasoning)
+     - Open
+   * - T4
+     - A refresh falls due in the cycle in which PDE is in the slot. The refresh engine builds its request from its own registers and the slot broadcast, and the checks of the Design Description, section 6.2, name bank state only, so nothing written stops the REFAB in the cycle after PDE, which section 4.1 forbids. The same holds for MRW, which section 4.1 sends only with every bank closed and section 6.2 does not check.
+     - Device timing violation
+     - Add the power state after the slot command (no command but PDX after PDE, none but SRX after SRE) and the all-closed rule of MRW to the checks of section 6.2.
+     - top-level review_pde_vs_due (PDE swept over 15 cycles around a refresh due, device model state checks)
+     - Passing on this source and with the whole change applied (PDE 2 to 10 cycles before the REFAB mark, none later, no command in power-down). Section 6.2 open
+   * - T5
+     - With LAT_U3 at 0, axi2_urgency rises to 3 in cycle u, one cycle before the SRE of an idle channel is due. The SRE still goes out in cycle u+1, so it was picked in the cycle in which its cause appeared, while the Interface Specification, section 15, holds off an entry command from that cycle. An urgent display read can then wait tSR+tXSR that LAT_U3 forbids.
+     - Performance (display wake latency)
+     - State in section 15 how late the urgency level is seen (one cycle here, more once requests are built from registers only) and include that delay in the wake-latency bound, or gate entry commands in the pick with the urgency level of the same cycle.
+     - top-level review_urgency_race (rise swept from 0 to 4 cycles before the predicted SRE)
+     - Failing on this source and with the whole change applied (urgency from cycle 1877, SRE in 1878). Known failure
+   * - T6
+     - A read accepted just before a power-down or self-refresh entry. The Interface Specification, section 15, lets an entry command picked up to t+1 (t+2 once the manager registers the port-side terms once more) go out, and the read then waits for at most one entry and one exit. The AR handshake was swept across that boundary.
+     - Performance
+     - None needed on the source of this release. The boundary of the test moves with section 15.
+     - top-level review_pd_entry_race, review_sr_entry_race
+     - Passing on this source (entry on the slot up to t+2) and with the whole change applied (up to t+3, its section 15)
+   * - T7
+     - All-bank mode. Channel 0 re-reads one row and postpones its refreshes to POSTPONE 2, and channel 1 is idle in power-down. At a due, channel 1 leaves power-down and is ready, and channel 0, whose debt is positive, can join (section 12.7), but nothing makes a joining channel close its banks against the row-hit rule before its own deadline. Channel 1 then stays awake with its request pending, which blocks its next entry (section 15), for a whole refresh interval, although section 12.7 says that a refresh another channel postpones does not keep an idle channel awake.
+     - Performance (power)
+     - Let a channel join only when its own refresh can go out (at its deadline, or with its banks closed), so that an idle channel refreshes alone while the other postpones under traffic, or mask the hit rule of a joining channel.
+     - top-level review_join_power (channel 1 PDX to REFAB checked against one refresh interval, REFAB pairs, and self-refresh kept while channel 0 refreshes alone)
+     - Failing on this source and with the whole change applied (channel 1 awake 2,354 to 2,356 cycles for its REFAB against an interval of 2,340). Known failure
+   * - T8
+     - The Interface Specification, section 15, sends a channel out of power-down when the all-bank refresh of the other channel needs it to join and cites section 12.2 for that rule. The join is specified in section 12.7.
+     - Documentation
+     - Cite section 12.7.
+     - None (reading)
+     - Open
+   * - T9
+     - First command after the swap of a switch. With TRAIN_EN at 0 a ready traffic command goes out exactly max(tFC, 6) cycles after the swap (section 13.1, step 11), with the swap in the cycle after the first one with clkm_req and clkm_ack low (section 13.3). Checked with tFC of 2, 9 and 0 and traffic queued through the switch.
+     - Exactness
+     - None needed.
+     - top-level review_swap_first
+     - Passing on this source and with the whole change applied, which adds one overhead cycle a switch (12, 8 and 16 cycles against 13, 9 and 17)
+   * - T10
+     - A refresh forced at POSTPONE against a row-hit stream on both channels. The refresh change registers the join between the channels, so both REFAB commands go out one cycle after the first cycle legal on both channels (section 12.7 of the change: ready in cycle n, REFAB in n+2). Section 12.2 still says that a forced refresh goes out as soon as its banks are closed and the timing rules allow, and section 5.4 does not list the join among the late-by-design cases, so every aligned REFAB counts as a miss of the first-legal-cycle target.
+     - Exactness
+     - Add the registered join to the late-by-design cases of section 5.4 and to the forced-refresh sentence of section 12.2.
+     - top-level review_ref_hit_stream (PRE, PREA and REFAB of each forced refresh against the first legal cycle on both channels, one join cycle allowed once the change lands)
+     - Passing on this source (REFAB on its first legal cycle). With the change applied all 16 REFABs went out one cycle after it, as its section 12.7 says. Sections 12.2 and 5.4 open
+   * - T11
+     - Section 12.7 of the refresh change lets a ZQL forced at its deadline on channel A in cycle n+1 make A miss the joint REFAB of n+2, and B then refreshes alone. A's refresh has reached its deadline, so B can still join it (its debt is above -PULLIN), and A may go alone only while B cannot join. A therefore waits for B to be ready again, about tRFCab later, and B refreshes twice. The programming condition of section 12.8 (all-bank row tRFCab + tRPab + 8) leaves no room for that wait, so A's debt can pass POSTPONE at the limit of the condition.
+     - Refresh deadline miss
+     - Count a channel that has just refreshed alone in a split pair as unable to join until its next due, so that the late channel issues alone, or add tRFCab to the row of section 12.8.
+     - None (found by reasoning, the ZQ deadline is not placed from the ports)
+     - Open
+   * - T12
+     - The Design Description, section 3, and the Interface Specification, section 5.4, still describe the correction for the slot command as a pairwise table derived at the swap, while the timing change forms every output as a registered term with a mask for the slot command. Neither document says whether the mask follows the programmed values (T1).
+     - Documentation
+     - Describe the registered terms and the slot mask in section 3, and say in section 5.4 that the mask is derived from the active set.
+     - None (reading)
+     - Fixed. The Design Description, section 3.1, now describes the registered terms and a slot mask decoded against flags of the derived table that say whether each spacing exceeds one cycle
+   * - T13
+     - The wake-latency table of the change (Interface Specification, section 15.1) gives max(tCKE+4, 10) + tXP for power-down and says that the charged latency exceeds the compared tCKE + tXP by 4 cycles. That holds only for tCKE of 6 or more. The top set point of the testbench has tCKE 5, where the excess is 5, and its three lower set points have tCKE 3, where it is 7. Self-refresh is the same below a tSR of 6 (3 and 2 at the two lowest set points, an excess of 7 and 8).
+     - Performance (display wake latency)
+     - State the excess as max(4, 10 - tCKE) and max(4, 10 - tSR), or compare the bound of section 15.1 itself with 16 * LAT_Un.
+     - None (recomputed from the documents)
+     - Open
+   * - T14
+     - A maintenance request meets a traffic pick on one bank. Per-bank refresh at POSTPONE 1 with no pull-in, so every REFPB is forced, under reads and writes to random rows of every bank: with the open page policy the refresh PRE meets row misses and hits, and with the closed policy every column command closes its row, so a refresh PRE can meet an auto-precharge to the same bank and a REFPB an ACT to its pair in the same cycle. Section 6.2 of the Design Description withholds such requests for one cycle.
+     - Device timing violation
+     - None needed.
+     - top-level review_refpb_traffic (about 3,100 ACT, 1,550 PRE and 1,550 auto-precharges per channel, 89 REFPB, device model bank-state, tRFCpb, tpbR2act and deadline checks)
+     - Passing on this source. With the change applied the port checks pass, but the refresh engine's own checker fails three times (refresh step after a precharge missing or retargeted, first at 5,923,685 ps on channel 0)
+
+4.2 Budgets
+-----------
+
+The budgets that the change states or moves were recomputed from the
+documents with the values of the top set point of the testbench (tRFCab 168,
+tRPab 13, tCKE 5, tXP 5, tSR 9, tXSR 173, tMRW 6 and tMRD 9 cycles). They are
+listed in the table below.
+
+.. list-table:: Budgets of the change
+   :header-rows: 1
+   :widths: 20 20 40 20
+
+   * - Budget
+     - Stated
+     - Recomputed
+     - Result
+   * - Aligned all-bank join (Interface Specification, section 12.7)
+     - One cycle: both channels ready in cycle n, both REFAB commands in n+2
+     - One cycle after the later of the two first legal cycles. A joining channel in power-down first needs PDX, the rest of tCKE and tXP.
+     - Adds up. Measured one cycle on all 16 REFABs of review_ref_hit_stream with the whole change applied. Missing from section 5.4 (T10)
+   * - Forced refresh against the programming condition (section 12.8)
+     - All-bank row tRFCab + tRPab + 8, 189 cycles
+     - Deadline presentation 3 cycles after the due, PREA after tRAS or tWTP of the last traffic command (26 or 28), tRPab and the join cycle give about 46 cycles before the REFAB, which fits. The split pair of T11 adds about tRFCab.
+     - Does not add up in the case of T11
+   * - Switch overhead (section 13.3)
+     - 64 cycles
+     - The change adds one cycle for the registered idle state of step 8, and one cycle per MRW where tMRW and CAMR are at most 1 (MRCNT+1 at most). The hold of an MRW includes tMRD, so those MRW cycles count as waits unless tMRD is also at most 1. From the worst of 21 cycles before the change, at most 21 + 1 + 17 = 39.
+     - Adds up. Measured with the whole change applied: 9 and 9 (review_mrw_one), 13, 9 and 17 (review_swap_first)
+   * - Wake latency of an urgent display read (section 15.1 of the change)
+     - The charged latency exceeds the compared tSR + tXSR or tCKE + tXP by 4 cycles
+     - Self-refresh: max(9 + 4, 10) + 173 = 186 against 182, 4 more. Power-down: max(5 + 4, 10) + 5 = 15 against 10, 5 more.
+     - Does not add up for tCKE or tSR below 6 (T13)

@@ -305,9 +305,31 @@
     end
   endtask
 
-  function automatic longint vt_rv_legal(int ch, int i);
-    longint legal = vt_rv_log[ch][i].first;
-    if (i > 0 && legal <= vt_rv_log[ch][i-1].at) legal = vt_rv_log[ch][i-1].at + 1;
+  // First legal cycle of a REFAB from the rules of section 5.3 that end in a
+  // REFAB, taken from the log at the top set point. The device model drops a
+  // command from its history once its reach has passed, so it names no rule
+  // for a REFAB that went out later than the last one that bound it.
+  function automatic longint vt_rv_refab_legal(int ch, int i);
+    mdc_timing_set s = vt_ts[0];
+    longint        legal = (i > 0) ? vt_rv_log[ch][i-1].at + 1 : vt_rv_log[ch][i].at;
+    for (int j = i - 1; j >= 0 && vt_rv_log[ch][j].at > vt_rv_log[ch][i].at - 4096; j--) begin
+      vt_rv_cmd_t  c = vt_rv_log[ch][j];
+      int unsigned t = mdc_dev_model::ca_cycles(c.op, s);
+      case (c.op)
+        MDC_OP_PRE:             t = mdc_dev_model::max2(t, s.trppb);
+        MDC_OP_PREA:            t = mdc_dev_model::max2(t, s.trpab);
+        MDC_OP_REFAB:           t = mdc_dev_model::max2(t, s.trfcab);
+        MDC_OP_REFPB:           t = mdc_dev_model::max2(t, s.trfcpb);
+        MDC_OP_MRW, MDC_OP_MRR: t = mdc_dev_model::max2(t, s.tmrd);
+        MDC_OP_PDX:             t = mdc_dev_model::max2(t, s.txp);
+        MDC_OP_SRX:             t = mdc_dev_model::max2(t, s.txsr);
+        MDC_OP_ZQL:             t = mdc_dev_model::max2(t, s.tzqlat);
+        MDC_OP_RD:              if (c.ap) t = mdc_dev_model::max2(t, s.trdaact);
+        MDC_OP_WR, MDC_OP_MWR:  if (c.ap) t = mdc_dev_model::max2(t, s.twraact);
+        default: ;
+      endcase
+      if (t > 1 && c.at + longint'(t) > legal) legal = c.at + longint'(t);
+    end
     return legal;
   endfunction
 
@@ -326,14 +348,15 @@
           continue;
         end
         if (c.op != MDC_OP_REFAB) continue;
-        legal = vt_rv_legal(ch, i);
+        legal = vt_rv_refab_legal(ch, i);
         foreach (vt_rv_log[1-ch][j])
-          if (vt_rv_log[1-ch][j].at == c.at && vt_rv_log[1-ch][j].op == MDC_OP_REFAB && vt_rv_legal(1 - ch, j) > legal)
-            legal = vt_rv_legal(1 - ch, j);
+          if (vt_rv_log[1-ch][j].at == c.at && vt_rv_log[1-ch][j].op == MDC_OP_REFAB &&
+              vt_rv_refab_legal(1 - ch, j) > legal)
+            legal = vt_rv_refab_legal(1 - ch, j);
         checked++;
         if (c.at - legal > longint'(extra))
-          vt_fail($sformatf("%s of a refresh at its deadline went out %0d cycles after the first cycle legal on every joining channel",
-                            vt_rv_text(ch, i), c.at - legal));
+          vt_fail($sformatf("ch%0d REFAB at cycle %0d of a refresh at its deadline went out %0d cycles after the first cycle legal on every joining channel (%0d)",
+                            ch, c.at, c.at - legal, legal));
       end
   endtask
 
@@ -397,6 +420,25 @@
   // channel in power-down leaves it, section 12.7). In the second phase it
   // may enter self-refresh, cannot join, and must stay in self-refresh while
   // channel 0 refreshes alone and meets its deadlines.
+  // Channel 1 has no work of its own, so it leaves power-down only for a
+  // refresh. A refresh that channel 0 postpones under traffic must not keep
+  // it awake (section 12.7), so its REFAB must follow its PDX within one
+  // refresh interval.
+  function automatic void vt_rv_check_awake(longint from);
+    longint interval = longint'(vt_ts[0].refiab) * longint'(vt_ts[0].tick);
+    foreach (vt_rv_log[1][i]) begin
+      int r;
+      if (vt_rv_log[1][i].at < from || vt_rv_log[1][i].op != MDC_OP_PDX) continue;
+      r = vt_rv_find(1, MDC_OP_REFAB, vt_rv_log[1][i].at);
+      if (r < 0) continue;
+      $display("RESULT join_power: channel 1 PDX at %0d, its REFAB %0d cycles later, interval %0d", vt_rv_log[1][i].at,
+               vt_rv_log[1][r].at - vt_rv_log[1][i].at, interval);
+      if (vt_rv_log[1][r].at - vt_rv_log[1][i].at > interval)
+        vt_fail($sformatf("idle channel 1 left power-down at cycle %0d and stayed awake %0d cycles for its REFAB",
+                          vt_rv_log[1][i].at, vt_rv_log[1][r].at - vt_rv_log[1][i].at));
+    end
+  endfunction
+
   task automatic vt_test_rv_join_power();
     longint start;
     int     pde;
@@ -419,6 +461,7 @@
     pde = vt_rv_count(1, MDC_OP_PDE, start, vt_cycle);
     $display("RESULT join_power power-down: channel 1 PDE %0d PDX %0d", pde, vt_rv_count(1, MDC_OP_PDX, start, vt_cycle));
     if (pde == 0) vt_fail("channel 1 never entered power-down");
+    vt_rv_check_awake(start);
     vt_rv_check_pairs(start, 1'b1);
     vt_rv_check_refresh_steps(start, VT_RV_JOIN_EXTRA, checked);
 
@@ -494,7 +537,7 @@
       r = vt_rv_read(0, 0, 4'd2, 16'(41 + k + 3), 6'd0, 2);
       vt_wait_txn(r, 20000);
       predicted = vt_rv_rd_beat[0] + gap;
-      while (vt_cycle < predicted - 5 - VT_RV_ENTRY_HOLD + longint'(k) - call_lag) @(negedge clk);
+      while (vt_cycle < predicted - 5 - longint'(VT_RV_ENTRY_HOLD) + longint'(k) - call_lag) @(negedge clk);
       r = vt_rv_read(0, 0, 4'd6, 16'(60 + k + 3), 6'd0, 3);
       vt_wait_txn(r, 20000);
       a = vt_rv_ar[0][$];
@@ -506,7 +549,7 @@
       n_leave = vt_rv_count(0, leave, a, rd_at);
       foreach (vt_rv_log[0][i]) begin
         vt_rv_cmd_t c = vt_rv_log[0][i];
-        if (c.at >= a + 5 + VT_RV_ENTRY_HOLD && c.at < rd_at && (c.op == entry || c.op == MDC_OP_PREA))
+        if (c.at >= a + 5 + longint'(VT_RV_ENTRY_HOLD) && c.at < rd_at && (c.op == entry || c.op == MDC_OP_PREA))
           vt_fail($sformatf("offset %0d: %s on the slot at cycle %0d, %0d cycles after the AR handshake of a waiting read",
                             k, mdc_dev_model::op_name(c.op), c.at, c.at - a));
         if (c.op == entry && c.at >= a - 2 && c.at < rd_at) swept++;

@@ -281,5 +281,10 @@ release: it has known missed refresh deadlines and a missed service bound.
   `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
   u+1, while the Interface Specification, section 15, holds off an entry
   command from the cycle in which its cause appears (design review T5).
+- `top-review_join_power` fails. In all-bank mode an idle channel in
+  power-down leaves it at a refresh due and then waits a whole refresh
+  interval for the other channel, which postpones under a row-hit stream,
+  although the Interface Specification, section 12.7, says that such a
+  refresh does not keep an idle channel awake (design review T7).
 - Only NUM_CH = 2 is built and tested. The STATUS and IRQ layouts have room
   for two channels only.

@@ -200,8 +200,8 @@ level. No RTL was read. Each case was worked cycle by cycle through the
 documents and then driven at the ports by a top-level test, which checks the
 outcome with the device model, the AXI reference model and its own log of the
 command slots. The tests ran on this source, which holds the timing-engine
-part of the change, and on the whole change applied to it (the scheduler,
-refresh, maintenance and queue parts merged in as well).
+and maintenance parts of the change, and on the whole change applied to it
+(the scheduler, refresh and queue parts merged in as well).
 
 4.1 Findings
 ------------
@@ -231,8 +231,8 @@ section 5.4). Results are for seed 1.
      - Two commands of one maintenance requester are at least two cycles apart, because a requester sees its grant only in the slot register (Design Description, section 6.1). Where the spacing and the CA occupancy of the first are at most 1 (MRW after MRW with tMRW and CAMR at 1, PRE after PRE of the refresh engine with tPPD and CAPRE at 1) the second goes out one cycle after its first legal cycle. The Interface Specification, section 5.4, lists no such case, and section 13.1, step 7, requires each MRW on its earliest cycle.
      - Exactness, switch overhead
      - List the case among the late-by-design cases of section 5.4 for every requester, not only in section 13.1, step 7 (as the change now does for the sequencer), and count it in the overhead budget of section 13.3 (up to MRCNT+1 cycles per switch).
-     - top-level review_mrw_one (switch with MRCNT 16 and tMRW, CAMR at 1, MRW spacing and overhead checked by the switch monitor)
-     - Passing on this source (MRWs one cycle apart). With the change applied the MRWs go two cycles apart, as its section 13.1, step 7, allows, and the switch monitor, which checks step 7 as written in this source, fails on 34 MRWs. Section 5.4 open
+     - top-level review_mrw_one (switch with MRCNT 16 and tMRW, CAMR at 1 under traffic, spacing of the 18 MRWs on each channel)
+     - Passing on this source, where section 13.1, step 7, now gives the sequencer its extra cycle (18 MRWs two cycles apart on each channel). Section 5.4 and the other requesters open
    * - T3
      - The Design Description, section 6.3, claims that the two-cycle spacing of T2 costs no first legal cycle at every set point of the testbench, but its list of spacings has no rule between a REFPB and the next PRE of the refresh engine. Only CAREF (1 in every timing set of the testbench) spaces them, so a per-bank headroom payment with rows open (a PRE of the next pair right after a REFPB) sends each such PRE one cycle late.
      - Exactness
@@ -250,19 +250,19 @@ section 5.4). Results are for seed 1.
      - Performance (display wake latency)
      - State in section 15 how late the urgency level is seen (one cycle here, more once requests are built from registers only) and include that delay in the wake-latency bound, or gate entry commands in the pick with the urgency level of the same cycle.
      - top-level review_urgency_race (rise swept from 0 to 4 cycles before the predicted SRE)
-     - Failing on this source and with the whole change applied (urgency from cycle 1877, SRE in 1878). Known failure
+     - Failing on this source and with the whole change applied (urgency from cycle 1879, SRE in 1880). Known failure
    * - T6
      - A read accepted just before a power-down or self-refresh entry. The Interface Specification, section 15, lets an entry command picked up to t+1 (t+2 once the manager registers the port-side terms once more) go out, and the read then waits for at most one entry and one exit. The AR handshake was swept across that boundary.
      - Performance
      - None needed on the source of this release. The boundary of the test moves with section 15.
      - top-level review_pd_entry_race, review_sr_entry_race
-     - Passing on this source (entry on the slot up to t+2) and with the whole change applied (up to t+3, its section 15)
+     - Passing on this source and with the whole change applied, with the entry on the slot at t+3 at the latest (t+2 before the maintenance part)
    * - T7
      - All-bank mode. Channel 0 re-reads one row and postpones its refreshes to POSTPONE 2, and channel 1 is idle in power-down. At a due, channel 1 leaves power-down and is ready, and channel 0, whose debt is positive, can join (section 12.7), but nothing makes a joining channel close its banks against the row-hit rule before its own deadline. Channel 1 then stays awake with its request pending, which blocks its next entry (section 15), for a whole refresh interval, although section 12.7 says that a refresh another channel postpones does not keep an idle channel awake.
      - Performance (power)
      - Let a channel join only when its own refresh can go out (at its deadline, or with its banks closed), so that an idle channel refreshes alone while the other postpones under traffic, or mask the hit rule of a joining channel.
      - top-level review_join_power (channel 1 PDX to REFAB checked against one refresh interval, REFAB pairs, and self-refresh kept while channel 0 refreshes alone)
-     - Failing on this source and with the whole change applied (channel 1 awake 2,354 to 2,356 cycles for its REFAB against an interval of 2,340). Known failure
+     - Failing on this source and with the whole change applied (channel 1 awake 2,353 to 2,356 cycles for its REFAB against an interval of 2,340). Known failure
    * - T8
      - The Interface Specification, section 15, sends a channel out of power-down when the all-bank refresh of the other channel needs it to join and cites section 12.2 for that rule. The join is specified in section 12.7.
      - Documentation
@@ -274,13 +274,13 @@ section 5.4). Results are for seed 1.
      - Exactness
      - None needed.
      - top-level review_swap_first
-     - Passing on this source and with the whole change applied, which adds one overhead cycle a switch (12, 8 and 16 cycles against 13, 9 and 17)
+     - Passing on this source and with the whole change applied. The maintenance part adds one overhead cycle a switch (12, 8 and 16 cycles before it, 13, 9 and 17 with it)
    * - T10
      - A refresh forced at POSTPONE against a row-hit stream on both channels. The refresh change registers the join between the channels, so both REFAB commands go out one cycle after the first cycle legal on both channels (section 12.7 of the change: ready in cycle n, REFAB in n+2). Section 12.2 still says that a forced refresh goes out as soon as its banks are closed and the timing rules allow, and section 5.4 does not list the join among the late-by-design cases, so every aligned REFAB counts as a miss of the first-legal-cycle target.
      - Exactness
      - Add the registered join to the late-by-design cases of section 5.4 and to the forced-refresh sentence of section 12.2.
      - top-level review_ref_hit_stream (PRE, PREA and REFAB of each forced refresh against the first legal cycle on both channels, one join cycle allowed once the change lands)
-     - Passing on this source (REFAB on its first legal cycle). With the change applied all 16 REFABs went out one cycle after it, as its section 12.7 says. Sections 12.2 and 5.4 open
+     - Passing on this source (REFAB on its first legal cycle). With the whole change applied all 16 REFABs went out one cycle after it, as its section 12.7 says. Sections 12.2 and 5.4 open
    * - T11
      - Section 12.7 of the refresh change lets a ZQL forced at its deadline on channel A in cycle n+1 make A miss the joint REFAB of n+2, and B then refreshes alone. A's refresh has reached its deadline, so B can still join it (its debt is above -PULLIN), and A may go alone only while B cannot join. A therefore waits for B to be ready again, about tRFCab later, and B refreshes twice. The programming condition of section 12.8 (all-bank row tRFCab + tRPab + 8) leaves no room for that wait, so A's debt can pass POSTPONE at the limit of the condition.
      - Refresh deadline miss
@@ -294,7 +294,7 @@ section 5.4). Results are for seed 1.
      - None (reading)
      - Fixed. The Design Description, section 3.1, now describes the registered terms and a slot mask decoded against flags of the derived table that say whether each spacing exceeds one cycle
    * - T13
-     - The wake-latency table of the change (Interface Specification, section 15.1) gives max(tCKE+4, 10) + tXP for power-down and says that the charged latency exceeds the compared tCKE + tXP by 4 cycles. That holds only for tCKE of 6 or more. The top set point of the testbench has tCKE 5, where the excess is 5, and its three lower set points have tCKE 3, where it is 7. Self-refresh is the same below a tSR of 6 (3 and 2 at the two lowest set points, an excess of 7 and 8).
+     - The wake-latency table of the Interface Specification, section 15.1, gives max(tCKE+4, 10) + tXP for power-down and says that the charged latency exceeds the compared tCKE + tXP by 4 cycles. That holds only for tCKE of 6 or more. The top set point of the testbench has tCKE 5, where the excess is 5, and its three lower set points have tCKE 3, where it is 7. Self-refresh is the same below a tSR of 6 (3 and 2 at the two lowest set points, an excess of 7 and 8).
      - Performance (display wake latency)
      - State the excess as max(4, 10 - tCKE) and max(4, 10 - tSR), or compare the bound of section 15.1 itself with 16 * LAT_Un.
      - None (recomputed from the documents)
@@ -304,7 +304,7 @@ section 5.4). Results are for seed 1.
      - Device timing violation
      - None needed.
      - top-level review_refpb_traffic (about 3,100 ACT, 1,550 PRE and 1,550 auto-precharges per channel, 89 REFPB, device model bank-state, tRFCpb, tpbR2act and deadline checks)
-     - Passing on this source. With the change applied the port checks pass, but the refresh engine's own checker fails three times (refresh step after a precharge missing or retargeted, first at 5,923,685 ps on channel 0)
+     - Passing on this source. With the whole change applied the port checks pass, but the refresh engine's own checker fails three times (refresh step after a precharge missing or retargeted, first at 5,923,685 ps on channel 0)
 
 4.2 Budgets
 -----------
@@ -333,8 +333,8 @@ listed in the table below.
    * - Switch overhead (section 13.3)
      - 64 cycles
      - The change adds one cycle for the registered idle state of step 8, and one cycle per MRW where tMRW and CAMR are at most 1 (MRCNT+1 at most). The hold of an MRW includes tMRD, so those MRW cycles count as waits unless tMRD is also at most 1. From the worst of 21 cycles before the change, at most 21 + 1 + 17 = 39.
-     - Adds up. Measured with the whole change applied: 9 and 9 (review_mrw_one), 13, 9 and 17 (review_swap_first)
-   * - Wake latency of an urgent display read (section 15.1 of the change)
+     - Adds up. Measured with the whole change applied: 13, 9 and 17 cycles (review_swap_first)
+   * - Wake latency of an urgent display read (section 15.1)
      - The charged latency exceeds the compared tSR + tXSR or tCKE + tXP by 4 cycles
      - Self-refresh: max(9 + 4, 10) + 173 = 186 against 182, 4 more. Power-down: max(5 + 4, 10) + 5 = 15 against 10, 5 more.
      - Does not add up for tCKE or tSR below 6 (T13)

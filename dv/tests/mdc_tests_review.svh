@@ -201,12 +201,15 @@
   // ==========================================================================
   // Mode-register writes of a switch with tMRW and CAMR programmed at 1
   // ==========================================================================
-  // Each MRW goes out on its earliest legal cycle, counting only the timing
-  // rules of its channel (Interface Specification, section 13.1, step 7).
-  // With tMRW and CAMR at 1 that is the cycle after the MRW before it. The
-  // switch carries a full table of 16 entries under traffic, and its
-  // overhead is counted as in section 13.3.
+  // Each MRW goes out on the earliest cycle that meets the timing rules of
+  // its channel, but two commands of the sequencer on one channel are at
+  // least two cycles apart (Interface Specification, section 13.1, step 7).
+  // With tMRW and CAMR at 1 the MRWs are therefore exactly two cycles apart.
+  // The switch carries a full table of 16 entries under traffic.
   task automatic vt_test_rv_mrw_one();
+    bit [31:0]   status;
+    longint      accept;
+    int unsigned gap;
     vt_ts[0].tmrw  = 1;
     vt_ts[0].ca_mr = 1;
     for (int sp = 1; sp < MDC_NUM_FSP; sp++) begin
@@ -216,15 +219,37 @@
         vt_ts[sp].mr_op[i]   = 8'(16 * sp + i);
       end
     end
-    vt_fw_start(32'd0);
+    gap = mdc_dev_model::max2(mdc_dev_model::max2(vt_ts[0].tmrw, mdc_dev_model::ca_cycles(MDC_OP_MRW, vt_ts[0])), 2);
+    vt_bring_up();
+    vt_rv_start();
     vt_fw_traffic_start();
     vt_cycles(400);
-    vt_fw_switch(1);
-    vt_cycles(400);
-    vt_fw_switch(0);
+    accept       = vt_cycle;
+    vt_sc_expect = 1'b1;
+    vt_reg_wr(REG_FSP_SWITCH, 32'd1);
+    vt_sc_check("switch to set point 1");
+    for (int n = 0; n < 2000; n++) begin
+      vt_reg_rd(REG_STATUS, status);
+      if (!status[STATUS_SWITCH_BUSY]) break;
+    end
+    if (status[STATUS_SWITCH_BUSY] || status[STATUS_ACTIVE_FSP_LSB+:2] != 2'd1)
+      vt_fail($sformatf("the switch to set point 1 did not finish (STATUS %08h)", status));
+    for (int ch = 0; ch < 2; ch++) begin
+      longint mrw[$];
+      foreach (vt_rv_log[ch][i]) if (vt_rv_log[ch][i].at > accept && vt_rv_log[ch][i].op == MDC_OP_MRW)
+        mrw.push_back(vt_rv_log[ch][i].at);
+      if (mrw.size() != 18) vt_fail($sformatf("channel %0d: %0d MRW in the switch, 18 expected", ch, mrw.size()));
+      for (int i = 1; i < mrw.size(); i++)
+        if (mrw[i] - mrw[i-1] != longint'(gap))
+          vt_fail($sformatf("channel %0d: MRW %0d at cycle %0d, %0d cycles after the one before, %0d expected", ch, i,
+                            mrw[i], mrw[i] - mrw[i-1], gap));
+      $display("RESULT mrw_one channel %0d: %0d MRW, from cycle %0d to %0d, spacing %0d expected", ch, mrw.size(),
+               (mrw.size() > 0) ? mrw[0] : -1, (mrw.size() > 0) ? mrw[$] : -1, gap);
+      if (vt_dev(ch).check_mr_table(vt_ts[1], "after the switch") != 0)
+        vt_fail($sformatf("channel %0d: device FSP does not hold the committed table", ch));
+    end
     vt_fw_traffic_stop();
-    vt_wait_idle(200000, "traffic after the switches");
-    vt_fw_summary(2);
+    vt_wait_idle(200000, "traffic after the switch");
     vt_finish();
   endtask
 
@@ -489,15 +514,15 @@
   // Power-state entry against a read arriving around it
   // ==========================================================================
   // A read accepted at an AR handshake in cycle a waits for its channel from
-  // t = a+5 (section 7.7) and is seen by the channel from t+2, so an entry
-  // command (PREA, PDE or SRE) on the slot in cycle t+2 or earlier may still
-  // go out, and one in t+3 or later, before the read is served, may not
+  // t = a+5 (section 7.7) and holds off entry commands picked from t+3, so an
+  // entry command (PREA, PDE or SRE) on the slot in cycle t+3 or earlier may
+  // still go out, and one in t+4 or later, before the read is served, may not
   // (section 15). The entry is timed from a calibration run, and the AR is
   // swept across that boundary. The read must also wait for at most one
   // entry and one exit.
   // Cycles after t from which a waiting chunk holds off entry commands on
   // the slot (section 15)
-  localparam int VT_RV_ENTRY_HOLD = 3;
+  localparam int VT_RV_ENTRY_HOLD = 4;
 
   task automatic vt_rv_entry_race(bit self_refresh);
     bit [4:0]   entry = self_refresh ? MDC_OP_SRE : MDC_OP_PDE;

@@ -1680,9 +1680,15 @@ tick at which the refresh fell due.
 
 The debt never exceeds POSTPONE, or 1 while POSTPONE is 0, because a refresh
 is owed from its due tick until it goes out. A refresh never takes the debt
-below -REF0.PULLIN, except in per-bank mode a refresh of a pair that has
-reached its deadline, because pull-in does not bound the time since one pair
-was last refreshed.
+below -REF0.PULLIN, except a refresh of banks that have reached their
+deadline of section 12.6, in either mode. Such a refresh is forced by the age
+of its banks, or paid before a window that the banks would not outlast
+(section 12.4). In per-bank mode it is needed because pull-in does not bound
+the time since one pair was last refreshed. In all-bank mode a
+refresh forced by age follows at least one due since the previous REFAB, so
+it never takes the debt below the value that the previous REFAB left, and the
+exception does not arise. The engine counts the age of the banks in the dues
+that raise the debt, so a change of refresh rate moves both together.
 
 For pull-in the engine counts its channel as idle while the queue of the
 channel is empty, no chunk waits for the channel (section 15) and the PHY
@@ -1726,7 +1732,15 @@ window of a switch opens with its PREA, an update window with
 ``phy_upd_ack``, a retraining window with ``phy_train_start``, and
 self-refresh entry with its PREA or SRE. A requester opens its window only in
 a cycle in which the engine shows the headroom as restored, and a refresh
-that falls due in that cycle counts as owed before the window. The requester
+that falls due in that cycle counts as owed before the window. While the
+engine shows the headroom as restored it makes no refresh request, and no
+refresh of its channel goes out from the cycle after the first such cycle
+until the window ends, unless the engine withdraws the showing before the
+window opens (below). A switch opens the windows of both channels together.
+The sequencer presents the PREA of a switch on a channel only in a cycle in
+which the engines of both channels show their headroom as restored (section
+13.1), so that no channel is still paying headroom, at one REFPB per
+tpbR2pbR, after the other has begun its blackout. The requester
 can wait between the two, for data in flight, for PREA and tRPab, or before a
 retraining for tRFCpb or tRFCab of the last refresh, which in per-bank mode
 at a high refresh rate can be longer than one refresh interval. If a due takes
@@ -1784,24 +1798,85 @@ the window ends), its debt is above -REF0.PULLIN, and at least one of these
 holds: its debt is positive, its channel is idle as for a pull-in (section
 12.2), or the refresh of the other channel has reached its deadline. A
 channel under traffic therefore never joins a pull-in of the other channel.
-When one engine has a
-refresh to issue, for any reason of sections 12.2 to 12.6, and that refresh
-has reached its deadline or is ready (every bank of its channel closed and
-the timing rules for REFAB met), the other engine joins it if it can. It
-joins as a pull-in when its own debt is not positive, and with the deadline
-of the first when that one has reached its deadline. A refresh that another
-channel postpones under traffic therefore does not keep an idle channel
-awake. A joining channel in power-down leaves it. Each channel then closes
-its banks, and the
-two REFAB commands go out together in the first cycle in which both channels
-have every bank closed, meet the timing rules for REFAB and are outside
-power-down. A REFAB that goes out together is treated as a refresh at its
-deadline in that cycle.
+A channel is
+ready while it has a REFAB to issue, every bank of its channel is closed, it
+is outside power-down and a REFAB presented in that cycle would meet the
+timing rules, so that it could go out in the next cycle. When one engine has
+a refresh to issue, for any reason of sections 12.2 to 12.6, and that
+refresh has reached its deadline or is ready, the other engine joins it if
+it can. It joins as a pull-in when its own debt is not positive, and with the
+deadline of the first when that one has reached its deadline. A refresh that
+another channel postpones under traffic therefore does not keep an idle
+channel awake. A joining channel in power-down leaves it. Each channel then
+closes its banks.
 
-A channel issues REFAB alone only while the other channel cannot join. The
-rule is checked by an assertion in the top-level testbench, which fails on
-any REFAB of one channel without a REFAB of the other in the same cycle while
-both could join.
+Each channel sees these terms of the other channel (its request, whether
+that request has reached its deadline, whether it can join and whether it is
+ready) one cycle late, through registers between the channels, and uses its
+own ready term of the previous cycle as well. The two REFAB commands
+therefore go out together one cycle after the first cycle in which both could
+have gone out: if both channels are ready in cycle n, both REFAB commands go
+out in cycle n+2. From the first cycle in which a channel with a paired REFAB
+has every bank closed, or its refresh has reached its deadline, until the
+REFAB goes out, ACTs and column commands to every bank of that channel are
+held. A REFAB that goes out together is treated as a refresh at its deadline
+in that cycle.
+
+A channel issues REFAB alone only while the other channel could not join in
+the previous cycle. The rule is checked by an assertion in the top-level
+testbench, which fails on any REFAB of one channel without a REFAB of the
+other in the same cycle while both could join one cycle earlier. One case
+is excepted. A command of another maintenance requester of one channel (a ZQ
+calibration command forced at its deadline) that goes out in cycle n+1 makes
+the REFAB of that channel miss cycle n+2, and the REFAB of the other channel
+then goes out alone in cycle n+2.
+
+12.8 Programming condition
+--------------------------
+
+Every deadline of section 12.6 can be met only if the refresh programming
+leaves the engine room to keep up at the highest refresh rate it can be
+asked for. The condition below is given in programmed values of the active
+set and of the refresh registers, in cycles of the controller clock. L is the
+shortest refresh interval in cycles:
+
+    L = max(floor(REFI * Emin / 4), 1) * max(TICK, 1)
+
+REFI is REFIAB with CTRL.REF_PB at 0 and REFIPB with REF_PB at 1. Emin is the
+smallest multiplier the engine can use, which is 4 while REF1.MR4_EN is 0,
+and otherwise the smallest of 4 and the eight REF_RATE entries, with an
+entry of 0 counted as 1. The programming is inside the condition when the
+rows below hold for the current mode.
+
+The table below gives the rows. The constant 8 covers the engine's own
+spacing between a refresh and its next request and the precharge step of a
+refresh under traffic, and in per-bank mode the eight bank pairs of a round.
+
+=========== ====================================================================
+Mode        Row
+=========== ====================================================================
+All-bank    L >= tRFCab + tRPab + 8
+Per-bank    L >= max(tpbR2pbR, tRPpb) + 8 and 8 * L >= tRFCpb
+Both        MAINT_WIN.SWITCH_WIN <= POSTPONE + PULLIN
+Both        MAINT_WIN.TRAIN_WIN + 1 <= POSTPONE + PULLIN
+Both        MAINT_WIN.UPD_WIN + 1 <= POSTPONE + PULLIN
+=========== ====================================================================
+
+The window rows follow from section 12.4, because headroom is paid at most
+down to -PULLIN, and an update or retraining asks for one refresh more than
+its field. Inside the condition the controller meets every deadline of
+section 12.6 for windows no longer than their programmed lengths. Outside it,
+a deadline can be missed, and the controller does the following:
+
+- STATUS.REF_UNMET of the channel is 1 while CTRL.REF_EN is 1 and the
+  programming is outside the condition, and 0 otherwise.
+- IRQ_STATUS.REF_UNMET_CHc is set when STATUS.REF_UNMET of channel c rises.
+- The engine keeps to every other rule of this section and issues refreshes
+  at the best rate they allow. The debt can then rise above POSTPONE.
+
+The engine evaluates the condition once every 14 cycles, so STATUS.REF_UNMET
+follows a change of the programmed values or of the active set within 30
+cycles. A deadline check may be relaxed only while STATUS.REF_UNMET is 1.
 
 13. Frequency change
 ====================

@@ -81,8 +81,8 @@ against its own model, as listed below.
      - ``mdc_regs``, ``mdc_fsp_seq``
      - Behavioral channels, PHYs and clock manager check the step order, command list, handshakes, swap and overhead of every initialization and switch.
    * - unit-refresh
-     - ``mdc_refresh``
-     - A tick-based model checks the debt limit, bank deadlines, pull-in, per-bank rounds, MR4 polling and the window handshake.
+     - ``mdc_refresh``, ``mdc_refresh_deadline``
+     - A tick-based model checks the debt limit, bank deadlines, pull-in, per-bank rounds, MR4 polling and the window handshake. The scheduler model grants through the slot register, and the programming condition is recomputed from the programmed values.
    * - unit-power
      - ``mdc_power``
      - A power-state model checks entry conditions, wake latency, exit causes, reported state and refresh debt at self-refresh entry.
@@ -640,6 +640,10 @@ that check it.
      - Debt at self-refresh entry
      - unit-power (passing)
      - SRE never issues with a positive debt.
+   * - 12.8
+     - Programming condition
+     - unit-refresh (passing)
+     - STATUS.REF_UNMET matches the condition within 32 cycles of any change, on random programming on both sides of it, its event marks every rise, and refreshes keep issuing outside it.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)

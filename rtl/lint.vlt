@@ -18,3 +18,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_top.v" -match "*'active_fsp'*"
 // ignored because every register is a 32-bit word.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_regs.v" -match "*apb_pprot*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_regs.v" -match "*apb_paddr*"
+
+// No requester reads the pick of the scheduler, which reaches the slot
+// register and the bound checkers of the channel only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mdc_chan.v" -match "*'pick_*'*"

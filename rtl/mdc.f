@@ -26,6 +26,7 @@ rtl/mdc_sched_batch.v
 rtl/mdc_sched.v
 rtl/mdc_phy_if.v
 rtl/mdc_refresh.v
+rtl/mdc_refresh_deadline.v
 rtl/mdc_power.v
 rtl/mdc_calib.v
 rtl/mdc_chan.v

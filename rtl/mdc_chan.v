@@ -544,6 +544,17 @@ module mdc_chan (
   wire ref_prep_open = phy_upd_ack || phy_train_start || (seq_ref_prep && seq_mreq_valid) ||
       (pwr_ref_prep_req && pwr_mreq_valid);
 
+  // All-bank pair: REFAB legality joins the ready term on its way to the
+  // registers of the pair, and never reaches the request of the engine
+  wire ref_ab_ready_pre;
+  reg  ref_ab_ready_q;
+  assign ref_ab_ready = ref_ab_ready_pre && tm_refab_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_ab_ready_q <= 1'b0;
+    else ref_ab_ready_q <= ref_ab_ready;
+  end
+
   mdc_refresh u_refresh (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -551,9 +562,16 @@ module mdc_chan (
       .cfg_ref0       (cfg_ref0),
       .cfg_ref1       (cfg_ref1),
       .cfg_ref_rate   (cfg_ref_rate),
+      .cfg_maint_win  (cfg_maint_win),
       .ref_tick       (ref_tick),
       .tset_refiab    (tset_active[TS_REFIAB_LSB+:TS_REFIAB_W]),
       .tset_refipb    (tset_active[TS_REFIPB_LSB+:TS_REFIPB_W]),
+      .tset_tick      (tset_active[TS_TICK_LSB+:TS_TICK_W]),
+      .tset_trfcab    (tset_active[TS_TRFCAB_LSB+:TS_TRFCAB_W]),
+      .tset_trfcpb    (tset_active[TS_TRFCPB_LSB+:TS_TRFCPB_W]),
+      .tset_trpab     (tset_active[TS_TRPAB_LSB+:TS_TRPAB_W]),
+      .tset_trppb     (tset_active[TS_TRPPB_LSB+:TS_TRPPB_W]),
+      .tset_tpbr2pbr  (tset_active[TS_TPBR2PBR_LSB+:TS_TPBR2PBR_W]),
       .init_done      (init_done),
       .chan_idle      (chan_quiet),
       .port_chunk_pend(port_chunk_pend),
@@ -564,11 +582,8 @@ module mdc_chan (
       .slot_bank      (slot_bank),
       .slot_ap        (slot_ap),
       .slot_maint     (slot_maint),
-      .pick_valid     (pick_valid),
-      .pick_op        (pick_op),
-      .pick_bank      (pick_bank),
-      .pick_ap        (pick_ap),
-      .tm_refab_ok    (tm_refab_ok),
+      .slot_mreq      (slot_mreq),
+      .ab_ready_q     (ref_ab_ready_q),
       .pwr_active     (pwr_active),
       .mreq_valid     (ref_mreq_valid),
       .mreq_op        (ref_mreq_op),
@@ -577,11 +592,10 @@ module mdc_chan (
       .mreq_mrop      (ref_mreq_mrop),
       .mreq_force     (ref_mreq_force),
       .mreq_banks     (ref_mreq_banks),
-      .mreq_grant     (mreq_grant[MDC_MREQ_REFRESH]),
       .mreq_want      (ref_mreq_want),
       .ab_want        (ref_ab_want),
       .ab_force       (ref_ab_force),
-      .ab_ready       (ref_ab_ready),
+      .ab_ready       (ref_ab_ready_pre),
       .ab_join_ok     (ref_ab_join_ok),
       .pair_on        (ref_pair_on),
       .pair_want      (ref_pair_want),

@@ -13,9 +13,16 @@ module mdc_refresh (
     input wire [31:0] cfg_ref0,
     input wire [31:0] cfg_ref1,
     input wire [31:0] cfg_ref_rate,
+    input wire [31:0] cfg_maint_win,
     input wire        ref_tick,
     input wire [11:0] tset_refiab,
     input wire [11:0] tset_refipb,
+    input wire [11:0] tset_tick,
+    input wire [11:0] tset_trfcab,
+    input wire [11:0] tset_trfcpb,
+    input wire [ 7:0] tset_trpab,
+    input wire [ 7:0] tset_trppb,
+    input wire [ 7:0] tset_tpbr2pbr,
     input wire        init_done,
 
     // ------------------------------------------------------------------------
@@ -30,11 +37,8 @@ module mdc_refresh (
     input wire [ 3:0] slot_bank,
     input wire        slot_ap,
     input wire        slot_maint,
-    input wire        pick_valid,
-    input wire [ 4:0] pick_op,
-    input wire [ 3:0] pick_bank,
-    input wire        pick_ap,
-    input wire        tm_refab_ok,
+    input wire [ 1:0] slot_mreq,
+    input wire        ab_ready_q,
     input wire        pwr_active,
 
     // ------------------------------------------------------------------------
@@ -47,7 +51,6 @@ module mdc_refresh (
     output wire [ 7:0] mreq_mrop,
     output wire        mreq_force,
     output wire [15:0] mreq_banks,
-    input  wire        mreq_grant,
     output wire        mreq_want,
 
     // ------------------------------------------------------------------------
@@ -83,34 +86,34 @@ module mdc_refresh (
     // ------------------------------------------------------------------------
     output wire [2:0] st_temp_code,
     output reg        ev_temp_high,
-    output wire       st_ref_unmet,
-    output wire       ev_ref_unmet
+    output reg        st_ref_unmet,
+    output reg        ev_ref_unmet
 );
 
   `include "mdc_defs.vh"
   `include "mdc_regmap.vh"
 
   localparam DEBT_W = 8;
-  localparam AGE_W = 8;
   localparam IVAL_W = 14;
   localparam MR4_W = 16;
   localparam IDLE_W = 8;
-  localparam RANK_W = 4;
   localparam SUM_W = 10;
   localparam NUM_PAIRS = 8;
   localparam PAIR_W = 3;
   localparam SETTLE_W = 3;
   localparam PREP_W = 3;
   localparam SPARE_W = 4;
+  localparam LEN_W = 26;
+  localparam STEP_W = 4;
 
-  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 3'd4;
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 3'd3;
   localparam [PREP_W-1:0] PREP_SETTLED = 3'd4;
   localparam [MDC_MRA_W-1:0] MR4_ADDR = 8'd4;
   localparam [3:0] RATE_NOMINAL = 4'd4;
   localparam signed [DEBT_W-1:0] DEBT_MAX = 8'sd127;
   localparam signed [DEBT_W-1:0] DEBT_MIN = -8'sd128;
-  localparam [AGE_W-1:0] AGE_MAX = 8'hFF;
   localparam [SPARE_W-1:0] SPARE_MAX = 4'hF;
+  localparam [STEP_W-1:0] STEP_LAST = 4'd12;
 
   // ==========================================================================
   // Configuration fields
@@ -236,21 +239,24 @@ module mdc_refresh (
   // ==========================================================================
   // Request registers and grant decode
   // ==========================================================================
+  // A grant is seen as the engine's own command in the slot register, one
+  // cycle after the pick.
 
   reg ref_req_valid_q;
   reg ref_req_own_q;
   reg ref_prep_done_q;
   reg [4:0] ref_req_op_q;
   reg [3:0] ref_req_bank_q;
-  reg [PAIR_W-1:0] ref_req_pair_q;
   reg ref_req_force_q;
   reg [15:0] ref_req_banks_q;
+  reg ref_sent_force_q;
 
-  wire grant_ref = mreq_grant && ((ref_req_op_q == MDC_OP_REFAB) || (ref_req_op_q == MDC_OP_REFPB));
-  wire grant_refpb = mreq_grant && (ref_req_op_q == MDC_OP_REFPB);
-  wire grant_refab = mreq_grant && (ref_req_op_q == MDC_OP_REFAB);
-  wire grant_close = mreq_grant && ((ref_req_op_q == MDC_OP_PRE) || (ref_req_op_q == MDC_OP_PREA));
-  wire grant_mrr = mreq_grant && (ref_req_op_q == MDC_OP_MRR);
+  wire slot_own = slot_valid && slot_maint && (slot_mreq == MDC_MREQ_REFRESH[1:0]);
+  wire grant_refpb = slot_own && (slot_op == MDC_OP_REFPB);
+  wire grant_refab = slot_own && (slot_op == MDC_OP_REFAB);
+  wire grant_ref = grant_refab || grant_refpb;
+  wire grant_close = slot_own && ((slot_op == MDC_OP_PRE) || (slot_op == MDC_OP_PREA));
+  wire grant_mrr = slot_own && (slot_op == MDC_OP_MRR);
 
   // ==========================================================================
   // Debt
@@ -272,8 +278,8 @@ module mdc_refresh (
 
   // Debt thresholds
   // Each threshold is registered from the value the debt takes at the same
-  // edge, so that it never trails a due or a grant. The grant is a late
-  // input, so it only selects among compares of the three candidates.
+  // edge, so that it never trails a due or a grant. The due and the grant
+  // only select among compares of the three candidates.
   reg ref_debt_force_q;
   reg ref_debt_pos_q;
   reg ref_above_pullin_q;
@@ -331,185 +337,38 @@ module mdc_refresh (
   end
 
   // ==========================================================================
-  // Pair ages and the per-bank round
+  // Pair ages, deadlines and pair choice
   // ==========================================================================
-  // In all-bank mode only pair 0 is live, so its age is the age of every bank.
 
-  reg [AGE_W-1:0] ref_age_q[0:NUM_PAIRS-1];
-  reg [NUM_PAIRS-1:0] ref_round_q;
+  wire [NUM_PAIRS-1:0] ref_round_q;
+  wire ref_age_force_q;
+  wire ref_age_pay_q;
+  wire [PAIR_W-1:0] ref_oldest_q;
+  wire [PAIR_W-1:0] ref_pref_q;
+  wire [NUM_PAIRS-1:0] ref_pair_work_q;
+  wire ref_any_work_q;
 
-  genvar p;
-  generate
-    for (p = 0; p < NUM_PAIRS; p = p + 1) begin : g_age
-      wire hit = grant_refab || (grant_refpb && (ref_req_pair_q == p));
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) ref_age_q[p] <= {AGE_W{1'b0}};
-        else if (!ref_run || hit) ref_age_q[p] <= {AGE_W{1'b0}};
-        else if (ref_due_q && (ref_age_q[p] != AGE_MAX)) ref_age_q[p] <= ref_age_q[p] + 1'b1;
-      end
-    end
-  endgenerate
-
-  wire [NUM_PAIRS-1:0] round_next = ref_round_q | (8'd1 << ref_req_pair_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ref_round_q <= {NUM_PAIRS{1'b0}};
-    else if (!ref_run) ref_round_q <= {NUM_PAIRS{1'b0}};
-    else if (grant_refpb) ref_round_q <= (&round_next) ? {NUM_PAIRS{1'b0}} : round_next;
-  end
-
-  wire [NUM_PAIRS-1:0] pair_live = cfg_ref_pb ? ~ref_round_q : 8'h01;
-
-  // ==========================================================================
-  // Deadline pipeline
-  // ==========================================================================
-  // A pair is forced once its age plus the number of live pairs at least as
-  // old reaches the deadline in intervals. Forcing the oldest first then
-  // leaves one interval for each refresh still owed ahead of a deadline. A
-  // pair of age 0 is given one interval more, because it was refreshed after
-  // the last due refresh.
-
-  // Stage 1: age compares
-  reg [NUM_PAIRS*NUM_PAIRS-1:0] age_ge_s1;
-  reg [AGE_W-1:0] age_s1[0:NUM_PAIRS-1];
-  reg [NUM_PAIRS-1:0] live_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) live_s1 <= {NUM_PAIRS{1'b0}};
-    else live_s1 <= pair_live;
-  end
-
-  genvar q;
-  generate
-    for (p = 0; p < NUM_PAIRS; p = p + 1) begin : g_s1
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) age_s1[p] <= {AGE_W{1'b0}};
-        else age_s1[p] <= ref_age_q[p];
-      end
-      for (q = 0; q < NUM_PAIRS; q = q + 1) begin : g_cmp
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) age_ge_s1[p*NUM_PAIRS+q] <= 1'b0;
-          else age_ge_s1[p*NUM_PAIRS+q] <= ref_age_q[p] >= ref_age_q[q];
-        end
-      end
-    end
-  endgenerate
-
-  // Stage 2: rank and oldest
-  integer i;
-  integer j;
-  reg [RANK_W-1:0] rank_comb[0:NUM_PAIRS-1];
-  reg [NUM_PAIRS-1:0] oldest_comb;
-  always @(*) begin
-    for (i = 0; i < NUM_PAIRS; i = i + 1) begin
-      rank_comb[i]   = {RANK_W{1'b0}};
-      oldest_comb[i] = live_s1[i];
-      for (j = 0; j < NUM_PAIRS; j = j + 1) begin
-        if (live_s1[j] && age_ge_s1[j*NUM_PAIRS+i]) rank_comb[i] = rank_comb[i] + 1'b1;
-        if (live_s1[j] && (j < i) && age_ge_s1[j*NUM_PAIRS+i]) oldest_comb[i] = 1'b0;
-        if (live_s1[j] && (j > i) && !age_ge_s1[i*NUM_PAIRS+j]) oldest_comb[i] = 1'b0;
-      end
-    end
-  end
-
-  reg [SUM_W-1:0] age_rank_s2[0:NUM_PAIRS-1];
-  reg [NUM_PAIRS-1:0] zero_s2;
-  reg [NUM_PAIRS-1:0] live_s2;
-  reg [NUM_PAIRS-1:0] oldest_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_s2   <= {NUM_PAIRS{1'b0}};
-      oldest_s2 <= {NUM_PAIRS{1'b0}};
-    end else begin
-      live_s2   <= live_s1;
-      oldest_s2 <= oldest_comb;
-    end
-  end
-
-  generate
-    for (p = 0; p < NUM_PAIRS; p = p + 1) begin : g_s2
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          age_rank_s2[p] <= {SUM_W{1'b0}};
-          zero_s2[p] <= 1'b0;
-        end else begin
-          age_rank_s2[p] <= {{(SUM_W - AGE_W) {1'b0}}, age_s1[p]} +
-              {{(SUM_W - RANK_W) {1'b0}}, rank_comb[p]};
-          zero_s2[p] <= (age_s1[p] == {AGE_W{1'b0}});
-        end
-      end
-    end
-  endgenerate
-
-  // Stage 3: deadline compare, with the window length added during a prep
-  wire [4:0] postpone_inc = {1'b0, cfg_postpone} + 5'd1;
-  wire [SUM_W-1:0] deadline = cfg_ref_pb ? {2'b00, postpone_inc, 3'b000} : {5'd0, postpone_inc};
-  wire [SUM_W-1:0] win_add = ref_prep_req ? {2'b00, ref_prep_win} : {SUM_W{1'b0}};
-
-  reg ref_age_force_q;
-  reg ref_age_pay_q;
-  reg [PAIR_W-1:0] ref_oldest_q;
-  reg [NUM_PAIRS-1:0] age_due;
-  reg [PAIR_W-1:0] oldest_idx;
-
-  always @(*) begin
-    oldest_idx = {PAIR_W{1'b0}};
-    for (i = 0; i < NUM_PAIRS; i = i + 1) begin
-      age_due[i] = live_s2[i] &&
-          ({1'b0, age_rank_s2[i]} + {1'b0, win_add} >= {1'b0, deadline} + {{SUM_W{1'b0}}, zero_s2[i]});
-      if (oldest_s2[i]) oldest_idx = oldest_idx | i[PAIR_W-1:0];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_age_force_q <= 1'b0;
-      ref_age_pay_q <= 1'b0;
-      ref_oldest_q <= {PAIR_W{1'b0}};
-    end else begin
-      ref_age_force_q <= |age_due;
-      ref_age_pay_q <= |(age_due & ~zero_s2);
-      ref_oldest_q <= oldest_idx;
-    end
-  end
-
-  // ==========================================================================
-  // Preferred pair
-  // ==========================================================================
-  // Among the pairs still owed in this round, the lowest one without queued
-  // work is taken, and otherwise the lowest one.
-
-  reg [NUM_PAIRS-1:0] ref_pair_work_q;
-  reg ref_any_work_q;
-  reg [PAIR_W-1:0] ref_pref_q;
-
-  wire [NUM_PAIRS-1:0] pair_work = txq_bank_work[7:0] | txq_bank_work[15:8];
-  wire [NUM_PAIRS-1:0] pair_quiet = ~ref_round_q & ~pair_work;
-
-  reg [PAIR_W-1:0] pref_idx;
-  always @(*) begin
-    pref_idx = {PAIR_W{1'b0}};
-    for (i = NUM_PAIRS - 1; i >= 0; i = i - 1) begin
-      if (|pair_quiet) begin
-        if (pair_quiet[i]) pref_idx = i[PAIR_W-1:0];
-      end else if (!ref_round_q[i]) begin
-        pref_idx = i[PAIR_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_pair_work_q <= {NUM_PAIRS{1'b0}};
-      ref_any_work_q <= 1'b0;
-      ref_pref_q <= {PAIR_W{1'b0}};
-    end else begin
-      ref_pair_work_q <= pair_work;
-      ref_any_work_q <= |txq_bank_work;
-      ref_pref_q <= pref_idx;
-    end
-  end
+  mdc_refresh_deadline u_deadline (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ref_run        (ref_run),
+      .cfg_ref_pb     (cfg_ref_pb),
+      .cfg_postpone   (cfg_postpone),
+      .ref_due        (ref_due_q),
+      .grant_refab    (grant_refab),
+      .grant_refpb    (grant_refpb),
+      .grant_pair     (slot_bank[PAIR_W-1:0]),
+      .ref_prep_req   (ref_prep_req),
+      .ref_prep_win   (ref_prep_win),
+      .txq_bank_work  (txq_bank_work),
+      .ref_round_q    (ref_round_q),
+      .ref_age_force_q(ref_age_force_q),
+      .ref_age_pay_q  (ref_age_pay_q),
+      .ref_oldest_q   (ref_oldest_q),
+      .ref_pref_q     (ref_pref_q),
+      .ref_pair_work_q(ref_pair_work_q),
+      .ref_any_work_q (ref_any_work_q)
+  );
 
   // ==========================================================================
   // Idle time and MR4 period
@@ -560,8 +419,8 @@ module mdc_refresh (
   // ==========================================================================
   // Settle time, target lock and prep state
   // ==========================================================================
-  // After a refresh or MRR grant no request is made until the deadline
-  // pipeline has seen the command.
+  // After a refresh or MRR reaches the slot no request is made until the
+  // deadline pipeline has seen the command.
 
   reg [SETTLE_W-1:0] ref_settle_q;
   reg ref_lock_q;
@@ -575,12 +434,12 @@ module mdc_refresh (
       ref_lock_pair_q <= {PAIR_W{1'b0}};
       ref_prep_age_q <= {PREP_W{1'b0}};
     end else begin
-      if (mreq_grant && !grant_close) ref_settle_q <= SETTLE_CYCLES;
+      if (slot_own && !grant_close) ref_settle_q <= SETTLE_CYCLES;
       else if (ref_settle_q != {SETTLE_W{1'b0}}) ref_settle_q <= ref_settle_q - 1'b1;
 
       if (!ref_run || grant_ref) ref_lock_q <= 1'b0;
       else if (grant_close) ref_lock_q <= 1'b1;
-      if (grant_close) ref_lock_pair_q <= ref_req_pair_q;
+      if (grant_close) ref_lock_pair_q <= slot_bank[PAIR_W-1:0];
 
       if (!ref_prep_req) ref_prep_age_q <= {PREP_W{1'b0}};
       else if (ref_prep_age_q != PREP_SETTLED) ref_prep_age_q <= ref_prep_age_q + 1'b1;
@@ -588,13 +447,11 @@ module mdc_refresh (
   end
 
   // ==========================================================================
-  // Bank state as the next command will find it
+  // Bank state after the slot command
   // ==========================================================================
 
   reg [15:0] slot_close;
   reg [15:0] slot_open;
-  reg [15:0] pick_close;
-  reg [15:0] pick_open;
   integer b;
   always @(*) begin
     for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin
@@ -605,31 +462,22 @@ module mdc_refresh (
           ((slot_op == MDC_OP_REFPB) && (slot_bank[2:0] == b[2:0])) ||
           (!slot_maint && slot_ap && (slot_bank == b[3:0]) &&
            ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR))));
-      pick_open[b] = pick_valid && (pick_op == MDC_OP_ACT) && (pick_bank == b[3:0]);
-      pick_close[b] = pick_valid && (
-          (pick_op == MDC_OP_PREA) ||
-          ((pick_op == MDC_OP_PRE) && (pick_bank == b[3:0])) ||
-          (pick_ap && (pick_bank == b[3:0]) &&
-           ((pick_op == MDC_OP_RD) || (pick_op == MDC_OP_WR) || (pick_op == MDC_OP_MWR))));
     end
   end
 
+  // The command picked in this cycle is not seen. A request built here can
+  // therefore find its bank closed or opened by that command one cycle later,
+  // and the scheduler does not grant it then.
   wire [15:0] bank_open_view = (sched_bank_open & ~slot_close) | slot_open;
-
-  // The command picked this cycle is applied as well, which is the one late
-  // input of the request logic. It lets a refresh go on from its own PRE
-  // without a gap in the force mask, and keeps a PRE away from a bank that
-  // traffic has just closed.
-  wire [15:0] bank_open_next = (bank_open_view & ~pick_close) | pick_open;
 
   // ==========================================================================
   // Next request
   // ==========================================================================
 
   wire [PAIR_W-1:0] tgt_pair = ref_lock_q ? ref_lock_pair_q :
-      (grant_close ? ref_req_pair_q : (ref_age_force_q ? ref_oldest_q : ref_pref_q));
+      (grant_close ? slot_bank[PAIR_W-1:0] : (ref_age_force_q ? ref_oldest_q : ref_pref_q));
   wire [15:0] tgt_banks = cfg_ref_pb ? ((16'h0101) << tgt_pair) : 16'hFFFF;
-  wire [15:0] tgt_open = bank_open_next & tgt_banks;
+  wire [15:0] tgt_open = bank_open_view & tgt_banks;
   wire tgt_quiet = cfg_ref_pb ? !ref_pair_work_q[tgt_pair] : !ref_any_work_q;
   wire [3:0] pre_bank = tgt_open[{1'b0, tgt_pair}] ? {1'b0, tgt_pair} : {1'b1, tgt_pair};
 
@@ -651,15 +499,15 @@ module mdc_refresh (
   wire step_is_ref = (tgt_open == 16'd0);
   wire prep_settled = (ref_prep_age_q == PREP_SETTLED);
   // Headroom is paid down to -PULLIN for the debt. A pair that would pass its
-  // deadline inside the window is refreshed even below -PULLIN, because the
-  // debt alone does not bound the age of a bank after pull-in.
+  // deadline inside the window is refreshed even below -PULLIN, because in
+  // per-bank mode the debt alone does not bound the age of a pair.
   wire prep_pay = (ref_above_pullin_q && ref_prep_debt_q) || ref_age_pay_q;
   wire want_force = ref_prep_req ? prep_pay : (ref_debt_force_q || ref_age_force_q);
   wire want_mrr = ref_mr4_pend_q && !ref_prep_req;
   wire want_pull = chan_rest && ref_above_pullin_q;
   wire want_due = ref_debt_pos_q && (step_is_ref || tgt_quiet);
   wire quiet = !ref_run || ref_prep_done_q || (ref_settle_q != {SETTLE_W{1'b0}}) ||
-      (mreq_grant && !grant_close);
+      (slot_own && !grant_close);
 
   // In all-bank mode the engine joins a refresh of another channel as long as
   // it can still take a pull-in, and then takes over its deadline. Under
@@ -672,10 +520,11 @@ module mdc_refresh (
   // the deadline came from another channel whose request has since changed.
   reg ref_force_lock_q;
 
-  // The lock also holds in the cycle of the precharge grant itself, because
-  // the force that closed the banks may drop in that cycle (the other
-  // channel's request moves on) and the next step is registered from it.
-  wire force_close = grant_close && ref_req_force_q && !cfg_ref_pb;
+  // The lock also holds in the cycle in which the precharge is in the slot,
+  // because the force that closed the banks may have dropped meanwhile (the
+  // other channel's request moves on) and the next step is registered from
+  // it. The force of the granted request is the one sent a cycle earlier.
+  wire force_close = grant_close && ref_sent_force_q && !cfg_ref_pb;
   wire force_hold = ref_force_lock_q || force_close;
 
   always @(posedge clk or negedge rst_n) begin
@@ -723,7 +572,6 @@ module mdc_refresh (
       ref_req_own_q   <= 1'b0;
       ref_req_op_q    <= MDC_OP_NOP;
       ref_req_bank_q  <= 4'd0;
-      ref_req_pair_q  <= {PAIR_W{1'b0}};
       ref_req_force_q <= 1'b0;
       ref_req_banks_q <= 16'd0;
     end else begin
@@ -731,7 +579,6 @@ module mdc_refresh (
       ref_req_own_q   <= req_own_d;
       ref_req_op_q    <= req_op_d;
       ref_req_bank_q  <= req_bank_d;
-      ref_req_pair_q  <= tgt_pair;
       ref_req_force_q <= req_force_d;
       ref_req_banks_q <= req_banks_d;
     end
@@ -740,26 +587,40 @@ module mdc_refresh (
   // ==========================================================================
   // All-bank refresh together with the other channels
   // ==========================================================================
-  // A REFAB that waits for another channel is offered only in the cycle in
-  // which every channel that can join is ready, forced so that the scheduler
-  // of each channel takes it at once. A forced REFAB that still waits is
-  // offered as a hold (NOP), which the scheduler never grants, so that its
-  // force mask keeps traffic out of the closed banks meanwhile.
+  // The terms of the other channels arrive through the pair registers of the
+  // top level, one cycle late. The channel adds REFAB legality to the ready
+  // term and registers it for the engine as well, so every channel takes the
+  // same decision in the same cycle. A REFAB that is legal in one cycle is
+  // legal in the next unless a command goes out meanwhile, so a paired REFAB
+  // that waits with its banks closed, or forced, is offered as a hold (NOP,
+  // never granted) whose force mask keeps traffic off every bank. The paired
+  // REFAB is forced, so that each scheduler takes it at once.
   wire step_refab = ref_req_valid_q && (ref_req_op_q == MDC_OP_REFAB);
-  wire all_closed = ~|sched_bank_open && !(slot_valid && (slot_op == MDC_OP_ACT));
   wire paired = !cfg_ref_pb && pair_on && step_refab;
-  wire pair_go = ab_ready && pair_ready;
-  wire pair_hold = paired && !pair_go && ref_req_force_q;
+  wire pair_go = ab_ready_q && pair_ready;
+  wire pair_hold = paired && !pair_go && (ref_req_force_q || ab_ready);
 
   assign ab_want    = ref_req_valid_q && ref_req_own_q && (ref_req_op_q != MDC_OP_MRR) && ref_run &&
       !cfg_ref_pb;
   assign ab_force   = ab_want && ref_req_force_q;
-  assign ab_ready   = step_refab && ref_run && pwr_active && tm_refab_ok && all_closed;
+  assign ab_ready   = step_refab && ref_run && pwr_active && ~|sched_bank_open &&
+      !(slot_valid && (slot_op == MDC_OP_ACT));
   assign ab_join_ok = join_ok;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_sent_force_q <= 1'b0;
+    else ref_sent_force_q <= ref_req_force_q;
+  end
+
+  // Own command in the slot: the request was built before the grant was
+  // seen, so it is withdrawn for this cycle, and a forced one is kept as a
+  // hold to leave its mask in place.
+  wire self_hold = slot_own && ref_req_force_q;
+  wire hold = pair_hold || self_hold;
+
   assign mreq_want  = ref_req_valid_q && ref_run;
-  assign mreq_valid = mreq_want && (!paired || pair_go || pair_hold);
-  assign mreq_op    = pair_hold ? MDC_OP_NOP : ref_req_op_q;
+  assign mreq_valid = mreq_want && (slot_own ? self_hold : (!paired || pair_go || pair_hold));
+  assign mreq_op    = hold ? MDC_OP_NOP : ref_req_op_q;
   assign mreq_bank  = ref_req_bank_q;
   assign mreq_mra   = (ref_req_op_q == MDC_OP_MRR) ? MR4_ADDR : 8'd0;
   assign mreq_mrop  = 8'd0;
@@ -783,7 +644,9 @@ module mdc_refresh (
       ((ref_above_pullin_q && room_lost) || ref_debt_force_q || ref_age_pay_q);
 
   // The done flag is shown only while the request is still high, because a
-  // requester can drop its request in the cycle the flag rises.
+  // requester can drop its request in the cycle the flag rises. It is set
+  // only when no request is made in the next cycle, and the engine makes none
+  // while it is set, so no refresh issues once it is shown.
   assign ref_prep_done = ref_prep_done_q && ref_prep_req && !prep_revoke;
 
   always @(posedge clk or negedge rst_n) begin
@@ -791,7 +654,7 @@ module mdc_refresh (
     else if (!ref_prep_req) ref_prep_done_q <= 1'b0;
     else if (!ref_run) ref_prep_done_q <= 1'b1;
     else if (prep_revoke) ref_prep_done_q <= 1'b0;
-    else if (prep_settled && !prep_pay && !ref_req_valid_q && !mreq_grant &&
+    else if (prep_settled && !prep_pay && !ref_req_valid_q && !req_valid_d && !slot_own &&
              (ref_settle_q == {SETTLE_W{1'b0}}))
       ref_prep_done_q <= 1'b1;
   end
@@ -810,10 +673,85 @@ module mdc_refresh (
     end
   end
 
-  wire unused_bits = &{1'b0, cfg_ref0[31:16], mrr_data[7:TEMP_CODE_W], refi_scaled[1:0]};
+  // ==========================================================================
+  // Programming check
+  // ==========================================================================
+  // The shortest interval in cycles is a 14 by 12 bit product of programmed
+  // values, so it is built by shift and add over twelve cycles and the status
+  // trails a change of programming by up to about thirty cycles.
 
-  // Programming check, driven once the condition of the refresh section is built
-  assign st_ref_unmet = 1'b0;
-  assign ev_ref_unmet = 1'b0;
+  reg [3:0] rate_min;
+  integer c;
+  always @(*) begin
+    rate_min = RATE_NOMINAL;
+    for (c = 0; c < 8; c = c + 1) begin
+      if (cfg_mr4_en && (cfg_ref_rate[4*c+:4] < rate_min))
+        rate_min = (cfg_ref_rate[4*c+:4] == 4'd0) ? 4'd1 : cfg_ref_rate[4*c+:4];
+    end
+  end
+
+  wire [15:0] short_scaled = refi * rate_min;
+  wire [IVAL_W-1:0] short_ticks = (short_scaled[15:2] == {IVAL_W{1'b0}}) ?
+      {{(IVAL_W - 1) {1'b0}}, 1'b1} : short_scaled[15:2];
+  wire [11:0] tick_len = (tset_tick == 12'd0) ? 12'd1 : tset_tick;
+
+  // Cycles one refresh needs at the best rate of the engine
+  wire [7:0] pb_gap = (tset_tpbr2pbr > tset_trppb) ? tset_tpbr2pbr : tset_trppb;
+  wire [9:0] pb_rfc = ({1'b0, tset_trfcpb[11:3]} + {9'd0, |tset_trfcpb[2:0]});
+  wire [12:0] pb_need = ({5'd0, pb_gap} + 13'd8 > {3'd0, pb_rfc}) ? {5'd0, pb_gap} + 13'd8 :
+      {3'd0, pb_rfc};
+  wire [12:0] ab_need = {1'b0, tset_trfcab} + {5'd0, tset_trpab} + 13'd8;
+
+  // Every window must fit between the two limits of the debt
+  wire [4:0] debt_span = {1'b0, cfg_postpone} + {1'b0, cfg_pullin};
+  wire [8:0] win_switch = {1'b0, cfg_maint_win[WIN_SWITCH_LSB+:8]};
+  wire [8:0] win_train = {1'b0, cfg_maint_win[WIN_TRAIN_LSB+:8]} + 9'd1;
+  wire [8:0] win_upd = {1'b0, cfg_maint_win[WIN_UPD_LSB+:8]} + 9'd1;
+  wire win_over = (win_switch > {4'd0, debt_span}) || (win_train > {4'd0, debt_span}) ||
+      (win_upd > {4'd0, debt_span});
+
+  reg [STEP_W-1:0] ref_chk_step_q;
+  reg [LEN_W-1:0] ref_chk_len_q;
+  reg [LEN_W-1:0] ref_chk_cand_q;
+  reg [11:0] ref_chk_mult_q;
+  reg [12:0] ref_chk_need_q;
+  reg ref_chk_win_q;
+  wire unmet_now = cfg_ref_en &&
+      (ref_chk_win_q || (ref_chk_len_q < {{(LEN_W - 13) {1'b0}}, ref_chk_need_q}));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_chk_step_q <= {STEP_W{1'b0}};
+      ref_chk_len_q  <= {LEN_W{1'b0}};
+      ref_chk_cand_q <= {LEN_W{1'b0}};
+      ref_chk_mult_q <= 12'd0;
+      ref_chk_need_q <= 13'd0;
+      ref_chk_win_q  <= 1'b0;
+      st_ref_unmet   <= 1'b0;
+      ev_ref_unmet   <= 1'b0;
+    end else begin
+      ev_ref_unmet <= 1'b0;
+      if (ref_chk_step_q == {STEP_W{1'b0}}) begin
+        ref_chk_step_q <= ref_chk_step_q + 1'b1;
+        ref_chk_len_q  <= {LEN_W{1'b0}};
+        ref_chk_cand_q <= {{(LEN_W - IVAL_W) {1'b0}}, short_ticks};
+        ref_chk_mult_q <= tick_len;
+        ref_chk_need_q <= cfg_ref_pb ? pb_need : ab_need;
+        ref_chk_win_q  <= win_over;
+      end else if (ref_chk_step_q != STEP_LAST + 1'b1) begin
+        ref_chk_step_q <= ref_chk_step_q + 1'b1;
+        if (ref_chk_mult_q[0]) ref_chk_len_q <= ref_chk_len_q + ref_chk_cand_q;
+        ref_chk_cand_q <= {ref_chk_cand_q[LEN_W-2:0], 1'b0};
+        ref_chk_mult_q <= {1'b0, ref_chk_mult_q[11:1]};
+      end else begin
+        ref_chk_step_q <= {STEP_W{1'b0}};
+        st_ref_unmet   <= unmet_now;
+        ev_ref_unmet   <= unmet_now && !st_ref_unmet;
+      end
+    end
+  end
+
+  wire unused_bits = &{1'b0, cfg_ref0[31:16], mrr_data[7:TEMP_CODE_W], refi_scaled[1:0],
+                       short_scaled[1:0], cfg_maint_win[31:24], ref_round_q};
 
 endmodule

@@ -848,33 +848,54 @@ module mdc_top #(
   // Each channel sees the wants of the others, and whether every other
   // channel that can join is ready for its REFAB. A want is passed on only
   // once it is forced or ready, so that a refresh that another channel
-  // postpones under traffic does not keep this channel awake.
+  // postpones under traffic does not keep this channel awake. The terms of
+  // the other channels are registered here, so no path runs from one channel
+  // into the pick of another, and each engine delays its own ready term to
+  // match.
   wire [NUM_CH-1:0]         ref_ab_want;
   wire [NUM_CH-1:0]         ref_ab_force;
   wire [NUM_CH-1:0]         ref_ab_ready;
   wire [NUM_CH-1:0]         ref_join_ok;
-  reg  [NUM_CH-1:0]         ref_pair_on;
-  reg  [NUM_CH-1:0]         ref_pair_want;
-  reg  [NUM_CH-1:0]         ref_pair_force;
-  reg  [NUM_CH-1:0]         ref_pair_ready;
+  reg  [NUM_CH-1:0]         ref_pair_on_d;
+  reg  [NUM_CH-1:0]         ref_pair_want_d;
+  reg  [NUM_CH-1:0]         ref_pair_force_d;
+  reg  [NUM_CH-1:0]         ref_pair_ready_d;
+  reg  [NUM_CH-1:0]         ref_pair_on_q;
+  reg  [NUM_CH-1:0]         ref_pair_want_q;
+  reg  [NUM_CH-1:0]         ref_pair_force_q;
+  reg  [NUM_CH-1:0]         ref_pair_ready_q;
   integer                   rc;
   integer                   ro;
 
   always @(*) begin
     for (rc = 0; rc < NUM_CH; rc = rc + 1) begin
-      ref_pair_on[rc]    = 1'b0;
-      ref_pair_want[rc]  = 1'b0;
-      ref_pair_force[rc] = 1'b0;
-      ref_pair_ready[rc] = 1'b1;
+      ref_pair_on_d[rc]    = 1'b0;
+      ref_pair_want_d[rc]  = 1'b0;
+      ref_pair_force_d[rc] = 1'b0;
+      ref_pair_ready_d[rc] = 1'b1;
       for (ro = 0; ro < NUM_CH; ro = ro + 1) begin
         if (ro != rc) begin
-          ref_pair_on[rc]    = ref_pair_on[rc] | ref_join_ok[ro];
-          ref_pair_want[rc]  = ref_pair_want[rc] |
+          ref_pair_on_d[rc]    = ref_pair_on_d[rc] | ref_join_ok[ro];
+          ref_pair_want_d[rc]  = ref_pair_want_d[rc] |
               (ref_ab_want[ro] & (ref_ab_force[ro] | ref_ab_ready[ro]));
-          ref_pair_force[rc] = ref_pair_force[rc] | ref_ab_force[ro];
-          ref_pair_ready[rc] = ref_pair_ready[rc] & (~ref_join_ok[ro] | ref_ab_ready[ro]);
+          ref_pair_force_d[rc] = ref_pair_force_d[rc] | ref_ab_force[ro];
+          ref_pair_ready_d[rc] = ref_pair_ready_d[rc] & (~ref_join_ok[ro] | ref_ab_ready[ro]);
         end
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_pair_on_q    <= {NUM_CH{1'b0}};
+      ref_pair_want_q  <= {NUM_CH{1'b0}};
+      ref_pair_force_q <= {NUM_CH{1'b0}};
+      ref_pair_ready_q <= {NUM_CH{1'b0}};
+    end else begin
+      ref_pair_on_q    <= ref_pair_on_d;
+      ref_pair_want_q  <= ref_pair_want_d;
+      ref_pair_force_q <= ref_pair_force_d;
+      ref_pair_ready_q <= ref_pair_ready_d;
     end
   end
 
@@ -1029,10 +1050,10 @@ module mdc_top #(
           .ref_ab_force    (ref_ab_force[ch]),
           .ref_ab_ready    (ref_ab_ready[ch]),
           .ref_ab_join_ok  (ref_join_ok[ch]),
-          .ref_pair_on     (ref_pair_on[ch]),
-          .ref_pair_want   (ref_pair_want[ch]),
-          .ref_pair_force  (ref_pair_force[ch]),
-          .ref_pair_ready  (ref_pair_ready[ch]),
+          .ref_pair_on     (ref_pair_on_q[ch]),
+          .ref_pair_want   (ref_pair_want_q[ch]),
+          .ref_pair_force  (ref_pair_force_q[ch]),
+          .ref_pair_ready  (ref_pair_ready_q[ch]),
           .ins_valid       (ins_valid[ch]),
           .ins_write       (ins_write[ch]),
           .ins_port        (ins_port[ch*2+:2]),

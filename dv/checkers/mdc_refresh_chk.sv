@@ -13,7 +13,11 @@ module mdc_refresh_chk (
     input logic [ 7:0] mreq_mra,
     input logic        mreq_force,
     input logic [15:0] mreq_banks,
-    input logic        mreq_grant,
+    input logic        slot_own,
+    input logic [ 4:0] slot_op,
+    input logic        grant_close,
+    input logic        ref_sent_force_q,
+    input logic        ab_ready_q,
     input logic [15:0] bank_open_view,
     input logic        ref_prep_req,
     input logic [ 7:0] ref_prep_win,
@@ -43,21 +47,27 @@ module mdc_refresh_chk (
   // --------------------------------------------------------------------------
   // Request handshake
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n) mreq_grant |-> mreq_valid)
-  else $error("refresh grant without a request");
-
+  // The grant is seen as the engine's own command in the slot register.
   assert property (@(posedge clk) disable iff (!rst_n) mreq_valid |-> ref_run)
   else $error("refresh request while the engine is stopped");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_grant && (mreq_op inside {MDC_OP_REFAB, MDC_OP_REFPB, MDC_OP_MRR}) |=> !mreq_valid)
-  else $error("refresh request repeated in the cycle after its grant");
+      slot_own |-> !(mreq_valid && (mreq_op != MDC_OP_NOP)))
+  else $error("refresh request offered while its own command is in the slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_own && (slot_op inside {MDC_OP_REFAB, MDC_OP_REFPB, MDC_OP_MRR}) |=> !mreq_valid)
+  else $error("refresh request repeated in the cycle after its command");
 
   // A forced precharge step is followed at once by the next step of the same
   // refresh, so the force mask has no gap.
   assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_grant && mreq_force && (mreq_op inside {MDC_OP_PRE, MDC_OP_PREA}) && !ref_prep_req
-      ##1 ref_run && !ref_prep_req |->
+      grant_close && ref_sent_force_q && !ref_prep_req |->
+      mreq_valid && mreq_force && (mreq_op == MDC_OP_NOP))
+  else $error("forced refresh precharge in the slot without a hold");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_close && ref_sent_force_q && !ref_prep_req ##1 ref_run && !ref_prep_req |->
       mreq_valid && mreq_force && (mreq_banks == $past(
       mreq_banks
   )))
@@ -68,16 +78,19 @@ module mdc_refresh_chk (
                                        MDC_OP_MRR, MDC_OP_NOP}))
   else $error("refresh engine requested opcode %0d", mreq_op);
 
-  // A hold keeps the force mask of an all-bank refresh that waits for the
-  // other channel, and is never granted.
+  // A hold keeps the force mask of a refresh that waits, for the other
+  // channel or for its own command in the slot, and is never granted.
   assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_valid && (mreq_op == MDC_OP_NOP) |-> mreq_force && !cfg_ref_pb &&
-      (mreq_banks == 16'hFFFF) && !mreq_grant)
-  else $error("refresh hold request malformed or granted");
+      mreq_valid && (mreq_op == MDC_OP_NOP) |-> mreq_force && (mreq_banks != 16'd0) &&
+      (slot_own || (!cfg_ref_pb && (mreq_banks == 16'hFFFF))))
+  else $error("refresh hold request malformed");
 
+  // A paired REFAB is offered only when this channel and every channel that
+  // can join were ready in the last cycle.
   assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_grant && (mreq_op == MDC_OP_REFAB) && pair_on |-> pair_ready && ab_ready)
-  else $error("paired REFAB granted before every channel was ready");
+      mreq_valid && (mreq_op == MDC_OP_REFAB) && pair_on && !cfg_ref_pb |->
+      pair_ready && ab_ready_q)
+  else $error("paired REFAB offered before every channel was ready");
 
   // --------------------------------------------------------------------------
   // Command fields
@@ -96,11 +109,14 @@ module mdc_refresh_chk (
       mreq_valid && (mreq_op == MDC_OP_MRR) |-> (mreq_mra == 8'd4) && !mreq_force)
   else $error("MR4 read with address %0d or forced", mreq_mra);
 
-  // A PRE is only granted to a bank that is open once the slot command is
-  // applied.
+  // A PRE is built only for a bank that is open once the slot command of
+  // its cycle is applied.
+  logic [15:0] view_prev;
+  always_ff @(posedge clk) view_prev <= bank_open_view;
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      mreq_grant && (mreq_op == MDC_OP_PRE) |-> bank_open_view[mreq_bank])
-  else $error("refresh PRE granted to closed bank %0d", mreq_bank);
+      mreq_valid && (mreq_op == MDC_OP_PRE) |-> view_prev[mreq_bank])
+  else $error("refresh PRE built for closed bank %0d", mreq_bank);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       mreq_valid && (mreq_op == MDC_OP_PRE) |-> mreq_banks[mreq_bank])
@@ -152,24 +168,23 @@ module mdc_refresh_chk (
   // Debt limits (Interface Specification, sections 12.2 and 12.6)
   // --------------------------------------------------------------------------
   // With POSTPONE at 0 a refresh is owed from the cycle it falls due until it
-  // goes out, so the limit is then 1.
+  // goes out, so the limit is then 1. A refresh is seen in the slot, and its
+  // request was built two cycles earlier.
   wire signed [7:0] debt = ref_debt_q;
   wire debt_lowered = grant_ref && !ref_due_q;
-  wire pull_grant = debt_lowered && (debt <= 8'sd0) && !ref_req_force_q;
+  wire pull_grant = debt_lowered && (debt <= 8'sd0) && !ref_sent_force_q;
 
   a_debt_postpone :
   assert property (@(posedge clk) disable iff (!rst_n) debt <= $signed(force_level_s))
   else $error("refresh debt %0d past the postponement limit %0d", debt, $signed(force_level_s));
 
-  a_debt_pullin_ab :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !cfg_ref_pb |-> debt >= $signed(pullin_neg_s))
-  else $error("refresh debt %0d past the pull-in limit %0d", debt, $signed(pullin_neg_s));
-
-  // Only a pair at its deadline is refreshed beyond the pull-in limit
+  // In both modes only banks at their deadline are refreshed beyond the
+  // pull-in limit.
   a_debt_pullin :
   assert property (@(posedge clk) disable iff (!rst_n)
-      debt_lowered && (debt <= $signed(pullin_neg_s)) |-> $past(ref_age_force_q || ref_age_pay_q))
+      debt_lowered && (debt <= $signed(pullin_neg_s)) |-> $past(
+      ref_age_force_q || ref_age_pay_q, 2
+  ))
   else $error("refresh debt %0d taken past the pull-in limit %0d", debt, $signed(pullin_neg_s));
 
   c_debt_postpone :
@@ -183,15 +198,16 @@ module mdc_refresh_chk (
   // Pull-in stops under traffic (Interface Specification, section 12.2)
   // --------------------------------------------------------------------------
   // The idle inputs are registered once, so a refresh requested on idle time
-  // can still be granted in the cycle after they fall, and never later.
+  // can still be granted in the cycle after they fall and reach the slot a
+  // cycle later, and never later than that.
   a_pull_stop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pull_grant |-> $past(chan_idle && !port_chunk_pend, 2))
+      pull_grant |-> $past(chan_idle && !port_chunk_pend, 3))
   else $error("refresh pulled in two cycles after traffic for the channel");
 
   c_pull_stop :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !(chan_idle && !port_chunk_pend) ##1 pull_grant);
+      !(chan_idle && !port_chunk_pend) ##2 pull_grant);
 
   // --------------------------------------------------------------------------
   // Invariants
@@ -199,7 +215,7 @@ module mdc_refresh_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ref_round_q != 8'hFF)
   else $error("per-bank round left complete");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ref_settle_q <= 3'd4)
+  assert property (@(posedge clk) disable iff (!rst_n) ref_settle_q <= 3'd3)
   else $error("settle counter out of range");
 
 endmodule
@@ -215,7 +231,11 @@ bind mdc_refresh mdc_refresh_chk u_refresh_chk (
     .mreq_mra      (mreq_mra),
     .mreq_force    (mreq_force),
     .mreq_banks    (mreq_banks),
-    .mreq_grant    (mreq_grant),
+    .slot_own      (slot_own),
+    .slot_op       (slot_op),
+    .grant_close   (grant_close),
+    .ref_sent_force_q(ref_sent_force_q),
+    .ab_ready_q    (ab_ready_q),
     .bank_open_view(bank_open_view),
     .ref_prep_req  (ref_prep_req),
     .ref_prep_win  (ref_prep_win),

@@ -12,9 +12,13 @@ module mdc_refresh_pair_chk #(
     input logic               ref_run,
     input logic               cfg_ref_pb,
     input logic               mreq_grant,
+    input logic               mreq_valid,
     input logic [        4:0] mreq_op,
     input logic [        3:0] mreq_bank,
-    input logic               ref_req_force_q,
+    input logic               slot_own,
+    input logic [        4:0] slot_op,
+    input logic [        3:0] slot_bank,
+    input logic               ref_sent_force_q,
     input logic               ref_lock_q,
     input logic [        7:0] ref_round_q
 );
@@ -34,20 +38,38 @@ module mdc_refresh_pair_chk #(
   end
 
   // --------------------------------------------------------------------------
+  // Grant of the scheduler against the slot
+  // --------------------------------------------------------------------------
+  a_grant_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_grant |-> mreq_valid && (mreq_op != MDC_OP_NOP))
+  else $error("refresh grant without a request, or of a hold");
+
+  a_grant_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_grant |=> slot_own && (slot_op == $past(mreq_op)) && (slot_bank == $past(mreq_bank)))
+  else $error("refresh grant not followed by its command in the slot");
+
+  a_slot_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_own |-> $past(mreq_grant))
+  else $error("refresh command in the slot without a grant");
+
+  // --------------------------------------------------------------------------
   // Pair choice (Interface Specification, section 12.3)
   // --------------------------------------------------------------------------
-  // The first step of an unforced per-bank refresh is checked against the
-  // queue three cycles before its grant and the round two cycles before.
+  // The first step of an unforced per-bank refresh is checked in the cycle
+  // in which it is in the slot, against the queue four cycles before and the
+  // round three cycles before, which is three and two cycles before its grant.
   logic       first_step;
   logic [7:0] quiet_owed;
   logic [2:0] pair;
   logic       prev_close;
 
-  assign pair = mreq_bank[2:0];
-  assign first_step = mreq_grant && (mreq_op inside {MDC_OP_PRE, MDC_OP_REFPB}) && cfg_ref_pb &&
-      ref_run && !ref_req_force_q;
-  assign quiet_owed = ~$past(ref_round_q, 2) & ~$past(pair_work, 3);
-  assign prev_close = $past(mreq_grant && (mreq_op == MDC_OP_PRE));
+  assign pair = slot_bank[2:0];
+  assign first_step = slot_own && (slot_op inside {MDC_OP_PRE, MDC_OP_REFPB}) && cfg_ref_pb &&
+      ref_run && !ref_sent_force_q;
+  assign quiet_owed = ~$past(ref_round_q, 3) & ~$past(pair_work, 4);
+  assign prev_close = $past(slot_own && (slot_op == MDC_OP_PRE));
 
   a_pair_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -57,7 +79,7 @@ module mdc_refresh_pair_chk #(
   c_pair_quiet :
   cover property (@(posedge clk) disable iff (!rst_n)
       first_step && !$past(ref_lock_q) && !prev_close && (quiet_owed != 8'd0) &&
-      ($past(pair_work, 3) != 8'd0));
+      ($past(pair_work, 4) != 8'd0));
 
 endmodule
 
@@ -70,10 +92,14 @@ bind mdc_chan mdc_refresh_pair_chk #(
     .txq_bank       (txq_bank),
     .ref_run        (u_refresh.ref_run),
     .cfg_ref_pb     (u_refresh.cfg_ref_pb),
-    .mreq_grant     (u_refresh.mreq_grant),
+    .mreq_grant     (mreq_grant[MDC_MREQ_REFRESH]),
+    .mreq_valid     (u_refresh.mreq_valid),
     .mreq_op        (u_refresh.mreq_op),
     .mreq_bank      (u_refresh.mreq_bank),
-    .ref_req_force_q(u_refresh.ref_req_force_q),
+    .slot_own       (u_refresh.slot_own),
+    .slot_op        (slot_op),
+    .slot_bank      (slot_bank),
+    .ref_sent_force_q(u_refresh.ref_sent_force_q),
     .ref_lock_q     (u_refresh.ref_lock_q),
     .ref_round_q    (u_refresh.ref_round_q)
 );

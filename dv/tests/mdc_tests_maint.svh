@@ -805,7 +805,7 @@
     begin \
       ins_valid = u_dut.g_ch[C].u_chan.ins_valid; \
       ins_bank  = u_dut.g_ch[C].u_chan.ins_bank; \
-      step      = u_dut.g_ch[C].u_chan.u_refresh.mreq_grant && !u_dut.g_ch[C].u_chan.u_refresh.ref_lock_q && \
+      step      = u_dut.g_ch[C].u_chan.mreq_grant[MDC_MREQ_REFRESH] && !u_dut.g_ch[C].u_chan.u_refresh.ref_lock_q && \
                   (u_dut.g_ch[C].u_chan.u_refresh.mreq_op inside {MDC_OP_PRE, MDC_OP_REFPB}); \
       forced    = u_dut.g_ch[C].u_chan.u_refresh.ref_req_force_q; \
     end

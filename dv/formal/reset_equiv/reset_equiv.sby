@@ -32,7 +32,7 @@ select -assert-none t:$adff %co1 w:* %i a:init %d
 ../../../rtl/include/mdc_defs.vh
 ../../../rtl/include/mdc_tset.vh
 ../../../rtl/include/mdc_regmap.vh
-m33: ../../../rtl/mdc_refresh.v
+m33: ../../../rtl/mdc_refresh_deadline.v
 m33: m33.ys
 m60: ../../../rtl/mdc_top.v
 m60: ../../../rtl/mdc_fsp_seq.v

@@ -50,6 +50,7 @@ module tb_refresh;
   logic [ 3:0] slot_bank;
   logic        slot_ap;
   logic        slot_maint;
+  logic [ 1:0] slot_mreq;
   logic        pick_valid;
   logic [ 4:0] pick_op;
   logic [ 3:0] pick_bank;
@@ -72,6 +73,14 @@ module tb_refresh;
   wire         ref_prep_done;
   wire  [ 2:0] st_temp_code;
   wire         ev_temp_high;
+  wire         st_ref_unmet;
+  wire         ev_ref_unmet;
+  logic [31:0] cfg_maint_win;
+  logic [11:0] tset_trfcab;
+  logic [11:0] tset_trfcpb;
+  logic [ 7:0] tset_trpab;
+  logic [ 7:0] tset_trppb;
+  logic [ 7:0] tset_tpbr2pbr;
 
   // Refresh tick as the top level makes it: TICK cycles from reset, and a
   // shorter period ends the running tick at once
@@ -99,9 +108,16 @@ module tb_refresh;
       .cfg_ref0       (cfg_ref0),
       .cfg_ref1       (cfg_ref1),
       .cfg_ref_rate   (cfg_ref_rate),
+      .cfg_maint_win  (cfg_maint_win),
       .ref_tick       (ref_tick),
       .tset_refiab    (tset_refiab),
       .tset_refipb    (tset_refipb),
+      .tset_tick      (tset_tick),
+      .tset_trfcab    (tset_trfcab),
+      .tset_trfcpb    (tset_trfcpb),
+      .tset_trpab     (tset_trpab),
+      .tset_trppb     (tset_trppb),
+      .tset_tpbr2pbr  (tset_tpbr2pbr),
       .init_done      (init_done),
       .chan_idle      (chan_idle),
       .port_chunk_pend(port_chunk_pend),
@@ -112,11 +128,8 @@ module tb_refresh;
       .slot_bank      (slot_bank),
       .slot_ap        (slot_ap),
       .slot_maint     (slot_maint),
-      .pick_valid     (pick_valid),
-      .pick_op        (pick_op),
-      .pick_bank      (pick_bank),
-      .pick_ap        (pick_ap),
-      .tm_refab_ok    (1'b1),
+      .slot_mreq      (slot_mreq),
+      .ab_ready_q     (1'b1),
       .pwr_active     (1'b1),
       .mreq_valid     (mreq_valid),
       .mreq_op        (mreq_op),
@@ -125,7 +138,6 @@ module tb_refresh;
       .mreq_mrop      (mreq_mrop),
       .mreq_force     (mreq_force),
       .mreq_banks     (mreq_banks),
-      .mreq_grant     (mreq_grant),
       .mreq_want      (),
       .ab_want        (),
       .ab_force       (),
@@ -144,7 +156,9 @@ module tb_refresh;
       .ref_prep_open  (ref_prep_open),
       .ref_prep_done  (ref_prep_done),
       .st_temp_code   (st_temp_code),
-      .ev_temp_high   (ev_temp_high)
+      .ev_temp_high   (ev_temp_high),
+      .st_ref_unmet   (st_ref_unmet),
+      .ev_ref_unmet   (ev_ref_unmet)
   );
 
   // ==========================================================================
@@ -406,6 +420,7 @@ module tb_refresh;
   int     n_dir_force;
   int     n_dir_meet;
   int     n_dir_revoke;
+  int     n_dir_short;
 
   function automatic int dm_interval();
     int e;
@@ -553,21 +568,6 @@ module tb_refresh;
     int          b;
     int          pct;
 
-    // Bank table from the previous slot, then this cycle's slot
-    bank_tbl = apply_cmd(bank_tbl, slot_valid, slot_op, slot_bank, slot_ap);
-    sched_bank_open = bank_tbl;
-    slot_valid = pick_valid;
-    slot_op    = pick_op;
-    slot_bank  = pick_bank;
-    slot_ap    = pick_ap;
-    slot_maint = pick_valid && mreq_grant;
-    if (dir_slot_now) begin
-      slot_valid   = 1'b1;
-      slot_op      = dir_slot_op;
-      slot_bank    = 4'd0;
-      slot_ap      = 1'b0;
-      dir_slot_now = 1'b0;
-    end
     view = apply_cmd(bank_tbl, slot_valid, slot_op, slot_bank, slot_ap);
 
     pick_valid = 1'b0;
@@ -577,13 +577,19 @@ module tb_refresh;
     mreq_grant = 1'b0;
     if (ref_gap_cnt > 0) ref_gap_cnt--;
 
-    // Legality of the request as the scheduler sees it
+    // Legality of the request as the scheduler sees it. A request is built
+    // before the slot command is seen, so it may find its bank changed by
+    // that command, and is then not granted.
     legal = 1'b0;
     if (mreq_valid) begin
       case (mreq_op)
+        MDC_OP_NOP: begin
+          if (!mreq_force) fail("unforced hold request");
+          legal = 1'b0;
+        end
         MDC_OP_PRE: begin
-          if (!view[mreq_bank]) fail($sformatf("PRE requested to closed bank %0d", mreq_bank));
-          legal = mreq_force || !txq_bank_work[mreq_bank];
+          if (!bank_tbl[mreq_bank]) fail($sformatf("PRE requested to closed bank %0d", mreq_bank));
+          legal = view[mreq_bank] && (mreq_force || !txq_bank_work[mreq_bank]);
         end
         MDC_OP_PREA: legal = mreq_force || (txq_bank_work == 16'd0);
         MDC_OP_REFAB: legal = (view == 16'd0) && (ref_gap_cnt == 0);
@@ -664,6 +670,24 @@ module tb_refresh;
     end
   endtask
 
+  // Slot register and bank table, loaded at the clock edge as the scheduler
+  // loads them, so that the engine sees its own command in the slot before
+  // the next pick is made
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bank_tbl = apply_cmd(bank_tbl, slot_valid, slot_op, slot_bank, slot_ap);
+      sched_bank_open <= bank_tbl;
+      slot_valid <= pick_valid || dir_slot_now;
+      slot_op    <= dir_slot_now ? dir_slot_op : pick_op;
+      slot_bank  <= dir_slot_now ? 4'd0 : pick_bank;
+      slot_ap    <= !dir_slot_now && pick_ap;
+      slot_maint <= !dir_slot_now && pick_valid && mreq_grant;
+      slot_mreq  <= (!dir_slot_now && pick_valid && mreq_grant) ? 2'(MDC_MREQ_REFRESH) :
+          2'(MDC_MREQ_CALIB);
+      dir_slot_now = 1'b0;
+    end
+  end
+
   // Traffic state: idle flag and queued work
   task automatic traffic_state();
     if (directed) return;
@@ -732,6 +756,90 @@ module tb_refresh;
     if (rst_n && model_code_valid && !mrr_valid && st_temp_code != 3'(model_code))
       fail($sformatf("TEMP code %0d, expected %0d", st_temp_code, model_code));
   end
+
+  // ==========================================================================
+  // Programming check
+  // ==========================================================================
+  // Condition of the refresh section, from the programmed values. The status
+  // may trail a change by 32 cycles, and the event marks each rise.
+
+  localparam int UNMET_SETTLE = 32;
+
+  int n_unmet_rise;
+  int n_unmet_low;
+  int n_unmet_high;
+  int unmet_stable;
+  logic [255:0] unmet_inputs_prev;
+
+  function automatic bit unmet_expected();
+    int tick;
+    int mult;
+    int ticks;
+    longint len;
+    int need;
+    int span;
+    int e;
+    tick = (tset_tick == 0) ? 1 : int'(tset_tick);
+    mult = 4;
+    if (cfg_ref1[REF_MR4_EN]) begin
+      for (int c = 0; c < 8; c++) begin
+        e = int'(cfg_ref_rate[4*c+:4]);
+        if (e == 0) e = 1;
+        if (e < mult) mult = e;
+      end
+    end
+    ticks = ((cfg_ctrl[CTRL_REF_PB] ? int'(tset_refipb) : int'(tset_refiab)) * mult) / 4;
+    if (ticks == 0) ticks = 1;
+    len = longint'(ticks) * longint'(tick);
+    if (cfg_ctrl[CTRL_REF_PB]) begin
+      need = ((tset_tpbr2pbr > tset_trppb) ? int'(tset_tpbr2pbr) : int'(tset_trppb)) + 8;
+      if ((int'(tset_trfcpb) + 7) / 8 > need) need = (int'(tset_trfcpb) + 7) / 8;
+    end else begin
+      need = int'(tset_trfcab) + int'(tset_trpab) + 8;
+    end
+    span = int'(cfg_ref0[REF_POSTPONE_LSB+:4]) + int'(cfg_ref0[REF_PULLIN_LSB+:4]);
+    return cfg_ctrl[CTRL_REF_EN] && ((len < longint'(need)) ||
+        (int'(cfg_maint_win[WIN_SWITCH_LSB+:8]) > span) ||
+        (int'(cfg_maint_win[WIN_TRAIN_LSB+:8]) + 1 > span) ||
+        (int'(cfg_maint_win[WIN_UPD_LSB+:8]) + 1 > span));
+  endfunction
+
+  always @(posedge clk) begin
+    logic [255:0] now_inputs;
+    now_inputs = 256'({cfg_ctrl, cfg_ref0, cfg_ref1, cfg_ref_rate, cfg_maint_win, tset_tick, tset_refiab,
+                  tset_refipb, tset_trfcab, tset_trfcpb, tset_trpab, tset_trppb, tset_tpbr2pbr});
+    if (!rst_n || now_inputs != unmet_inputs_prev) unmet_stable = 0;
+    else if (unmet_stable < UNMET_SETTLE) unmet_stable++;
+    unmet_inputs_prev = now_inputs;
+    if (rst_n) begin
+      if (ev_ref_unmet !== (st_ref_unmet && !$past(st_ref_unmet)))
+        fail($sformatf("REF_UNMET event %0d with status %0d after %0d", ev_ref_unmet, st_ref_unmet,
+                       $past(st_ref_unmet)));
+      if (ev_ref_unmet) n_unmet_rise++;
+      if (unmet_stable == UNMET_SETTLE) begin
+        if (st_ref_unmet !== unmet_expected())
+          fail($sformatf("REF_UNMET %0d, expected %0d", st_ref_unmet, unmet_expected()));
+        if (st_ref_unmet) n_unmet_high++;
+        else if (cfg_ctrl[CTRL_REF_EN]) n_unmet_low++;
+      end
+    end
+  end
+
+  // Timing values and window lengths drawn so that either side of the
+  // condition is likely
+  task automatic draw_condition();
+    int span;
+    span = int'(cfg_ref0[REF_POSTPONE_LSB+:4]) + int'(cfg_ref0[REF_PULLIN_LSB+:4]);
+    tset_trfcab   = 12'($urandom_range(700, 20));
+    tset_trfcpb   = 12'($urandom_range(900, 20));
+    tset_trpab    = 8'($urandom_range(40, 2));
+    tset_trppb    = 8'($urandom_range(40, 2));
+    tset_tpbr2pbr = 8'($urandom_range(150, 2));
+    cfg_maint_win = 32'd0;
+    cfg_maint_win[WIN_SWITCH_LSB+:8] = 8'($urandom_range(span + 1));
+    cfg_maint_win[WIN_TRAIN_LSB+:8]  = 8'($urandom_range(span));
+    cfg_maint_win[WIN_UPD_LSB+:8]    = 8'($urandom_range(span));
+  endtask
 
   // ==========================================================================
   // Window handshake
@@ -879,6 +987,7 @@ module tb_refresh;
     tset_refiab = 12'(8 * tset_refipb);
     refab_gap   = $urandom_range(40, 10);
     refpb_gap   = $urandom_range(10, 3);
+    draw_condition();
     @(negedge clk);
     cfg_ctrl[CTRL_REF_EN] = 1'b1;
   endtask
@@ -1050,15 +1159,40 @@ module tb_refresh;
     wait_cycles(4);
   endtask
 
+  // A window longer than POSTPONE requested right after a pull-in at
+  // -PULLIN and ended after a few cycles, before or after the engine shows
+  // the headroom (a self-refresh entry that is abandoned). The request must
+  // leave no force behind it, so no refresh follows below the pull-in limit.
+  task automatic dir_window_short(int hold);
+    int n;
+    dir_traffic(1'b0);
+    for (n = 0; n < 200000 && !(dm_debt == -pullin && cyc - dm_last_grant < 4 && !dm_due_next()); n++)
+      @(negedge clk);
+    if (n == 200000) fail("no pull-in reached the limit");
+    ref_prep_win = 8'(postpone + 1);
+    ref_prep_req = 1'b1;
+    repeat (hold) begin
+      @(negedge clk);
+      if (ref_prep_done) ref_prep_open = 1'b1;
+    end
+    @(negedge clk);
+    ref_prep_req  = 1'b0;
+    ref_prep_open = 1'b0;
+    n_dir_short++;
+    wait_cycles(40);
+  endtask
+
   // SRE in the cycle of the due that meets a limit, SRX with a tick
   task automatic dir_self_refresh(longint debt);
     dir_wait_due(debt);
     dir_slot_op  = MDC_OP_SRE;
     dir_slot_now = 1'b1;
     n_dir_meet++;
+    // SRE is in the slot in the first cycle, and the engine stops after it
+    @(negedge clk);
     repeat (200) begin
       @(negedge clk);
-      if (mreq_valid && !dir_slot_now) fail("refresh request in self-refresh");
+      if (mreq_valid) fail("refresh request in self-refresh");
     end
     while (!ref_tick) @(negedge clk);
     dir_slot_op  = MDC_OP_SRX;
@@ -1093,6 +1227,9 @@ module tb_refresh;
       dir_intervals(int'(postpone) + 2);
       dir_window_gap(dm_limit() - 1, width);
     end
+
+    // Short windows at the pull-in limit
+    for (int hold = 0; hold < 8; hold++) dir_window_short(hold);
 
     // Self-refresh entry and exit at each limit
     dir_traffic(1'b1);
@@ -1129,6 +1266,7 @@ module tb_refresh;
 
   initial begin
     real start;
+    int  count;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
     void'($urandom(seed));
@@ -1140,6 +1278,14 @@ module tb_refresh;
     tset_tick = 12'd8;
     tset_refiab = 12'd64;
     tset_refipb = 12'd8;
+    tset_trfcab = 12'd100;
+    tset_trfcpb = 12'd50;
+    tset_trpab = 8'd10;
+    tset_trppb = 8'd10;
+    tset_tpbr2pbr = 8'd20;
+    cfg_maint_win = 32'h0001_0101;
+    unmet_stable = 0;
+    unmet_inputs_prev = '0;
     init_done = 1'b0;
     chan_idle = 1'b1;
     port_chunk_pend = 1'b0;
@@ -1150,6 +1296,7 @@ module tb_refresh;
     slot_bank = 4'd0;
     slot_ap = 1'b0;
     slot_maint = 1'b0;
+    slot_mreq = 2'd0;
     pick_valid = 1'b0;
     pick_op = MDC_OP_NOP;
     pick_bank = 4'd0;
@@ -1264,8 +1411,35 @@ module tb_refresh;
     $display("RESULT directed forced %0d met %0d withdrawn %0d", n_dir_force, n_dir_meet, n_dir_revoke);
     if (n_dir_force == 0) fail("no refresh at the postponement limit was timed");
     if (n_dir_revoke == 0) fail("no window lost its room while it waited to open");
+    if (n_dir_short == 0) fail("no short window at the pull-in limit was run");
     disable_engine();
     directed = 1'b0;
+
+    // Programming check on both sides of the condition, with the engine
+    // still refreshing outside it
+    configure(1'b1, 4, 4, 8, 1'b1, 16);
+    traffic_kind = TRAFFIC_MIXED;
+    traffic_pct = 50;
+    prep_enable = 1'b0;
+    for (int k = 0; k < 12; k++) begin
+      @(negedge clk);
+      if (k % 2 == 0) begin
+        // Inside: long intervals, short timings, windows within the debt span
+        tset_tpbr2pbr = 8'd4;
+        tset_trppb    = 8'd4;
+        tset_trfcpb   = 12'd40;
+        cfg_maint_win = 32'h0001_0101;
+      end else begin
+        draw_condition();
+        // Outside: tpbR2pbR at the shortest interval, or a window too long
+        if (k % 4 == 1) tset_tpbr2pbr = 8'(tset_refipb * tset_tick);
+        else cfg_maint_win[WIN_SWITCH_LSB+:8] = 8'd9;
+      end
+      count = n_refpb;
+      run_intervals(24);
+      if (n_refpb == count) fail("no refresh issued while REF_UNMET is tested");
+    end
+    disable_engine();
 
     // Coverage of the rules exercised
     $display("RESULT refab %0d refpb %0d forced %0d due %0d pullin %0d pre %0d", n_refab, n_refpb,
@@ -1279,6 +1453,9 @@ module tb_refresh;
     if (n_prep == 0) fail("no window handshake was exercised");
     if (n_pref_checked == 0) fail("pair choice was not checked");
     if (n_pre == 0) fail("no refresh precharge was exercised");
+    $display("RESULT unmet rise %0d high %0d low %0d", n_unmet_rise, n_unmet_high, n_unmet_low);
+    if (n_unmet_rise == 0 || n_unmet_high == 0 || n_unmet_low == 0)
+      fail("REF_UNMET was not seen on both sides of the condition");
     $display("PASS tb_refresh seed %0d", seed);
     $finish;
   end

@@ -201,6 +201,11 @@ release: it has known missed refresh deadlines and a missed service bound.
   `top-ref_temp` fail on one model build (four refreshes pulled in against a
   PULLIN of 2) with the block's own debt assertions silent, so it was not
   kept; the difference is not traced.
+- The aligned all-bank refresh (Interface Specification, section 12.7) can
+  go out on one channel alone when a forced ZQ calibration command of the
+  other channel goes out in the cycle before the pair, because each channel
+  sees the other's ready term one cycle late. This was found by reading the
+  design and is not provoked by a test.
 - `top-qos_share` fails. Read batches now end at SCHED0.BATCH_MAX when a
   write is eligible and BATCH_MAX 0 means no limit (section 11.3), which
   silences the service-bound checker on seeds 1 and 3, but port 0 then moves

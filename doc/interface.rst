@@ -865,7 +865,7 @@ Bits   Field        Access Reset Meaning
 13:12  OOS          RO     0     Out-of-step recovery in progress, per channel
 15:14  TRAIN_BUSY   RO     0     Retraining in progress, per channel
 17:16  REF_UNMET    RO     0     Refresh programming outside the condition of
-                                 section 12, per channel
+                                 section 12.8, per channel
 ====== ============ ====== ===== ==============================================
 
 PSTATE is 0 for active, 1 for power-down (from the PDE cycle to the PDX
@@ -1838,7 +1838,9 @@ Every deadline of section 12.6 can be met only if the refresh programming
 leaves the engine room to keep up at the highest refresh rate it can be
 asked for. The condition below is given in programmed values of the active
 set and of the refresh registers, in cycles of the controller clock. L is the
-shortest refresh interval in cycles:
+shortest refresh interval in cycles.
+
+::
 
     L = max(floor(REFI * Emin / 4), 1) * max(TICK, 1)
 

@@ -547,7 +547,7 @@ module mdc_chan (
   // All-bank pair: REFAB legality joins the ready term on its way to the
   // registers of the pair, and never reaches the request of the engine
   wire ref_ab_ready_pre;
-  reg  ref_ab_ready_q;
+  reg ref_ab_ready_q;
   assign ref_ab_ready = ref_ab_ready_pre && tm_refab_ok;
 
   always @(posedge clk or negedge rst_n) begin

@@ -294,19 +294,28 @@ module mdc_refresh (
   wire signed [SUM_W-1:0] inc_wide = {{(SUM_W - DEBT_W) {debt_inc[DEBT_W-1]}}, debt_inc};
   wire signed [SUM_W-1:0] dec_wide = {{(SUM_W - DEBT_W) {debt_dec[DEBT_W-1]}}, debt_dec};
 
-  wire [2:0] force_cand = {debt_dec >= force_level_s, debt_inc >= force_level_s,
-                           ref_debt_q >= force_level_s};
+  wire [2:0] force_cand = {
+    debt_dec >= force_level_s, debt_inc >= force_level_s, ref_debt_q >= force_level_s
+  };
   wire [2:0] pos_cand = {debt_dec > 8'sd0, debt_inc > 8'sd0, ref_debt_q > 8'sd0};
-  wire [2:0] pullin_cand = {debt_dec > pullin_neg_s, debt_inc > pullin_neg_s,
-                            ref_debt_q > pullin_neg_s};
-  wire [2:0] prep_cand = {dec_wide + target_wide > postpone_wide,
-                          inc_wide + target_wide > postpone_wide,
-                          debt_wide + target_wide > postpone_wide};
-  wire [2:0] lost_cand = {dec_wide + win_wide > postpone_wide, inc_wide + win_wide > postpone_wide,
-                          debt_wide + win_wide > postpone_wide};
-  wire [2:0] edge_cand = {dec_wide + win_wide >= postpone_wide,
-                          inc_wide + win_wide >= postpone_wide,
-                          debt_wide + win_wide >= postpone_wide};
+  wire [2:0] pullin_cand = {
+    debt_dec > pullin_neg_s, debt_inc > pullin_neg_s, ref_debt_q > pullin_neg_s
+  };
+  wire [2:0] prep_cand = {
+    dec_wide + target_wide > postpone_wide,
+    inc_wide + target_wide > postpone_wide,
+    debt_wide + target_wide > postpone_wide
+  };
+  wire [2:0] lost_cand = {
+    dec_wide + win_wide > postpone_wide,
+    inc_wide + win_wide > postpone_wide,
+    debt_wide + win_wide > postpone_wide
+  };
+  wire [2:0] edge_cand = {
+    dec_wide + win_wide >= postpone_wide,
+    inc_wide + win_wide >= postpone_wide,
+    debt_wide + win_wide >= postpone_wide
+  };
 
   // Candidate 0 is the debt kept, 1 the debt raised and 2 the debt lowered
   wire [1:0] debt_sel = !ref_run ? 2'd3 : (debt_up ? 2'd1 : (debt_down ? 2'd2 : 2'd0));
@@ -386,7 +395,7 @@ module mdc_refresh (
       ref_idle_cnt_q <= {IDLE_W{1'b0}};
       ref_idle_ok_q <= 1'b0;
     end else begin
-      ref_quiet_q <= chan_idle && !port_chunk_pend;
+      ref_quiet_q   <= chan_idle && !port_chunk_pend;
       ref_idle_ok_q <= ref_quiet_q && (ref_idle_cnt_q >= cfg_idle);
       if (!ref_quiet_q) ref_idle_cnt_q <= {IDLE_W{1'b0}};
       else if (ref_idle_cnt_q != {IDLE_W{1'b1}}) ref_idle_cnt_q <= ref_idle_cnt_q + 1'b1;
@@ -515,6 +524,8 @@ module mdc_refresh (
   wire join_ok = ref_run && !cfg_ref_pb && !ref_prep_done_q && ref_above_pullin_q &&
       (ref_debt_pos_q || chan_rest || pair_force);
   wire join_now = join_ok && pair_want;
+  wire step_refab = ref_req_valid_q && (ref_req_op_q == MDC_OP_REFAB);
+  wire paired = !cfg_ref_pb && pair_on && step_refab;
 
   // A forced precharge step is followed by its REFAB, forced too, even when
   // the deadline came from another channel whose request has since changed.
@@ -532,6 +543,13 @@ module mdc_refresh (
     else if (!ref_run || grant_ref || cfg_ref_pb) ref_force_lock_q <= 1'b0;
     else if (force_close) ref_force_lock_q <= 1'b1;
   end
+
+  // A paired REFAB that is or was ready keeps its request while the pair
+  // lasts. The other channel decides from this channel's ready term of the
+  // last cycle, so a join that lapsed for one cycle (the other channel's
+  // want seen one cycle late, an MR4 read or a window request) would let
+  // that channel's REFAB go out alone.
+  reg ref_join_lock_q;
 
   reg req_valid_d;
   reg req_own_d;
@@ -553,6 +571,8 @@ module mdc_refresh (
       req_valid_d = 1'b1;
       req_own_d   = want_force;
       req_force_d = 1'b1;
+    end else if (ref_join_lock_q || (paired && ab_ready)) begin
+      req_valid_d = 1'b1;
     end else if (ref_prep_req) begin
       req_valid_d = 1'b0;
     end else if (want_mrr) begin
@@ -595,14 +615,12 @@ module mdc_refresh (
   // that waits with its banks closed, or forced, is offered as a hold (NOP,
   // never granted) whose force mask keeps traffic off every bank. The paired
   // REFAB is forced, so that each scheduler takes it at once.
-  wire step_refab = ref_req_valid_q && (ref_req_op_q == MDC_OP_REFAB);
-  wire paired = !cfg_ref_pb && pair_on && step_refab;
   wire pair_go = ab_ready_q && pair_ready;
   wire pair_hold = paired && !pair_go && (ref_req_force_q || ab_ready);
 
   assign ab_want    = ref_req_valid_q && ref_req_own_q && (ref_req_op_q != MDC_OP_MRR) && ref_run &&
       !cfg_ref_pb;
-  assign ab_force   = ab_want && ref_req_force_q;
+  assign ab_force = ab_want && ref_req_force_q;
   assign ab_ready   = step_refab && ref_run && pwr_active && ~|sched_bank_open &&
       !(slot_valid && (slot_op == MDC_OP_ACT));
   assign ab_join_ok = join_ok;
@@ -610,6 +628,12 @@ module mdc_refresh (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_sent_force_q <= 1'b0;
     else ref_sent_force_q <= ref_req_force_q;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_join_lock_q <= 1'b0;
+    else if (!join_ok || !pair_on || grant_ref) ref_join_lock_q <= 1'b0;
+    else if (paired && ab_ready) ref_join_lock_q <= 1'b1;
   end
 
   // Own command in the slot: the request was built before the grant was

@@ -9,27 +9,27 @@ module mdc_refresh_deadline (
     // ------------------------------------------------------------------------
     // Engine state
     // ------------------------------------------------------------------------
-    input wire       ref_run,
-    input wire       cfg_ref_pb,
-    input wire [3:0] cfg_postpone,
-    input wire       ref_due,
-    input wire       grant_refab,
-    input wire       grant_refpb,
-    input wire [2:0] grant_pair,
-    input wire       ref_prep_req,
-    input wire [7:0] ref_prep_win,
+    input wire        ref_run,
+    input wire        cfg_ref_pb,
+    input wire [ 3:0] cfg_postpone,
+    input wire        ref_due,
+    input wire        grant_refab,
+    input wire        grant_refpb,
+    input wire [ 2:0] grant_pair,
+    input wire        ref_prep_req,
+    input wire [ 7:0] ref_prep_win,
     input wire [15:0] txq_bank_work,
 
     // ------------------------------------------------------------------------
     // Deadlines and pair choice
     // ------------------------------------------------------------------------
-    output reg  [7:0] ref_round_q,
-    output reg        ref_age_force_q,
-    output reg        ref_age_pay_q,
-    output reg  [2:0] ref_oldest_q,
-    output reg  [2:0] ref_pref_q,
-    output reg  [7:0] ref_pair_work_q,
-    output reg        ref_any_work_q
+    output reg [7:0] ref_round_q,
+    output reg       ref_age_force_q,
+    output reg       ref_age_pay_q,
+    output reg [2:0] ref_oldest_q,
+    output reg [2:0] ref_pref_q,
+    output reg [7:0] ref_pair_work_q,
+    output reg       ref_any_work_q
 );
 
   localparam AGE_W = 8;

@@ -850,8 +850,8 @@ module mdc_top #(
   // once it is forced or ready, so that a refresh that another channel
   // postpones under traffic does not keep this channel awake. The terms of
   // the other channels are registered here, so no path runs from one channel
-  // into the pick of another, and each engine delays its own ready term to
-  // match.
+  // into the pick of another, and each channel registers its own ready term
+  // to match.
   wire [NUM_CH-1:0]         ref_ab_want;
   wire [NUM_CH-1:0]         ref_ab_force;
   wire [NUM_CH-1:0]         ref_ab_ready;

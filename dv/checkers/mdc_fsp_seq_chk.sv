@@ -102,7 +102,8 @@ module mdc_fsp_seq_chk #(
   // All-bank refresh in step (Interface Specification, section 12.7)
   // ==========================================================================
   // A REFAB granted while every channel could join is on every slot in the
-  // same cycle. The join state is sampled in the cycle of the grant.
+  // same cycle. The join state is sampled in the cycle before the grant,
+  // because each channel sees the join term of the other through a register.
   logic [NUM_CH-1:0] slot_refab;
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_refab
     assign slot_refab[ch] = phy_cmd_valid[ch] && (phy_cmd_op[ch*5+:5] == 5'd7);
@@ -111,7 +112,7 @@ module mdc_fsp_seq_chk #(
   if (NUM_CH > 1) begin : g_step
     a_refab_in_step :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $past(!cfg_ref_pb && (ref_join_ok == '1)) && (slot_refab != '0) |-> (slot_refab == '1))
+        $past(!cfg_ref_pb && (ref_join_ok == '1), 2) && (slot_refab != '0) |-> (slot_refab == '1))
     else $error("REFAB on one channel alone while every channel could join (slots %b)", slot_refab);
   end
 

@@ -592,9 +592,14 @@ module tb_refresh;
           legal = view[mreq_bank] && (mreq_force || !txq_bank_work[mreq_bank]);
         end
         MDC_OP_PREA: legal = mreq_force || (txq_bank_work == 16'd0);
-        MDC_OP_REFAB: legal = (view == 16'd0) && (ref_gap_cnt == 0);
+        MDC_OP_REFAB: begin
+          if (bank_tbl != 16'd0) fail($sformatf("REFAB requested with banks %h open", bank_tbl));
+          legal = (view == 16'd0) && (ref_gap_cnt == 0);
+        end
         MDC_OP_REFPB: begin
           if (mreq_bank[3]) fail($sformatf("REFPB bank field %0d", mreq_bank));
+          if (bank_tbl[{1'b0, mreq_bank[2:0]}] || bank_tbl[{1'b1, mreq_bank[2:0]}])
+            fail($sformatf("REFPB requested to open pair %0d", mreq_bank[2:0]));
           legal = !view[{1'b0, mreq_bank[2:0]}] && !view[{1'b1, mreq_bank[2:0]}] &&
               (ref_gap_cnt == 0);
         end

@@ -1816,10 +1816,12 @@ ready) one cycle late, through registers between the channels, and uses its
 own ready term of the previous cycle as well. The two REFAB commands
 therefore go out together one cycle after the first cycle in which both could
 have gone out: if both channels are ready in cycle n, both REFAB commands go
-out in cycle n+2. From the first cycle in which a channel with a paired REFAB
-has every bank closed, or its refresh has reached its deadline, until the
-REFAB goes out, ACTs and column commands to every bank of that channel are
-held. A REFAB that goes out together is treated as a refresh at its deadline
+out in cycle n+2. Once a paired REFAB is ready, its channel keeps it requested until it goes
+out or one of the two channels can no longer join, even when the request
+of the other channel was the only reason for it. From the first cycle in
+which a channel with a paired REFAB has every bank closed, or its refresh
+has reached its deadline, until the REFAB goes out, ACTs and column
+commands to every bank of that channel are held. A REFAB that goes out together is treated as a refresh at its deadline
 in that cycle.
 
 A channel issues REFAB alone only while the other channel could not join in

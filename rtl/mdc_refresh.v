@@ -544,12 +544,13 @@ module mdc_refresh (
     else if (force_close) ref_force_lock_q <= 1'b1;
   end
 
-  // A paired REFAB that is or was ready keeps its request while the pair
-  // lasts. The other channel decides from this channel's ready term of the
-  // last cycle, so a join that lapsed for one cycle (the other channel's
-  // want seen one cycle late, an MR4 read or a window request) would let
-  // that channel's REFAB go out alone.
+  // A paired REFAB that is or was ready keeps its request, forced, while
+  // both channels can join. The other channel decides from this channel's
+  // ready term of the last cycle, so a join that lapsed for one cycle (the
+  // other channel's want seen one cycle late, an MR4 read or a window
+  // request) would let that channel's REFAB go out alone.
   reg ref_join_lock_q;
+  wire join_keep = join_ok && step_is_ref && (ref_join_lock_q || (paired && ab_ready));
 
   reg req_valid_d;
   reg req_own_d;
@@ -567,12 +568,10 @@ module mdc_refresh (
     req_banks_d = tgt_banks;
     if (quiet) begin
       req_valid_d = 1'b0;
-    end else if (want_force || (join_now && pair_force) || force_hold) begin
+    end else if (want_force || (join_now && pair_force) || force_hold || join_keep) begin
       req_valid_d = 1'b1;
       req_own_d   = want_force;
       req_force_d = 1'b1;
-    end else if (ref_join_lock_q || (paired && ab_ready)) begin
-      req_valid_d = 1'b1;
     end else if (ref_prep_req) begin
       req_valid_d = 1'b0;
     end else if (want_mrr) begin

@@ -1799,9 +1799,10 @@ holds: its debt is positive, its channel is idle as for a pull-in (section
 12.2), or the refresh of the other channel has reached its deadline. A
 channel under traffic therefore never joins a pull-in of the other channel.
 A channel is
-ready while it has a REFAB to issue, every bank of its channel is closed, it
-is outside power-down and a REFAB presented in that cycle would meet the
-timing rules, so that it could go out in the next cycle. When one engine has
+ready while it has a REFAB to issue, the other channel could join in the
+previous cycle, every bank of its channel is closed, it is outside
+power-down and a REFAB presented in that cycle would meet the timing rules,
+so that it could go out in the next cycle. When one engine has
 a refresh to issue, for any reason of sections 12.2 to 12.6, and that
 refresh has reached its deadline or is ready, the other engine joins it if
 it can. It joins as a pull-in when its own debt is not positive, and with the

@@ -613,14 +613,16 @@ module mdc_refresh (
   // legal in the next unless a command goes out meanwhile, so a paired REFAB
   // that waits with its banks closed, or forced, is offered as a hold (NOP,
   // never granted) whose force mask keeps traffic off every bank. The paired
-  // REFAB is forced, so that each scheduler takes it at once.
+  // REFAB is forced, so that each scheduler takes it at once. Ready is shown
+  // only while paired, because an unpaired REFAB can go out in the same
+  // cycle and the other channel would then pair with a refresh already gone.
   wire pair_go = ab_ready_q && pair_ready;
   wire pair_hold = paired && !pair_go && (ref_req_force_q || ab_ready);
 
   assign ab_want    = ref_req_valid_q && ref_req_own_q && (ref_req_op_q != MDC_OP_MRR) && ref_run &&
       !cfg_ref_pb;
   assign ab_force = ab_want && ref_req_force_q;
-  assign ab_ready   = step_refab && ref_run && pwr_active && ~|sched_bank_open &&
+  assign ab_ready   = paired && ref_run && pwr_active && ~|sched_bank_open &&
       !(slot_valid && (slot_op == MDC_OP_ACT));
   assign ab_join_ok = join_ok;
 

@@ -81,8 +81,8 @@ against its own model, as listed below.
      - ``mdc_regs``, ``mdc_fsp_seq``
      - Behavioral channels, PHYs and clock manager check the step order, command list, handshakes, swap and overhead of every initialization and switch.
    * - unit-refresh
-     - ``mdc_refresh``
-     - A tick-based model checks the debt limit, bank deadlines, pull-in, per-bank rounds, MR4 polling and the window handshake.
+     - ``mdc_refresh``, ``mdc_refresh_deadline``
+     - A tick-based model checks the debt limit, bank deadlines, pull-in, per-bank rounds, MR4 polling and the window handshake. The scheduler model grants through the slot register, and the programming condition is recomputed from the programmed values.
    * - unit-power
      - ``mdc_power``
      - A power-state model checks entry conditions, wake latency, exit causes, reported state and refresh debt at self-refresh entry.
@@ -653,6 +653,8 @@ that check it.
      - Programming condition
      - unit-refresh, ref_unmet (failing), soak
      - STATUS.REF_UNMET follows REF_EN and REF_RATE within 30 cycles on both sides of the condition, IRQ_STATUS.REF_UNMET_CHc is set on each rise only, and refreshes keep going out at the spacing the condition allows while the device runs hot. The soak programs inside the condition and fails if it is reported unmet.
+     - unit-refresh (passing)
+     - STATUS.REF_UNMET matches the condition within 32 cycles of any change, on random programming on both sides of it, its event marks every rise, and refreshes keep issuing outside it.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)

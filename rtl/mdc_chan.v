@@ -716,6 +716,6 @@ module mdc_chan (
       .st_pstate      (st_pstate)
   );
 
-  wire chan_unused = ^{pick_maint, txq_count, sched_dir_write, sched_turn};
+  wire chan_unused = ^{mreq_grant, pick_maint, txq_count, sched_dir_write, sched_turn};
 
 endmodule

@@ -313,11 +313,11 @@
   // ==========================================================================
   // Each channel re-reads one open row, so a refresh reaches its deadline at
   // POSTPONE (section 12.2). Its precharge ignores the hit rule and the REFAB
-  // goes out as soon as the banks are closed and the rules allow, on both
-  // channels in the same cycle (section 12.7). Any PRE or PREA on a channel
+  // goes out on both channels in the same cycle, one cycle after the banks
+  // are closed and the rules allow, for the registered join (section 12.7). Any PRE or PREA on a channel
   // whose traffic hits one row belongs to the refresh, so each such command
   // and each REFAB must be on its first legal cycle.
-  localparam int VT_RV_JOIN_EXTRA = 0;
+  localparam int VT_RV_JOIN_EXTRA = 1;
 
   task automatic vt_rv_hit_stream(int ch, int p, int depth, longint stop_at);
     int n = 0;

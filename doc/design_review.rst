@@ -232,13 +232,13 @@ section 5.4). Results are for seed 1.
      - Exactness, switch overhead
      - List the case among the late-by-design cases of section 5.4 for every requester, not only in section 13.1, step 7 (as the change now does for the sequencer), and count it in the overhead budget of section 13.3 (up to MRCNT+1 cycles per switch).
      - top-level review_mrw_one (switch with MRCNT 16 and tMRW, CAMR at 1 under traffic, spacing of the 18 MRWs on each channel)
-     - Passing on this source, where section 13.1, step 7, now gives the sequencer its extra cycle (18 MRWs two cycles apart on each channel). Section 5.4 and the other requesters open
+     - Passing, where section 13.1, step 7, gives the sequencer its extra cycle (18 MRWs two cycles apart on each channel). Section 5.4 now lists the case for every requester. The overhead budget of section 13.3 is not changed
    * - T3
      - The Design Description, section 6.3, claims that the two-cycle spacing of T2 costs no first legal cycle at every set point of the testbench, but its list of spacings has no rule between a REFPB and the next PRE of the refresh engine. Only CAREF (1 in every timing set of the testbench) spaces them, so a per-bank headroom payment with rows open (a PRE of the next pair right after a REFPB) sends each such PRE one cycle late.
      - Exactness
      - Correct the claim and add the pair to the list of section 6.3 and to the exceptions of the Interface Specification, section 5.4.
      - None (found by reasoning)
-     - Open
+     - Text fixed. Section 5.4 now lists two commands of one requester one cycle apart among the late-by-design cases, with the PRE after a REFPB as its example. No test
    * - T4
      - A refresh falls due in the cycle in which PDE is in the slot. The refresh engine builds its request from its own registers and the slot broadcast, and the checks of the Design Description, section 6.2, name bank state only, so nothing written stops the REFAB in the cycle after PDE, which section 4.1 forbids. The same holds for MRW, which section 4.1 sends only with every bank closed and section 6.2 does not check.
      - Device timing violation
@@ -268,7 +268,7 @@ section 5.4). Results are for seed 1.
      - Documentation
      - Cite section 12.7.
      - None (reading)
-     - Open
+     - Fixed. Section 15 cites section 12.7
    * - T9
      - First command after the swap of a switch. With TRAIN_EN at 0 a ready traffic command goes out exactly max(tFC, 6) cycles after the swap (section 13.1, step 11), with the swap in the cycle after the first one with clkm_req and clkm_ack low (section 13.3). Checked with tFC of 2, 9 and 0 and traffic queued through the switch.
      - Exactness
@@ -280,7 +280,7 @@ section 5.4). Results are for seed 1.
      - Exactness
      - Add the registered join to the late-by-design cases of section 5.4 and to the forced-refresh sentence of section 12.2.
      - top-level review_ref_hit_stream (PRE, PREA and REFAB of each forced refresh against the first legal cycle on both channels, one join cycle allowed once the change lands)
-     - Passing on this source (REFAB on its first legal cycle). With the whole change applied all 16 REFABs went out one cycle after it, as its section 12.7 says. Sections 12.2 and 5.4 open
+     - Passing with the whole change applied, with one join cycle allowed (all 16 REFABs one cycle after their first legal cycle, as section 12.7 says). Sections 12.2 and 5.4 now list the join cycle
    * - T11
      - Section 12.7 of the refresh change lets a ZQL forced at its deadline on channel A in cycle n+1 make A miss the joint REFAB of n+2, and B then refreshes alone. A's refresh has reached its deadline, so B can still join it (its debt is above -PULLIN), and A may go alone only while B cannot join. A therefore waits for B to be ready again, about tRFCab later, and B refreshes twice. The programming condition of section 12.8 (all-bank row tRFCab + tRPab + 8) leaves no room for that wait, so A's debt can pass POSTPONE at the limit of the condition.
      - Refresh deadline miss
@@ -298,7 +298,7 @@ section 5.4). Results are for seed 1.
      - Performance (display wake latency)
      - State the excess as max(4, 10 - tCKE) and max(4, 10 - tSR), or compare the bound of section 15.1 itself with 16 * LAT_Un.
      - None (recomputed from the documents)
-     - Open
+     - Fixed in the text. Section 15.1 states the excess as max(4, 10 - tSR) and max(4, 10 - tCKE); top-level sr_urgent_display checks the bound of section 15.1 at the top set point only
    * - T14
      - A maintenance request meets a traffic pick on one bank. Per-bank refresh at POSTPONE 1 with no pull-in, so every REFPB is forced, under reads and writes to random rows of every bank: with the open page policy the refresh PRE meets row misses and hits, and with the closed policy every column command closes its row, so a refresh PRE can meet an auto-precharge to the same bank and a REFPB an ACT to its pair in the same cycle. Section 6.2 of the Design Description withholds such requests for one cycle.
      - Device timing violation

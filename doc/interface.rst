@@ -680,12 +680,12 @@ earliest such cycle.
 
 The scheduler decides in cycle n which command is in the slot in cycle n+1.
 The legality it uses for cycle n+1 covers every command up to and including
-the one in the slot in cycle n. Commands before cycle n are covered by the
-counters of the timing engine. The command in the slot is covered by a
-pairwise table that gives, for each pair of command classes and for the same
-bank, the same bank group or elsewhere, whether the later class may follow
-after one cycle. The table is derived from the active set when that set is
-swapped in.
+the one in the slot in cycle n. Commands before cycle n are covered by terms
+that the timing engine registers a cycle ahead from its counters. The command
+in the slot is covered by a mask that gives, for each pair of command classes
+and for the same bank, the same bank group or elsewhere, whether the later
+class may follow after one cycle. The mask is derived from the programmed
+values of the active set when that set is swapped in.
 
 The timing engine never delays a command past its first legal cycle, for any
 programmed value including 0 and 1. A command can be legal on a cycle and
@@ -695,6 +695,16 @@ still go out later by design only in the following cases:
   before it (a column command right after the ACT of its bank, or an ACT right
   after the PRE of its bank). It goes out no earlier than two cycles after that
   command. At the top set point every such spacing is already at least 2.
+- The command comes from a maintenance requester whose previous command was
+  in the slot in the cycle before (the requester sees its grant in the slot
+  register, Design Description, section 6). Two commands of one requester are
+  at least two cycles apart, which costs a cycle only where the spacing and
+  the CA occupancy of the earlier command are both at most 1 (for example a
+  PRE of the refresh engine right after its REFPB, spaced by CAREF alone, or
+  an MRW after an MRW with tMRW and CAMR at 1).
+- The command is an aligned all-bank refresh (section 12.7). Both REFAB
+  commands go out one cycle after the later of the two first legal cycles,
+  because the join between the channels is registered on both sides.
 - The command is the first after a set-point switch or initialization and
   tFC of the new set is below 6. It goes out 6 cycles after the swap (section
   13.1).
@@ -1716,7 +1726,8 @@ while the debt is at most REF0.POSTPONE. When the debt reaches POSTPONE, or
 when a bank approaches the deadline of section 12.6, the refresh request
 reaches its deadline. Column commands and ACTs to its banks are then masked,
 its PRE or PREA ignores the row-hit rule, and the refresh goes out as soon as
-its banks are closed and the timing rules allow. The engine compares the debt
+its banks are closed and the timing rules allow (an aligned all-bank refresh
+one cycle later, section 12.7). The engine compares the debt
 with its limits in the cycle in which the debt changes, so the request that
 reaches its deadline through the debt is presented three cycles after the
 tick at which the refresh fell due.
@@ -2199,7 +2210,7 @@ rules allow, when any of the following happens:
 - the port-side work term of the channel is set (section 7.7),
 - in power-down, a refresh, a ZQ calibration or a periodic retraining falls
   due, or the all-bank refresh of the other channel needs this channel to
-  join it (section 12.2),
+  join it (section 12.7),
 - a PHY update, a retraining request from the PHY or a switch needs the
   channel.
 
@@ -2230,7 +2241,8 @@ The charged latency is counted from cycle h to the first command of the
 channel after the exit command. For tSR of 6 or more it is tSR + tXSR + 4,
 and for tCKE of 6 or more it is tCKE + tXP + 4. The entry conditions above
 compare only tSR + tXSR and tCKE + tXP with 16 * PWR1.LAT_Un, so the charged
-latency can exceed the compared value by these 4 cycles.
+latency can exceed the compared value by max(4, 10 - tSR) cycles in
+self-refresh and by max(4, 10 - tCKE) cycles in power-down.
 
 16. Calibration and training
 ============================

@@ -457,9 +457,11 @@ Two consecutive commands of one requester are spaced by a rule of the
 Interface Specification, section 5.3: tPPD or tRPpb after a PRE, tRPab after
 a PREA, tMRW or tMRD after an MRW or MRR, tRFCab or tpbR2pbR after a refresh,
 tCKE, tSR, tXP or tXSR around a power state and tZQCAL after a ZQS. Where
-that spacing is at least 2, which holds at every set point of the timing sets
-used by the testbench, the mask of the slot cycle costs no first legal
-cycle. Where that spacing
+that spacing is at least 2 the mask of the slot cycle costs no first legal
+cycle. A PRE of the refresh engine right after its REFPB is spaced only by
+CAREF, which is 1 in every timing set of the testbench, so a per-bank
+headroom payment with rows open sends each such PRE one cycle after its first
+legal cycle. Where that spacing
 and the CA occupancy of the earlier command are both programmed at 1 or 0
 (two PREs of the refresh engine with tPPD and CAPRE at 1, or two MRWs of the
 sequencer with tMRW and CAMR at 1, for example), the second command goes out

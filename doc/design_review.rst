@@ -238,7 +238,7 @@ section 5.4). Results are for seed 1.
      - Exactness
      - Correct the claim and add the pair to the list of section 6.3 and to the exceptions of the Interface Specification, section 5.4.
      - None (found by reasoning)
-     - Text fixed. Section 5.4 now lists two commands of one requester one cycle apart among the late-by-design cases, with the PRE after a REFPB as its example. No test
+     - Text fixed. The Design Description, section 6.3, and the Interface Specification, section 5.4, now name the PRE after a REFPB as a late-by-design case. No test
    * - T4
      - A refresh falls due in the cycle in which PDE is in the slot. The refresh engine builds its request from its own registers and the slot broadcast, and the checks of the Design Description, section 6.2, name bank state only, so nothing written stops the REFAB in the cycle after PDE, which section 4.1 forbids. The same holds for MRW, which section 4.1 sends only with every bank closed and section 6.2 does not check.
      - Device timing violation

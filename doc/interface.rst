@@ -804,7 +804,7 @@ Offset   Name           Access Reset        Content
 0x018    IRQ_ENABLE     RW     0x00000000   Interrupt enable
 0x01C    CNT_CTRL       WO     0x00000000   Event counter control
 0x020    AMAP0          RW     0x00100A02   Channel bit and row field
-0x024    AMAP1          RW     0x03020908   Bank bit positions
+0x024    AMAP1          RW     0x09080706   Bank bit positions
 0x028    AMAP_XOR01     RW     0x00000000   Row masks for bank bits 0 and 1
 0x02C    AMAP_XOR23     RW     0x00000000   Row masks for bank bits 2 and 3
 0x030    TXQ_CFG        RW     0x08002004   Queue reservation, write cap, starvation
@@ -953,10 +953,10 @@ numbers of the channel chunk address (section 9).
 ====== ============ ====== ===== ==============================================
 Bits   Field        Access Reset Meaning
 ====== ============ ====== ===== ==============================================
-4:0    BANK0_BIT    RW     8     Source of bank bit 0
-12:8   BANK1_BIT    RW     9     Source of bank bit 1
-20:16  BANK2_BIT    RW     2     Source of bank bit 2
-28:24  BANK3_BIT    RW     3     Source of bank bit 3
+4:0    BANK0_BIT    RW     6     Source of bank bit 0
+12:8   BANK1_BIT    RW     7     Source of bank bit 1
+20:16  BANK2_BIT    RW     8     Source of bank bit 2
+28:24  BANK3_BIT    RW     9     Source of bank bit 3
 ====== ============ ====== ===== ==============================================
 
 **AMAP_XOR01 (0x028) and AMAP_XOR23 (0x02C).** Each register holds two row
@@ -1439,14 +1439,18 @@ sources are distinct bits below ROW_BITS+10 outside the row field. Bank bits
 2 and 3 select the bank group. Any other setting is not specified. The map
 should only be changed while no traffic is pending.
 
-With the reset values (CH_BIT 2, ROW_BASE 10, ROW_BITS 16, bank sources 8,
-9, 2 and 3, no XOR) the channel changes every 128 bytes, D[3:2] selects the
-bank group, so consecutive 128-byte blocks of one channel fall in different
-groups, D[9:8] gives bank bits 0 and 1, D[1:0] and D[7:4] form the column and
-D[25:10] is the row. For example, byte address 0x0000_1260 is chunk 0x93. Its
-channel is bit 2, which is 0, and D is 0x4B, so the bank is 8, the row is 0
-and the column is 0x13. These reset values are the settings for mixed
-traffic.
+With the reset values (CH_BIT 2, ROW_BASE 10, ROW_BITS 16, bank sources 6 to
+9, no XOR) the channel changes every 128 bytes, D[5:0] is the column, D[9:6]
+is the bank and D[25:10] is the row. For example, byte address 0x0000_1260 is
+chunk 0x93. Its channel is bit 2, which is 0, and D is 0x4B, so the bank is 1,
+the row is 0 and the column is 0x0B.
+
+The map for mixed traffic is AMAP0 at its reset value and AMAP1 0x03020908
+(bank sources 8, 9, 2 and 3). D[3:2] then selects the bank group, so
+consecutive 128-byte blocks of one channel fall in different groups, D[9:8]
+gives bank bits 0 and 1, and D[1:0] and D[7:4] form the column. In the example
+above the bank is 8, the row is 0 and the column is 0x13. The reset map is
+kept so that software written for it still finds its data.
 
 10. QoS arbiter
 ===============

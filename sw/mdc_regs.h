@@ -61,7 +61,7 @@
  * ----------------------------------------------------------------------------
  */
 #define MDC_RESET_AMAP0     0x00100A02u
-#define MDC_RESET_AMAP1     0x03020908u
+#define MDC_RESET_AMAP1     0x09080706u
 #define MDC_RESET_TXQ_CFG   0x08002004u
 #define MDC_RESET_SCHED0    0x200C1020u
 #define MDC_RESET_SCHED1    0x00000202u

@@ -34,7 +34,7 @@ package mdc_ref_pkg;
     bit [15:0] xor_mask [4];
 
     function new();
-      set_regs(32'h0010_0A02, 32'h0302_0908, 32'h0, 32'h0);
+      set_regs(32'h0010_0A02, 32'h0908_0706, 32'h0, 32'h0);
     endfunction
 
     function void set_regs(bit [31:0] amap0, bit [31:0] amap1, bit [31:0] xor01, bit [31:0] xor23);

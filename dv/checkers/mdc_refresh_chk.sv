@@ -39,7 +39,8 @@ module mdc_refresh_chk (
     input logic        ref_age_force_q,
     input logic        ref_age_pay_q,
     input logic        chan_idle,
-    input logic        port_chunk_pend
+    input logic        port_chunk_pend,
+    input logic        st_ref_unmet
 );
 
   `include "mdc_defs.vh"
@@ -174,8 +175,20 @@ module mdc_refresh_chk (
   wire debt_lowered = grant_ref && !ref_due_q;
   wire pull_grant = debt_lowered && (debt <= 8'sd0) && !ref_sent_force_q;
 
+  // Outside the programming condition deadlines may be missed (Interface
+  // Specification, section 12.8), so the limit is checked again only once
+  // the debt is back within it.
+  logic unmet_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unmet_tail_q <= 1'b0;
+    else if (st_ref_unmet) unmet_tail_q <= 1'b1;
+    else if (debt <= $signed(force_level_s)) unmet_tail_q <= 1'b0;
+  end
+
   a_debt_postpone :
-  assert property (@(posedge clk) disable iff (!rst_n) debt <= $signed(force_level_s))
+  assert property (@(posedge clk) disable iff (!rst_n || st_ref_unmet || unmet_tail_q)
+      debt <= $signed(force_level_s))
   else $error("refresh debt %0d past the postponement limit %0d", debt, $signed(force_level_s));
 
   // In both modes only banks at their deadline are refreshed beyond the
@@ -257,5 +270,6 @@ bind mdc_refresh mdc_refresh_chk u_refresh_chk (
     .ref_age_force_q(ref_age_force_q),
     .ref_age_pay_q (ref_age_pay_q),
     .chan_idle     (chan_idle),
-    .port_chunk_pend(port_chunk_pend)
+    .port_chunk_pend(port_chunk_pend),
+    .st_ref_unmet  (st_ref_unmet)
 );

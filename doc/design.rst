@@ -604,126 +604,41 @@ only.
 ``make synth`` synthesizes ``mdc_top`` at full size and times the netlist
 at the slow corner with data pins only, then prints one row per instance
 pattern with its cells, worst slack and worst path. The last run was made on
-the source after the slot register moved into the scheduler and the first
-stage was narrowed, before the last refresh-engine and batch changes. It took
-55 min of wall-clock time on a shared eight-core machine and peaked at 2.7 GB.
-Its totals are 650,011 cells over 98,300 endpoints, a worst slack of
--885.9 ps and a total negative slack of -592 ns, so it misses 600 MHz. The run
-before the slot register moved gave 690,461 cells and -1,144.9 ps, and the
-first full-size run 703,238 cells and -1,563.2 ps.
+the source with the timing engine's registered legality, the pick order set
+up a cycle ahead, every requester taking its grant from the slot register,
+the registered all-bank join and the registered accept paths, before the
+last refresh-engine changes. It took about two hours of wall-clock time on
+the shared machine.
+Its totals are 676,060 cells over 98,137 endpoints and a worst slack of
+-550.9 ps, so it misses 600 MHz. Earlier runs gave 650,011 cells and
+-885.9 ps (requesters on the pick path), 690,461 cells and -1,144.9 ps, and
+703,238 cells and -1,563.2 ps.
 
-The table below is that run's report. An output-port row of +497.7 ps is
-left out.
+The table below lists the rows of that run with less than 200 ps of slack.
+Every other row, the output ports (+291.6 ps) among them, has more. The
+remaining misses all start at the slot register: the heads and the slot
+register itself through the scheduler's pick, and the timing engine's
+registered terms.
 
 ==================================================  =====  =======  ==========  ============================================
 Instance                                            Count    Cells  Slack (ps)  Worst path (start to end)
 ==================================================  =====  =======  ==========  ============================================
-``g_ch[*].u_chan/u_refresh``                        2        9,248      -885.9  slot_op[1] to ref_req_own_q
-``g_ch[*].u_chan/u_calib``                          2        1,909      -553.5  slot_op[1] to cal_tr_force_q
-``g_ch[*].u_chan/u_sched/u_head``                   2       17,343      -425.2  slot_op[1] to head_valid_h[3]
-``g_ch[*].u_chan/u_sched``                          2        6,376      -362.5  slot_op[1] to slot_op[1]
-``u_seq``                                           1          912      -286.5  slot_op[1] to g_cmd[0].mr_idx[3]
-``g_ch[*].u_chan/u_txq``                            2      119,084      -251.7  g_port[1].u_wrq.rd_ptr_q[2] to txq_acc_wr
-``g_ch[*].u_chan/u_power``                          2        1,151      -195.9  slot_op[1] to pwr_state_q[2]
-``u_port3/u_wbuf/g_ch[*].u_buf``                    2       11,662       -24.0  u_launch_fifo.fifo_rd_ptr[1] to rd_data[100]
-``u_port1/u_rd_return/g_bank[*].u_bank/u_slots``    2        2,742        12.9  loc_slot[2] to free_q[121]
-``u_port1/u_wbuf/g_ch[*].u_slots``                  2          846        27.9  u_launch_fifo.fifo_rd_ptr[1] to free_q[26]
-``g_ch[*].u_hazard``                                2       43,301        29.2  g_port[1].u_wrq.rd_ptr_q[2] to g_port[1].u_wrq.count_q[5]
-``u_port2/u_wbuf``                                  1        5,404        72.3  u_launch_fifo.fifo_rd_ptr[1] to g_ch[1].u_slots.free_q[0]
-``u_port0/u_wbuf``                                  1        5,374        80.0  u_launch_fifo.fifo_rd_ptr[1] to g_ch[1].u_slots.free_q[6]
-``u_port3/u_wbuf``                                  1        5,090       115.0  u_launch_fifo.fifo_rd_ptr[1] to g_ch[0].u_slots.free_q[0]
-``g_ch[*].u_hazard/g_port[*].u_rdq``                8       28,134       123.3  g_port[1].u_wrq.rd_ptr_q[1] to count[4]
-``u_port0/u_rd_return/g_bank[*].u_bank/u_slots``    2        1,264       145.0  loc_slot[0] to free_q[7]
-``g_ch[*].u_qos_arb``                               2        5,750       167.2  g_port[1].u_wrq.rd_ptr_q[2] to qos_rr_q[0]
-``u_port1/u_rd_return``                             1       11,412       222.5  loc_slot[1] to rr_ptr[4]
-``u_port1/u_rd_return/u_txn_slots``                 1          423       235.6  loc_slot[2] to free_q[15]
-``u_port2/u_rd_return``                             1       14,044       248.3  loc_slot[0] to act_size[0]
-``u_port2/u_rd_return/g_bank[*].u_bank/u_slots``    2        1,264       248.5  loc_slot[0] to free_q[7]
-``u_port0/u_rd_return``                             1       14,053       252.5  loc_slot[0] to tx_started[4]
-``u_port1/u_rd_return/g_bank[*].u_bank/u_buf``      2        1,662       254.8  loc_slot[2] to g_macros.ram_rd_en_q
-``u_port0/u_rd_return/u_txn_slots``                 1          390       258.4  loc_slot[0] to free_q[5]
-``u_port1/u_bresp``                                 1        2,057       299.2  axi1_wvalid to pending[98]
-``u_port2/u_rd_return/u_txn_slots``                 1          423       300.5  loc_slot[0] to free_q[15]
-``u_port0/u_bresp``                                 1        2,057       312.5  axi0_wvalid to pending[98]
-``u_port0/u_rd_return/g_bank[*].u_bank/u_buf``      2        1,662       323.7  loc_slot[0] to g_macros.ram_rd_en_q
-``u_port2/u_rd_return/g_bank[*].u_bank/u_buf``      2        1,662       326.7  loc_slot[0] to g_macros.ram_rd_en_q
-``u_port1/u_wr_split``                              1          551       341.8  axi1_wvalid to cur_addr[31]
-``u_port0/u_wr_split``                              1          530       350.6  axi0_wvalid to cur_addr[26]
-``u_port2/u_wr_split``                              1          526       358.0  axi2_wvalid to cur_addr[31]
-``u_port2/u_bresp``                                 1        2,057       387.3  axi2_wvalid to pending[98]
-``u_port0/u_wbuf/g_ch[*].u_buf``                    2        1,876       416.4  u_launch_fifo.fifo_rd_ptr[1] to raddr_in[0]
-``u_port2/u_wbuf/g_ch[*].u_buf``                    2        1,876       416.4  u_launch_fifo.fifo_rd_ptr[1] to raddr_in[0]
-``u_port1/u_wbuf/g_ch[*].u_buf``                    2        1,876       416.4  u_launch_fifo.fifo_rd_ptr[1] to raddr_in[0]
-``u_port3/u_wr_split``                              1          569       451.7  axi3_wvalid to cur_addr[29]
-``u_port3/u_rd_return``                             1        5,186       476.2  rb_wr_bslot[1] to tx_first_arrived[2]
-``u_port3/u_rd_return/g_bank[*].u_bank/u_buf``      2       44,156       483.1  rb_wr_bslot[1] to g_flops.ram_mem[1][215]
-``u_regs``                                          1       59,452       492.2  apb_pwrite to tset_target[44]
-``g_ch[*].u_chan/u_timing``                         2       34,875       513.7  slot_op[2] to g_bank[10].u_pre_cnt.count_q[0]
-``u_port1/u_rd_return/g_bank[*].u_bank``            2       17,450       516.2  rb_wr_bslot[2] to resp[247]
-``u_port2/u_rd_return/g_bank[*].u_bank``            2        6,254       540.7  rb_wr_bslot[1] to resp[67]
-``u_port0/u_rd_return/g_bank[*].u_bank``            2        6,254       540.7  rb_wr_bslot[1] to resp[67]
-``u_port0/u_rd_split/u_addr_map``                   1        3,090       545.7  excl_q[9] to col_pos_q[3]
-``u_port1``                                         1        2,403       548.5  axi1_wvalid to u_aw_fifo.count[0]
-``u_port3/u_wr_split/u_addr_map``                   1        3,021       552.6  excl_q[6] to col_pos_q[4]
-``u_port1/u_wr_split/u_addr_map``                   1        3,051       553.4  axi1_wvalid to s2_valid
-``g_ch[*].u_chan/u_sched/u_s1``                     2       37,179       560.0  slot_qidx[0] to s1_best_a[50]
-``u_port3/u_rd_return/g_bank[*].u_bank``            2        2,118       560.3  rb_wr_bslot[1] to resp[13]
-``u_port3``                                         1        3,020       561.8  axi3_wvalid to u_bresp.pending[35]
-``u_port0/u_wr_split/u_addr_map``                   1        3,051       569.0  axi0_wvalid to s2_valid
-``u_port0``                                         1        2,432       577.4  axi0_wvalid to u_aw_fifo.count[0]
-``u_port2/u_wr_split/u_addr_map``                   1        3,051       578.8  excl_q[7] to col_pos_q[6]
-``u_port1/u_rd_split/u_addr_map``                   1        3,064       620.7  excl_q[7] to col_pos_q[1]
-``u_port2/u_rd_split/u_addr_map``                   1        3,064       620.7  excl_q[7] to col_pos_q[1]
-``u_port2``                                         1        2,433       654.9  out_tag[10] to u_aw_fifo.count[0]
-``u_port3/u_rd_split/u_addr_map``                   1        3,060       657.4  excl_q[5] to col_pos_q[8]
-``u_port1/u_wbuf``                                  1        5,180       755.6  axi1_wvalid to cmp_data[110]
-``g_ch[*].u_chan/u_phy_if``                         2       18,412       825.4  u_capture_fifo.fifo_rd_ptr[2] to capture_beat0_q[68]
-``u_port2/u_rd_split``                              1          564       835.8  out_ch to cur_addr[31]
-``u_port1/u_rd_split``                              1          549       875.8  out_ch to cur_addr[31]
-``u_port0/u_rd_split``                              1          532       880.9  out_ch to cur_addr[31]
-``u_port3/u_rd_split``                              1          560       889.3  cur_addr[2] to cur_fixed
-``u_port1/u_rd_return/u_out``                       1        5,493       927.4  axi1_rready to count[2]
-``g_ch[*].u_chan/u_sched/u_s2``                     2        7,410      1018.1  slot_bank[2] to s2_col_group_q[0]
-``mdc_top``                                         1        4,648      1018.8  tset_active[385] to ref_tick_q
-``g_ch[*].u_chan``                                  2        2,583      1108.0  txq_valid_q[36] to ref_bank_work_q[13]
-``g_ch[*].u_chan/u_sched/u_s1/g_bank_b[*].u_bank``  32      29,856           -
+``g_ch[*].u_chan/u_sched/u_head``                   2       21,834      -550.9  slot_op[3] to head_hit_h[11]
+``g_ch[*].u_chan/u_sched``                          2        5,907      -462.7  slot_op[3] to slot_op[0]
+``g_ch[*].u_chan/u_timing/g_bank[*].u_bank``        32      33,757      -179.8  slot_op[3] to tm_mwr_q
+``g_ch[*].u_chan/u_timing``                         2        1,108       -91.7  slot_op[3] to tm_prea_q
+``g_ch[*].u_chan/u_timing/u_chan``                  2       11,143       -51.4  slot_op[3] to g_group[1].u_wr_cnt.count_q[9]
+``g_ch[*].u_chan/u_refresh``                        2        5,898        -6.7  slot_op[3] to ref_prep_done_q
+``u_port0/u_wbuf``                                  1        5,401        10.9  u_launch_fifo.fifo_rd_ptr[1] to g_ch[1].u_slots.free_q[1]
+``u_port1/u_wbuf/g_ch[*].u_slots``                  2          846        45.6  u_launch_fifo.fifo_rd_ptr[1] to free_q[26]
+``u_port2/u_wbuf``                                  1        5,387        80.5  u_launch_fifo.fifo_rd_ptr[1] to g_ch[0].u_slots.free_q[9]
+``g_ch[*].u_chan/u_txq``                            2      119,611        96.6  slot_op[3] to txq_same_row_q[2152]
+``u_port3/u_wbuf``                                  1        4,466       116.9  u_launch_fifo.fifo_rd_ptr[1] to g_ch[0].u_slots.free_q[1]
+``u_port1/u_rd_return/g_bank[*].u_bank/u_slots``    2        2,742       144.6  loc_slot[2] to free_q[121]
+``g_ch[*].u_chan/u_calib``                          2        1,921       159.4  seq_init_q to cal_tr_force_q
+``u_port2/u_wr_split``                              1          526       194.8  axi2_wvalid to cur_addr[31]
+``g_ch[*].u_chan/u_sched/u_s1``                     2       36,675       198.8  slot_op[1] to s1_best_a[30]
 ==================================================  =====  =======  ==========  ============================================
-
-The worst paths start at the command slot register.
-It runs through the timing engine's next-cycle legality, the refresh and
-calibration requests and the second-stage pick, and ends in refresh,
-calibration, head, slot, sequencer or power state in the same cycle. The
-aligned all-bank refresh carries the path from one channel's slot to the
-other channel's refresh engine. The queue's accept path starts at the hazard
-tracker's write-queue pointer.
-
-The three port-side paths that missed in that run were changed afterwards
-(sections 4 and 5), and the full design has not been synthesized since. The
-queue's admission flags no longer depend on the insertion of the same cycle,
-the arbiter's grant is an AND-OR of pairwise orders held in flops, and the
-audio port's flop write buffer registers its read request ahead of the read
-multiplexer. Each changed unit was synthesized alone at full size, with
-``make synth DESIGN=<module> NUM_CORES=2`` and the port delays of section
-9.1, which gives the worst slacks below. The write buffer ran with the audio
-port's parameters (``VERILOG_TOP_PARAMS="DATA_W 64 SLOTS 4 SLOT_IW 2 TXN_W
-2"``). An output row is a path that ends at an output port with its 30%
-output budget.
-
-=================  ======  ==========  ===============================================  ============
-Unit               Cells   Slack (ps)  Worst path (start to end)                        Before (ps)
-=================  ======  ==========  ===============================================  ============
-``mdc_txq``        57,531       428.1  slot_qidx[3] to txq_acc_wr_after_wr_q            -251.7
-``mdc_txq``        output       449.3  txq_ins_valid_i to txq_acc_rd
-``mdc_qos_arb``     2,308       208.3  txq_acc_wr to ins_bslot[0] (output)              -200.7
-``mdc_port_wbuf``  16,150       193.3  desc_beats[0] to desc_ready (output)             -24.0
-``mdc_port_wbuf``  (bank)     1,157.1  cmp_valid to g_ch[1].u_buf ram_mem[2][267]
-=================  ======  ==========  ===============================================  ============
-
-The column Before gives the slack of the same path before the change: in the
-full-size run above for the queue and the write buffer, and alone with the
-same command for the arbiter. The path from the hazard tracker through the
-arbiter into the queue's insertion stage register is timed only in the full
-design, which was not run again.
 
 9.3 Layout
 ----------

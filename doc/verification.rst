@@ -337,14 +337,14 @@ planned     Not yet written
 =========== ================================================================
 
 Every unit test is passing. The top-level tests that fail are listed in
-``dv/known_failures.txt`` and in the README's known issues: sched_wrhi_min
-fails on the write-high turn, qos_share misses port 0's share,
-fsp_all_pairs, fsp_back_to_back,
-fsp_train_mid_drain and fsp_uncommitted fail on a late mode-register write or
-a SWITCH_CYC one cycle high, ref_temp fails on the refresh debt limits, and
-soak fails on a refresh-debt violation. These states are those of the last
-run before the changes of this revision, which redefine the SWITCH_CYC check
-as the elapsed count of section 13.3.
+``dv/known_failures.txt`` and in the README's known issues: soak,
+soak_refpb_gap, cal_zq (plain build) and fsp_all_pairs (coverage build) stop
+on the sequencer checker's section 12.7 assertion when an aligned all-bank
+refresh splits, review_refpb_traffic stops on the refresh engine's own
+checker, refpb_idle_pair fails its pair choice while headroom is paid,
+review_join_power and review_urgency_race fail findings T7 and T5 of the
+design review, sched_wrhi_min fails on the write-high turn and qos_share
+misses port 0's share.
 
 fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
 tests do, keep the channels busy with deep traffic and the longest idle time

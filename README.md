@@ -147,8 +147,8 @@ channel and nearly every access needed its own ACT on both channels.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
-| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 17 cycles over 10 back-to-back switches, 19 over all 12 ordered pairs, 10 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
-| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.61% (9,970 of 10,111) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands, with every sequencer command on its first legal cycle (98.67% on seed 2) | `top-perf_b2b`, `top-perf_b2b_full` | met |
+| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 20 cycles over 10 back-to-back switches, 20 over all 12 ordered pairs (plain build; the coverage build stops on a known failure), 11 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
+| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.26% (9,781 of 9,954) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
 22 cycles over its switches (seeds 1 to 3), and checks on each channel that
@@ -173,7 +173,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on this source |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.2% of lines and 99.3% of branches, no exclusions, 26 of 26 cover properties hit |
 | Mutants (50 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 47 killed in the last full run (M24 has since left the table with its line, and the rows of the queue, arbiter and register block were run again one by one with `make mutant-<id>` and killed); M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
-| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 650,011 cells, worst slack -885.9 ps, total negative slack -592 ns, missed (see known issues); the earlier figure was 703,238 cells and -1563.2 ps |
+| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 676,060 cells, worst slack -550.9 ps on the source before the last refresh-engine changes, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
 ### Long soak
 
@@ -201,247 +201,146 @@ before the failure.
 
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
-in `dv/known_failures.txt`. Because of the first three, this source is not a
-release: it has known missed refresh deadlines and a missed service bound.
+in `dv/known_failures.txt`. Because of the first five, this source is not a
+release: its refresh checks still fail in several tests.
 
-- `top-soak` failed on seeds 1, 2 and 3 in its per-bank half with the device
-  model counting one refresh more than POSTPONE. The soak now programs
-  MAINT_WIN, PULLIN and POSTPONE for its longest windows at the highest rate
-  code, as section 12.4 of the Interface Specification requires. Three causes
-  were traced. In a switch, one channel could send its PREA while the other
-  was still paying headroom at one REFPB per tpbR2pbR, so the first channel's
-  window outlasted SWITCH_WIN. Section 13.1 now makes the sequencer request
-  the PREA on every channel in one cycle, once every channel has restored its
-  headroom, and `mdc_fsp_seq_chk` fails on any refresh inside a switch
-  window. After that change seeds 2 and 3 pass (`make top-soak SEED=2`,
-  `SEED=3`), and seed 1 still stops on channel 0 with 10 refreshes due
-  against a POSTPONE of 9 at 247,137,047 ps. With the test's
-  timing sets at rate code 5 or higher, a per-bank refresh falls due every
-  10 cycles against a tpbR2pbR of 9, and section 12 states no minimum
-  interval. Before the change, on seed 2 no REFPB issued for about 330
-  cycles after a ZQ calibration; that case is not traced.
-- `top-soak_long` (outside CI) stopped on 12 of 14 seeds in its all-bank half
-  on the source before the last refresh fix. Nine stopped because the step
-  after a forced PREA of an aligned all-bank refresh was missing for one
-  cycle, when the other channel's request moved on in the grant cycle; the
-  force is now held through the grant cycle, and seed 6 no longer stops
-  there. Seeds 6, 9, 13 and 14 stop when a REFAB forced by the pair-age
-  deadline, after an MR4 rate change, takes the debt to -9 against a pull-in
-  limit of 8: the refresh checker allows a refresh past the pull-in limit at
-  a deadline in per-bank mode but not in all-bank mode, and which rule is
-  right is open. Seed 13 also stopped once on a refresh request inside a
-  maintenance window (not traced). The long soak runs 470 to 780 cycles per
-  second here, so its 4,000,000 cycles do not fit the runner's 900-second
-  limit.
-- The device model applies a new MR4 refresh rate from the MRR that reads
-  it, while the Interface Specification, section 12.1, applies it from the
-  first due after the result arrives. A model that follows section 12.1 made
-  `top-ref_temp` fail on one model build (four refreshes pulled in against a
-  PULLIN of 2) with the block's own debt assertions silent, so it was not
-  kept; the difference is not traced.
-- `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves fewer chunks than
-  its share of 4,968 (4,922.0 on the queue and arbiter change alone with
-  port 1 at RATE 0, 4,770 before it with port 1 at RATE 8). The share in the
-  test assumes that port 0 always has an admissible head, but the regulators
-  only order the grants (Interface Specification, section 10). Aged heads of
-  the other ports come first (up to one grant per head and AGE_LIMIT of 512
-  cycles, about 470 chunks over the window), a full queue admits nothing
-  while port 0's bucket stays at its depth of 16 chunks, and port 0 has at
-  most 24 transactions outstanding. Which of these costs the missing chunks
-  is not measured. Port 1 now has a RATE of 8, so its share check can fail: a
-  copy of the test whose port 1 master accepts R beats in only 1% of cycles
-  (a deliberate test bug) failed it with 235 chunks against 1,218.
-- `top-sched_wrhi_min` fails. With BATCH_MIN 20 and WR_HI 4, a read batch of
-  row hits turned to writes after 6 RD, once the 4 writes had been
-  accepted, while 30 reads of the batch had not yet issued (their RD
-  followed the write batch at the read spacing). Section 11.3 turns on WR_HI
-  only once the batch has reached BATCH_MIN.
-- Ports 0 to 2 hold `arready` and `awready` low while they have free
-  transaction slots. In the refresh-on mix on seed 1, AR waited in 97.4% to
-  97.6% of the window and AW in 97.2% to 97.7%, while each port held on
-  average 13.7 to 15.0 of its 32 read slots and 3.7 or 3.8 of its 16 write
-  slots (`make top-perf_mix_ref`).
-  Section 7.6 keeps both high while a slot is free. The cause is not traced
-  at the ports. The hazard tracker's limit of 16 waiting reads per port and
-  channel, listed below, is one candidate.
-- The mix figure is counted in bytes at the ports over an 8,000-cycle window,
-  so R data still held in read buffers at the window's edges moves it. With
-  the settings used before (channel bit 0), the read return offset at the end
-  of the window lowered seed 1 with refresh from 20.20 to 19.60 bytes per
-  cycle, while the data buses of both channels lost only 141 of 16,000
-  cycles (0.28 bytes per cycle). On seed 2 and on both seeds without refresh
-  the offset changed the figure by 0.05 bytes per cycle or less, and with
-  the present settings the end of the window measured 0.02 and 0.17 bytes
-  per cycle higher than the start.
-- The refresh tests below were last run on the RTL of main ab510f8, before
-  the sequencer change above, and were not run again since. There,
-  `top-soak` passes on seed 1 with the soak's programming of this source
-  (106,989 cycles), and `top-soak_refpb_gap` (the soak on seed 2) stops in
-  its per-bank half with the device model counting one refresh more than
-  POSTPONE on channel 0, just after a switch at cycle 62,636. With
-  the soak's earlier programming seed 2 stopped in its all-bank half on the
-  block's own pull-in assertion instead, a REFAB that took the debt to -9
-  against a PULLIN of 8. Both halves of the
-  soak now program REF_RATE so that codes 5 to 7 halve the interval, which
-  keeps every set point inside the programming condition of the Interface
-  Specification, section 12.8, and each half fails if STATUS.REF_UNMET or its
-  interrupt is set at its end. The per-bank refresh gap after a ZQ
-  calibration was not seen before either failure, so `top-soak_refpb_gap`
-  keeps seed 2 until those failures are fixed and the gap can be looked for.
-- `top-fsp_ref_headroom` failed on that RTL: in a switch with per-bank
-  refresh, the channel whose debt was low sent its switch PREA while the
-  other channel still owed POSTPONE refreshes. On this source, after the
-  sequencer change, it passes on seed 1 with both PREAs in one cycle, and
-  `top-ref_unmet`, `top-refpb_idle_pair` and `top-sr_urgent_display` give
-  the results below (worst wake charge 186 against the bound of 186).
-  `top-soak` (seed 1) ran both halves on this source without a rule failure
-  but fails its feature count: channel 0 issued no SRE in 104,639 cycles
-  (channel 1 issued one), so it stays a known failure.
-- `top-ref_unmet` fails: STATUS.REF_UNMET and IRQ_STATUS.REF_UNMET_CHc stay 0
-  with per-bank programming outside the condition of section 12.8, and the
-  block's own checker stops on a debt above POSTPONE once the device runs
-  hot, which section 12.8 allows outside the condition.
+- The aligned all-bank refresh (Interface Specification, section 12.7) goes
+  out on one channel alone when another requester of the other channel (a
+  ZQ calibration command at its deadline, for example) takes the slot in the
+  cycle between the registered join and the REFAB, because each channel sees
+  the other's ready term one cycle late. The sequencer checker's section 12.7
+  assertion then stops `top-cal_zq` (seed 1, on the plain build of `make
+  test`; it passes on the coverage build of `make ci`), `top-fsp_all_pairs`
+  (seed 1, on the coverage build; it passes on the plain build), both of
+  which passed before the join was registered, `top-soak` (seed 1) and
+  `top-soak_refpb_gap` (the soak on seed 2). With the timing engine, scheduler and requester changes alone,
+  `top-soak` passed seeds 2 and 3 and stopped on seed 1 with 10 refreshes due
+  against a POSTPONE of 9 in its per-bank half.
+- `top-review_refpb_traffic` fails on the refresh engine's own checker
+  ("refresh step after a precharge missing or retargeted", first at
+  5,923,685 ps on channel 0) under forced per-bank refreshes against random
+  traffic. The device model and the AXI checks pass in that run (design
+  review T14). The cause is not traced.
 - `top-refpb_idle_pair` fails on seed 1 since its check moved to the ports:
-  channel 0 refreshes pair 0 at cycle 24,256, while paying headroom before a
+  channel 0 refreshes pair 0 at cycle 24,256 while paying headroom before a
   PHY update window, with a read for bank 8 still queued and pairs 1, 2, 4
-  and 7 of the round without any work (section 12.3).
-- The long soak (outside CI) runs as one test per half, `top-soak_long_ab`
-  and `top-soak_long_pb`, with its results listed under Long soak. Seven of
-  its ten runs fail on refresh rules of the block.
-- The device model now applies a new MR4 code to the intervals that start at
-  a due two cycles or more after the result reaches the block (section 12.1),
-  and checks the pull-in limit at every refresh. `top-ref_temp` passes on
-  seed 1 with it on the plain and on the coverage build (`make top-ref_temp`,
-  `make top-ref_temp COVERAGE=1`). The earlier failure on the coverage build
-  (four refreshes pulled in against a PULLIN of 2) was not reproduced, so its
-  cause is not traced. In that run the block's REFAB commands in idle time
-  follow the model's nominal dues by 36 to 39 cycles, more than the one tick
-  (30 cycles) by which the model counts a due late, because the model starts
-  counting when the CTRL write begins. The model can therefore count one due
-  a few cycles before the block does, which no run has yet turned into a
-  false debt failure.
-- The aligned all-bank refresh (Interface Specification, section 12.7) can
-  go out on one channel alone when a forced ZQ calibration command of the
-  other channel goes out in the cycle before the pair, because each channel
-  sees the other's ready term one cycle late. This was found by reading the
-  design and is not provoked by a test.
-- `top-qos_share` fails. Read batches now end at SCHED0.BATCH_MAX when a
-  write is eligible and BATCH_MAX 0 means no limit (section 11.3), which
-  silences the service-bound checker on seeds 1 and 3, but port 0 then moves
-  4,769.5 chunks against its share of 4,968 on seed 1 (not traced). The bound T
-  of section 11.6 covers one starved entry per bank. Each older starved entry
-  of the same bank on another row adds about one row cycle, which the bound
-  does not yet include. The WR_HI switch to writes may ignore BATCH_MIN
-  (found by reading, not tested).
-- The four-port random mix misses 65% of the two-channel peak (figures under
-  Measured results, `make top-perf_mix_ref`, `make top-perf_mix`). Ending read
-  batches at BATCH_MAX lowered the refresh-on figure on seed 1 from 20.52 to
-  20.20 bytes per cycle. Nearly every transaction needs an ACT, which holds
-  the command bus for two cycles, and column spacing costs about 17% of the
-  data-bus cycles. Batch thresholds were not tuned.
-- Timing closure at 600 MHz is not reached. `make synth` on the full design
-  gives 650,011 cells and a worst slack of -885.9 ps at the slow corner
-  (total -592 ns), on the source before the last refresh-engine and batch
-  changes; the run before the slot register moved gave 690,461 cells and
-  -1,144.9 ps. The worst paths start at the command slot register and
-  runs through the next-cycle legality of the timing engine, the refresh and
-  calibration requests and the pick back into refresh, calibration, head,
-  slot, sequencer and power state in the same cycle (refresh -885.9 ps,
-  calibration -553.5 ps, scheduler heads -425.2 ps, slot register -362.5 ps,
-  sequencer -286.5 ps, power -195.9 ps); the aligned all-bank refresh takes
-  the paths across the channels. The queue's accept path (-251.7 ps) and the
-  audio write buffer (-24.0 ps) missed in that run and have been changed
-  since. Alone, the queue meets with 428.1 ps and the audio write buffer with
-  193.3 ps (`make synth DESIGN=mdc_txq`, `make synth DESIGN=mdc_port_wbuf`
-  with the audio port's parameters, Design Description, section 9.2), and
-  the full design has not been synthesized again. The refresh engine takes the
-  scheduler's pick of the same cycle to build its next request, and the
-  requesters take their grant in the same cycle; cutting this loop without
-  losing the first legal cycle is not done. The sequencer, power-state and
-  calibration managers no longer read the grant, the pick or the timing
-  engine's outputs in the same cycle (they see their own command in the slot
-  register and register the idle flag); synthesis was not rerun after that
-  change. Alone, the scheduler meets the
-  cycle on every internal path but misses its 30% output budget on the pick
-  terms that feed the refresh engine (-239.6 ps).
-- `make pnr` made seven runs on the source before this source's scheduler,
-  sequencer and refresh changes. Six pass with every net routed, no DRC
-  violation and setup and hold met at both corners (`mdc_power`,
-  `mdc_fsp_seq`, `mdc_calib`, `mdc_port_bresp`, `mdc_addr_map`,
-  `mdc_port_split`). `mdc_qos_arb` failed setup by 188.7 ps on its path from
-  the queue's accept terms through the grant to the insertion fields. On this
-  source's arbiter it passes with 103.0 ps of setup slack at the slow corner
-  and 14.7 ps of hold slack at the fast corner (`make pnr
-  RUNS=mdc_qos_arb`). The runs of the refresh engine, write buffer, PHY
-  interface, hazard tracker, timing engine, queue, scheduler, read return,
-  port front end and register block were not started, and the channel wrapper
-  and top level cannot be laid out on this machine.
-- Gate level (`make gate`): the X-start reset check passes in Icarus with
-  the netlists of `mdc_timing`, `mdc_refresh`, `mdc_power`, `mdc_calib`,
-  `mdc_phy_if`, `mdc_hazard` and `mdc_qos_arb` (36 control outputs known for
-  64 cycles after reset). The smoke test passes with the `mdc_phy_if` netlist
-  alone (806 cycles, as in RTL); the run with all six netlists was not made
-  on the flop models that replace the PDK's UDP flops in Verilator. The full
-  `mdc_top` netlist does not fit the Icarus compiler in 7 GB. The netlists
-  are from the source before this source's scheduler, sequencer and refresh
-  changes.
-- `make ci` took 21 min 59 s in a clean clone on this eight-core machine
-  (aim 30 minutes). In that run the rows M35 and M36 still named the
-  sequencer lines from before its last change, so they failed as gone; they
-  were moved to their statements' new lines and each was then killed by
-  `unit-fsp_seq` (`make mutant-M35`, `make mutant-M36`), without a second full
-  run.
-- The hazard-tracker proof is bounded (depth 11), and six of the eight
-  read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
-  not close them. The progress proof is bounded (depth 30).
-- Some checks are weaker than they look: the negative pull-in branch of
-  `top-ref_temp` can never be true, `top-refpb_idle_pair` and the section 12.7
-  assertion of the sequencer checker read design-internal signals, and the
-  top-level dispatcher would print PASS for a test that returned without
-  calling its finish step (no test does today). The section 12.7 assertion
-- Some checks are weaker than they look: port 1's share check in
-  `top-qos_share` cannot fail (its RATE is 0). The section 12.7 assertion
-  takes the refresh engines' own join flags as its condition, so it cannot
-  catch a wrong join decision; a form on ports alone needs a model of each
-  channel's refresh debt, which is not built. The sequencer checker's switch
-  window assertions are written on ports and fail on a copy whose sequencer
-  starts the switch on the first channel that has restored its headroom.
-- The service-bound checker (`mdc_progress_chk`) takes the length of each
-  maintenance window from what it sees on the channel. It does not check a
-  window against its programmed maximum, which the refresh, power,
-  calibration and sequencer checks cover each for their own window. In the
-  refresh, power, calibration and switch tests run on this source no chunk
-  waited past STARVE (2048), so there the bound was applied but not
-  approached. It was approached only in tests that lower STARVE, such as
-  `top-audio_starve` and `top-qos_urgency`.
-- A TXQ_CFG.WR_CAP of 0 admitted no write at all, against section 10.3 of the
-  Interface Specification (found by reading). It now sets no cap, and no test
-  programs it yet.
-  starts the switch on the first channel that has restored its headroom. The
-  pair-choice check of `top-refpb_idle_pair` sees work at the ports, so a
-  choice counts as checked only where the pair's work was accepted 16 cycles
-  or more before and no refresh can be at its deadline.
-- The service-bound checker (`mdc_progress_chk`) checks only chunks queued
-  with every maintenance function off, so the refresh, power, calibration and
-  switch tests do not exercise it.
-- The wake latency charged to an urgent display read accepted just before a
-  power-state entry can exceed tSR+tXSR by 4 cycles, because the power-state
-  manager sees the port-side terms three cycles late. `top-sr_urgent_display`
-  now checks every round through self-refresh against the bound of section
-  15.1, max(tSR+4, 10) + tXSR from the AR handshake (186 cycles at set point
-  0), and measured a worst charge of 185 on the RTL of main ab510f8.
-- The hazard tracker holds 16 waiting reads per port and channel, fewer than
-  the read buffer slots. A port direction stalls while its queue is full.
-- With a read window (RWIN) of 3 or more, reads are spaced RWIN+1 cycles
-  apart, which caps a read stream at 50% of the channel.
-- `top-review_urgency_race` fails. With LAT_U3 at 0, a rise of
-  `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
-  u+1, while the Interface Specification, section 15, holds off an entry
-  command from the cycle in which its cause appears (design review T5).
+  and 7 without any work (section 12.3). Either the engine or section 12.4,
+  which could say that headroom payments are at their deadline, is wrong.
 - `top-review_join_power` fails. In all-bank mode an idle channel in
   power-down leaves it at a refresh due and then waits a whole refresh
   interval for the other channel, which postpones under a row-hit stream,
-  although the Interface Specification, section 12.7, says that such a
-  refresh does not keep an idle channel awake (design review T7).
+  although section 12.7 says that such a refresh does not keep an idle
+  channel awake (design review T7).
+- `top-review_urgency_race` fails. With LAT_U3 at 0, a rise of
+  `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
+  u+1, while section 15 holds off an entry command from the cycle in which
+  its cause appears (design review T5).
+- `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves fewer chunks than
+  its share of 4,968 (4,922.0 with the queue and arbiter change alone and
+  port 1 at RATE 0, 4,770 before it with port 1 at RATE 8). The share in the
+  test assumes that port 0 always has an admissible head, but the regulators
+  only order the grants (section 10). Aged heads of the other ports come
+  first (about 470 chunks over the window at an AGE_LIMIT of 512), a full
+  queue admits nothing while port 0's bucket stays at its depth of 16 chunks,
+  and port 0 has at most 24 transactions outstanding. Which of these costs
+  the missing chunks is not measured. Port 1 now has a RATE of 8, so its
+  share check can fail: a copy of the test whose port 1 master accepts R
+  beats in only 1% of cycles (a deliberate test bug) failed it with 235
+  chunks against 1,218.
+- `top-sched_wrhi_min` fails. With BATCH_MIN 20 and WR_HI 4, a read batch of
+  row hits turned to writes after 6 RD, while 30 reads of the batch had not
+  yet issued. Section 11.3 turns on WR_HI only once the batch has reached
+  BATCH_MIN.
+- Ports 0 to 2 hold `arready` and `awready` low while they have free
+  transaction slots. In the refresh-on mix on seed 1, AR waited in about 97%
+  of the window while each port held on average 13.7 to 15.0 of its 32 read
+  slots and 3.7 or 3.8 of its 16 write slots (`make top-perf_mix_ref`).
+  Section 7.6 keeps both high while a slot is free. The front end also drops
+  `arready` and `awready` while two accepted requests of that direction wait
+  for its splitter, a limit that section 7.6 does not name. Why the splitter
+  falls behind is not traced; the hazard tracker's queue of 16 waiting reads
+  per port and channel is one candidate.
+- The long soak (outside CI) runs as `top-soak_long_ab` and
+  `top-soak_long_pb`. Its runs were made on the source before the timing
+  engine, scheduler, requester and refresh changes and are listed under Long
+  soak; seven of ten failed there on refresh rules of the block. They were not run again on this source.
+- Found by reading or reasoning, with no test: a REFAB of a channel that
+  missed a split pair can wait about tRFCab for the other channel, which the
+  all-bank row of the programming condition (section 12.8) does not cover
+  (design review T11); reprogramming REF0.PULLIN below the present debt while
+  REF_EN is 1 fires the block's pull-in assertion, and section 12 has no rule
+  for it; a TXQ_CFG.WR_CAP of 0 admitted no write at all against section
+  10.3 and now sets no cap, and no test programs it.
+- Mutant M58 (the refresh engine's view of queued work per bank) is killed
+  by `top-refpb_idle_pair`, which is itself a known failure on this source,
+  so its kill shows nothing until that test passes again.
+- The device model loses the rule that bound a command once the command is
+  later than that rule's reach, so a MISS line of `top-perf_b2b_full` can
+  name "bound by none" and give a first legal cycle far too early. The
+  percentage counts such a command as a miss.
+- Timing closure at 600 MHz is not reached. `make synth` on the full design
+  gives 676,060 cells and a worst slack of -550.9 ps at the slow corner, on
+  the source before the last refresh-engine changes (Design Description,
+  section 9.2); the earlier runs gave -885.9 ps, -1,144.9 ps and -1,563.2 ps.
+  Every remaining miss starts at the command slot register: the scheduler
+  heads (-550.9 ps) and the slot register itself (-462.7 ps) through the
+  pick, and the timing engine's registered terms (-179.8 ps per bank,
+  -91.7 ps and -51.4 ps channel-wide). The requesters, the queue's accept
+  path and the arbiter now meet (refresh -6.7 ps). With the registered
+  legality and the requesters off the pick, `top-perf_b2b_full` fell from
+  98.92% to 98.26% (9,781 of 9,954 on the coverage build of `make ci`), still
+  above the 98% target.
+- `make pnr`: six runs pass on the source before this one's changes
+  (`mdc_power`, `mdc_fsp_seq`, `mdc_calib`, `mdc_port_bresp`,
+  `mdc_addr_map`, `mdc_port_split`), with every net routed, no DRC violation
+  and setup and hold met at both corners; the power, sequencer and
+  calibration units have changed since and were not laid out again.
+  `mdc_qos_arb` now passes on this source's arbiter (103.0 ps of setup slack
+  at the slow corner, 14.7 ps of hold slack at the fast corner, `make pnr
+  RUNS=mdc_qos_arb`). `mdc_phy_if`, `mdc_rd_return` and `mdc_hazard_rd4`
+  (units unchanged by this source's timing work, run on the source before
+  it) stop in global routing when hold repair reaches the flow's buffer
+  limit (worst hold -331 ps on the launch register of the PHY interface,
+  -14.8 ps at the read-return RAM macros' data pins), and the PHY interface
+  also missed setup by 166.4 ps after clock-tree synthesis on the path from
+  the `oos_train_done` input. The cause of the hold failures is not traced.
+  The timing-engine run was stopped unfinished; the refresh engine, write
+  buffer, queue, scheduler, port front end and register block were not
+  started, and the channel wrapper and top level cannot be laid out on this
+  machine.
+- Gate level (`make gate`): the X-start reset check passes in Icarus with
+  the netlists of `mdc_timing`, `mdc_refresh`, `mdc_power`, `mdc_calib`,
+  `mdc_phy_if`, `mdc_hazard` and `mdc_qos_arb`, and the smoke test with the
+  `mdc_phy_if` netlist alone, on netlists of the source before the timing
+  engine, scheduler, requester and refresh changes. The timing engine's new
+  netlist alone passes the reset check (`make gate-reset
+  GATE_UNITS=mdc_timing`). The full `mdc_top` netlist does not fit the
+  Icarus compiler in 7 GB.
+- CITEXT
+- The hazard-tracker proof is bounded (depth 11), and six of the eight
+  read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
+  not close them. The progress proof is bounded (depth 30).
+- Some checks are weaker than they look. The section 12.7 assertion of the
+  sequencer checker takes the refresh engines' own join flags as its
+  condition, so it cannot catch a wrong join decision; a form on ports alone
+  needs a model of each channel's refresh debt, which is not built. The
+  pair-choice check of `top-refpb_idle_pair` sees work at the ports, so a
+  choice counts as checked only where the pair's work was accepted 16 cycles
+  or more before. The service-bound checker (`mdc_progress_chk`) takes the
+  length of each maintenance window from what it sees on the channel, and in
+  the refresh, power, calibration and switch tests no chunk waited past
+  STARVE, so there the bound was applied but not approached.
+  `top-sr_urgent_display` checks the wake bound of section 15.1 at the top
+  set point only.
+- The wake latency charged to an urgent display read accepted just before a
+  power-state entry can exceed the compared tSR+tXSR or tCKE+tXP by
+  max(4, 10 - tSR) or max(4, 10 - tCKE) cycles (section 15.1).
+- With the mixed-traffic map the sequential figures without refresh fell by
+  0.02 and 0.01 bytes per cycle (31.75 to 31.73 NPU, 15.88 to 15.87 CPU).
+- The mix figure is counted in bytes at the ports over an 8,000-cycle window,
+  so read data still held in read buffers at the window's edges moves it by
+  up to about 0.6 bytes per cycle.
+- With a read window (RWIN) of 3 or more, reads are spaced RWIN+1 cycles
+  apart, which caps a read stream at 50% of the channel.
 - Only NUM_CH = 2 is built and tested. The STATUS and IRQ layouts have room
   for two channels only.

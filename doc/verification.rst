@@ -1154,22 +1154,22 @@ is still being split, which unit-port hits on the NPU port in every seed.
 ================
 
 The last ``make ci`` in a clean clone gave the results below. It took
-21 min 59 s on an eight-core machine.
+37 min 33 s on an eight-core machine shared with a synthesis and two layout
+runs.
 
 =================== ========================================================
 Run                 Result
 =================== ========================================================
 Formal              All 22 tasks pass (section 1.5)
-Mutants             46 of 51 killed in the run, M06 waived, M33 and M60
-                    proved equivalent; M35 and M36 named lines that had
-                    moved and were killed by unit-fsp_seq once moved
-Tests               139 jobs pass. perf_mix and perf_mix_ref miss their
-                    target, soak stops on a refresh-debt violation and
-                    qos_share misses port 0's share, all four listed as
-                    known failures
-Coverage            94.2% of lines and 99.3% of branches, no exclusions,
-                    26 of 26 cover properties hit
-Murphi models       Both pass (824,304 and 76,720 states, ``make model``)
+Mutants             46 of 49 killed, M06 waived, M33 and M60 proved
+                    equivalent; M58 is killed by refpb_idle_pair, which
+                    fails without the mutant
+Tests               154 jobs pass. fsp_all_pairs failed on the split aligned
+                    refresh before it was listed; eight listed known
+                    failures (section 2.1)
+Coverage            94.3% of lines and 99.3% of branches, no exclusions,
+                    27 of 27 cover properties hit
+Murphi models       Not run on this source (``make model``)
 =================== ========================================================
 
 5. Features without a test

@@ -170,9 +170,9 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Hazard tracker: the same for chunks | bounded, no failure to depth 11 at full pool size |
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal; the service bound of the Interface Specification, section 11.6, is also checked by a concurrent assertion in every top-level test (`mdc_progress_chk`) |
 | Reset-value mutants M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
-| Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on this source |
-| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.2% of lines and 99.3% of branches, no exclusions, 26 of 26 cover properties hit |
-| Mutants (50 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 47 killed in the last full run (M24 has since left the table with its line, and the rows of the queue, arbiter and register block were run again one by one with `make mutant-<id>` and killed); M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
+| Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on the source before the timing-closure changes |
+| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.3% of lines and 99.3% of branches, no exclusions, 27 of 27 cover properties hit |
+| Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 46 killed in the last full run (M58 by a test that is itself a known failure, see known issues); M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 676,060 cells, worst slack -550.9 ps on the source before the last refresh-engine changes, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
 ### Long soak
@@ -316,7 +316,13 @@ release: its refresh checks still fail in several tests.
   netlist alone passes the reset check (`make gate-reset
   GATE_UNITS=mdc_timing`). The full `mdc_top` netlist does not fit the
   Icarus compiler in 7 GB.
-- CITEXT
+- `make ci` took 37 min 33 s in a clean clone with an empty HOME on this
+  eight-core machine, against an aim of 30 minutes, while a full-size
+  synthesis and two layout runs shared the machine. In that run
+  `top-fsp_all_pairs` failed (the split aligned refresh above) before it was
+  listed as a known failure, and every other job passed or was a listed
+  known failure; the lists and documents changed after the run, no RTL or
+  test.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).

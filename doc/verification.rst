@@ -1169,7 +1169,8 @@ Tests               154 jobs pass. fsp_all_pairs failed on the split aligned
                     failures (section 2.1)
 Coverage            94.3% of lines and 99.3% of branches, no exclusions,
                     27 of 27 cover properties hit
-Murphi models       Not run on this source (``make model``)
+Murphi models       Both pass (824,304 and 76,720 states, ``make model``,
+                    run after the CI run)
 =================== ========================================================
 
 5. Features without a test

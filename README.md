@@ -170,7 +170,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Hazard tracker: the same for chunks | bounded, no failure to depth 11 at full pool size |
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal; the service bound of the Interface Specification, section 11.6, is also checked by a concurrent assertion in every top-level test (`mdc_progress_chk`) |
 | Reset-value mutants M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
-| Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on the source before the timing-closure changes |
+| Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on this source |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.3% of lines and 99.3% of branches, no exclusions, 27 of 27 cover properties hit |
 | Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 46 killed in the last full run (M58 by a test that is itself a known failure, see known issues); M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 676,060 cells, worst slack -550.9 ps on the source before the last refresh-engine changes, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |

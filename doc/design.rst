@@ -105,6 +105,22 @@ the clock edge, and a maintenance request within 750 ps.
 and ``pick_maint`` leave the scheduler for the bound checkers only
 (section 6.1).
 
+One command can be taken out of the slot register after its pick. The
+power-state manager receives ``axi2_urgency`` through a register of the top
+level, so it sees a rise in cycle u only in cycle u+1. A PREA, PDE or SRE of
+an entry that was picked in cycle u is in the slot register by then. The
+manager raises ``pwr_entry_drop`` while it is in an entry step whose wake
+latency the current level forbids, and the scheduler then clears
+``slot_valid`` for a power-manager command in the slot. Every unit, the PHY
+interface unit included, sees an empty slot in that cycle, and the manager
+withdraws its request and returns to the active state at the end of it.
+Only registers feed ``pwr_entry_drop`` (the urgency level, the per-level
+latency flags and the manager state), so the port input stays off the pick
+path. The drop adds a 4-to-1 multiplexer and two gates between the slot
+register and its readers, the legality masks of the timing engine among
+them. The synthesis figures above were measured without the drop, and
+``make synth DESIGN=mdc_chan`` has not been run with it.
+
 3. Timing engine boundary
 =========================
 

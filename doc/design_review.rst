@@ -250,7 +250,7 @@ section 5.4). Results are for seed 1.
      - Performance (display wake latency)
      - State in section 15 how late the urgency level is seen (one cycle here, more once requests are built from registers only) and include that delay in the wake-latency bound, or gate entry commands in the pick with the urgency level of the same cycle.
      - top-level review_urgency_race (rise swept from 0 to 4 cycles before the predicted SRE)
-     - Failing on this source and with the whole change applied (urgency from cycle 1879, SRE in 1880). Known failure
+     - Fixed. Section 15 keeps every entry command off the slot from the cycle after its cause, and an entry command picked before a rise of the urgency level is withdrawn from the slot (Design Description, section 2). Passing on offsets 0 to 4, unit-power checks the withdrawal at PDE, SRE and PREA
    * - T6
      - A read accepted just before a power-down or self-refresh entry. The Interface Specification, section 15, lets an entry command picked up to t+1 (t+2 once the manager registers the port-side terms once more) go out, and the read then waits for at most one entry and one exit. The AR handshake was swept across that boundary.
      - Performance

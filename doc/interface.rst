@@ -2187,7 +2187,11 @@ state. The wake latency that this costs an urgent display read is bounded in
 section 15.1.
 
 Every other cause below holds off an entry command from the cycle in which it
-appears.
+appears. A cause that appears in cycle u keeps every entry command off the
+command slot from cycle u+1 on, which includes a command picked in cycle u.
+This holds for a change of ``axi2_urgency`` too. An entry command that was
+picked before such a change is withdrawn from the slot, so the slot carries
+no command in that cycle.
 
 The channel enters power-down when all of the following hold:
 

@@ -342,9 +342,8 @@ soak_refpb_gap, cal_zq (plain build) and fsp_all_pairs (coverage build) stop
 on the sequencer checker's section 12.7 assertion when an aligned all-bank
 refresh splits, review_refpb_traffic stops on the refresh engine's own
 checker, refpb_idle_pair fails its pair choice while headroom is paid,
-review_join_power and review_urgency_race fail findings T7 and T5 of the
-design review, sched_wrhi_min fails on the write-high turn and qos_share
-misses port 0's share.
+review_join_power fails finding T7 of the design review and qos_share misses
+port 0's share.
 
 fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
 tests do, keep the channels busy with deep traffic and the longest idle time
@@ -607,7 +606,7 @@ that check it.
      - A hit of the other direction does not keep a row open.
    * - 11.3
      - Batching and write starvation
-     - unit-sched (passing), sched_wrhi_min (failing)
+     - unit-sched (passing), sched_wrhi_min (passing)
      - A starved write holds every RD until it issues. At the top level the write-high turn is checked against BATCH_MIN. The other causes of a turn are not checked.
    * - 11.4
      - Page policy
@@ -836,7 +835,7 @@ cal_zq_mr4            The same with MR4 polling on                              
 cal_train_update      Random retraining and PHY update requests under traffic      passing
 ref_temp              MR4 temperature through every rate step                      passing
 qos_share             Regulator shares and audio latency under saturation          failing
-sched_wrhi_min        Write-high turn of a read batch against BATCH_MIN            failing
+sched_wrhi_min        Write-high turn of a read batch against BATCH_MIN            passing
 qos_urgency           Display urgency at every level                               passing
 reset_banks_open      Reset with banks open, access in the first cycle after it    passing
 reset_powerdown       Reset in power-down                                          passing

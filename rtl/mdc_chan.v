@@ -201,6 +201,7 @@ module mdc_chan (
   wire             pwr_mreq_force;
   wire [     15:0] pwr_mreq_banks;
   wire             pwr_hold;
+  wire             pwr_entry_drop;
   wire             pwr_active;
   wire             cal_hold;
 
@@ -373,6 +374,7 @@ module mdc_chan (
       .init_done      (init_done),
       .sched_hold     (sched_hold),
       .pif_rd_block   (pif_rd_block),
+      .pwr_entry_drop (pwr_entry_drop),
       .txq_ready      (txq_ready),
       .txq_write      (txq_write),
       .txq_masked     (txq_masked),
@@ -707,6 +709,7 @@ module mdc_chan (
       .mreq_mrop      (pwr_mreq_mrop),
       .mreq_force     (pwr_mreq_force),
       .mreq_banks     (pwr_mreq_banks),
+      .entry_drop     (pwr_entry_drop),
       .ref_prep_req   (pwr_ref_prep_req),
       .ref_prep_win   (pwr_ref_prep_win),
       .ref_prep_done  (ref_prep_done),

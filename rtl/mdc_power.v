@@ -49,6 +49,7 @@ module mdc_power (
     output wire [ 7:0] mreq_mrop,
     output wire        mreq_force,
     output wire [15:0] mreq_banks,
+    output wire        entry_drop,
 
     // ------------------------------------------------------------------------
     // Refresh headroom before SRE
@@ -184,7 +185,7 @@ module mdc_power (
   // Entry is abandoned on any of these in the cycle they are seen, so that
   // no PREA, PDE or SRE is granted in that cycle.
   wire entry_block = wake_any || cal_mreq_valid || urgent_pend || !init_done;
-  wire pd_abort = entry_block || ref_mreq_valid || !cfg_pd_en;
+  wire pd_abort = entry_block || ref_mreq_valid || !cfg_pd_en || !pd_lat_ok;
   wire sr_abort = entry_block || !cfg_sr_en;
   wire sr_prep_abort = sr_abort || !sr_lat_ok;
 
@@ -231,7 +232,7 @@ module mdc_power (
 
       ST_PD_ENTER: begin
         if (own_slot) state_d = ST_PD;
-        else if (pd_abort || !pd_lat_ok) state_d = ST_ACTIVE;
+        else if (pd_abort) state_d = ST_ACTIVE;
       end
 
       ST_PD: begin
@@ -304,7 +305,7 @@ module mdc_power (
       end
       ST_PD_ENTER: begin
         mreq_op  = MDC_OP_PDE;
-        req_gate = pd_abort || !pd_lat_ok;
+        req_gate = pd_abort;
       end
       ST_PD_EXIT: mreq_op = MDC_OP_PDX;
       ST_SR_PREA: begin
@@ -324,11 +325,24 @@ module mdc_power (
 
   // The request is masked while its command sits in the slot register
   assign mreq_valid = req_on && !req_gate && !own_slot;
-  assign mreq_bank = 4'd0;
-  assign mreq_mra = 8'd0;
-  assign mreq_mrop = 8'd0;
+  assign mreq_bank  = 4'd0;
+  assign mreq_mra   = 8'd0;
+  assign mreq_mrop  = 8'd0;
   assign mreq_force = 1'b1;
   assign mreq_banks = req_exit ? 16'd0 : 16'hFFFF;
+
+  // ==========================================================================
+  // Entry drop in the slot
+  // ==========================================================================
+  // The urgency level arrives through a register, so a rise in cycle u is
+  // first seen here in cycle u+1, when an entry command picked in cycle u is
+  // already in the slot register. The scheduler drops that command from the
+  // slot on this signal, and the request is withdrawn in the same cycle.
+  // Only registers feed it, so the port term stays off the pick path.
+  wire pd_entry_state = (pwr_state_q == ST_PD_PREA) || (pwr_state_q == ST_PD_ENTER);
+  wire sr_entry_state = (pwr_state_q == ST_SR_PREA) || (pwr_state_q == ST_SR_ENTER);
+
+  assign entry_drop = (pd_entry_state && !pd_lat_ok) || (sr_entry_state && !sr_lat_ok);
 
   // ==========================================================================
   // Refresh headroom

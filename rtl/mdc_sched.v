@@ -19,6 +19,7 @@ module mdc_sched #(
     input wire        init_done,
     input wire        sched_hold,
     input wire        pif_rd_block,
+    input wire        pwr_entry_drop,
 
     // ------------------------------------------------------------------------
     // Queue entries
@@ -89,7 +90,7 @@ module mdc_sched #(
     // ------------------------------------------------------------------------
     // Command slot
     // ------------------------------------------------------------------------
-    output reg              slot_valid,
+    output wire             slot_valid,
     output reg  [      4:0] slot_op,
     output reg  [      3:0] slot_bank,
     output wire [     15:0] slot_row,
@@ -123,6 +124,7 @@ module mdc_sched #(
                          cfg_sched1[31:2], tset_swap};
 
   localparam MREQ_ID_W = 2;
+  localparam [MREQ_ID_W-1:0] MREQ_POWER = MDC_MREQ_POWER;
 
   wire [1:0] cfg_page = cfg_sched1[SCHED_PAGE_LSB+:2];
 
@@ -381,9 +383,11 @@ module mdc_sched #(
   // scheduler. The PHY interface unit and every other unit take the slot.
   // The operands load in every cycle, with no enable on the late pick,
   // because they carry no meaning without slot_valid.
+  reg slot_valid_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid <= 1'b0;
+      slot_valid_q <= 1'b0;
       slot_op    <= MDC_OP_NOP;
       slot_bank  <= {MDC_BANK_W{1'b0}};
       slot_ap    <= 1'b0;
@@ -393,10 +397,10 @@ module mdc_sched #(
       slot_maint <= 1'b0;
       slot_mreq  <= {MREQ_ID_W{1'b0}};
     end else begin
-      slot_valid <= pick_valid;
-      slot_mra   <= pick_mra;
-      slot_mrop  <= pick_mrop;
-      slot_qidx  <= pick_qidx;
+      slot_valid_q <= pick_valid;
+      slot_mra <= pick_mra;
+      slot_mrop <= pick_mrop;
+      slot_qidx <= pick_qidx;
       if (pick_valid) begin
         slot_op    <= pick_op;
         slot_bank  <= pick_bank;
@@ -408,6 +412,14 @@ module mdc_sched #(
       end
     end
   end
+
+  // Power-state entry dropped in its slot cycle
+  // The power manager sees a rise of the urgency level one cycle late, so a
+  // PREA, PDE or SRE of an entry that the new level forbids can already be
+  // in the slot. It is taken out here and never reaches the PHY or any unit.
+  wire slot_drop = slot_maint && (slot_mreq == MREQ_POWER) && pwr_entry_drop;
+
+  assign slot_valid = slot_valid_q && !slot_drop;
 
   // ==========================================================================
   // Queue fields of the slot command

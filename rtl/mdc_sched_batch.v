@@ -82,7 +82,8 @@ module mdc_sched_batch #(
   wire high_water = ({1'b0, txq_wcount} >= {2'b0, cfg_wr_hi});
   wire low_water = ({1'b0, txq_wcount} <= {2'b0, cfg_wr_lo});
 
-  wire to_write = batch_elig_wr_q && (txq_wr_starved || high_water || at_max || !batch_elig_rd_q);
+  wire to_write = batch_elig_wr_q && (txq_wr_starved || (past_min && high_water) || at_max ||
+      !batch_elig_rd_q);
   wire to_read = batch_elig_rd_q && ((past_min && low_water) || at_max || !batch_elig_wr_q ||
       (txq_urg_wait && !txq_wr_starved));
   wire switch_now = sched_dir_write ? to_read : to_write;

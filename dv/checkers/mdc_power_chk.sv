@@ -8,6 +8,7 @@ module mdc_power_chk (
     input logic [ 3:0] pwr_state_q,
     input logic        mreq_valid,
     input logic [ 4:0] mreq_op,
+    input logic        entry_drop,
     input logic [15:0] sched_bank_open,
     input logic        txq_empty,
     input logic        ins_valid,
@@ -60,6 +61,17 @@ module mdc_power_chk (
       mreq_op
   ))))
   else $error("power-state exit request dropped before it was issued");
+
+  // A dropped entry command is not requested again in its slot cycle
+  assert property (@(posedge clk) disable iff (!rst_n) entry_drop |-> !mreq_valid)
+  else $error("power-state entry requested while its command was dropped");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_drop |-> (pwr_state_q inside {4'd1, 4'd2, 4'd6, 4'd7}))
+  else $error("entry drop raised in power state %0d", pwr_state_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) entry_drop |=> (pwr_state_q == 4'd0))
+  else $error("power manager stayed in its entry after a drop");
 
   // --------------------------------------------------------------------------
   // Entry conditions
@@ -118,6 +130,7 @@ bind mdc_power mdc_power_chk u_power_chk (
     .pwr_state_q    (pwr_state_q),
     .mreq_valid     (mreq_valid),
     .mreq_op        (mreq_op),
+    .entry_drop     (entry_drop),
     .sched_bank_open(sched_bank_open),
     .txq_empty      (txq_empty),
     .ins_valid      (ins_valid),

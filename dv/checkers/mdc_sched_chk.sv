@@ -11,6 +11,7 @@ module mdc_sched_chk #(
     input logic                init_done,
     input logic                sched_hold,
     input logic                pif_rd_block,
+    input logic                pwr_entry_drop,
     input logic [         3:0] mreq_valid,
     input logic [         3:0] mreq_force,
     input logic [        63:0] mreq_banks,
@@ -21,6 +22,7 @@ module mdc_sched_chk #(
     input logic [   IDX_W-1:0] pick_qidx,
     input logic                pick_maint,
     input logic [        15:0] sched_bank_open,
+    input logic                slot_valid_q,
     input logic                slot_valid,
     input logic [         4:0] slot_op,
     input logic [         3:0] slot_bank,
@@ -139,6 +141,26 @@ module mdc_sched_chk #(
   else $error("REFPB to pair %0d with a bank open or being opened", pick_bank[2:0]);
 
   // ==========================================================================
+  // Entry drop in the slot
+  // ==========================================================================
+
+  a_slot_loads_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q == $past(pick_valid))
+  else $error("slot register does not hold the pick of the previous cycle");
+
+  a_drop_power_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid_q && !slot_valid |-> pwr_entry_drop && slot_maint &&
+      (slot_mreq == 2'(MDC_MREQ_POWER)) && (slot_op inside {MDC_OP_PREA, MDC_OP_PDE, MDC_OP_SRE}))
+  else $error("slot command %0d dropped that is not a power-state entry", slot_op);
+
+  a_drop_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid_q && pwr_entry_drop && slot_maint && (slot_mreq == 2'(MDC_MREQ_POWER)) |->
+      !slot_valid)
+  else $error("power-state entry in the slot went out against the entry drop");
+
+  // ==========================================================================
   // Heads
   // ==========================================================================
 
@@ -192,6 +214,7 @@ bind mdc_sched mdc_sched_chk #(
     .init_done      (init_done),
     .sched_hold     (sched_hold),
     .pif_rd_block   (pif_rd_block),
+    .pwr_entry_drop (pwr_entry_drop),
     .mreq_valid     (mreq_valid),
     .mreq_force     (mreq_force),
     .mreq_banks     (mreq_banks),
@@ -202,6 +225,7 @@ bind mdc_sched mdc_sched_chk #(
     .pick_qidx      (pick_qidx),
     .pick_maint     (pick_maint),
     .sched_bank_open(sched_bank_open),
+    .slot_valid_q   (slot_valid_q),
     .slot_valid     (slot_valid),
     .slot_op        (slot_op),
     .slot_bank      (slot_bank),

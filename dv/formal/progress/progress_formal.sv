@@ -183,6 +183,7 @@ module progress_formal #(
       .init_done      (1'b1),
       .sched_hold     (1'b0),
       .pif_rd_block   (1'b0),
+      .pwr_entry_drop (1'b0),
       .txq_ready      (txq_ready),
       .txq_write      (txq_write),
       .txq_masked     (txq_masked),

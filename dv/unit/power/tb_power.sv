@@ -19,6 +19,7 @@ module tb_power;
   localparam int RACE_LATENCY = 2;
   localparam int RACE_REFRESH = 3;
   localparam int RACE_INSERT = 4;
+  localparam int RACE_SLOT = 5;
 
   // Slot sources
   localparam int SRC_NONE = 0;
@@ -74,7 +75,8 @@ module tb_power;
   logic        cal_wake;
   logic        seq_busy;
   logic [15:0] sched_bank_open;
-  logic        slot_valid;
+  logic        slot_pick_q;
+  wire         slot_valid;
   logic [ 4:0] slot_op;
   wire         mreq_valid;
   wire  [ 4:0] mreq_op;
@@ -83,6 +85,7 @@ module tb_power;
   wire  [ 7:0] mreq_mrop;
   wire         mreq_force;
   wire  [15:0] mreq_banks;
+  wire         entry_drop;
   logic        pick_pwr;
   wire         ref_prep_req;
   wire  [ 7:0] ref_prep_win;
@@ -127,6 +130,7 @@ module tb_power;
       .mreq_mrop      (mreq_mrop),
       .mreq_force     (mreq_force),
       .mreq_banks     (mreq_banks),
+      .entry_drop     (entry_drop),
       .ref_prep_req   (ref_prep_req),
       .ref_prep_win   (ref_prep_win),
       .ref_prep_done  (ref_prep_done),
@@ -175,6 +179,10 @@ module tb_power;
   int            lp_state;
 
   always @(posedge clk) rnd <= $urandom;
+
+  // The scheduler drops a power-state entry from the slot on the manager's
+  // entry drop, and every unit then sees an empty slot
+  assign slot_valid = slot_pick_q && !((slot_src == SRC_POWER) && entry_drop);
 
   // Slot broadcast: the manager sees its grant as its own command in the slot
   wire slot_maint = slot_valid && (slot_src != SRC_TRAFFIC);
@@ -253,7 +261,7 @@ module tb_power;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid <= 1'b0;
+      slot_pick_q <= 1'b0;
       slot_op <= MDC_OP_NOP;
       slot_src <= SRC_NONE;
       sched_bank_open <= 16'd0;
@@ -264,7 +272,7 @@ module tb_power;
       lp_state <= 0;
       pwr_wait <= 0;
     end else begin
-      slot_valid <= 1'b0;
+      slot_pick_q <= 1'b0;
       slot_op <= MDC_OP_NOP;
       slot_src <= SRC_NONE;
       pwr_wait <= (mreq_valid && !pick_pwr && power_legal(mreq_op)) ? pwr_wait + 1 : 0;
@@ -282,7 +290,7 @@ module tb_power;
       end
 
       if (pick_pwr) begin
-        slot_valid <= 1'b1;
+        slot_pick_q <= 1'b1;
         slot_op <= mreq_op;
         slot_src <= SRC_POWER;
         if (mreq_op == MDC_OP_PREA) last_prea_cyc <= cyc + 1;
@@ -291,16 +299,16 @@ module tb_power;
         if (mreq_op == MDC_OP_PDX) quiet_until <= cyc + 1 + tset_txp;
         if (mreq_op == MDC_OP_SRX) quiet_until <= cyc + 1 + tset_txsr;
       end else if (pick_ref) begin
-        slot_valid <= 1'b1;
+        slot_pick_q <= 1'b1;
         slot_src <= SRC_REF;
         slot_op <= (sched_bank_open != 0) ? MDC_OP_PREA : MDC_OP_REFAB;
         if (sched_bank_open != 0) last_prea_cyc <= cyc + 1;
       end else if (pick_cal) begin
-        slot_valid <= 1'b1;
+        slot_pick_q <= 1'b1;
         slot_src <= SRC_CAL;
         slot_op <= MDC_OP_ZQS;
       end else if (pick_traffic) begin
-        slot_valid <= 1'b1;
+        slot_pick_q <= 1'b1;
         slot_src <= SRC_TRAFFIC;
         slot_op <= (sched_bank_open != 0 && rnd[5]) ? MDC_OP_RD : MDC_OP_ACT;
       end
@@ -475,29 +483,35 @@ module tb_power;
   logic race_armed;
   logic race_pend;
   logic race_ref;
+  logic race_slot_q;
   longint race_cyc;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      race_ack   <= 0;
-      stall_cut  <= 1'b0;
-      race_ins   <= 1'b0;
-      race_urg   <= 0;
+      race_ack <= 0;
+      stall_cut <= 1'b0;
+      race_ins <= 1'b0;
+      race_urg <= 0;
       race_armed <= 1'b0;
-      race_pend  <= 1'b0;
-      race_ref   <= 1'b0;
-      race_cyc   <= 0;
+      race_pend <= 1'b0;
+      race_ref <= 1'b0;
+      race_slot_q <= 1'b0;
+      race_cyc <= 0;
     end else begin
       race_ins <= 1'b0;
+      race_slot_q <= 1'b0;
+      // Urgency rise in the slot cycle of the grant
+      if (race_slot_q) race_urg <= 2;
       if (race_req != race_ack) begin
         race_armed <= mreq_valid && (mreq_op == stall_op);
-        race_ack   <= race_req;
-        race_cyc   <= cyc + 1;
-        stall_cut  <= 1'b1;
-        race_ins   <= (race_kind == RACE_INSERT);
-        race_urg   <= (race_kind == RACE_URGENT) ? 1 : (race_kind == RACE_LATENCY) ? 2 : 0;
-        race_pend  <= (race_kind == RACE_PORT);
-        race_ref   <= (race_kind == RACE_REFRESH);
+        race_ack <= race_req;
+        race_cyc <= cyc + 1;
+        stall_cut <= 1'b1;
+        race_ins <= (race_kind == RACE_INSERT);
+        race_urg <= (race_kind == RACE_URGENT) ? 1 : (race_kind == RACE_LATENCY) ? 2 : 0;
+        race_pend <= (race_kind == RACE_PORT);
+        race_ref <= (race_kind == RACE_REFRESH);
+        race_slot_q <= (race_kind == RACE_SLOT);
       end else if (!stall_on) begin
         stall_cut <= 1'b0;
         race_urg  <= 0;
@@ -679,6 +693,32 @@ module tb_power;
         fail("traffic not held inside a power state");
       if (slot_valid && slot_src == SRC_TRAFFIC && lp_state != 0)
         fail("testbench issued traffic in a power state");
+      if ((slot_pick_q && !slot_valid) != drop_expect)
+        fail($sformatf(
+             "entry command %0d %s in the slot at urgency level %0d",
+             slot_op,
+             drop_expect ? "not dropped" : "dropped",
+             urgency_level
+             ));
+    end
+  end
+
+  // An entry command in the slot is dropped when the urgency level of its
+  // slot cycle forbids the entry. The PREA of a self-refresh entry is the
+  // one made while the headroom request is up.
+  wire slot_entry = slot_pick_q && (slot_src == SRC_POWER) &&
+      (slot_op == MDC_OP_PREA || slot_op == MDC_OP_PDE || slot_op == MDC_OP_SRE);
+  wire slot_entry_sr = (slot_op == MDC_OP_SRE) || ((slot_op == MDC_OP_PREA) && ref_prep_req);
+  wire drop_expect = slot_entry && !lat_ok(
+      slot_entry_sr ? (tset_tsr + tset_txsr) : (tset_tcke + tset_txp), urgency_level
+  );
+  int n_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      if (!cnt_rst_n) n_drop <= 0;
+    end else if (slot_pick_q && !slot_valid) begin
+      n_drop <= n_drop + 1;
     end
   end
 
@@ -933,7 +973,8 @@ module tb_power;
     if (!race_armed) fail("entry request withdrawn before the race cycle");
     if (entry_count(
             op
-        ) != n0 && !((kind == RACE_INSERT || kind == RACE_PORT || kind == RACE_URGENT) && entry_count(
+        ) != n0 &&
+            !((kind == RACE_INSERT || kind == RACE_PORT || kind == RACE_URGENT) && entry_count(
             op
         ) == n0 + 1 && entry_grant_cyc == race_cyc))
       fail($sformatf("entry step %0d granted in or after the cycle of blocking cause %0d", op, kind
@@ -945,6 +986,61 @@ module tb_power;
     inject_chunk();
     while (txq_count == 0) @(posedge clk);
     wait_active(3000);
+  endtask
+
+  // The urgency level rises in the slot cycle of a granted entry command, so
+  // the grant was legal and the command must be dropped from the slot. The
+  // manager then withdraws the entry and sends no entry command while the
+  // level stays up.
+  task automatic race_slot(logic [4:0] op);
+    longint t0;
+    int n0;
+    int d0;
+    stall_op = op;
+    stall_on = 1'b1;
+    t0 = cyc;
+    while (!(mreq_valid && mreq_op == op)) begin
+      @(posedge clk);
+      if (cyc - t0 > 5000) fail("no entry request for the slot race test");
+    end
+    wait_cycles(GRANT_MAX_WAIT + 1);
+    if (!(mreq_valid && mreq_op == op)) fail("entry request withdrawn before the slot race");
+    n0 = entry_count(op);
+    d0 = n_drop;
+    @(negedge clk);
+    race_kind = RACE_SLOT;
+    race_req++;
+    @(negedge clk);
+    @(negedge clk);
+    if (!(entry_count(op) == n0 + 1 && entry_grant_cyc == race_cyc))
+      fail($sformatf("entry step %0d not granted in the slot race cycle", op));
+    if (!(slot_pick_q && slot_src == SRC_POWER && slot_op == op && !slot_valid && entry_drop))
+      fail($sformatf("entry step %0d not dropped from the slot at a forbidden urgency level", op));
+    wait_cycles(40);
+    if (n_drop != d0 + 1) fail($sformatf("%0d entry commands dropped, expected 1", n_drop - d0));
+    if (!pwr_active || mreq_valid) fail("entry still under way after its command was dropped");
+    if (entry_count(op) != n0 + 1) fail("entry step granted again at a forbidden urgency level");
+    stall_on = 1'b0;
+    urg_pend_cmd = 1'b0;
+    urg_level_cmd = 2'd0;
+    wait_cycles(2);
+    inject_chunk();
+    while (txq_count == 0) @(posedge clk);
+    wait_active(3000);
+  endtask
+
+  task automatic test_slot_races();
+    $display("TEST slot_races");
+    quiet_env();
+    set_wake_times();
+    // Level 2 allows neither state
+    set_config(1, 0, 30, 0, {8'd0, 8'd0, 8'd2, 8'hFF});
+    race_slot(MDC_OP_PDE);
+    set_config(0, 1, 0, 60, {8'd0, 8'd0, 8'd2, 8'hFF});
+    race_slot(MDC_OP_SRE);
+    set_config(1, 0, 30, 0, {8'd0, 8'd0, 8'd2, 8'hFF});
+    open_a_bank();
+    race_slot(MDC_OP_PREA);
   endtask
 
   task automatic open_a_bank();
@@ -1071,10 +1167,11 @@ module tb_power;
     test_wake_latency();
     test_entry_races();
     test_sr_prea_gate();
+    test_slot_races();
     test_random(150000);
 
-    $display("RESULT PDE %0d SRE %0d PDX %0d SRX %0d PD-to-SR %0d entry PREA %0d", n_pde, n_sre,
-             n_pdx, n_srx, n_pd_sr, n_prea);
+    $display("RESULT PDE %0d SRE %0d PDX %0d SRX %0d PD-to-SR %0d entry PREA %0d dropped %0d",
+             n_pde, n_sre, n_pdx, n_srx, n_pd_sr, n_prea, n_drop);
     if (n_pde < 5 || n_sre < 3 || n_pd_sr < 1 || n_prea < 1) fail("scenario coverage too low");
     $display("PASS tb_power seed %0d", seed);
     $finish;

@@ -38,6 +38,7 @@ module tb_sched;
   logic init_done;
   logic sched_hold;
   logic pif_rd_block;
+  logic pwr_entry_drop;
   logic urgent_active;
 
   logic ins_valid;
@@ -198,6 +199,7 @@ module tb_sched;
       .init_done      (init_done),
       .sched_hold     (sched_hold),
       .pif_rd_block   (pif_rd_block),
+      .pwr_entry_drop (pwr_entry_drop),
       .txq_ready      (txq_ready),
       .txq_write      (txq_write),
       .txq_masked     (txq_masked),
@@ -848,6 +850,7 @@ module tb_sched;
   int commands = 0;
   bit mask_seen;
   int urg_held = 0;
+  int entry_drops = 0;
 
   // Inputs change at the falling edge, so the pick seen at the rising edge
   // always matches the inputs of its own cycle.
@@ -888,7 +891,7 @@ module tb_sched;
       for (int r = 0; r < NREQ; r++) begin
         if (mreq_stale[r]) begin
           mreq_stale[r] = 1'b0;
-          mreq_valid[r] <= 1'b1;
+          mreq_valid[r] <= !((r == MDC_MREQ_POWER) && pwr_entry_drop);
           continue;
         end
         if (!mreq_on[r] && (mreq_list[r].size() > 0) &&
@@ -900,6 +903,12 @@ module tb_sched;
         if (mreq_on[r] && (mreq_cur[r].op == MDC_OP_PRE) && !sched_bank_open[mreq_cur[r].bank]) begin
           mreq_on[r] = 1'b0;
           pre_dropped++;
+          // The chained request follows at once, so that the mask has no gap
+          if ((mreq_list[r].size() > 0) && mreq_list[r][0].chain) begin
+            mreq_cur[r] = mreq_list[r].pop_front();
+            mreq_on[r] = 1'b1;
+            mreq_since[r] = cyc;
+          end
         end
         mreq_valid[r] <= mreq_on[r];
         mreq_op[r*5+:5] <= 5'(mreq_cur[r].op);
@@ -938,8 +947,23 @@ module tb_sched;
   // The slot holds the pick of the cycle before, with every field of its
   // command, and NOP with no pick
   task automatic check_slot();
-    if (slot_valid !== last_pick.valid)
-      $fatal(1, "cycle %0d: slot_valid %b after pick_valid %b", cyc, slot_valid, last_pick.valid);
+    bit dropped;
+    dropped = last_pick.valid && last_pick.maint && (last_pick.mreq == 2'(MDC_MREQ_POWER)) &&
+        pwr_entry_drop;
+    if (slot_valid !== (last_pick.valid && !dropped))
+      $fatal(
+          1,
+          "cycle %0d: slot_valid %b after pick_valid %b, entry drop %b",
+          cyc,
+          slot_valid,
+          last_pick.valid,
+          pwr_entry_drop
+      );
+    // A dropped entry never happened, so the model leaves its power state
+    if (dropped) begin
+      entry_drops++;
+      if (last_pick.op inside {MDC_OP_PDE, MDC_OP_SRE}) lp_state = 0;
+    end
     if (!last_pick.valid && (slot_op !== MDC_OP_NOP))
       $fatal(1, "cycle %0d: slot op %0d without a pick", cyc, slot_op);
     if (last_pick.valid && ((slot_op !== last_pick.op) || (slot_bank !== last_pick.bank) ||
@@ -1530,6 +1554,56 @@ module tb_sched;
   // hits on another bank. Its ACT is of the lowest class, and the read stream
   // leaves at least tCCD_L - 1 free cycles in every tCCD_L, so the ACT must
   // go out long before the reads run dry and the direction turns.
+  // --------------------------------------------------------------------------
+  // Power-state entry dropped in its slot cycle
+  // --------------------------------------------------------------------------
+  // With the drop raised, a granted PDE and SRE leave the slot empty, the
+  // bank table does not enter a power state, and traffic is served right
+  // after. With the drop clear the same entries go out.
+  task automatic entry_drop_one(int op, int exit_op, bit drop, int bank, inout int id);
+    int    drops0 = entry_drops;
+    int    waited = 0;
+    longint t_slot = -1;
+    pwr_entry_drop = drop;
+    add_mreq(2, op, 0, 1'b1, 16'hffff);
+    if (!drop) add_mreq_chained(2, exit_op, 0, 16'hffff);
+    while (t_slot < 0) begin
+      @(negedge clk);
+      if (last_pick.valid && last_pick.maint && (last_pick.op == 5'(op))) t_slot = cyc;
+      if (++waited > 2000) $fatal(1, "entry op %0d never granted", op);
+    end
+    if (drop) begin
+      if (slot_valid) $fatal(1, "cycle %0d: entry op %0d on the slot against the drop", cyc, op);
+      @(posedge clk);
+      @(negedge clk);
+      if (u_sched.sched_lowpower) $fatal(1, "bank table in a power state after a dropped entry");
+      if (entry_drops != drops0 + 1) $fatal(1, "entry drop not counted once");
+    end else if (!slot_valid || (slot_op != 5'(op))) begin
+      $fatal(1, "cycle %0d: entry op %0d missing from the slot", cyc, op);
+    end
+    wait_drain(4000, "entry drop requests");
+    pwr_entry_drop = 1'b0;
+    add_chunk(1'b0, 1'b0, 0, bank, 3, 1, id);
+    wait_drain(4000, "read after the entry");
+  endtask
+
+  task automatic case_entry_drop();
+    int id;
+    timing_random();
+    // Closed page policy, so that every read leaves its bank closed
+    set_config(2, 40, 0, 40, 1, 0, 0, 1);
+    do_reset();
+    init_done = 1'b1;
+    ins_rate  = 100;
+    repeat (20) @(posedge clk);
+    entry_drop_one(MDC_OP_PDE, MDC_OP_PDX, 1'b1, 3, id);
+    entry_drop_one(MDC_OP_SRE, MDC_OP_SRX, 1'b1, 5, id);
+    entry_drop_one(MDC_OP_PDE, MDC_OP_PDX, 1'b0, 7, id);
+    entry_drop_one(MDC_OP_SRE, MDC_OP_SRX, 1'b0, 9, id);
+    $display("case entry_drop: %0d entries dropped in the slot, 2 sent", entry_drops);
+    if (entry_drops != 2) $fatal(1, "%0d entries dropped, expected 2", entry_drops);
+  endtask
+
   task automatic case_other_dir_act();
     int w;
     int id;
@@ -1625,6 +1699,7 @@ module tb_sched;
     urgent_active = 1'b0;
     sched_hold = 1'b0;
     pif_rd_block = 1'b0;
+    pwr_entry_drop = 1'b0;
     init_done = 1'b0;
     ins_valid = 1'b0;
     mreq_valid = 4'd0;
@@ -1646,6 +1721,7 @@ module tb_sched;
     case_random(3000, 1'b1);
     case_other_dir_act();
     case_read_batch_limit();
+    case_entry_drop();
 
     if (served != inserted) $fatal(1, "served %0d of %0d chunks", served, inserted);
     $display("commands %0d, chunks %0d, maintenance grants %0d, turnarounds %0d", commands, served,

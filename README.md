@@ -231,10 +231,6 @@ release: its refresh checks still fail in several tests.
   interval for the other channel, which postpones under a row-hit stream,
   although section 12.7 says that such a refresh does not keep an idle
   channel awake (design review T7).
-- `top-review_urgency_race` fails. With LAT_U3 at 0, a rise of
-  `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
-  u+1, while section 15 holds off an entry command from the cycle in which
-  its cause appears (design review T5).
 - `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves fewer chunks than
   its share of 4,968 (4,922.0 with the queue and arbiter change alone and
   port 1 at RATE 0, 4,770 before it with port 1 at RATE 8). The share in the
@@ -247,10 +243,6 @@ release: its refresh checks still fail in several tests.
   share check can fail: a copy of the test whose port 1 master accepts R
   beats in only 1% of cycles (a deliberate test bug) failed it with 235
   chunks against 1,218.
-- `top-sched_wrhi_min` fails. With BATCH_MIN 20 and WR_HI 4, a read batch of
-  row hits turned to writes after 6 RD, while 30 reads of the batch had not
-  yet issued. Section 11.3 turns on WR_HI only once the batch has reached
-  BATCH_MIN.
 - Ports 0 to 2 hold `arready` and `awready` low while they have free
   transaction slots. In the refresh-on mix on seed 1, AR waited in about 97%
   of the window while each port held on average 13.7 to 15.0 of its 32 read

@@ -607,7 +607,7 @@ that check it.
    * - 11.3
      - Batching and write starvation
      - unit-sched (passing), sched_wrhi_min (passing)
-     - A starved write holds every RD until it issues. At the top level the write-high turn is checked against BATCH_MIN. The other causes of a turn are not checked.
+     - A starved write holds every RD until it issues. The write-high turn is checked against BATCH_MIN in unit-sched and at the top level. The other causes of a turn are not checked.
    * - 11.4
      - Page policy
      - perf_mix (passing)
@@ -684,8 +684,8 @@ that check it.
      - The boot set is loaded without device commands.
    * - 15
      - Power-down and self-refresh
-     - unit-power (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing)
-     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1.
+     - unit-power (passing), unit-sched (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), review_urgency_race (passing)
+     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An entry command picked before a rise of the urgency level that forbids the entry does not reach the slot (PDE, SRE and PREA in unit-power, PDE and SRE in unit-sched, SRE at the top level). An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1, at the top set point only.
    * - 16
      - ZQ calibration and periodic retraining
      - unit-calib (passing), cal_zq and cal_train_update (passing), cal_zq_ref_owed

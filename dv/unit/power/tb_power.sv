@@ -955,9 +955,9 @@ module tb_power;
     endcase
   endfunction
 
-  task automatic race_entry(int kind, logic [4:0] op);
+  // Hold the entry step in front of the scheduler until it is requested
+  task automatic stall_entry(logic [4:0] op);
     longint t0;
-    int n0;
     stall_op = op;
     stall_on = 1'b1;
     t0 = cyc;
@@ -965,6 +965,22 @@ module tb_power;
       @(posedge clk);
       if (cyc - t0 > 5000) fail("no entry request for the race test");
     end
+  endtask
+
+  // Clear the race causes and wake the channel again
+  task automatic end_race();
+    stall_on = 1'b0;
+    urg_pend_cmd = 1'b0;
+    urg_level_cmd = 2'd0;
+    wait_cycles(2);
+    inject_chunk();
+    while (txq_count == 0) @(posedge clk);
+    wait_active(3000);
+  endtask
+
+  task automatic race_entry(int kind, logic [4:0] op);
+    int n0;
+    stall_entry(op);
     n0 = entry_count(op);
     @(negedge clk);
     race_kind = kind;
@@ -979,13 +995,7 @@ module tb_power;
         ) == n0 + 1 && entry_grant_cyc == race_cyc))
       fail($sformatf("entry step %0d granted in or after the cycle of blocking cause %0d", op, kind
            ));
-    stall_on = 1'b0;
-    urg_pend_cmd = 1'b0;
-    urg_level_cmd = 2'd0;
-    wait_cycles(2);
-    inject_chunk();
-    while (txq_count == 0) @(posedge clk);
-    wait_active(3000);
+    end_race();
   endtask
 
   // The urgency level rises in the slot cycle of a granted entry command, so
@@ -993,16 +1003,9 @@ module tb_power;
   // manager then withdraws the entry and sends no entry command while the
   // level stays up.
   task automatic race_slot(logic [4:0] op);
-    longint t0;
     int n0;
     int d0;
-    stall_op = op;
-    stall_on = 1'b1;
-    t0 = cyc;
-    while (!(mreq_valid && mreq_op == op)) begin
-      @(posedge clk);
-      if (cyc - t0 > 5000) fail("no entry request for the slot race test");
-    end
+    stall_entry(op);
     wait_cycles(GRANT_MAX_WAIT + 1);
     if (!(mreq_valid && mreq_op == op)) fail("entry request withdrawn before the slot race");
     n0 = entry_count(op);
@@ -1020,13 +1023,7 @@ module tb_power;
     if (n_drop != d0 + 1) fail($sformatf("%0d entry commands dropped, expected 1", n_drop - d0));
     if (!pwr_active || mreq_valid) fail("entry still under way after its command was dropped");
     if (entry_count(op) != n0 + 1) fail("entry step granted again at a forbidden urgency level");
-    stall_on = 1'b0;
-    urg_pend_cmd = 1'b0;
-    urg_level_cmd = 2'd0;
-    wait_cycles(2);
-    inject_chunk();
-    while (txq_count == 0) @(posedge clk);
-    wait_active(3000);
+    end_race();
   endtask
 
   task automatic test_slot_races();

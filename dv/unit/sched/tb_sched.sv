@@ -1554,6 +1554,13 @@ module tb_sched;
   // hits on another bank. Its ACT is of the lowest class, and the read stream
   // leaves at least tCCD_L - 1 free cycles in every tCCD_L, so the ACT must
   // go out long before the reads run dry and the direction turns.
+  // Reset, initialization done and every chunk inserted at once
+  task automatic start_directed();
+    do_reset();
+    init_done = 1'b1;
+    ins_rate  = 100;
+  endtask
+
   // --------------------------------------------------------------------------
   // Power-state entry dropped in its slot cycle
   // --------------------------------------------------------------------------
@@ -1592,9 +1599,7 @@ module tb_sched;
     timing_random();
     // Closed page policy, so that every read leaves its bank closed
     set_config(2, 40, 0, 40, 1, 0, 0, 1);
-    do_reset();
-    init_done = 1'b1;
-    ins_rate  = 100;
+    start_directed();
     repeat (20) @(posedge clk);
     entry_drop_one(MDC_OP_PDE, MDC_OP_PDX, 1'b1, 3, id);
     entry_drop_one(MDC_OP_SRE, MDC_OP_SRX, 1'b1, 5, id);
@@ -1686,6 +1691,45 @@ module tb_sched;
              BATCH);
   endtask
 
+  // Writes past WR_HI wait until the read batch has reached BATCH_MIN, and
+  // then turn it while row hits are still queued (section 11.3)
+  task automatic case_wrhi_min();
+    localparam int MIN = 16;
+    localparam int READS = 48;
+    int w;
+    int id;
+    int first;
+    int last;
+    int reads_before;
+    longint first_write;
+    timing_random();
+    set_config(2, 40, 0, 2, 0, MIN, 0, 0);
+    start_directed();
+    open_row(2, 10);
+
+    for (int k = 0; k < 4; k++) add_chunk(1'b0, 1'b0, 0, 2, 10, k, first);
+    first = first - 3;
+    for (int k = 0; k < 3; k++) add_chunk(1'b1, 1'b0, 1, 9, 40 + k, 5, w);
+    w = w - 2;
+    for (int k = 4; k < READS; k++) add_chunk(1'b0, 1'b0, (k % 2) * 3, 2, 10, k % 64, last);
+    wait_drain(20000, "write-high turn");
+
+    first_write = issued_at[w];
+    for (id = w + 1; id <= w + 2; id++)
+      if (issued_at[id] < first_write) first_write = issued_at[id];
+    // The read that opened the row is the first of the batch
+    reads_before = 1;
+    for (id = first; id <= last; id++)
+      if (((id < w) || (id > w + 2)) && (issued_at[id] < first_write)) reads_before++;
+    $display(
+        "case wrhi_min: %0d reads of the batch ahead of the first write, BATCH_MIN %0d, WR_HI 2",
+        reads_before, MIN);
+    if (reads_before < MIN)
+      $fatal(1, "read batch turned after %0d reads, before BATCH_MIN %0d", reads_before, MIN);
+    if (reads_before > MIN + 4)
+      $fatal(1, "%0d reads ahead of the writes past WR_HI, BATCH_MIN %0d", reads_before, MIN);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1721,6 +1765,7 @@ module tb_sched;
     case_random(3000, 1'b1);
     case_other_dir_act();
     case_read_batch_limit();
+    case_wrhi_min();
     case_entry_drop();
 
     if (served != inserted) $fatal(1, "served %0d of %0d chunks", served, inserted);

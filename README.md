@@ -128,7 +128,7 @@ to 16 write entries) and the adaptive page policy.
 |---|---|---|---|---|---|
 | Sequential read, NPU port over both channels | at least 27.2 bytes per cycle (85%) | 31.90 on all four (99.7%) | 31.73 on all four (99.2%) | `top-perf_seq_npu_ref`, `top-perf_seq_npu` and their `_late` copies | met |
 | Sequential read, CPU port over one channel | at least 13.6 bytes per cycle (85%) | 15.91 on all four (99.4%) | 15.87 on all four (99.2%) | `top-perf_seq_cpu_ref`, `top-perf_seq_cpu` and their `_late` copies | met |
-| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 23.06 / 22.68 at the start, 23.08 / 22.85 at the end (70.9% or more) | 23.45 / 23.16 at the start, 23.45 / 23.21 at the end | `top-perf_mix_ref`, `top-perf_mix` and their `_late` copies | met |
+| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 23.19 / 22.68 at the start, 23.18 / 22.85 at the end (70.9% or more) | 23.45 / 23.16 at the start, 23.45 / 23.21 at the end | `top-perf_mix_ref`, `top-perf_mix` and their `_late` copies | met |
 
 The mix prints each channel's data-bus cycles by class and the buffer table
 described in the verification plan (section 2.4). In the refresh-on mix on

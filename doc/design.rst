@@ -475,6 +475,30 @@ entries) while maintenance commands still issue. The scheduler reports
 ``sched_bank_open`` (16 bits, from its bank-state table), ``txq_empty`` and
 ``txq_count``.
 
+6.5 Refresh target pair
+-----------------------
+
+The refresh engine builds each request one cycle before it is offered and
+learns of the grant one cycle after the pick, so a request is built twice
+without knowledge of whether the one offered meanwhile was granted. The
+target pair of a per-bank step is therefore taken, in order, from:
+
+1. the step lock (``ref_lock_q``, ``ref_lock_pair_q``), set at the grant of a
+   PRE of the engine and cleared at the refresh grant or in any cycle after
+   one without a refresh request (``ref_req_valid_q`` low),
+2. the PRE in the slot register, in its grant cycle,
+3. the step offered now, when the request being built is forced, because
+   that step may be in the slot in the next cycle and its force mask must not
+   move to another pair,
+4. the oldest pair of the round (``ref_oldest_q``) for a refresh forced by
+   age, or for a headroom payment that is made only for a pair that would
+   pass its deadline inside the window,
+5. the preferred pair (``ref_pref_q``), the lowest pair of the round without
+   queued work, or the lowest pair of the round when every one has work.
+
+A pull-in whose PRE was granted and whose request then stopped for traffic
+releases its pair, so the next refresh chooses from the queue again.
+
 7. Hazard tracker to arbiter
 ============================
 

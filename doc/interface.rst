@@ -1767,12 +1767,22 @@ all-bank mode the two channels issue their REFAB commands together (section
 
 In per-bank mode the bank field of a REFPB is 0 to 7, and the command
 refreshes that bank and the bank 8 above it. Each round refreshes every pair
-once. A refresh that has not reached its deadline takes, among the pairs not
-yet refreshed in the round, a pair that has no queued work whenever there is
-one. The choice is made from the queue as it was three cycles before the
-grant of the REFPB, or of the first PRE of the refresh, and from the round as
-it was two cycles before that grant. A round may finish early through
-pull-in.
+once. A round may finish early through pull-in. A refresh that has not reached
+its deadline takes, among the pairs not yet refreshed in the round, a pair
+that has no queued work whenever there is one. A refresh forced by the age of
+its banks (section 12.2) takes the pair of the round that was refreshed
+longest ago. The choice is made from the queue as it was three cycles before
+the grant of the REFPB, or of the first PRE of the refresh, and from the round
+as it was two cycles before that grant.
+
+The pair of a refresh is kept from the grant of its first PRE until its REFPB
+goes out, for as long as the engine requests the refresh. A refresh whose
+request is withdrawn before its REFPB, such as a pull-in stopped by traffic,
+chooses its pair again when it is next requested. A refresh that reaches its
+deadline while the engine requests a PRE or REFPB takes the pair of that
+command, because the command can be granted in the same cycle and the mask of
+the deadline must cover its banks. From its first request at the deadline
+until its REFPB goes out, the pair of a refresh does not change.
 
 12.4 Headroom before a window
 -----------------------------
@@ -1809,6 +1819,14 @@ opens with the debt below the deadline level and at most POSTPONE minus the
 requested length, unless the debt has reached -PULLIN, and a window that
 lasts no longer than its programmed length never takes the debt past
 POSTPONE.
+
+Headroom refreshes are requested at their deadline, so that traffic commands
+cannot delay them, and they choose their pairs as a refresh that has not
+reached its deadline does (section 12.3), which refreshes pairs without queued
+work first. A headroom refresh that is paid only because banks would reach
+their deadline inside the window, with the debt already low enough for the
+window or at -PULLIN, takes the pair of the round that was refreshed longest
+ago.
 
 No refresh is issued during the window, and the debt that builds up in it is
 paid afterwards under the normal rules. A window that lasts longer than its

@@ -448,6 +448,7 @@ module mdc_refresh (
 
       if (!ref_run || grant_ref) ref_lock_q <= 1'b0;
       else if (grant_close) ref_lock_q <= 1'b1;
+      else if (!ref_req_valid_q) ref_lock_q <= 1'b0;
       if (grant_close) ref_lock_pair_q <= slot_bank[PAIR_W-1:0];
 
       if (!ref_prep_req) ref_prep_age_q <= {PREP_W{1'b0}};
@@ -483,8 +484,18 @@ module mdc_refresh (
   // Next request
   // ==========================================================================
 
+  // A forced step keeps the pair of the step offered now, because that step
+  // may be in the slot already and the force mask must not move off its pair.
+  wire step_force;
+  wire step_kept = cfg_ref_pb && ref_req_valid_q && (ref_req_op_q != MDC_OP_MRR) && step_force;
+
+  // Headroom below -PULLIN is paid only for the pair nearest its deadline
+  wire age_pick = ref_age_force_q ||
+      (ref_prep_req && ref_age_pay_q && !(ref_above_pullin_q && ref_prep_debt_q));
+  wire [PAIR_W-1:0] free_pair = age_pick ? ref_oldest_q : ref_pref_q;
+
   wire [PAIR_W-1:0] tgt_pair = ref_lock_q ? ref_lock_pair_q :
-      (grant_close ? slot_bank[PAIR_W-1:0] : (ref_age_force_q ? ref_oldest_q : ref_pref_q));
+      (grant_close ? slot_bank[PAIR_W-1:0] : (step_kept ? ref_req_bank_q[PAIR_W-1:0] : free_pair));
   wire [15:0] tgt_banks = cfg_ref_pb ? ((16'h0101) << tgt_pair) : 16'hFFFF;
   wire [15:0] tgt_open = bank_open_view & tgt_banks;
   wire tgt_quiet = cfg_ref_pb ? !ref_pair_work_q[tgt_pair] : !ref_any_work_q;
@@ -602,6 +613,8 @@ module mdc_refresh (
       ref_req_banks_q <= req_banks_d;
     end
   end
+
+  assign step_force = want_force;
 
   // ==========================================================================
   // All-bank refresh together with the other channels

@@ -17,6 +17,8 @@ module mdc_refresh_chk (
     input logic [ 4:0] slot_op,
     input logic        grant_close,
     input logic        ref_sent_force_q,
+    input logic        ref_lock_q,
+    input logic        ref_req_valid_q,
     input logic        ab_ready_q,
     input logic [15:0] bank_open_view,
     input logic        ref_prep_req,
@@ -73,6 +75,24 @@ module mdc_refresh_chk (
       mreq_banks
   )))
   else $error("refresh step after a precharge missing or retargeted");
+
+  // A per-bank refresh at its deadline keeps its pair from its first forced
+  // request until its REFPB is in the slot (Interface Specification, section
+  // 12.3).
+  a_step_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid && mreq_force && cfg_ref_pb && !(slot_own && (slot_op == MDC_OP_REFPB)) ##1
+      mreq_valid && mreq_force && cfg_ref_pb |-> mreq_banks == $past(
+      mreq_banks
+  ))
+  else $error("forced per-bank refresh moved from banks %h to %h", $past(mreq_banks), mreq_banks);
+
+  // A refresh whose request was withdrawn chooses its pair again, so the
+  // step lock never outlasts a cycle without a request.
+  a_lock_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_lock_q && !$past(grant_close) |-> $past(ref_req_valid_q))
+  else $error("per-bank step lock held after the refresh request was withdrawn");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       mreq_valid |-> (mreq_op inside {MDC_OP_PRE, MDC_OP_PREA, MDC_OP_REFAB, MDC_OP_REFPB,
@@ -248,6 +268,8 @@ bind mdc_refresh mdc_refresh_chk u_refresh_chk (
     .slot_op       (slot_op),
     .grant_close   (grant_close),
     .ref_sent_force_q(ref_sent_force_q),
+    .ref_lock_q    (ref_lock_q),
+    .ref_req_valid_q(ref_req_valid_q),
     .ab_ready_q    (ab_ready_q),
     .bank_open_view(bank_open_view),
     .ref_prep_req  (ref_prep_req),

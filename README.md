@@ -172,7 +172,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Reset-value mutants M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on this source |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.3% of lines and 99.3% of branches, no exclusions, 27 of 27 cover properties hit |
-| Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 46 killed in the last full run (M58 by a test that is itself a known failure, see known issues); M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
+| Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 46 killed in the last full run; M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 676,060 cells, worst slack -550.9 ps on the source before the last refresh-engine changes, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
 ### Long soak
@@ -201,7 +201,7 @@ before the failure.
 
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
-in `dv/known_failures.txt`. Because of the first five, this source is not a
+in `dv/known_failures.txt`. Because of the first three, this source is not a
 release: its refresh checks still fail in several tests.
 
 - The aligned all-bank refresh (Interface Specification, section 12.7) goes
@@ -216,16 +216,6 @@ release: its refresh checks still fail in several tests.
   `top-soak_refpb_gap` (the soak on seed 2). With the timing engine, scheduler and requester changes alone,
   `top-soak` passed seeds 2 and 3 and stopped on seed 1 with 10 refreshes due
   against a POSTPONE of 9 in its per-bank half.
-- `top-review_refpb_traffic` fails on the refresh engine's own checker
-  ("refresh step after a precharge missing or retargeted", first at
-  5,923,685 ps on channel 0) under forced per-bank refreshes against random
-  traffic. The device model and the AXI checks pass in that run (design
-  review T14). The cause is not traced.
-- `top-refpb_idle_pair` fails on seed 1 since its check moved to the ports:
-  channel 0 refreshes pair 0 at cycle 24,256 while paying headroom before a
-  PHY update window, with a read for bank 8 still queued and pairs 1, 2, 4
-  and 7 without any work (section 12.3). Either the engine or section 12.4,
-  which could say that headroom payments are at their deadline, is wrong.
 - `top-review_join_power` fails. In all-bank mode an idle channel in
   power-down leaves it at a refresh due and then waits a whole refresh
   interval for the other channel, which postpones under a row-hit stream,
@@ -271,9 +261,6 @@ release: its refresh checks still fail in several tests.
   REF_EN is 1 fires the block's pull-in assertion, and section 12 has no rule
   for it; a TXQ_CFG.WR_CAP of 0 admitted no write at all against section
   10.3 and now sets no cap, and no test programs it.
-- Mutant M58 (the refresh engine's view of queued work per bank) is killed
-  by `top-refpb_idle_pair`, which is itself a known failure on this source,
-  so its kill shows nothing until that test passes again.
 - The device model loses the rule that bound a command once the command is
   later than that rule's reach, so a MISS line of `top-perf_b2b_full` can
   name "bound by none" and give a first legal cycle far too early. The

@@ -304,7 +304,7 @@ section 5.4). Results are for seed 1.
      - Device timing violation
      - None needed.
      - top-level review_refpb_traffic (about 3,100 ACT, 1,550 PRE and 1,550 auto-precharges per channel, 89 REFPB, device model bank-state, tRFCpb, tpbR2act and deadline checks)
-     - Passing on this source. With the whole change applied the port checks pass, but the refresh engine's own checker fails three times (refresh step after a precharge missing or retargeted, first at 5,923,685 ps on channel 0)
+     - Passing on this source. The refresh engine's own checker had failed here (refresh step after a precharge missing or retargeted, first at 5,923,685 ps on channel 0), because a forced step was moved to another pair in the cycle in which its PRE was picked, which left the first pair unmasked for a cycle. A refresh at its deadline now keeps its pair (Interface Specification, section 12.3)
 
 4.2 Budgets
 -----------

@@ -148,7 +148,7 @@ channel and nearly every access needed its own ACT on both channels.
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
 | Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 20 cycles over 10 back-to-back switches, 20 over all 12 ordered pairs (plain build; the coverage build stops on a known failure), 11 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
-| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.26% (9,781 of 9,954) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
+| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.19% (9,783 of 9,963) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
 22 cycles over its switches (seeds 1 to 3), and checks on each channel that
@@ -180,9 +180,11 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 The long soak runs outside CI as one test per refresh mode, each for 200,000
 cycles and its read-back, with every feature on (Verification Plan, section
 2.6). A run is started by `make top-soak_long_ab SEED=<n>` (all-bank) or
-`make top-soak_long_pb SEED=<n>` (per-bank). The runs of this source are
-listed below. For a failing run the cycle is the last one the run logged
-before the failure.
+`make top-soak_long_pb SEED=<n>` (per-bank). Seeds 1 and 2 of
+`top-soak_long_pb` were run on this source, and the other rows on the source
+before the timing engine, scheduler, requester and refresh changes. For a
+failing run the cycle is that of the failure on this source, and the last one
+the run logged before the failure on the earlier source.
 
 | Seed | Test | Cycles | Result | First failure |
 |---|---|---|---|---|
@@ -191,8 +193,8 @@ before the failure.
 | 3 | `top-soak_long_ab` | 95,184 | failing | The block's all-bank pull-in assertion on channel 0, debt -9 against PULLIN 8 |
 | 4 | `top-soak_long_ab` | 203,350 | passing | None |
 | 5 | `top-soak_long_ab` | 203,580 | passing | None |
-| 1 | `top-soak_long_pb` | 99,150 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
-| 2 | `top-soak_long_pb` | 30,872 | failing | Debt 9 against POSTPONE 8 on channel 1, not traced |
+| 1 | `top-soak_long_pb` | 86,578 | failing | An idle-time REFPB of channel 1 takes the debt to -10 against PULLIN 8 in the device model and to -8 in the engine's own count. The engine counted its last due 90,235 ps before the model's nominal due, more than the one tick of 50,010 ps that the model allows, after several set-point switches |
+| 2 | `top-soak_long_pb` | 95,871 | failing | A REFPB of channel 0 takes the debt to -10 against PULLIN 8 in the device model, not traced |
 | 3 | `top-soak_long_pb` | 89,230 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
 | 4 | `top-soak_long_pb` | 25,954 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
 | 5 | `top-soak_long_pb` | 32,895 | failing | Debt 9 against POSTPONE 8 on channel 0, not traced |
@@ -251,9 +253,13 @@ release: its refresh checks still fail in several tests.
   falls behind is not traced; the hazard tracker's queue of 16 waiting reads
   per port and channel is one candidate.
 - The long soak (outside CI) runs as `top-soak_long_ab` and
-  `top-soak_long_pb`. Its runs were made on the source before the timing
-  engine, scheduler, requester and refresh changes and are listed under Long
-  soak; seven of ten failed there on refresh rules of the block. They were not run again on this source.
+  `top-soak_long_pb`. Most of its runs were made on the source before the
+  timing engine, scheduler, requester and refresh changes and are listed
+  under Long soak; seven of ten failed there on refresh rules of the block.
+  Seeds 1 and 2 of `top-soak_long_pb` were run again on this source and both
+  fail on the device model's pull-in check (debt -10 against PULLIN 8), on
+  seed 1 with the engine's own debt at -8. The other eight were not run
+  again.
 - Found by reading or reasoning, with no test: a REFAB of a channel that
   missed a split pair can wait about tRFCab for the other channel, which the
   all-bank row of the programming condition (section 12.8) does not cover
@@ -275,8 +281,11 @@ release: its refresh checks still fail in several tests.
   -91.7 ps and -51.4 ps channel-wide). The requesters, the queue's accept
   path and the arbiter now meet (refresh -6.7 ps). With the registered
   legality and the requesters off the pick, `top-perf_b2b_full` fell from
-  98.92% to 98.26% (9,781 of 9,954 on the coverage build of `make ci`), still
-  above the 98% target.
+  98.92% to 98.26% (9,781 of 9,954 on the coverage build of `make ci`), and
+  with the per-bank refresh step changes to 98.19% (9,783 of 9,963 on the
+  plain build), still above the 98% target. The refresh changes alter the
+  random traffic of every later pattern, so the misses moved across the set
+  and not only in its refresh patterns.
 - `make pnr`: six runs pass on the source before this one's changes
   (`mdc_power`, `mdc_fsp_seq`, `mdc_calib`, `mdc_port_bresp`,
   `mdc_addr_map`, `mdc_port_split`), with every net routed, no DRC violation

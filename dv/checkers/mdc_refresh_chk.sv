@@ -90,8 +90,11 @@ module mdc_refresh_chk (
   // A refresh whose request was withdrawn chooses its pair again, so the
   // step lock never outlasts a cycle without a request.
   a_lock_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ref_lock_q && !$past(grant_close) |-> $past(ref_req_valid_q))
+  assert property (@(posedge clk) disable iff (!rst_n) ref_lock_q && !$past(
+      grant_close
+  ) |-> $past(
+      ref_req_valid_q
+  ))
   else $error("per-bank step lock held after the refresh request was withdrawn");
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -267,6 +267,12 @@ release: its refresh checks still fail in several tests.
   REF_EN is 1 fires the block's pull-in assertion, and section 12 has no rule
   for it; a TXQ_CFG.WR_CAP of 0 admitted no write at all against section
   10.3 and now sets no cap, and no test programs it.
+- Found by reasoning, with no test: in per-bank mode a refresh at its
+  deadline keeps its pair until its REFPB goes out (section 12.3), so a pair
+  that reaches its age deadline meanwhile waits for that refresh first, as it
+  already did after the grant of a PRE. Whether the constant 8 of the
+  per-bank row of the programming condition (section 12.8) covers that wait
+  at the tightest programming is not worked out.
 - The device model loses the rule that bound a command once the command is
   later than that rule's reach, so a MISS line of `top-perf_b2b_full` can
   name "bound by none" and give a first legal cycle far too early. The

@@ -937,35 +937,47 @@ SEED=<n>`` runs the all-bank half and ``make top-soak_long_pb SEED=<n>`` the
 per-bank half, each for 200,000 cycles followed by the read-back, and each
 checks the commands of its own mode. ``make top-soak_long SEED=<n>`` still
 runs both halves at 4,000,000 cycles, which no run under the limit can
-finish. The halves were run on this source, one run at a time, beside other
-builds on the shared machine. For a failing run the cycle is the last one the
-run logged before the failure. The results are listed below.
+finish. The halves were run on this source, at most two at a time, beside
+other builds on the shared machine. For a failing run the cycle is that of the
+first failure, counted by the testbench from the start of the run, and each
+failing run was repeated with ``+vt_trace``, which prints every command and
+every refresh due of the device models. The results are listed below.
 
 ==== ============ ========= ======= =========================================================================
 Seed Test         Cycles    Result  First failure
 ==== ============ ========= ======= =========================================================================
-1    soak_long_ab 203,616   passing None
-2    soak_long_ab 72,628    failing REFAB of channel 0 at cycle 73,288 takes the debt to -9 against PULLIN 8
-3    soak_long_ab 95,184    failing The block's all-bank pull-in assertion on channel 0, debt -9 against PULLIN 8
-4    soak_long_ab 203,350   passing None
-5    soak_long_ab 203,580   passing None
-1    soak_long_pb 99,150    failing Debt 9 against POSTPONE 8 on channel 1, first event after a switch
-2    soak_long_pb 30,872    failing Debt 9 against POSTPONE 8 on channel 1, not traced
-3    soak_long_pb 89,230    failing Debt 9 against POSTPONE 8 on channel 1, first event after a switch
-4    soak_long_pb 25,954    failing Debt 9 against POSTPONE 8 on channel 1, first event after a switch
-5    soak_long_pb 32,895    failing Debt 9 against POSTPONE 8 on channel 0, not traced
+1    soak_long_ab 1,703     failing REFAB of channel 1 alone, one cycle after a ZQL of channel 0 (section 12.7 assertion)
+2    soak_long_ab 5,209     failing REFAB of channel 0 alone, one cycle after a ZQL of channel 1 (section 12.7 assertion)
+3    soak_long_ab 5,926     failing REFAB of channel 1 alone, one cycle after a ZQL of channel 0 (section 12.7 assertion)
+4    soak_long_ab 78,566    failing REFAB of channel 1 alone, one cycle after a ZQL of channel 0 (section 12.7 assertion)
+5    soak_long_ab 116,295   failing REFAB of channel 1 alone, one cycle after a ZQL of channel 0 (section 12.7 assertion)
+1    soak_long_pb 86,578    failing REFPB of channel 1 takes the debt to -10 against PULLIN 8 after idle pull-ins
+2    soak_long_pb 136,556   failing REFPB of channel 0 takes the debt to -10 against PULLIN 8 after idle pull-ins
+3    soak_long_pb 40,160    failing Debt 9 against POSTPONE 8 on channel 0 in a switch window opened one refresh short
+4    soak_long_pb 122,941   failing REFPB of channel 0 takes the debt to -9 against PULLIN 8 after idle pull-ins
+5    soak_long_pb 203,758   passing None
 ==== ============ ========= ======= =========================================================================
 
-Every failing run stopped on a refresh rule in the block. In the all-bank
-half, seeds 2 and 3 stop when a REFAB takes the debt to -9 against a PULLIN of
-8, which section 12.2 does not allow in all-bank mode (the device model and
-the block's own assertion each caught it first on one seed). In the per-bank
-half every seed stops with the debt at POSTPONE+1. On seeds 1, 3 and 4 that
-is the first event logged after a switch, and fsp_ref_headroom shows the
-cause of that case on its own: one channel opens its switch window while the
-other still pays headroom (sections 12.4 and 13.1). Seeds 2 and 5 are not
-traced. The three runs of the all-bank half that passed took 181, 298 and 757
-seconds.
+Every all-bank run stops on the section 12.7 assertion of the sequencer
+checker. In each, the ZQL of one channel went out on its first legal cycle,
+tRFCab after the last REFAB of that channel, and the other channel issued a
+REFAB alone in the next cycle. Section 12.7 of the specification excepts a
+lone REFAB after a command of another maintenance requester of the other
+channel in the cycle before (its example is a ZQ command forced at its
+deadline), so the assertion and the exception disagree on this case.
+
+Three per-bank runs stop in the device model's pull-in check. In each the
+idle channel cycled between PDE and PDX about every 66 cycles, a ZQS then
+kept it out of power-down, and 37 cycles later a run of REFPB commands went
+out, 54 cycles apart at set point 0 and 37 at set point 1, where tpbR2pbR
+is 36. Runs 1 and 2 passed -PULLIN within that run, and run 4 stopped at
+-PULLIN and issued one more REFPB 205 cycles later with no due in between.
+On seed 3 channel 0 paid five refreshes before the PREA of a switch from set
+point 1 to 3, which left the debt of the device model at -2 in the cycle of
+the PREA. SWITCH_WIN 11 and POSTPONE 8 need -3 (section 12.4), and no REFPB
+went out in the window until the debt reached 9, 10.8 refresh intervals
+after the PREA. The debts are those of the device model, which counts a due
+up to one tick early (section 12.1).
 
 3. Cover points
 ===============

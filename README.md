@@ -181,21 +181,36 @@ The long soak runs outside CI as one test per refresh mode, each for 200,000
 cycles and its read-back, with every feature on (Verification Plan, section
 2.6). A run is started by `make top-soak_long_ab SEED=<n>` (all-bank) or
 `make top-soak_long_pb SEED=<n>` (per-bank). The runs of this source are
-listed below. For a failing run the cycle is the last one the run logged
-before the failure.
+listed below. For a failing run the cycle is that of the first failure, as
+counted by the testbench from the start of the run, and the failure was traced
+again with `+vt_trace`, which prints every command and every refresh due of
+the device models.
 
 | Seed | Test | Cycles | Result | First failure |
 |---|---|---|---|---|
-| 1 | `top-soak_long_ab` | 203,616 | passing | None |
-| 2 | `top-soak_long_ab` | 72,628 | failing | REFAB of channel 0 at cycle 73,288 takes the debt to -9 against PULLIN 8 |
-| 3 | `top-soak_long_ab` | 95,184 | failing | The block's all-bank pull-in assertion on channel 0, debt -9 against PULLIN 8 |
-| 4 | `top-soak_long_ab` | 203,350 | passing | None |
-| 5 | `top-soak_long_ab` | 203,580 | passing | None |
-| 1 | `top-soak_long_pb` | 99,150 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
-| 2 | `top-soak_long_pb` | 30,872 | failing | Debt 9 against POSTPONE 8 on channel 1, not traced |
-| 3 | `top-soak_long_pb` | 89,230 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
-| 4 | `top-soak_long_pb` | 25,954 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
-| 5 | `top-soak_long_pb` | 32,895 | failing | Debt 9 against POSTPONE 8 on channel 0, not traced |
+| 1 | `top-soak_long_ab` | 1,703 | failing | REFAB of channel 1 alone at set point 0, one cycle after a ZQL of channel 0 (section 12.7 assertion of the sequencer checker) |
+| 2 | `top-soak_long_ab` | 5,209 | failing | REFAB of channel 0 alone at set point 1, one cycle after a ZQL of channel 1 (the same assertion) |
+| 3 | `top-soak_long_ab` | 5,926 | failing | REFAB of channel 1 alone at set point 1, one cycle after a ZQL of channel 0 (the same assertion) |
+| 4 | `top-soak_long_ab` | 78,566 | failing | REFAB of channel 1 alone at set point 1, one cycle after a ZQL of channel 0 (the same assertion) |
+| 5 | `top-soak_long_ab` | 116,295 | failing | REFAB of channel 1 alone at set point 0, one cycle after a ZQL of channel 0 (the same assertion) |
+| 1 | `top-soak_long_pb` | 86,578 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8, at the end of idle pull-ins that began 37 cycles after a ZQS |
+| 2 | `top-soak_long_pb` | 136,556 | failing | REFPB of channel 0 takes the debt to -10 against PULLIN 8, the seventh of a run of idle pull-ins that began at a debt of -3 |
+| 3 | `top-soak_long_pb` | 40,160 | failing | Debt 9 against POSTPONE 8 on channel 0 in the window of a switch from set point 1 to 3, opened at a debt of -2 where SWITCH_WIN 11 needs -3 |
+| 4 | `top-soak_long_pb` | 122,941 | failing | REFPB of channel 0 takes the debt to -9 against PULLIN 8, 205 cycles after idle pull-ins had reached -8 |
+| 5 | `top-soak_long_pb` | 203,758 | passing | None |
+
+In every all-bank run the ZQL of one channel went out on its first legal
+cycle, tRFCab after the last REFAB of that channel, and the other channel
+issued a REFAB alone in the next cycle. In four of the five runs the two
+channels had issued that last REFAB together. Section 12.7 excepts a lone
+REFAB after a command of another maintenance requester of the other channel
+in the cycle before, and names a ZQ command forced at its deadline as the
+example, so either the assertion or the exception has to change. In the
+per-bank runs 1, 2 and 4 the channel was idle and cycled between PDE and
+PDX, and each run of pull-ins began 37 cycles after a ZQS had held the
+channel out of power-down. Its REFPB commands were 54 cycles apart at set
+point 0 (tpbR2pbR 54) and 37 at set point 1 (tpbR2pbR 36). The debts above
+are those of the device model, counted up to one tick early (section 12.1).
 
 ## Known issues
 
@@ -261,9 +276,11 @@ release: its refresh checks still fail in several tests.
   falls behind is not traced; the hazard tracker's queue of 16 waiting reads
   per port and channel is one candidate.
 - The long soak (outside CI) runs as `top-soak_long_ab` and
-  `top-soak_long_pb`. Its runs were made on the source before the timing
-  engine, scheduler, requester and refresh changes and are listed under Long
-  soak; seven of ten failed there on refresh rules of the block. They were not run again on this source.
+  `top-soak_long_pb`. Nine of its ten runs on this source fail (see Long
+  soak). Every all-bank run stops on the section 12.7 assertion when one
+  channel issues a REFAB alone right after a ZQL of the other, and three
+  per-bank runs take the debt below -PULLIN with idle pull-ins, one opens a
+  switch window one refresh short of the headroom of section 12.4.
 - Found by reading or reasoning, with no test: a REFAB of a channel that
   missed a split pair can wait about tRFCab for the other channel, which the
   all-bank row of the programming condition (section 12.8) does not cover

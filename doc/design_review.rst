@@ -237,8 +237,8 @@ section 5.4). Results are for seed 1.
      - The Design Description, section 6.3, claims that the two-cycle spacing of T2 costs no first legal cycle at every set point of the testbench, but its list of spacings has no rule between a REFPB and the next PRE of the refresh engine. Only CAREF (1 in every timing set of the testbench) spaces them, so a per-bank headroom payment with rows open (a PRE of the next pair right after a REFPB) sends each such PRE one cycle late.
      - Exactness
      - Correct the claim and add the pair to the list of section 6.3 and to the exceptions of the Interface Specification, section 5.4.
-     - None (found by reasoning)
-     - Text fixed. The Design Description, section 6.3, and the Interface Specification, section 5.4, now name the PRE after a REFPB as a late-by-design case. No test
+     - top-level review_refpb_pre (per-bank headroom payments before PHY update windows with every bank open, six on each channel, each PRE after a REFPB checked against the cycle that section 5.4 allows and every other command of the payment against its first legal cycle)
+     - Text fixed. The Design Description, section 6.3, and the Interface Specification, section 5.4, now name the PRE after a REFPB as a late-by-design case. review_refpb_pre fails on this source: each of the 78 such PREs goes out six cycles after its REFPB, four cycles later than section 5.4 allows, while every REFPB and every second PRE of a pair is on its first legal cycle. Known failure
    * - T4
      - A refresh falls due in the cycle in which PDE is in the slot. The refresh engine builds its request from its own registers and the slot broadcast, and the checks of the Design Description, section 6.2, name bank state only, so nothing written stops the REFAB in the cycle after PDE, which section 4.1 forbids. The same holds for MRW, which section 4.1 sends only with every bank closed and section 6.2 does not check.
      - Device timing violation
@@ -298,7 +298,7 @@ section 5.4). Results are for seed 1.
      - Performance (display wake latency)
      - State the excess as max(4, 10 - tCKE) and max(4, 10 - tSR), or compare the bound of section 15.1 itself with 16 * LAT_Un.
      - None (recomputed from the documents)
-     - Fixed in the text. Section 15.1 states the excess as max(4, 10 - tSR) and max(4, 10 - tCKE); top-level sr_urgent_display checks the bound of section 15.1 at the top set point only
+     - Fixed in the text. Section 15.1 states the excess as max(4, 10 - tSR) and max(4, 10 - tCKE); top-level sr_urgent_display checks the self-refresh row of the bound of section 15.1 at the top set point, and sr_urgent_display_sp1 to sr_urgent_display_sp3 check both rows at the other three set points. These three fail on the power-down row, where the first command after PDX comes tXP+1 after it and the charge is 14 cycles against 13; the self-refresh row holds with the charge equal to the bound
    * - T14
      - A maintenance request meets a traffic pick on one bank. Per-bank refresh at POSTPONE 1 with no pull-in, so every REFPB is forced, under reads and writes to random rows of every bank: with the open page policy the refresh PRE meets row misses and hits, and with the closed policy every column command closes its row, so a refresh PRE can meet an auto-precharge to the same bank and a REFPB an ACT to its pair in the same cycle. Section 6.2 of the Design Description withholds such requests for one cycle.
      - Device timing violation

@@ -343,8 +343,10 @@ on the sequencer checker's section 12.7 assertion when an aligned all-bank
 refresh splits, review_refpb_traffic stops on the refresh engine's own
 checker, refpb_idle_pair fails its pair choice while headroom is paid,
 review_join_power and review_urgency_race fail findings T7 and T5 of the
-design review, sched_wrhi_min fails on the write-high turn and qos_share
-misses port 0's share.
+design review, review_refpb_pre fails finding T3, sched_wrhi_min fails on
+the write-high turn, qos_share misses port 0's share, and
+sr_urgent_display_sp1 to sr_urgent_display_sp3 exceed the power-down row of
+the wake bound of section 15.1 by one cycle.
 
 fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
 tests do, keep the channels busy with deep traffic and the longest idle time
@@ -465,6 +467,10 @@ that check it.
      - First legal cycle
      - unit-timing (passing), unit-sched (passing), perf_b2b (failing, 94.5 %)
      - The engine releases on the exact cycle, the scheduler never leaves a ready head without a pick, and the top level lists every miss of the back-to-back set.
+   * - 5.4
+     - Maintenance requester spacing, PRE of the refresh engine after its REFPB
+     - review_refpb_pre (failing)
+     - In per-bank headroom payments with every bank open, each PRE that follows a REFPB goes out exactly two cycles after it, and every other command of the payment after its first is on its first legal cycle.
    * - 5.4
      - Column command two cycles after its ACT
      - unit-sched (passing)
@@ -685,8 +691,8 @@ that check it.
      - The boot set is loaded without device commands.
    * - 15
      - Power-down and self-refresh
-     - unit-power (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing)
-     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1.
+     - unit-power (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), sr_urgent_display_sp1 to sr_urgent_display_sp3 (failing)
+     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1 at the top set point. At set points 1 to 3 the exit command and the charged latency of both rows of the bound are checked with the AR handshake swept across the entry command.
    * - 16
      - ZQ calibration and periodic retraining
      - unit-calib (passing), cal_zq and cal_train_update (passing), cal_zq_ref_owed
@@ -827,6 +833,10 @@ cal_zq_ref_owed       ZQ calibration due while a refresh is owed                
 refpb_idle_pair       Per-bank refresh pair choice, idle pairs preferred           failing
 ref_unmet             Refresh programming outside the condition of section 12.8    failing
 sr_urgent_display     Urgent display read pending at self-refresh entry            passing
+sr_urgent_display_sp1 Wake bound of section 15.1, both rows, at set point 1        failing
+sr_urgent_display_sp2 The same at set point 2                                      failing
+sr_urgent_display_sp3 The same at set point 3                                      failing
+review_refpb_pre      PRE after a REFPB in per-bank headroom payments (T3)         failing
 refpb_faw_on/off      Per-bank refresh inside four-activate windows                passing
 pwr_idle              Idle-timed power-down and self-refresh under bursty traffic  passing
 pwr_wake_urgent       Wake latency against urgent reads at every urgency level     passing

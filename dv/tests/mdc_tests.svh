@@ -844,6 +844,7 @@
   `include "mdc_tests_fsp.svh"
   `include "mdc_tests_maint.svh"
   `include "mdc_tests_review.svh"
+  `include "mdc_tests_soak2.svh"
 
   // ==========================================================================
   // Dispatch

@@ -250,6 +250,23 @@ release: its refresh checks still fail in several tests.
   `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
   u+1, while section 15 holds off an entry command from the cycle in which
   its cause appears (design review T5).
+- `top-review_refpb_pre` fails (design review T3). In a per-bank headroom
+  payment before a PHY update window, with every bank open, the PRE of the
+  next pair goes out six cycles after the REFPB of the pair before, while
+  its first legal cycle is at most one cycle after that REFPB. Section 5.4
+  allows such a PRE two cycles after the REFPB (a requester's two commands
+  at least two cycles apart) and lists no longer spacing. On seed 1 all 78
+  such PREs of 12 payments were four cycles later than allowed, and every
+  REFPB and every second PRE of a pair went out on its first legal cycle.
+- `top-sr_urgent_display_sp1`, `_sp2` and `_sp3` fail on the power-down
+  row of the wake bound of section 15.1 at set points 1, 2 and 3 (tCKE and
+  tXP 3, bound max(tCKE+4, 10) + tXP = 13). The exit command goes out by
+  h+10 as the table allows, but the first command after PDX follows it by
+  tXP+1, so the read is charged 14 cycles. At set point 3, with LAT_U2 and
+  LAT_U3 at 1, channel 0 in power-down from cycle 3,118 and the AR handshake
+  of a one-chunk port 2 read at 3,132, PDX went out at 3,142 and its ACT at
+  3,146, where tXP allows 3,145. The self-refresh row holds at all three set
+  points, with the charge equal to the bound (125, 68 and 39 cycles).
 - `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves fewer chunks than
   its share of 4,968 (4,922.0 with the queue and arbiter change alone and
   port 1 at RATE 0, 4,770 before it with port 1 at RATE 8). The share in the
@@ -353,8 +370,10 @@ release: its refresh checks still fail in several tests.
   length of each maintenance window from what it sees on the channel, and in
   the refresh, power, calibration and switch tests no chunk waited past
   STARVE, so there the bound was applied but not approached.
-  `top-sr_urgent_display` checks the wake bound of section 15.1 at the top
-  set point only.
+  `top-sr_urgent_display` checks the self-refresh row of the wake bound of
+  section 15.1 at the top set point, and `top-sr_urgent_display_sp1` to
+  `_sp3` check both rows at the three lower set points. The power-down row
+  is not checked at the top set point.
 - The wake latency charged to an urgent display read accepted just before a
   power-state entry can exceed the compared tSR+tXSR or tCKE+tXP by
   max(4, 10 - tSR) or max(4, 10 - tCKE) cycles (section 15.1).

@@ -180,24 +180,37 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 The long soak runs outside CI as one test per refresh mode, each for 200,000
 cycles and its read-back, with every feature on (Verification Plan, section
 2.6). A run is started by `make top-soak_long_ab SEED=<n>` (all-bank) or
-`make top-soak_long_pb SEED=<n>` (per-bank). Seeds 1 and 2 of
-`top-soak_long_pb` were run on this source, and the other rows on the source
-before the timing engine, scheduler, requester and refresh changes. For a
-failing run the cycle is that of the failure on this source, and the last one
-the run logged before the failure on the earlier source.
+`make top-soak_long_pb SEED=<n>` (per-bank). The runs of this source are
+listed below. For a failing run the cycle is that of the first failure, as
+counted by the testbench from the start of the run, and the failure was traced
+again with `+vt_trace`, which prints every command and every refresh due of
+the device models.
 
 | Seed | Test | Cycles | Result | First failure |
 |---|---|---|---|---|
-| 1 | `top-soak_long_ab` | 203,616 | passing | None |
-| 2 | `top-soak_long_ab` | 72,628 | failing | REFAB of channel 0 at cycle 73,288 takes the debt to -9 against PULLIN 8 |
-| 3 | `top-soak_long_ab` | 95,184 | failing | The block's all-bank pull-in assertion on channel 0, debt -9 against PULLIN 8 |
-| 4 | `top-soak_long_ab` | 203,350 | passing | None |
-| 5 | `top-soak_long_ab` | 203,580 | passing | None |
-| 1 | `top-soak_long_pb` | 86,578 | failing | An idle-time REFPB of channel 1 takes the debt to -10 against PULLIN 8 in the device model and to -8 in the engine's own count. The engine counted its last due 90,235 ps before the model's nominal due, more than the one tick of 50,010 ps that the model allows, after several set-point switches |
-| 2 | `top-soak_long_pb` | 95,871 | failing | A REFPB of channel 0 takes the debt to -10 against PULLIN 8 in the device model, not traced |
-| 3 | `top-soak_long_pb` | 89,230 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
-| 4 | `top-soak_long_pb` | 25,954 | failing | Debt 9 against POSTPONE 8 on channel 1, first event after a switch |
-| 5 | `top-soak_long_pb` | 32,895 | failing | Debt 9 against POSTPONE 8 on channel 0, not traced |
+| 1 | `top-soak_long_ab` | 1,703 | failing | REFAB of channel 1 alone at set point 0, one cycle after a ZQL of channel 0 (section 12.7 assertion of the sequencer checker) |
+| 2 | `top-soak_long_ab` | 5,209 | failing | REFAB of channel 0 alone at set point 1, one cycle after a ZQL of channel 1 (the same assertion) |
+| 3 | `top-soak_long_ab` | 5,926 | failing | REFAB of channel 1 alone at set point 1, one cycle after a ZQL of channel 0 (the same assertion) |
+| 4 | `top-soak_long_ab` | 78,566 | failing | REFAB of channel 1 alone at set point 1, one cycle after a ZQL of channel 0 (the same assertion) |
+| 5 | `top-soak_long_ab` | 116,295 | failing | REFAB of channel 1 alone at set point 0, one cycle after a ZQL of channel 0 (the same assertion) |
+| 1 | `top-soak_long_pb` | 86,578 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8, at the end of idle pull-ins that began 37 cycles after a ZQS |
+| 2 | `top-soak_long_pb` | 136,556 | failing | REFPB of channel 0 takes the debt to -10 against PULLIN 8, the seventh of a run of idle pull-ins that began at a debt of -3 |
+| 3 | `top-soak_long_pb` | 40,160 | failing | Debt 9 against POSTPONE 8 on channel 0 in the window of a switch from set point 1 to 3, opened at a debt of -2 where SWITCH_WIN 11 needs -3 |
+| 4 | `top-soak_long_pb` | 122,941 | failing | REFPB of channel 0 takes the debt to -9 against PULLIN 8, 205 cycles after idle pull-ins had reached -8 |
+| 5 | `top-soak_long_pb` | 203,758 | passing | None |
+
+In every all-bank run the ZQL of one channel went out on its first legal
+cycle, tRFCab after the last REFAB of that channel, and the other channel
+issued a REFAB alone in the next cycle. In four of the five runs the two
+channels had issued that last REFAB together. Section 12.7 excepts a lone
+REFAB after a command of another maintenance requester of the other channel
+in the cycle before, and names a ZQ command forced at its deadline as the
+example, so either the assertion or the exception has to change. In the
+per-bank runs 1, 2 and 4 the channel was idle and cycled between PDE and
+PDX, and each run of pull-ins began 37 cycles after a ZQS had held the
+channel out of power-down. Its REFPB commands were 54 cycles apart at set
+point 0 (tpbR2pbR 54) and 37 at set point 1 (tpbR2pbR 36). The debts above
+are those of the device model, counted up to one tick early (section 12.1).
 
 ## Known issues
 
@@ -223,6 +236,27 @@ release: its refresh checks still fail in several tests.
   interval for the other channel, which postpones under a row-hit stream,
   although section 12.7 says that such a refresh does not keep an idle
   channel awake (design review T7).
+- `top-review_urgency_race` fails. With LAT_U3 at 0, a rise of
+  `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
+  u+1, while section 15 holds off an entry command from the cycle in which
+  its cause appears (design review T5).
+- `top-review_refpb_pre` fails (design review T3). In a per-bank headroom
+  payment before a PHY update window, with every bank open, the PRE of the
+  next pair goes out six cycles after the REFPB of the pair before, while
+  its first legal cycle is at most one cycle after that REFPB. Section 5.4
+  allows such a PRE two cycles after the REFPB (a requester's two commands
+  at least two cycles apart) and lists no longer spacing. On seed 1 all 78
+  such PREs of 12 payments were four cycles later than allowed, and every
+  REFPB and every second PRE of a pair went out on its first legal cycle.
+- `top-sr_urgent_display_sp1`, `_sp2` and `_sp3` fail on the power-down
+  row of the wake bound of section 15.1 at set points 1, 2 and 3 (tCKE and
+  tXP 3, bound max(tCKE+4, 10) + tXP = 13). The exit command goes out by
+  h+10 as the table allows, but the first command after PDX follows it by
+  tXP+1, so the read is charged 14 cycles. At set point 3, with LAT_U2 and
+  LAT_U3 at 1, channel 0 in power-down from cycle 3,118 and the AR handshake
+  of a one-chunk port 2 read at 3,132, PDX went out at 3,142 and its ACT at
+  3,146, where tXP allows 3,145. The self-refresh row holds at all three set
+  points, with the charge equal to the bound (125, 68 and 39 cycles).
 - `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves fewer chunks than
   its share of 4,968 (4,922.0 with the queue and arbiter change alone and
   port 1 at RATE 0, 4,770 before it with port 1 at RATE 8). The share in the
@@ -252,6 +286,11 @@ release: its refresh checks still fail in several tests.
   fail on the device model's pull-in check (debt -10 against PULLIN 8), on
   seed 1 with the engine's own debt at -8. The other eight were not run
   again.
+  `top-soak_long_pb`. Nine of its ten runs on this source fail (see Long
+  soak). Every all-bank run stops on the section 12.7 assertion when one
+  channel issues a REFAB alone right after a ZQL of the other, and three
+  per-bank runs take the debt below -PULLIN with idle pull-ins, one opens a
+  switch window one refresh short of the headroom of section 12.4.
 - Found by reading or reasoning, with no test: a REFAB of a channel that
   missed a split pair can wait about tRFCab for the other channel, which the
   all-bank row of the programming condition (section 12.8) does not cover
@@ -330,8 +369,10 @@ release: its refresh checks still fail in several tests.
   length of each maintenance window from what it sees on the channel, and in
   the refresh, power, calibration and switch tests no chunk waited past
   STARVE, so there the bound was applied but not approached.
-  `top-sr_urgent_display` checks the wake bound of section 15.1 at the top
-  set point only.
+  `top-sr_urgent_display` checks the self-refresh row of the wake bound of
+  section 15.1 at the top set point, and `top-sr_urgent_display_sp1` to
+  `_sp3` check both rows at the three lower set points. The power-down row
+  is not checked at the top set point.
 - The wake latency charged to an urgent display read accepted just before a
   power-state entry can exceed the compared tSR+tXSR or tCKE+tXP by
   max(4, 10 - tSR) or max(4, 10 - tCKE) cycles (section 15.1).

@@ -886,6 +886,12 @@ the tree itself.
    * - Pair choice of refpb_idle_pair
      - Every REFPB leaves the block one pair above the pair the engine chose
      - FAIL on seed 1 at cycle 1,794, where the device model stops the run on the REFPB to an open bank before the pair check is reached. The pair check itself fails without a test bug on this source (section 2.5, refpb_idle_pair).
+   * - Wake bound of sr_urgent_display_sp1 to sr_urgent_display_sp3
+     - The self-refresh row of the bound taken one cycle lower
+     - FAIL in sr_urgent_display_sp3 on seed 1 in every checked self-refresh round, each charged 39 cycles against the lowered bound of 38 (the bound is 39). The power-down row fails without a test bug on this source.
+   * - First legal cycle in review_refpb_pre
+     - The device model of channel 0 takes tpbR2pbR one cycle shorter than programmed
+     - FAIL on seed 1 at each of the 46 REFPB commands of channel 0 bound by tpbR2pbR, one cycle after the first legal cycle of the shortened rule. The check of the PRE after a REFPB fails without a test bug on this source.
 
 2.6 Long soak
 -------------

@@ -1376,7 +1376,7 @@ accept any order.
        aligned where traffic allows.
 
 8.3 Rules settled by the ordering models
----------------------------------------
+----------------------------------------
 
 The ordering protocol and the scheduler pipeline were model-checked at their
 smallest colliding sizes (two ports and two chunk addresses for the messages,

@@ -659,10 +659,8 @@ that check it.
      - SRE never issues with a positive debt.
    * - 12.8
      - Programming condition
-     - unit-refresh, ref_unmet (failing), soak
-     - STATUS.REF_UNMET follows REF_EN and REF_RATE within 30 cycles on both sides of the condition, IRQ_STATUS.REF_UNMET_CHc is set on each rise only, and refreshes keep going out at the spacing the condition allows while the device runs hot. The soak programs inside the condition and fails if it is reported unmet.
-     - unit-refresh (passing)
-     - STATUS.REF_UNMET matches the condition within 32 cycles of any change, on random programming on both sides of it, its event marks every rise, and refreshes keep issuing outside it.
+     - unit-refresh (passing), ref_unmet (passing), soak
+     - STATUS.REF_UNMET follows REF_EN and REF_RATE within 30 cycles on both sides of the condition, IRQ_STATUS.REF_UNMET_CHc is set on each rise only, and refreshes keep going out at the spacing the condition allows while the device runs hot. The soak programs inside the condition and fails if it is reported unmet. The unit testbench checks that STATUS.REF_UNMET matches the condition within 32 cycles of any change, on random programming on both sides of it, that its event marks every rise, and that refreshes keep issuing outside it.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
@@ -693,10 +691,8 @@ that check it.
      - The boot set is loaded without device commands.
    * - 15
      - Power-down and self-refresh
-     - unit-power (passing), unit-sched (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), review_urgency_race (passing)
-     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An entry command picked before a rise of the urgency level that forbids the entry does not reach the slot (PDE, SRE and PREA in unit-power, PDE and SRE in unit-sched, SRE at the top level). An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1, at the top set point only.
-     - unit-power (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), sr_urgent_display_sp1 to sr_urgent_display_sp3 (failing)
-     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1 at the top set point. At set points 1 to 3 the exit command and the charged latency of both rows of the bound are checked with the AR handshake swept across the entry command.
+     - unit-power (passing), unit-sched (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), review_urgency_race (passing), sr_urgent_display_sp1 to sr_urgent_display_sp3 (failing)
+     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An entry command picked before a rise of the urgency level that forbids the entry does not reach the slot (PDE, SRE and PREA in unit-power, PDE and SRE in unit-sched, SRE at the top level). An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1 at the top set point. At set points 1 to 3 the exit command and the charged latency of both rows of the bound are checked with the AR handshake swept across the entry command.
    * - 16
      - ZQ calibration and periodic retraining
      - unit-calib (passing), cal_zq and cal_train_update (passing), cal_zq_ref_owed

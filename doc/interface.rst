@@ -2223,7 +2223,10 @@ rules allow, when any of the following happens:
   channel.
 
 ZQ calibration and periodic retraining that fall due in self-refresh wait for
-the next exit. The idle time restarts after every exit.
+the next exit. The idle time restarts after every exit. Note that a refresh
+that falls due in power-down therefore restarts it, so self-refresh is
+reached only while PWR0.SR_IDLE is shorter than the refresh interval of the
+active set point in cycles.
 
 15.1 Wake latency of an urgent display read
 -------------------------------------------

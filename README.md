@@ -329,7 +329,16 @@ release: its refresh checks still fail in several tests.
   the refresh, power, calibration and switch tests no chunk waited past
   STARVE, so there the bound was applied but not approached.
   `top-sr_urgent_display` checks the wake bound of section 15.1 at the top
-  set point only.
+  set point only. A copy of the test that first switched to set point 1 or 2
+  (run once, not in the test list) charged 125 and 68 cycles against bounds
+  of 125 and 68, both with the SRE two cycles before the AR handshake and
+  with the channel already in self-refresh. At set point 3 the copy never
+  reached self-refresh, so the bound is unchecked there (see the next item).
+- At a low set point self-refresh can be out of reach. A refresh that falls
+  due in power-down ends it and restarts the idle time (section 15), so
+  self-refresh is entered only while SR_IDLE is shorter than the refresh
+  interval in cycles. With SR_IDLE at 700 the testbench's set point 3 wakes
+  for a refresh about every 390 cycles and never enters self-refresh.
 - The wake latency charged to an urgent display read accepted just before a
   power-state entry can exceed the compared tSR+tXSR or tCKE+tXP by
   max(4, 10 - tSR) or max(4, 10 - tCKE) cycles (section 15.1).

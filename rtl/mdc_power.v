@@ -334,11 +334,9 @@ module mdc_power (
   // ==========================================================================
   // Entry drop in the slot
   // ==========================================================================
-  // The urgency level arrives through a register, so a rise in cycle u is
-  // first seen here in cycle u+1, when an entry command picked in cycle u is
-  // already in the slot register. The scheduler drops that command from the
-  // slot on this signal, and the request is withdrawn in the same cycle.
-  // Only registers feed it, so the port term stays off the pick path.
+  // The urgency level comes through a register, so an entry command picked
+  // in the cycle of a rise is already in the slot when the rise is seen. The
+  // scheduler drops it on this term, which only registers feed.
   wire pd_entry_state = (pwr_state_q == ST_PD_PREA) || (pwr_state_q == ST_PD_ENTER);
   wire sr_entry_state = (pwr_state_q == ST_SR_PREA) || (pwr_state_q == ST_SR_ENTER);
 

@@ -414,9 +414,8 @@ module mdc_sched #(
   end
 
   // Power-state entry dropped in its slot cycle
-  // The power manager sees a rise of the urgency level one cycle late, so a
-  // PREA, PDE or SRE of an entry that the new level forbids can already be
-  // in the slot. It is taken out here and never reaches the PHY or any unit.
+  // The power manager sees a rise of the urgency level one cycle late, so an
+  // entry command that the new level forbids can already be in the slot.
   wire slot_drop = slot_maint && (slot_mreq == MREQ_POWER) && pwr_entry_drop;
 
   assign slot_valid = slot_valid_q && !slot_drop;

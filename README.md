@@ -373,6 +373,11 @@ release: its refresh checks still fail in several tests.
   section 15.1 at the top set point, and `top-sr_urgent_display_sp1` to
   `_sp3` check both rows at the three lower set points. The power-down row
   is not checked at the top set point.
+- At a low set point self-refresh can be out of reach. A refresh that falls
+  due in power-down ends it and restarts the idle time (section 15), so
+  self-refresh is entered only while SR_IDLE is shorter than the refresh
+  interval in cycles. With SR_IDLE at 700 the testbench's set point 3 wakes
+  for a refresh about every 390 cycles and never enters self-refresh.
 - The wake latency charged to an urgent display read accepted just before a
   power-state entry can exceed the compared tSR+tXSR or tCKE+tXP by
   max(4, 10 - tSR) or max(4, 10 - tCKE) cycles (section 15.1).

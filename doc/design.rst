@@ -475,6 +475,33 @@ entries) while maintenance commands still issue. The scheduler reports
 ``sched_bank_open`` (16 bits, from its bank-state table), ``txq_empty`` and
 ``txq_count``.
 
+6.5 Aligned all-bank refresh
+----------------------------
+
+The refresh engines of the two channels meet through registers in the top
+level. Each engine sends its request (``ab_want``), whether that request is
+at its deadline (``ab_force``), whether it can join (``ab_join_ok``) and its
+ready term, and receives the same terms of the other channel one cycle
+later. The channel completes the ready term on its way to the top level. It
+adds ``tm_refab_ok`` and clears the term while the calibration, power or
+sequencer request of the channel is valid. Those requests are built from
+registers and the slot broadcast, so the term adds no path through the pick.
+In a cycle in which the channel is ready, every bank is closed and the hold
+of the engine masks ACTs and column commands, so no command can be granted.
+The REFAB presented in the next cycle is then legal, and as the forced
+request of the lowest index it goes first. The two REFAB commands of a pair
+therefore never separate.
+
+The engine keeps three terms of its own for the join. A joined refresh is
+requested forced, so a channel under traffic closes its banks as soon as the
+other channel is ready. A REFAB that went out unpaired, or an SRX, sets a
+flag that keeps ``ab_join_ok`` low until ``tm_refab_ok`` is seen again, so
+the other channel never waits out tRFCab or tXSR. The pull-in limit is held
+in a register that takes REF0.PULLIN only while the engine has no request, no
+own command in the slot and no forced PREA waiting for its REFAB, and the
+threshold register is loaded from the compare against the new value in that
+cycle.
+
 7. Hazard tracker to arbiter
 ============================
 

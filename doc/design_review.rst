@@ -262,7 +262,7 @@ section 5.4). Results are for seed 1.
      - Performance (power)
      - Let a channel join only when its own refresh can go out (at its deadline, or with its banks closed), so that an idle channel refreshes alone while the other postpones under traffic, or mask the hit rule of a joining channel.
      - top-level review_join_power (channel 1 PDX to REFAB checked against one refresh interval, REFAB pairs, and self-refresh kept while channel 0 refreshes alone)
-     - Failing on this source and with the whole change applied (channel 1 awake 2,353 to 2,356 cycles for its REFAB against an interval of 2,340). Known failure
+     - Fixed. A joined refresh is now requested at its deadline, so channel 0 closes its banks against the row-hit rule once channel 1 is ready (Interface Specification, section 12.7). Passing on this source (channel 1 awake 22 to 24 cycles for its REFAB, all 6 REFABs paired)
    * - T8
      - The Interface Specification, section 15, sends a channel out of power-down when the all-bank refresh of the other channel needs it to join and cites section 12.2 for that rule. The join is specified in section 12.7.
      - Documentation
@@ -285,8 +285,8 @@ section 5.4). Results are for seed 1.
      - Section 12.7 of the refresh change lets a ZQL forced at its deadline on channel A in cycle n+1 make A miss the joint REFAB of n+2, and B then refreshes alone. A's refresh has reached its deadline, so B can still join it (its debt is above -PULLIN), and A may go alone only while B cannot join. A therefore waits for B to be ready again, about tRFCab later, and B refreshes twice. The programming condition of section 12.8 (all-bank row tRFCab + tRPab + 8) leaves no room for that wait, so A's debt can pass POSTPONE at the limit of the condition.
      - Refresh deadline miss
      - Count a channel that has just refreshed alone in a split pair as unable to join until its next due, so that the late channel issues alone, or add tRFCab to the row of section 12.8.
-     - None (found by reasoning, the ZQ deadline is not placed from the ports)
-     - Open
+     - None (found by reasoning, the ZQ deadline is not placed from the ports). top-level cal_zq and fsp_all_pairs pass the section 12.7 assertion of the block
+     - Fixed in the design. A channel is not ready while another maintenance request of its channel is valid, so the pair no longer splits. A channel that has issued a REFAB alone, or SRX, cannot join until a REFAB is legal on it again, so no REFAB waits for tRFCab or tXSR of the other channel. Sections 12.7 and 12.8 state both
    * - T12
      - The Design Description, section 3, and the Interface Specification, section 5.4, still describe the correction for the slot command as a pairwise table derived at the swap, while the timing change forms every output as a registered term with a mask for the slot command. Neither document says whether the mask follows the programmed values (T1).
      - Documentation
@@ -329,7 +329,7 @@ listed in the table below.
    * - Forced refresh against the programming condition (section 12.8)
      - All-bank row tRFCab + tRPab + 8, 189 cycles
      - Deadline presentation 3 cycles after the due, PREA after tRAS or tWTP of the last traffic command (26 or 28), tRPab and the join cycle give about 46 cycles before the REFAB, which fits. The split pair of T11 adds about tRFCab.
-     - Does not add up in the case of T11
+     - Adds up once T11 is fixed, because a REFAB no longer waits for tRFCab or tXSR of the other channel
    * - Switch overhead (section 13.3)
      - 64 cycles
      - The change adds one cycle for the registered idle state of step 8, and one cycle per MRW where tMRW and CAMR are at most 1 (MRCNT+1 at most). The hold of an MRW includes tMRD, so those MRW cycles count as waits unless tMRD is also at most 1. From the worst of 21 cycles before the change, at most 21 + 1 + 17 = 39.

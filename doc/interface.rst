@@ -1762,6 +1762,16 @@ pending term of the ports is registered before it reaches the channel. In
 all-bank mode the two channels issue their REFAB commands together (section
 12.7).
 
+REF0.PULLIN may be written while CTRL.REF_EN is 1. The engine takes the new
+limit only in a cycle in which it has no refresh request, no refresh command
+in the slot and no forced PREA waiting for its REFAB. A refresh that was
+already requested still follows the old limit, so after a write at most that
+one refresh takes the debt below the new -PULLIN (apart from a refresh at the
+deadline of section 12.6). While the debt is at or below the new -PULLIN, no
+refresh is pulled in and no refresh of the other channel is joined, and the
+debt comes back inside the limit with the following dues. A raised limit is
+taken at the same point.
+
 12.3 Per-bank refresh
 ---------------------
 
@@ -1856,18 +1866,25 @@ the window ends), its debt is above -REF0.PULLIN, and at least one of these
 holds: its debt is positive, its channel is idle as for a pull-in (section
 12.2), or the refresh of the other channel has reached its deadline. A
 channel under traffic therefore never joins a pull-in of the other channel.
-A channel is
-ready while it has a REFAB to issue, the other channel could join in the
-previous cycle, every bank of its channel is closed, it is outside
-power-down and a REFAB presented in that cycle would meet the timing rules,
-so that it could go out in the next cycle. When one engine has
-a refresh to issue, for any reason of sections 12.2 to 12.6, and that
+After a REFAB that a channel issued without the other channel, and after its
+SRX, the channel cannot join until a REFAB of its own would meet the timing
+rules again (tRFCab or tXSR later), so that the other channel never waits
+for those times.
+
+A channel is ready while it has a REFAB to issue, the other channel could
+join in the previous cycle, every bank of its channel is closed, it is
+outside power-down, no calibration, power-state or switch command of its
+channel is waiting to go out, and a REFAB presented in that cycle would meet
+the timing rules, so that it could go out in the next cycle. When one engine
+has a refresh to issue, for any reason of sections 12.2 to 12.6, and that
 refresh has reached its deadline or is ready, the other engine joins it if
-it can. It joins as a pull-in when its own debt is not positive, and with the
-deadline of the first when that one has reached its deadline. A refresh that
-another channel postpones under traffic therefore does not keep an idle
-channel awake. A joining channel in power-down leaves it. Each channel then
-closes its banks.
+it can. It joins as a pull-in when its own debt is not positive. The joining
+refresh is treated as at its deadline (section 12.2), so its PREA ignores
+the row-hit rule. A joining channel in power-down leaves it, and each
+channel then closes its banks. A refresh that another channel postpones
+under traffic therefore does not keep an idle channel awake. An idle channel
+that leaves power-down for its own refresh waits only until the other
+channel has closed its banks.
 
 Each channel sees these terms of the other channel (its request, whether
 that request has reached its deadline, whether it can join and whether it is
@@ -1886,11 +1903,10 @@ in that cycle.
 A channel issues REFAB alone only while the other channel could not join in
 the previous cycle. The rule is checked by an assertion in the top-level
 testbench, which fails on any REFAB of one channel without a REFAB of the
-other in the same cycle while both could join one cycle earlier. One case
-is excepted. A command of another maintenance requester of one channel (a ZQ
-calibration command forced at its deadline) that goes out in cycle n+1 makes
-the REFAB of that channel miss cycle n+2, and the REFAB of the other channel
-then goes out alone in cycle n+2.
+other in the same cycle while both could join one cycle earlier. Because a
+channel is not ready while another of its maintenance commands waits, such a
+command (a ZQ calibration command at its deadline, for example) delays the
+REFAB commands of both channels and never separates them.
 
 12.8 Programming condition
 --------------------------
@@ -1927,7 +1943,10 @@ Both        MAINT_WIN.UPD_WIN + 1 <= POSTPONE + PULLIN
 
 The window rows follow from section 12.4, because headroom is paid at most
 down to -PULLIN, and an update or retraining asks for one refresh more than
-its field. Inside the condition the controller meets every deadline of
+its field. The all-bank row also holds for aligned refreshes. A REFAB waits
+for the other channel only while that channel closes its banks or leaves
+power-down, never for tRFCab of a REFAB that the other channel issued alone
+or for its tXSR, because that channel cannot join then (section 12.7). Inside the condition the controller meets every deadline of
 section 12.6 for windows no longer than their programmed lengths. Outside it,
 a deadline can be missed, and the controller does the following:
 

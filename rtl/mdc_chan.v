@@ -550,10 +550,15 @@ module mdc_chan (
       (pwr_ref_prep_req && pwr_mreq_valid);
 
   // All-bank pair: REFAB legality joins the ready term on its way to the
-  // registers of the pair, and never reaches the request of the engine
+  // registers of the pair, and never reaches the request of the engine.
+  // Ready is withheld while another requester of the channel holds a request,
+  // because its grant in the ready cycle would make the REFAB of the go cycle
+  // illegal on this channel alone. Nothing else is granted in a ready cycle,
+  // as the hold masks traffic and every bank is closed.
   wire ref_ab_ready_pre;
   reg ref_ab_ready_q;
-  assign ref_ab_ready = ref_ab_ready_pre && tm_refab_ok;
+  wire ref_ab_other = cal_mreq_valid || pwr_mreq_valid || seq_mreq_valid;
+  assign ref_ab_ready = ref_ab_ready_pre && tm_refab_ok && !ref_ab_other;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_ab_ready_q <= 1'b0;
@@ -590,6 +595,7 @@ module mdc_chan (
       .slot_mreq      (slot_mreq),
       .ab_ready_q     (ref_ab_ready_q),
       .pwr_active     (pwr_active),
+      .tm_refab_ok    (tm_refab_ok),
       .mreq_valid     (ref_mreq_valid),
       .mreq_op        (ref_mreq_op),
       .mreq_bank      (ref_mreq_bank),

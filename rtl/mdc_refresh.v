@@ -40,6 +40,7 @@ module mdc_refresh (
     input wire [ 1:0] slot_mreq,
     input wire        ab_ready_q,
     input wire        pwr_active,
+    input wire        tm_refab_ok,
 
     // ------------------------------------------------------------------------
     // Maintenance request
@@ -128,8 +129,15 @@ module mdc_refresh (
   wire [TEMP_CODE_W-1:0] cfg_temp_code = cfg_ref1[REF_TEMP_CODE_LSB+:TEMP_CODE_W];
   wire cfg_mr4_en = cfg_ref1[REF_MR4_EN];
 
+  // A new pull-in limit is taken only between refreshes, so a refresh that
+  // is already requested keeps the limit it was requested under.
+  reg [3:0] ref_pullin_q;
+  wire pullin_load;
+  wire [3:0] pullin_next = pullin_load ? cfg_pullin : ref_pullin_q;
+
   wire signed [DEBT_W-1:0] postpone_s = {4'd0, cfg_postpone};
-  wire signed [DEBT_W-1:0] pullin_neg_s = -$signed({4'd0, cfg_pullin});
+  wire signed [DEBT_W-1:0] pullin_neg_s = -$signed({4'd0, ref_pullin_q});
+  wire signed [DEBT_W-1:0] pullin_cfg_neg_s = -$signed({4'd0, cfg_pullin});
   wire signed [DEBT_W-1:0] force_level_s = (cfg_postpone == 4'd0) ? 8'sd1 : postpone_s;
 
   // ==========================================================================
@@ -301,6 +309,9 @@ module mdc_refresh (
   wire [2:0] pullin_cand = {
     debt_dec > pullin_neg_s, debt_inc > pullin_neg_s, ref_debt_q > pullin_neg_s
   };
+  wire [2:0] pullin_cfg_cand = {
+    debt_dec > pullin_cfg_neg_s, debt_inc > pullin_cfg_neg_s, ref_debt_q > pullin_cfg_neg_s
+  };
   wire [2:0] prep_cand = {
     dec_wide + target_wide > postpone_wide,
     inc_wide + target_wide > postpone_wide,
@@ -338,7 +349,7 @@ module mdc_refresh (
     end else begin
       ref_debt_force_q <= force_cand[debt_sel];
       ref_debt_pos_q <= pos_cand[debt_sel];
-      ref_above_pullin_q <= pullin_cand[debt_sel];
+      ref_above_pullin_q <= pullin_load ? pullin_cfg_cand[debt_sel] : pullin_cand[debt_sel];
       ref_prep_debt_q <= prep_cand[debt_sel];
       ref_room_lost_q <= lost_cand[debt_sel];
       ref_room_edge_q <= edge_cand[debt_sel];
@@ -521,8 +532,11 @@ module mdc_refresh (
   // In all-bank mode the engine joins a refresh of another channel as long as
   // it can still take a pull-in, and then takes over its deadline. Under
   // traffic it joins only a refresh that it owes or that is at its deadline.
+  // After a REFAB of its own alone or an SRX it does not join until a REFAB
+  // is legal again, so that no other channel waits out tRFCab or tXSR here.
+  reg ref_ab_alone_q;
   wire join_ok = ref_run && !cfg_ref_pb && !ref_prep_done_q && ref_above_pullin_q &&
-      (ref_debt_pos_q || chan_rest || pair_force);
+      !ref_ab_alone_q && (ref_debt_pos_q || chan_rest || pair_force);
   wire join_now = join_ok && pair_want;
   wire step_refab = ref_req_valid_q && (ref_req_op_q == MDC_OP_REFAB);
   wire paired = !cfg_ref_pb && pair_on && step_refab;
@@ -570,7 +584,7 @@ module mdc_refresh (
       req_valid_d = 1'b0;
     end else if (want_force || (join_now && pair_force) || force_hold || join_keep) begin
       req_valid_d = 1'b1;
-      req_own_d   = want_force;
+      req_own_d   = want_force || want_pull || want_due;
       req_force_d = 1'b1;
     end else if (ref_prep_req) begin
       req_valid_d = 1'b0;
@@ -582,7 +596,18 @@ module mdc_refresh (
     end else if (want_pull || want_due || join_now) begin
       req_valid_d = 1'b1;
       req_own_d   = want_pull || want_due;
+      // Joined refresh that is ready on the other channel: close against the
+      // row-hit rule, so that an idle channel is not kept awake
+      req_force_d = join_now;
     end
+  end
+
+  // Deadline of the request, shown to the other channels
+  reg ref_req_dead_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_req_dead_q <= 1'b0;
+    else ref_req_dead_q <= want_force && !quiet;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -603,6 +628,15 @@ module mdc_refresh (
     end
   end
 
+  // Pull-in limit load
+  assign pullin_load = !ref_run ||
+      (!ref_req_valid_q && !req_valid_d && !slot_own && !ref_force_lock_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_pullin_q <= 4'd0;
+    else ref_pullin_q <= pullin_next;
+  end
+
   // ==========================================================================
   // All-bank refresh together with the other channels
   // ==========================================================================
@@ -621,14 +655,28 @@ module mdc_refresh (
 
   assign ab_want    = ref_req_valid_q && ref_req_own_q && (ref_req_op_q != MDC_OP_MRR) && ref_run &&
       !cfg_ref_pb;
-  assign ab_force = ab_want && ref_req_force_q;
+  assign ab_force = ab_want && ref_req_dead_q;
   assign ab_ready   = paired && ref_run && pwr_active && ~|sched_bank_open &&
       !(slot_valid && (slot_op == MDC_OP_ACT));
   assign ab_join_ok = join_ok;
 
+  reg ref_sent_paired_q;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ref_sent_force_q <= 1'b0;
-    else ref_sent_force_q <= ref_req_force_q;
+    if (!rst_n) begin
+      ref_sent_force_q  <= 1'b0;
+      ref_sent_paired_q <= 1'b0;
+    end else begin
+      ref_sent_force_q  <= ref_req_force_q;
+      ref_sent_paired_q <= paired;
+    end
+  end
+
+  // REFAB alone or SRX until a REFAB is legal again
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_ab_alone_q <= 1'b0;
+    else if ((grant_refab && !ref_sent_paired_q) || slot_srx) ref_ab_alone_q <= 1'b1;
+    else if (tm_refab_ok) ref_ab_alone_q <= 1'b0;
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -110,6 +110,8 @@ module mdc_fsp_seq_chk #(
   // A REFAB granted while every channel could join is on every slot in the
   // same cycle. The join state is sampled in the cycle before the grant,
   // because each channel sees the join term of the other through a register.
+  // This is the internal form of the rule, conditioned on the engines' own
+  // join terms. The testbench checks the same rule from the ports.
   logic [NUM_CH-1:0] slot_refab;
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_refab
     assign slot_refab[ch] = phy_cmd_valid[ch] && (phy_cmd_op[ch*5+:5] == 5'd7);

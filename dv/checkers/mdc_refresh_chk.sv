@@ -33,6 +33,10 @@ module mdc_refresh_chk (
     input logic [ 7:0] ref_debt_q,
     input logic [ 7:0] force_level_s,
     input logic [ 7:0] pullin_neg_s,
+    input logic [ 3:0] cfg_pullin,
+    input logic [ 3:0] ref_pullin_q,
+    input logic        mreq_want,
+    input logic        ref_force_lock_q,
     input logic        ref_due_q,
     input logic        grant_ref,
     input logic        ref_req_force_q,
@@ -200,6 +204,23 @@ module mdc_refresh_chk (
   ))
   else $error("refresh debt %0d taken past the pull-in limit %0d", debt, $signed(pullin_neg_s));
 
+  // A new REF0.PULLIN is taken only between refreshes (Interface
+  // Specification, section 12.2). The limit above is the one taken.
+  a_pullin_between :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(ref_run) && (ref_pullin_q != $past(ref_pullin_q)) |-> $past(!mreq_want && !slot_own))
+  else $error("pull-in limit taken while a refresh was requested or in the slot");
+
+  a_pullin_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(ref_run && !mreq_want && !slot_own && !ref_force_lock_q) && ref_run && !mreq_want |->
+      ref_pullin_q == $past(cfg_pullin))
+  else $error("pull-in limit %0d not taken from REF0.PULLIN %0d between refreshes", ref_pullin_q,
+              $past(cfg_pullin));
+
+  c_pullin_below :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_run && (debt < $signed(pullin_neg_s)));
+
   c_debt_postpone :
   cover property (@(posedge clk) disable iff (!rst_n) ref_run && (debt == $signed(force_level_s)));
 
@@ -264,6 +285,10 @@ bind mdc_refresh mdc_refresh_chk u_refresh_chk (
     .ref_debt_q    (ref_debt_q),
     .force_level_s (force_level_s),
     .pullin_neg_s  (pullin_neg_s),
+    .cfg_pullin    (cfg_pullin),
+    .ref_pullin_q  (ref_pullin_q),
+    .mreq_want     (mreq_want),
+    .ref_force_lock_q(ref_force_lock_q),
     .ref_due_q     (ref_due_q),
     .grant_ref     (grant_ref),
     .ref_req_force_q(ref_req_force_q),

@@ -131,6 +131,7 @@ module tb_refresh;
       .slot_mreq      (slot_mreq),
       .ab_ready_q     (1'b1),
       .pwr_active     (1'b1),
+      .tm_refab_ok    (1'b1),
       .mreq_valid     (mreq_valid),
       .mreq_op        (mreq_op),
       .mreq_bank      (mreq_bank),
@@ -1269,6 +1270,46 @@ module tb_refresh;
     pair_force = 1'b0;
   endtask
 
+  // REF0.PULLIN lowered below the debt while pull-ins run. The new limit
+  // takes effect from the next refresh (section 12.2), so at most the
+  // refresh already requested goes below it, and pull-in resumes only once
+  // the dues have brought the debt back inside.
+  longint dir_refab_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) dir_refab_count <= 0;
+    else if (mreq_grant && (mreq_op == MDC_OP_REFAB)) dir_refab_count <= dir_refab_count + 1;
+  end
+
+  task automatic dir_pullin_lower();
+    longint granted;
+    longint below;
+    int     n;
+    dir_traffic(1'b0);
+    @(negedge clk);
+    pullin = 6;
+    cfg_ref0[REF_PULLIN_LSB+:4] = 4'd6;
+    for (n = 0; n < 200000 && !(dm_debt <= -3 && mreq_valid && mreq_op == MDC_OP_REFAB); n++) @(negedge clk);
+    if (n == 200000) fail("no pull-in requested at debt -3 or below");
+    cfg_ref0[REF_PULLIN_LSB+:4] = 4'd2;
+    granted = dir_refab_count;
+    below = 0;
+    for (n = 0; n < 200000 && dm_debt < -2; n++) begin
+      @(negedge clk);
+      if (dir_refab_count != granted) begin
+        below += dir_refab_count - granted;
+        granted = dir_refab_count;
+      end
+    end
+    if (n == 200000) fail("debt never came back inside the lowered pull-in limit");
+    if (below > 1) fail($sformatf("%0d refreshes below the lowered pull-in limit", below));
+    pullin = 2;
+    dm_debt_min = 100;
+    dir_intervals(4);
+    if (dm_debt_min != -2) fail($sformatf("pull-in reached %0d after the limit was lowered to -2", dm_debt_min));
+    $display("RESULT pull-in limit lowered: %0d refresh below the new limit", below);
+  endtask
+
   initial begin
     real start;
     int  count;
@@ -1412,6 +1453,7 @@ module tb_refresh;
       end
       dir_meet();
       if (pb == 0) dir_join();
+      if (pb == 0) dir_pullin_lower();
     end
     $display("RESULT directed forced %0d met %0d withdrawn %0d", n_dir_force, n_dir_meet, n_dir_revoke);
     if (n_dir_force == 0) fail("no refresh at the postponement limit was timed");

@@ -201,21 +201,15 @@ before the failure.
 
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
-in `dv/known_failures.txt`. Because of the first five, this source is not a
+in `dv/known_failures.txt`. Because of the first four, this source is not a
 release: its refresh checks still fail in several tests.
 
-- The aligned all-bank refresh (Interface Specification, section 12.7) goes
-  out on one channel alone when another requester of the other channel (a
-  ZQ calibration command at its deadline, for example) takes the slot in the
-  cycle between the registered join and the REFAB, because each channel sees
-  the other's ready term one cycle late. The sequencer checker's section 12.7
-  assertion then stops `top-cal_zq` (seed 1, on the plain build of `make
-  test`; it passes on the coverage build of `make ci`), `top-fsp_all_pairs`
-  (seed 1, on the coverage build; it passes on the plain build), both of
-  which passed before the join was registered, `top-soak` (seed 1) and
-  `top-soak_refpb_gap` (the soak on seed 2). With the timing engine, scheduler and requester changes alone,
-  `top-soak` passed seeds 2 and 3 and stopped on seed 1 with 10 refreshes due
-  against a POSTPONE of 9 in its per-bank half.
+- `top-soak` (seeds 1, 2 and 3) and `top-soak_refpb_gap` (the soak on seed
+  2) pass their all-bank half and stop in the per-bank half with 9
+  refreshes due against a POSTPONE of 8, shortly after a set-point switch on
+  seeds 1 and 2, as the per-bank long soak runs listed above do. The cause
+  is not traced. The aligned all-bank refresh no longer splits (Interface
+  Specification, section 12.7).
 - `top-review_refpb_traffic` fails on the refresh engine's own checker
   ("refresh step after a precharge missing or retargeted", first at
   5,923,685 ps on channel 0) under forced per-bank refreshes against random
@@ -226,11 +220,6 @@ release: its refresh checks still fail in several tests.
   PHY update window, with a read for bank 8 still queued and pairs 1, 2, 4
   and 7 without any work (section 12.3). Either the engine or section 12.4,
   which could say that headroom payments are at their deadline, is wrong.
-- `top-review_join_power` fails. In all-bank mode an idle channel in
-  power-down leaves it at a refresh due and then waits a whole refresh
-  interval for the other channel, which postpones under a row-hit stream,
-  although section 12.7 says that such a refresh does not keep an idle
-  channel awake (design review T7).
 - `top-review_urgency_race` fails. With LAT_U3 at 0, a rise of
   `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
   u+1, while section 15 holds off an entry command from the cycle in which
@@ -264,12 +253,11 @@ release: its refresh checks still fail in several tests.
   `top-soak_long_pb`. Its runs were made on the source before the timing
   engine, scheduler, requester and refresh changes and are listed under Long
   soak; seven of ten failed there on refresh rules of the block. They were not run again on this source.
-- Found by reading or reasoning, with no test: a REFAB of a channel that
-  missed a split pair can wait about tRFCab for the other channel, which the
-  all-bank row of the programming condition (section 12.8) does not cover
-  (design review T11); reprogramming REF0.PULLIN below the present debt while
-  REF_EN is 1 fires the block's pull-in assertion, and section 12 has no rule
-  for it; a TXQ_CFG.WR_CAP of 0 admitted no write at all against section
+- Found by reading or reasoning, with no test at the top level: a REFAB
+  that waits for the other channel's tRFCab or tXSR (design review T11) and
+  a write of REF0.PULLIN below the present debt while REF_EN is 1. Both now
+  follow rules of sections 12.7 and 12.2, and the second is run only in the
+  refresh unit testbench. A TXQ_CFG.WR_CAP of 0 admitted no write at all against section
   10.3 and now sets no cap, and no test programs it.
 - Mutant M58 (the refresh engine's view of queued work per bank) is killed
   by `top-refpb_idle_pair`, which is itself a known failure on this source,
@@ -329,7 +317,9 @@ release: its refresh checks still fail in several tests.
 - Some checks are weaker than they look. The section 12.7 assertion of the
   sequencer checker takes the refresh engines' own join flags as its
   condition, so it cannot catch a wrong join decision; a form on ports alone
-  needs a model of each channel's refresh debt, which is not built. The
+  needs a model of each channel's refresh debt, which is not built. A joined
+  refresh is requested forced, so the block's check that a pull-in stops
+  under traffic no longer covers refreshes joined as a pull-in. The
   pair-choice check of `top-refpb_idle_pair` sees work at the ports, so a
   choice counts as checked only where the pair's work was accepted 16 cycles
   or more before. The service-bound checker (`mdc_progress_chk`) takes the

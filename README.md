@@ -147,7 +147,7 @@ channel and nearly every access needed its own ACT on both channels.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
-| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 20 cycles over 10 back-to-back switches, 20 over all 12 ordered pairs (plain build; the coverage build stops on a known failure), 11 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
+| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 20 cycles over 10 back-to-back switches, 19 over all 12 ordered pairs (17 on the coverage build), 11 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
 | Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.26% (9,781 of 9,954) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
@@ -307,7 +307,7 @@ release: its refresh checks still fail in several tests.
 - `make ci` took 37 min 33 s in a clean clone with an empty HOME on this
   eight-core machine, against an aim of 30 minutes, while a full-size
   synthesis and two layout runs shared the machine. In that run
-  `top-fsp_all_pairs` failed (the split aligned refresh above) before it was
+  `top-fsp_all_pairs` failed (the split aligned refresh, since fixed) before it was
   listed as a known failure, and every other job passed or was a listed
   known failure; the lists and documents changed after the run, no RTL or
   test.

@@ -216,26 +216,25 @@ are those of the device model, counted up to one tick early (section 12.1).
 
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
-in `dv/known_failures.txt`. Because of the first three, this source is not a
+in `dv/known_failures.txt`. Because of the first four, this source is not a
 release: its refresh checks still fail in several tests.
 
-- The aligned all-bank refresh (Interface Specification, section 12.7) goes
-  out on one channel alone when another requester of the other channel (a
-  ZQ calibration command at its deadline, for example) takes the slot in the
-  cycle between the registered join and the REFAB, because each channel sees
-  the other's ready term one cycle late. The sequencer checker's section 12.7
-  assertion then stops `top-cal_zq` (seed 1, on the plain build of `make
-  test`; it passes on the coverage build of `make ci`), `top-fsp_all_pairs`
-  (seed 1, on the coverage build; it passes on the plain build), both of
-  which passed before the join was registered, `top-soak` (seed 1) and
-  `top-soak_refpb_gap` (the soak on seed 2). With the timing engine, scheduler and requester changes alone,
-  `top-soak` passed seeds 2 and 3 and stopped on seed 1 with 10 refreshes due
-  against a POSTPONE of 9 in its per-bank half.
-- `top-review_join_power` fails. In all-bank mode an idle channel in
-  power-down leaves it at a refresh due and then waits a whole refresh
-  interval for the other channel, which postpones under a row-hit stream,
-  although section 12.7 says that such a refresh does not keep an idle
-  channel awake (design review T7).
+- `top-soak` (seeds 1, 2 and 3) and `top-soak_refpb_gap` (the soak on seed
+  2) pass their all-bank half and stop in the per-bank half with 9
+  refreshes due against a POSTPONE of 8, shortly after a set-point switch on
+  seeds 1 and 2, as the per-bank long soak runs listed above do. The cause
+  is not traced. The aligned all-bank refresh no longer splits (Interface
+  Specification, section 12.7).
+- `top-review_refpb_traffic` fails on the refresh engine's own checker
+  ("refresh step after a precharge missing or retargeted", first at
+  5,923,685 ps on channel 0) under forced per-bank refreshes against random
+  traffic. The device model and the AXI checks pass in that run (design
+  review T14). The cause is not traced.
+- `top-refpb_idle_pair` fails on seed 1 since its check moved to the ports:
+  channel 0 refreshes pair 0 at cycle 24,256 while paying headroom before a
+  PHY update window, with a read for bank 8 still queued and pairs 1, 2, 4
+  and 7 without any work (section 12.3). Either the engine or section 12.4,
+  which could say that headroom payments are at their deadline, is wrong.
 - `top-review_urgency_race` fails. With LAT_U3 at 0, a rise of
   `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
   u+1, while section 15 holds off an entry command from the cycle in which
@@ -279,24 +278,14 @@ release: its refresh checks still fail in several tests.
   falls behind is not traced; the hazard tracker's queue of 16 waiting reads
   per port and channel is one candidate.
 - The long soak (outside CI) runs as `top-soak_long_ab` and
-  `top-soak_long_pb`. Most of its runs were made on the source before the
-  timing engine, scheduler, requester and refresh changes and are listed
-  under Long soak; seven of ten failed there on refresh rules of the block.
-  Seeds 1 and 2 of `top-soak_long_pb` were run again on this source and both
-  fail on the device model's pull-in check (debt -10 against PULLIN 8), on
-  seed 1 with the engine's own debt at -8. The other eight were not run
-  again.
-  `top-soak_long_pb`. Nine of its ten runs on this source fail (see Long
-  soak). Every all-bank run stops on the section 12.7 assertion when one
-  channel issues a REFAB alone right after a ZQL of the other, and three
-  per-bank runs take the debt below -PULLIN with idle pull-ins, one opens a
-  switch window one refresh short of the headroom of section 12.4.
-- Found by reading or reasoning, with no test: a REFAB of a channel that
-  missed a split pair can wait about tRFCab for the other channel, which the
-  all-bank row of the programming condition (section 12.8) does not cover
-  (design review T11); reprogramming REF0.PULLIN below the present debt while
-  REF_EN is 1 fires the block's pull-in assertion, and section 12 has no rule
-  for it; a TXQ_CFG.WR_CAP of 0 admitted no write at all against section
+  `top-soak_long_pb`. Its runs were made on the source before the timing
+  engine, scheduler, requester and refresh changes and are listed under Long
+  soak; seven of ten failed there on refresh rules of the block. They were not run again on this source.
+- Found by reading or reasoning, with no test at the top level: a REFAB
+  that waits for the other channel's tRFCab or tXSR (design review T11) and
+  a write of REF0.PULLIN below the present debt while REF_EN is 1. Both now
+  follow rules of sections 12.7 and 12.2, and the second is run only in the
+  refresh unit testbench. A TXQ_CFG.WR_CAP of 0 admitted no write at all against section
   10.3 and now sets no cap, and no test programs it.
 - Found by reasoning, with no test: in per-bank mode a refresh at its
   deadline keeps its pair until its REFPB goes out (section 12.3), so a pair
@@ -352,7 +341,7 @@ release: its refresh checks still fail in several tests.
 - `make ci` took 37 min 33 s in a clean clone with an empty HOME on this
   eight-core machine, against an aim of 30 minutes, while a full-size
   synthesis and two layout runs shared the machine. In that run
-  `top-fsp_all_pairs` failed (the split aligned refresh above) before it was
+  `top-fsp_all_pairs` failed (the split aligned refresh, since fixed) before it was
   listed as a known failure, and every other job passed or was a listed
   known failure; the lists and documents changed after the run, no RTL or
   test.
@@ -362,7 +351,9 @@ release: its refresh checks still fail in several tests.
 - Some checks are weaker than they look. The section 12.7 assertion of the
   sequencer checker takes the refresh engines' own join flags as its
   condition, so it cannot catch a wrong join decision; a form on ports alone
-  needs a model of each channel's refresh debt, which is not built. The
+  needs a model of each channel's refresh debt, which is not built. A joined
+  refresh is requested forced, so the block's check that a pull-in stops
+  under traffic no longer covers refreshes joined as a pull-in. The
   pair-choice check of `top-refpb_idle_pair` sees work at the ports, so a
   choice counts as checked only where the pair's work was accepted 16 cycles
   or more before. The service-bound checker (`mdc_progress_chk`) takes the

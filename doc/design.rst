@@ -292,7 +292,10 @@ its own insertion stage register. A flag is therefore a flop output behind one
 multiplexer and never depends on ``ins_valid`` of the same cycle. The arbiter
 orders every pair of requesters from its own flops (age, urgency, token and
 round-robin state) before the heads and flags arrive, and it forms the
-insertion fields as an AND-OR of the one-hot grant.
+insertion fields as an AND-OR of the one-hot grant. Each token bucket forms
+its sum limited to DEPTH and limited to the counter range from its own flops,
+and the head presence of the port, which arrives late, selects between the
+two in the last multiplexer.
 
 5. Port side to channel
 =======================
@@ -301,6 +304,36 @@ Each port front end offers chunks to the hazard tracker of the chunk's
 channel, one read and one write chunk per port and channel at a time. The
 tracker accepts at most one read and one write per channel per cycle, across
 ports.
+
+An accepted AR or AW request waits for the splitter of its direction in a
+command queue with one entry per transaction slot of the port. A slot is
+released only after the last chunk of its transaction has left the splitter,
+so the queue cannot be full while a slot is free, and ``arready`` and
+``awready`` follow the free slots alone (Interface Specification, section
+7.6). The splitter of a port serves both channels in order, so a chunk that
+its channel cannot take holds back the chunks of the other channel. To keep
+that from happening before the read buffer of the channel is full, each read
+chunk waits in an offer queue per channel between the splitter and the
+tracker. The sizes are listed below.
+
+.. list-table:: Front-end queue sizes
+   :header-rows: 1
+
+   * - Queue
+     - Entries
+     - Reason
+   * - AR command queue
+     - Read slots (32, or 8 on port 3)
+     - One entry per read transaction slot
+   * - AW command queue
+     - Write slots (16, or 4 on port 3)
+     - One entry per write transaction slot
+   * - Read offer queue, per channel
+     - 32, or 4 on port 3
+     - With the tracker's 16 waiting reads, covers a 48-chunk read buffer
+
+Port 1 has a 128-chunk read buffer, so its splitter can still stall on a full
+tracker queue before its read buffer fills.
 
 .. list-table:: Front end to hazard tracker, per port and channel
    :header-rows: 1

@@ -1498,11 +1498,22 @@ and values above 48 act as 48.
 ---------------
 
 Each channel has one token bucket per port, shared by reads and writes. The
-bucket counts in units of 1/256 chunk. It gains RATE units every cycle, up to
-DEPTH * 256, and every grant to the port takes 256 units, down to no less
-than 0. A port holds a token while its bucket has at least 256 units. The
-buckets are empty after reset. A RATE of 0 leaves a port in the last class,
-where it is still served when the channel has spare capacity.
+bucket counts in units of 1/256 chunk. It gains RATE units every cycle, and
+every grant to the port takes 256 units, down to no less than 0. A port holds
+a token while its bucket has at least 256 units. The buckets are empty after
+reset. A RATE of 0 leaves a port in the last class, where it is still served
+when the channel has spare capacity.
+
+The limit of a bucket depends on whether its port has a head at the arbiter
+of the channel in that cycle (a read or write head whose dependencies have
+cleared, section 10.1). Without a head the bucket is limited to DEPTH * 256
+units, so DEPTH is the largest burst that an idle port can save up. With a
+head the bucket keeps filling up to 65,535 units, also while the head waits
+because the queue does not admit it or because another head is granted. A
+port that has work therefore loses no credit to a full queue or to the heads
+of a higher class, and takes it back once it is admitted. In a cycle with a
+grant in the cycle before, the gain and the limit are applied first and the
+256 units of that grant are taken after them.
 
 10.5 Aging
 ----------

@@ -114,6 +114,17 @@ module mdc_port_fe #(
   localparam CH_IW = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam CMD_W = 32 + 8 + 3 + 2;
   localparam RD_OFFER_W = 7 + 4 + 16 + 6;
+  localparam RD_CMD_CNT_W = $clog2(RD_TXNS + 1);
+  localparam WR_CMD_CNT_W = $clog2(WR_TXNS + 1);
+
+  // A read chunk holds a read-buffer slot from the splitter on, so the offer
+  // queue and the tracker's 16 waiting reads together cover a 48-chunk read
+  // buffer. The splitter then stalls on a full read buffer alone, and a
+  // channel that is behind does not starve the other of this port's chunks.
+  localparam RD_OFFER_DEPTH = (RD_SLOTS >= 48) ? 32 : 4;
+  localparam RD_OFFER_PTR_W = $clog2(RD_OFFER_DEPTH);
+  localparam RD_OFFER_CNT_W = $clog2(RD_OFFER_DEPTH + 1);
+  localparam [RD_OFFER_CNT_W-1:0] RD_OFFER_FULL = RD_OFFER_DEPTH[RD_OFFER_CNT_W-1:0];
 
   // ------------------------------------------------------------------------
   // Ports open one cycle after reset
@@ -136,17 +147,24 @@ module mdc_port_fe #(
   wire                      ar_cmd_valid;
   wire                      ar_cmd_ready;
   wire [RD_TXN_W+CMD_W-1:0] ar_cmd;
-  wire [               1:0] ar_cmd_count;
   wire                      ar_take;
 
-  assign s_arready = ports_open & txn_avail & (ar_cmd_count != 2'd2);
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  RD_CMD_CNT_W-1:0] ar_cmd_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The command queue has an entry for every transaction slot, and a slot
+  // outlives the split of its transaction, so the queue is never full while
+  // a slot is free
+  assign s_arready = ports_open & txn_avail;
   assign ar_take   = s_arvalid & s_arready;
 
   mdc_port_fifo #(
       .WIDTH (RD_TXN_W + CMD_W),
-      .DEPTH (2),
-      .ADDR_W(1),
-      .CNT_W (2)
+      .DEPTH (RD_TXNS),
+      .ADDR_W(RD_TXN_W),
+      .CNT_W (RD_CMD_CNT_W)
   ) u_ar_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -219,11 +237,11 @@ module mdc_port_fe #(
   // ------------------------------------------------------------------------
   // Read slot allocation and offer queues
   // ------------------------------------------------------------------------
-  wire [  NUM_CH-1:0] rd_slot_avail;
-  wire [NUM_CH*7-1:0] rd_slot_cand;
-  wire [  NUM_CH-1:0] rd_offer_space;
-  wire [NUM_CH*3-1:0] rd_offer_count;
-  wire                rc_take;
+  wire [               NUM_CH-1:0] rd_slot_avail;
+  wire [             NUM_CH*7-1:0] rd_slot_cand;
+  wire [               NUM_CH-1:0] rd_offer_space;
+  wire [NUM_CH*RD_OFFER_CNT_W-1:0] rd_offer_count;
+  wire                             rc_take;
 
   assign rc_ready = rc_illegal | (rd_slot_avail[rc_ch] & (rc_decerr | rd_offer_space[rc_ch]));
   assign rc_take  = rc_valid & rc_ready;
@@ -235,9 +253,9 @@ module mdc_port_fe #(
 
       mdc_port_fifo #(
           .WIDTH (RD_OFFER_W),
-          .DEPTH (4),
-          .ADDR_W(2),
-          .CNT_W (3)
+          .DEPTH (RD_OFFER_DEPTH),
+          .ADDR_W(RD_OFFER_PTR_W),
+          .CNT_W (RD_OFFER_CNT_W)
       ) u_offer (
           .clk       (clk),
           .rst_n     (rst_n),
@@ -246,10 +264,10 @@ module mdc_port_fe #(
           .pop       (fe_rd_ready[c]),
           .head_valid(fe_rd_valid[c]),
           .head_data (head),
-          .count     (rd_offer_count[c*3+:3])
+          .count     (rd_offer_count[c*RD_OFFER_CNT_W+:RD_OFFER_CNT_W])
       );
 
-      assign rd_offer_space[c] = (rd_offer_count[c*3+:3] != 3'd4);
+      assign rd_offer_space[c] = (rd_offer_count[c*RD_OFFER_CNT_W+:RD_OFFER_CNT_W] != RD_OFFER_FULL);
       assign {fe_rd_bslot[c*7 +: 7], fe_rd_bank[c*4 +: 4], fe_rd_row[c*16 +: 16],
                     fe_rd_col[c*6 +: 6]} = head;
     end
@@ -306,17 +324,22 @@ module mdc_port_fe #(
   wire                      aw_cmd_valid;
   wire                      aw_cmd_ready;
   wire [WR_TXN_W+CMD_W-1:0] aw_cmd;
-  wire [               1:0] aw_cmd_count;
   wire                      aw_take;
 
-  assign s_awready = ports_open & wr_ring_ready & (aw_cmd_count != 2'd2);
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  WR_CMD_CNT_W-1:0] aw_cmd_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Sized like the read command queue, one entry per write slot
+  assign s_awready = ports_open & wr_ring_ready;
   assign aw_take   = s_awvalid & s_awready;
 
   mdc_port_fifo #(
       .WIDTH (WR_TXN_W + CMD_W),
-      .DEPTH (2),
-      .ADDR_W(1),
-      .CNT_W (2)
+      .DEPTH (WR_TXNS),
+      .ADDR_W(WR_TXN_W),
+      .CNT_W (WR_CMD_CNT_W)
   ) u_aw_fifo (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -212,6 +212,12 @@ module mdc_qos_arb (
   // --------------------------------------------------------------------------
   // A grant is debited one cycle late to keep it off the bucket adder, so
   // the token test discounts the grant of the previous cycle.
+  //
+  // DEPTH limits a bucket only while its port has no head. A port whose head
+  // waits keeps its credit up to the counter range, so a full queue or a
+  // higher class cannot take RATE from a port that has work. The head
+  // presence arrives late and only drives the last mux.
+  localparam [TOKEN_W:0] TOKEN_MAX = {1'b0, {TOKEN_W{1'b1}}};
 
   generate
     for (gp = 0; gp < NP; gp = gp + 1) begin : g_bucket
@@ -219,7 +225,10 @@ module mdc_qos_arb (
       wire [        7:0] depth;
       wire [  TOKEN_W:0] cap;
       wire [  TOKEN_W:0] sum;
+      wire [  TOKEN_W:0] held;
+      wire [  TOKEN_W:0] idle;
       wire [  TOKEN_W:0] filled;
+      wire               busy;
       wire [TOKEN_W-1:0] chunks_needed;
       reg  [TOKEN_W-1:0] qos_token_q;
       reg                qos_debit_q;
@@ -228,7 +237,10 @@ module mdc_qos_arb (
       assign depth  = cfg_qos[32*gp+QOS_DEPTH_LSB+:8];
       assign cap    = {1'b0, depth, 8'd0};
       assign sum    = {1'b0, qos_token_q} + {9'd0, rate};
-      assign filled = (sum > cap) ? cap : sum;
+      assign held   = (sum > TOKEN_MAX) ? TOKEN_MAX : sum;
+      assign idle   = (sum > cap) ? cap : sum;
+      assign busy   = qos_head_valid[2*gp] | qos_head_valid[2*gp+1];
+      assign filled = busy ? held : idle;
 
       assign chunks_needed  = qos_debit_q ? 16'd512 : 16'd256;
       assign qos_has_tokens[gp] = (qos_token_q >= chunks_needed);

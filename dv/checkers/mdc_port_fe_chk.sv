@@ -3,41 +3,49 @@
 // ============================================================================
 
 module mdc_port_fe_chk #(
-    parameter int NUM_CH = 2,
-    parameter int DATA_W = 128
+    parameter int NUM_CH       = 2,
+    parameter int DATA_W       = 128,
+    parameter int RD_TXNS      = 32,
+    parameter int WR_TXNS      = 16,
+    parameter int RD_CMD_CNT_W = 6,
+    parameter int WR_CMD_CNT_W = 5
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [          5:0] s_awid,
-    input logic                 s_awvalid,
-    input logic                 s_awready,
-    input logic                 s_wvalid,
-    input logic                 s_wready,
-    input logic [          5:0] s_bid,
-    input logic [          1:0] s_bresp,
-    input logic                 s_bvalid,
-    input logic                 s_bready,
-    input logic                 s_arvalid,
-    input logic                 s_arready,
-    input logic [          5:0] s_rid,
-    input logic [   DATA_W-1:0] s_rdata,
-    input logic [          1:0] s_rresp,
-    input logic                 s_rlast,
-    input logic                 s_rvalid,
-    input logic                 s_rready,
-    input logic [   NUM_CH-1:0] fe_rd_valid,
-    input logic [   NUM_CH-1:0] fe_rd_ready,
-    input logic [ NUM_CH*7-1:0] fe_rd_bslot,
-    input logic [ NUM_CH*4-1:0] fe_rd_bank,
-    input logic [NUM_CH*16-1:0] fe_rd_row,
-    input logic [ NUM_CH*6-1:0] fe_rd_col,
-    input logic [   NUM_CH-1:0] fe_wr_valid,
-    input logic [   NUM_CH-1:0] fe_wr_ready,
-    input logic [ NUM_CH*7-1:0] fe_wr_bslot,
-    input logic [ NUM_CH*4-1:0] fe_wr_bank,
-    input logic [NUM_CH*16-1:0] fe_wr_row,
-    input logic [ NUM_CH*6-1:0] fe_wr_col,
-    input logic [   NUM_CH-1:0] fe_wr_masked
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    ar_take,
+    input logic [RD_CMD_CNT_W-1:0] ar_cmd_count,
+    input logic                    aw_take,
+    input logic [WR_CMD_CNT_W-1:0] aw_cmd_count,
+    input logic [             5:0] s_awid,
+    input logic                    s_awvalid,
+    input logic                    s_awready,
+    input logic                    s_wvalid,
+    input logic                    s_wready,
+    input logic [             5:0] s_bid,
+    input logic [             1:0] s_bresp,
+    input logic                    s_bvalid,
+    input logic                    s_bready,
+    input logic                    s_arvalid,
+    input logic                    s_arready,
+    input logic [             5:0] s_rid,
+    input logic [      DATA_W-1:0] s_rdata,
+    input logic [             1:0] s_rresp,
+    input logic                    s_rlast,
+    input logic                    s_rvalid,
+    input logic                    s_rready,
+    input logic [      NUM_CH-1:0] fe_rd_valid,
+    input logic [      NUM_CH-1:0] fe_rd_ready,
+    input logic [    NUM_CH*7-1:0] fe_rd_bslot,
+    input logic [    NUM_CH*4-1:0] fe_rd_bank,
+    input logic [   NUM_CH*16-1:0] fe_rd_row,
+    input logic [    NUM_CH*6-1:0] fe_rd_col,
+    input logic [      NUM_CH-1:0] fe_wr_valid,
+    input logic [      NUM_CH-1:0] fe_wr_ready,
+    input logic [    NUM_CH*7-1:0] fe_wr_bslot,
+    input logic [    NUM_CH*4-1:0] fe_wr_bank,
+    input logic [   NUM_CH*16-1:0] fe_wr_row,
+    input logic [    NUM_CH*6-1:0] fe_wr_col,
+    input logic [      NUM_CH-1:0] fe_wr_masked
 );
 
   // --------------------------------------------------------------------------
@@ -45,6 +53,20 @@ module mdc_port_fe_chk #(
   // --------------------------------------------------------------------------
   assert property (@(posedge clk) !rst_n |-> !s_awready && !s_wready && !s_arready)
   else $fatal(1, "port ready while in reset");
+
+  // --------------------------------------------------------------------------
+  // Command queues never full at a handshake
+  // --------------------------------------------------------------------------
+  // arready and awready follow the free transaction slots alone, which is
+  // safe only while each queue has room for every slot
+  assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> ar_cmd_count < RD_CMD_CNT_W'(RD_TXNS))
+  else $fatal(1, "AR accepted into a full command queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> aw_cmd_count < WR_CMD_CNT_W'(WR_TXNS))
+  else $fatal(1, "AW accepted into a full command queue");
+
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && ar_cmd_count > RD_CMD_CNT_W'(2));
+  cover property (@(posedge clk) disable iff (!rst_n) aw_take && aw_cmd_count > WR_CMD_CNT_W'(2));
 
   // --------------------------------------------------------------------------
   // Response channel stability
@@ -156,6 +178,10 @@ module mdc_port_fe_chk #(
 endmodule
 
 bind mdc_port_fe mdc_port_fe_chk #(
-    .NUM_CH(NUM_CH),
-    .DATA_W(DATA_W)
+    .NUM_CH      (NUM_CH),
+    .DATA_W      (DATA_W),
+    .RD_TXNS     (RD_TXNS),
+    .WR_TXNS     (WR_TXNS),
+    .RD_CMD_CNT_W(RD_CMD_CNT_W),
+    .WR_CMD_CNT_W(WR_CMD_CNT_W)
 ) u_port_fe_chk (.*);

@@ -398,8 +398,10 @@ module tb_hazard;
   task automatic update_arbiter_model();
     for (int p = 0; p < NP; p++) begin
       int filled;
+      bit busy = req_offered(2 * p) || req_offered(2 * p + 1);
       filled = bucket[p] + rate[p];
-      if (filled > depth[p] * 256) filled = depth[p] * 256;
+      if (!busy && filled > depth[p] * 256) filled = depth[p] * 256;
+      if (filled > 65535) filled = 65535;
       if (granted_last[p]) filled = (filled >= 256) ? filled - 256 : 0;
       bucket[p]       = filled;
       granted_last[p] = arb_rd_take[p] || arb_wr_take[p];

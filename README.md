@@ -128,7 +128,7 @@ to 16 write entries) and the adaptive page policy.
 |---|---|---|---|---|---|
 | Sequential read, NPU port over both channels | at least 27.2 bytes per cycle (85%) | 31.90 on all four (99.7%) | 31.73 on all four (99.2%) | `top-perf_seq_npu_ref`, `top-perf_seq_npu` and their `_late` copies | met |
 | Sequential read, CPU port over one channel | at least 13.6 bytes per cycle (85%) | 15.91 on all four (99.4%) | 15.87 on all four (99.2%) | `top-perf_seq_cpu_ref`, `top-perf_seq_cpu` and their `_late` copies | met |
-| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 23.06 / 22.68 at the start, 23.08 / 22.85 at the end (70.9% or more) | 23.45 / 23.16 at the start, 23.45 / 23.21 at the end | `top-perf_mix_ref`, `top-perf_mix` and their `_late` copies | met |
+| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 23.37 / 22.98 at the start, 23.07 / 22.84 at the end (71.4% or more) | 23.17 / 23.40 at the start, 23.18 / 22.88 at the end | `top-perf_mix_ref`, `top-perf_mix` and their `_late` copies | met |
 
 The mix prints each channel's data-bus cycles by class and the buffer table
 described in the verification plan (section 2.4). In the refresh-on mix on
@@ -235,31 +235,17 @@ release: its refresh checks still fail in several tests.
   `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
   u+1, while section 15 holds off an entry command from the cycle in which
   its cause appears (design review T5).
-- `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves fewer chunks than
-  its share of 4,968 (4,922.0 with the queue and arbiter change alone and
-  port 1 at RATE 0, 4,770 before it with port 1 at RATE 8). The share in the
-  test assumes that port 0 always has an admissible head, but the regulators
-  only order the grants (section 10). Aged heads of the other ports come
-  first (about 470 chunks over the window at an AGE_LIMIT of 512), a full
-  queue admits nothing while port 0's bucket stays at its depth of 16 chunks,
-  and port 0 has at most 24 transactions outstanding. Which of these costs
-  the missing chunks is not measured. Port 1 now has a RATE of 8, so its
-  share check can fail: a copy of the test whose port 1 master accepts R
-  beats in only 1% of cycles (a deliberate test bug) failed it with 235
-  chunks against 1,218.
+- `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves 4,851 chunks
+  against its share of 4,968. A bucket now keeps its credit while its port
+  has a head (section 10.4), and a port no longer drops `arready` while a
+  read slot is free, which together raised the figure from 4,770. Port 0
+  still has no head at the arbiter of channel 1 for long stretches, because
+  most of its 24 outstanding transactions wait on channel 0, whose queue
+  admits its reads only part of the time. No credit is lost to aged heads.
 - `top-sched_wrhi_min` fails. With BATCH_MIN 20 and WR_HI 4, a read batch of
   row hits turned to writes after 6 RD, while 30 reads of the batch had not
   yet issued. Section 11.3 turns on WR_HI only once the batch has reached
   BATCH_MIN.
-- Ports 0 to 2 hold `arready` and `awready` low while they have free
-  transaction slots. In the refresh-on mix on seed 1, AR waited in about 97%
-  of the window while each port held on average 13.7 to 15.0 of its 32 read
-  slots and 3.7 or 3.8 of its 16 write slots (`make top-perf_mix_ref`).
-  Section 7.6 keeps both high while a slot is free. The front end also drops
-  `arready` and `awready` while two accepted requests of that direction wait
-  for its splitter, a limit that section 7.6 does not name. Why the splitter
-  falls behind is not traced; the hazard tracker's queue of 16 waiting reads
-  per port and channel is one candidate.
 - The long soak (outside CI) runs as `top-soak_long_ab` and
   `top-soak_long_pb`. Its runs were made on the source before the timing
   engine, scheduler, requester and refresh changes and are listed under Long

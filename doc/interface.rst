@@ -1494,6 +1494,12 @@ free. A write is admitted only while more than URG_RSV entries are free and
 fewer than TXQ_CFG.WR_CAP write entries are queued. A WR_CAP of 0 sets no cap,
 and values above 48 act as 48.
 
+While a queued write has passed its starvation limit (section 11.1), no read
+is admitted, urgent reads included. No RD can issue until that write has
+issued (section 11.3), so the hold keeps the free entries for writes. The
+arbiter then grants writes only, and a port with read heads keeps its
+credit (section 10.4).
+
 10.4 Regulators
 ---------------
 

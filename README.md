@@ -238,10 +238,15 @@ release: its refresh checks still fail in several tests.
 - `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves 4,851 chunks
   against its share of 4,968. A bucket now keeps its credit while its port
   has a head (section 10.4), and a port no longer drops `arready` while a
-  read slot is free, which together raised the figure from 4,770. Port 0
-  still has no head at the arbiter of channel 1 for long stretches, because
-  most of its 24 outstanding transactions wait on channel 0, whose queue
-  admits its reads only part of the time. No credit is lost to aged heads.
+  read slot is free, which together raised the figure from 4,770. Channel 0
+  now inserts 2,514 chunks of port 0, above its per-channel share of 2,484,
+  but channel 1 inserts only 2,388, because port 0 has a head at its arbiter
+  in only 46.6% of the window. Most of the 24 transactions that the test
+  keeps outstanding on port 0 wait on channel 0, whose queue is full for
+  much of the window, so the master has few left to send to channel 1. A
+  bucket is per channel and cannot carry credit across. No credit is lost
+  to aged heads, and a copy of the queue without the read hold of section
+  10.3 gave the same 4,851 chunks, so that hold is not the cause.
 - `top-sched_wrhi_min` fails. With BATCH_MIN 20 and WR_HI 4, a read batch of
   row hits turned to writes after 6 RD, while 30 reads of the batch had not
   yet issued. Section 11.3 turns on WR_HI only once the batch has reached

@@ -121,7 +121,43 @@ The top-level testbench instantiates ``mdc_top`` with the models below.
      - It programs registers and timing sets and polls status.
 
 The device model also lists every command that misses its first legal cycle,
-with the rule that bound it, for the target of section 5.4.
+with the rule that bound it, for the target of section 5.4. It keeps every
+command in its history until the command after it is past that command's
+reach, so that a command issued after a gap is still measured against the
+rule that bound it. Where no rule binds past the previous command of the
+channel, the slot of that command binds and the rule is named CA occupancy.
+
+The aligned-refresh monitor (``mdc_join_mon``) checks section 12.7 from the
+ports in every top-level test that runs all-bank refresh with the device
+model's deadline check on. It follows CTRL and REF0 from the APB writes, each
+channel's debt from the REFAB commands on the slot and the device model's due
+count, the maintenance windows from the PHY and clock-manager handshakes and
+the FSP_SWITCH write, and the AXI handshakes of every port. A REFAB of one
+channel without a REFAB of the other in the same cycle n fails the test when
+both channels could join in cycle n-1 by the terms below, each taken at the
+side that cannot make a legal split fail.
+
+- The debt of each channel counts the dues of the device model eight cycles
+  earlier, which trail the block's own, against the REFAB commands issued
+  before cycle n.
+- A channel is idle only when no port has had a transaction outstanding or a
+  request waiting for 512 cycles and the channel has had no traffic command
+  and no data for as long.
+- A refresh has reached its deadline only when its debt is at least POSTPONE,
+  or 1 while POSTPONE is 0. The deadline through the age of section 12.6 is
+  not used.
+- A REFAB is judged 1,024 cycles after it, and is not judged when either
+  channel was in self-refresh, in a window or a handshake (update, retraining,
+  switch, recovery) around cycle n-1, or opened a window (``phy_upd_ack``,
+  ``phy_train_start``, ``phy_freq_req``, ``phy_init_req`` or SRE) up to the
+  judgement.
+- A REFAB alone after a command other than a traffic command or a refresh of
+  the other channel in cycle n-1 is the exception of section 12.7 and is
+  printed as such.
+
+Each test prints the number of pairs, of lone REFABs judged, allowed, excepted
+and failed, of lone REFABs not judged, and of lone REFABs that follow a lone
+REFAB of the other channel within 64 cycles.
 
 The device model counts refresh dues on a nominal time line that starts with
 the refresh check. A new refresh-rate code sets the interval from the first
@@ -579,8 +615,8 @@ that check it.
      - Unit tests drive the urgency flag directly.
    * - 10.3
      - Queue admission (URG_RSV, WR_CAP)
-     - unit-hazard (passing), unit-sched (passing), values (planned)
-     - Insertions respect the admission flags, and the flags are not yet checked against URG_RSV and WR_CAP.
+     - unit-hazard (passing), unit-sched (passing), wr_cap_zero (passing), URG_RSV values (planned)
+     - Insertions respect the admission flags. wr_cap_zero shows at the ports that a WR_CAP of 0 sets no cap: under a read backlog with WR_HI 44, a cap of 43 keeps every WR behind the last RD, and a cap of 0 lets the batch turn to writes while reads are still queued. Every write of all four ports completes and reads back.
    * - 10.4
      - Token regulators
      - unit-hazard (passing)
@@ -634,9 +670,13 @@ that check it.
      - unit-refresh (passing), refpb_idle_pair (failing)
      - No pair is refreshed twice in a round, and a pair without queued work is preferred. At the top level the work of each pair is counted at the ports, from the AR or AW handshake of a chunk to its column command on the PHY slot, and the choices paid before an update window are made with the queue frozen.
    * - 12.2
-     - REFAB and PREA alignment across channels
-     - none
-     - The specification leaves this performance feature unchecked.
+     - REF0.PULLIN lowered below the present debt with REF_EN at 1
+     - ref_pullin_reprogram (passing)
+     - Section 12 has no rule yet. The test checks that no REFAB takes the debt below the new -PULLIN after the write, that every deadline is met and that pull-in resumes down to the new limit.
+   * - 12.7
+     - Aligned all-bank refresh
+     - every top-level test with all-bank refresh and the deadline check on (``mdc_join_mon``), review_t11 (see section 2.5)
+     - No REFAB goes out alone while both channels could join one cycle earlier, apart from the exception of section 12.7 (section 1.3).
    * - 12.4
      - Headroom before a window
      - unit-refresh, unit-calib, unit-power (passing), fsp_ref_headroom (passing)
@@ -849,6 +889,9 @@ soak_refpb_gap        The soak on seed 2, kept for its per-bank refresh gap     
 soak_long_ab          All-bank half of the long soak, outside CI (section 2.6)     failing
 soak_long_pb          Per-bank half of the long soak, outside CI (section 2.6)     failing
 soak_long             Both halves at 4,000,000 cycles, outside the runner's limit  not run
+wr_cap_zero           TXQ_CFG.WR_CAP of 0 sets no write cap                        passing
+review_t11            Wait of the later REFAB of a split all-bank pair             passing
+ref_pullin_reprogram  REF0.PULLIN lowered below the present pull-in debt           passing
 ===================== ============================================================ ========
 
 The top-level dispatcher fails a test that returns without its finish step,
@@ -873,6 +916,9 @@ the tree itself.
    * - Pull-in stop of ref_temp
      - The probe read for channel 0 in ref_temp (ID 60 on port 0) reaches channel 1, so channel 0 gets no traffic
      - FAIL on seed 1 at code 0: channel 0 pulled a refresh in 11 cycles after its probe read was sent, against the bound of 9
+   * - WR_CAP of wr_cap_zero
+     - None needed: the test runs a cap of 43 first and requires the opposite outcome of the cap of 0
+     - On seed 1 the cap of 43 left 0 of 240 RD after the first WR, and the cap of 0 left 229 of 240
    * - Pair choice of refpb_idle_pair
      - Every REFPB leaves the block one pair above the pair the engine chose
      - FAIL on seed 1 at cycle 1,794, where the device model stops the run on the REFPB to an open bank before the pair check is reached. The pair check itself fails without a test bug on this source (section 2.5, refpb_idle_pair).

@@ -753,7 +753,11 @@ class mdc_dev_model;
     bound_rule  = "";
     design_t    = 0;
     design_rule = "";
-    while (history.size() > 0 && history[0].horizon < t) void'(history.pop_front());
+    // A command stays in the history until the previous command is past its
+    // reach, so that a command issued after a gap still finds the rule that
+    // bound it. An older command binds no later than the slot after the
+    // previous one.
+    while (history.size() > 0 && last_cmd != null && history[0].horizon < last_cmd.t) void'(history.pop_front());
     foreach (history[i]) check_pair(history[i], c);
 
     // ACT spacing that applies to PREA through each open bank
@@ -785,6 +789,8 @@ class mdc_dev_model;
       design_t    = bound_t;
       design_rule = bound_rule;
     end
+    // With no rule past the previous command, the slot of that command binds.
+    if (design_rule == "" && last_cmd != null) design_rule = "CA occupancy";
     design_cyc = first_cycle(design_t, c);
     last_first_cyc = design_cyc;
     last_rule      = (design_rule == "") ? "none" : design_rule;

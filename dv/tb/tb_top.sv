@@ -447,6 +447,47 @@ module tb_top;
   end
 
   // ==========================================================================
+  // Aligned all-bank refresh at the ports
+  // ==========================================================================
+  mdc_join_mon u_join (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .apb_psel       (apb_psel),
+      .apb_penable    (apb_penable),
+      .apb_pwrite     (apb_pwrite),
+      .apb_paddr      (apb_paddr),
+      .apb_pwdata     (apb_pwdata),
+      .apb_pstrb      (apb_pstrb),
+      .apb_pready     (apb_pready),
+      .apb_pslverr    (apb_pslverr),
+      .phy_cmd_valid  (phy_cmd_valid),
+      .phy_cmd_op     (phy_cmd_op),
+      .phy_rd_valid   (phy_rd_valid),
+      .phy_wr_valid   (phy_wr_valid),
+      .phy_freq_req   (phy_freq_req),
+      .phy_freq_ack   (phy_freq_ack),
+      .phy_upd_req    (phy_upd_req),
+      .phy_upd_ack    (phy_upd_ack),
+      .phy_train_req  (phy_train_req),
+      .phy_train_start(phy_train_start),
+      .phy_train_done (phy_train_done),
+      .phy_init_req   (phy_init_req),
+      .phy_init_ack   (phy_init_ack),
+      .clkm_req       (clkm_req),
+      .clkm_ack       (clkm_ack),
+      .axi_arvalid    ({axi3_arvalid, axi2_arvalid, axi1_arvalid, axi0_arvalid}),
+      .axi_arready    ({axi3_arready, axi2_arready, axi1_arready, axi0_arready}),
+      .axi_rvalid     ({axi3_rvalid, axi2_rvalid, axi1_rvalid, axi0_rvalid}),
+      .axi_rready     ({axi3_rready, axi2_rready, axi1_rready, axi0_rready}),
+      .axi_rlast      ({axi3_rlast, axi2_rlast, axi1_rlast, axi0_rlast}),
+      .axi_awvalid    ({axi3_awvalid, axi2_awvalid, axi1_awvalid, axi0_awvalid}),
+      .axi_awready    ({axi3_awready, axi2_awready, axi1_awready, axi0_awready}),
+      .axi_wvalid     ({axi3_wvalid, axi2_wvalid, axi1_wvalid, axi0_wvalid}),
+      .axi_bvalid     ({axi3_bvalid, axi2_bvalid, axi1_bvalid, axi0_bvalid}),
+      .axi_bready     ({axi3_bready, axi2_bready, axi1_bready, axi0_bready})
+  );
+
+  // ==========================================================================
   // Bus-functional masters and master selection
   // ==========================================================================
   // The task-based masters drive the ports by default. A test that runs on
@@ -1552,6 +1593,7 @@ module tb_top;
     cycles       = 0;
     axi2_urgency = 2'd0;
     $display("tb_top: test %s, seed %0d", test_name, seed);
+    u_join.set_models(dev(0), dev(1));
     reset_dut();
 
     case (test_name)
@@ -1564,6 +1606,7 @@ module tb_top;
     endcase
 
     repeat (100) @(posedge clk);
+    if (u_join.finish() != 0) fail("aligned all-bank refresh split");
     if (phy_errors() != 0) fail($sformatf("%0d PHY model errors", phy_errors()));
     for (int c = 0; c < NUM_CH; c++)
       if (dev(c).violations != 0) fail($sformatf("channel %0d: %0d device rule violations", c, dev(c).violations));

@@ -131,6 +131,7 @@
     if (phy_errors() != 0) vt_fail($sformatf("%0d PHY model errors", phy_errors()));
     for (int ch = 0; ch < 2; ch++)
       if (vt_dev(ch).violations != 0) vt_fail($sformatf("channel %0d timing violations", ch));
+    if (u_join.finish() != 0) vt_fail("aligned all-bank refresh split (section 12.7)");
     if (vt_failures == 0) $display("PASS %s, %0d cycles", vt_name, cycles);
     else $fatal(1, "%s failed", vt_name);
     $finish;
@@ -844,6 +845,7 @@
   `include "mdc_tests_fsp.svh"
   `include "mdc_tests_maint.svh"
   `include "mdc_tests_review.svh"
+  `include "mdc_tests_sign.svh"
 
   // ==========================================================================
   // Dispatch

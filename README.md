@@ -148,7 +148,7 @@ channel and nearly every access needed its own ACT on both channels.
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
 | Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 20 cycles over 10 back-to-back switches, 20 over all 12 ordered pairs (plain build; the coverage build stops on a known failure), 11 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
-| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.26% (9,781 of 9,954) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
+| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.13% (9,781 of 9,967) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
 22 cycles over its switches (seeds 1 to 3), and checks on each channel that
@@ -264,20 +264,18 @@ release: its refresh checks still fail in several tests.
   `top-soak_long_pb`. Its runs were made on the source before the timing
   engine, scheduler, requester and refresh changes and are listed under Long
   soak; seven of ten failed there on refresh rules of the block. They were not run again on this source.
-- Found by reading or reasoning, with no test: a REFAB of a channel that
-  missed a split pair can wait about tRFCab for the other channel, which the
-  all-bank row of the programming condition (section 12.8) does not cover
-  (design review T11); reprogramming REF0.PULLIN below the present debt while
-  REF_EN is 1 fires the block's pull-in assertion, and section 12 has no rule
-  for it; a TXQ_CFG.WR_CAP of 0 admitted no write at all against section
-  10.3 and now sets no cap, and no test programs it.
+- A REFAB of a channel that missed a split pair can wait about tRFCab for
+  the other channel, which the all-bank row of the programming condition
+  (section 12.8) does not cover (design review T11). `top-review_t11`
+  T11_RESULT
+- Section 12 has no rule for REF0.PULLIN reprogrammed below the present
+  debt while REF_EN is 1. `top-ref_pullin_reprogram` lowers PULLIN from 8
+  to 2 with both debts at -8 and checks that no REFAB takes a debt below -2
+  afterwards and that every deadline is met. It passes on seed 1, and the
+  block's pull-in assertion did not fire in that run.
 - Mutant M58 (the refresh engine's view of queued work per bank) is killed
   by `top-refpb_idle_pair`, which is itself a known failure on this source,
   so its kill shows nothing until that test passes again.
-- The device model loses the rule that bound a command once the command is
-  later than that rule's reach, so a MISS line of `top-perf_b2b_full` can
-  name "bound by none" and give a first legal cycle far too early. The
-  percentage counts such a command as a miss.
 - Timing closure at 600 MHz is not reached. `make synth` on the full design
   gives 676,060 cells and a worst slack of -550.9 ps at the slow corner, on
   the source before the last refresh-engine changes (Design Description,
@@ -328,8 +326,17 @@ release: its refresh checks still fail in several tests.
   not close them. The progress proof is bounded (depth 30).
 - Some checks are weaker than they look. The section 12.7 assertion of the
   sequencer checker takes the refresh engines' own join flags as its
-  condition, so it cannot catch a wrong join decision; a form on ports alone
-  needs a model of each channel's refresh debt, which is not built. The
+  condition, so it cannot catch a wrong join decision. The port-level
+  monitor `mdc_join_mon` (Verification Plan, section 1.3) judges a lone
+  REFAB only from what the ports show: it counts a channel as idle only
+  when every port has been quiet for 512 cycles, uses no deadline through
+  bank age, and leaves a REFAB near a window or self-refresh unjudged. In
+  `top-cal_zq` (seed 1) it judged 20 lone REFABs and found each allowed,
+  and 10 of them followed a lone REFAB of the other channel within 64
+  cycles. The split that the sequencer checker stops on there (a REFAB of
+  channel 1 alone in the cycle after a ZQL of channel 0) is the exception
+  that section 12.7 states, and the monitor cannot tell whether the idle
+  clause held for the REFAB of channel 0 that follows it. The
   pair-choice check of `top-refpb_idle_pair` sees work at the ports, so a
   choice counts as checked only where the pair's work was accepted 16 cycles
   or more before. The service-bound checker (`mdc_progress_chk`) takes the

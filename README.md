@@ -288,6 +288,18 @@ release: its refresh checks still fail in several tests.
   later than that rule's reach, so a MISS line of `top-perf_b2b_full` can
   name "bound by none" and give a first legal cycle far too early. The
   percentage counts such a command as a miss.
+- A REFAB of a channel that missed a split pair can wait about tRFCab for
+  the other channel, which the all-bank row of the programming condition
+  (section 12.8) does not cover (design review T11). `top-review_t11`
+  T11_RESULT
+- Section 12 has no rule for REF0.PULLIN reprogrammed below the present
+  debt while REF_EN is 1. `top-ref_pullin_reprogram` lowers PULLIN from 8
+  to 2 with both debts at -8 and checks that no REFAB takes a debt below -2
+  afterwards and that every deadline is met. It passes on seed 1, and the
+  block's pull-in assertion did not fire in that run.
+- Mutant M58 (the refresh engine's view of queued work per bank) is killed
+  by `top-refpb_idle_pair`, which is itself a known failure on this source,
+  so its kill shows nothing until that test passes again.
 - Timing closure at 600 MHz is not reached. `make synth` on the full design
   gives 676,060 cells and a worst slack of -550.9 ps at the slow corner, on
   the source before the last refresh-engine changes (Design Description,
@@ -345,6 +357,17 @@ release: its refresh checks still fail in several tests.
   needs a model of each channel's refresh debt, which is not built. A joined
   refresh is requested forced, so the block's check that a pull-in stops
   under traffic no longer covers refreshes joined as a pull-in. The
+  condition, so it cannot catch a wrong join decision. The port-level
+  monitor `mdc_join_mon` (Verification Plan, section 1.3) judges a lone
+  REFAB only from what the ports show: it counts a channel as idle only
+  when every port has been quiet for 512 cycles, uses no deadline through
+  bank age, and leaves a REFAB near a window or self-refresh unjudged. In
+  `top-cal_zq` (seed 1) it judged 20 lone REFABs and found each allowed,
+  and 10 of them followed a lone REFAB of the other channel within 64
+  cycles. The split that the sequencer checker stops on there (a REFAB of
+  channel 1 alone in the cycle after a ZQL of channel 0) is the exception
+  that section 12.7 states, and the monitor cannot tell whether the idle
+  clause held for the REFAB of channel 0 that follows it. The
   pair-choice check of `top-refpb_idle_pair` sees work at the ports, so a
   choice counts as checked only where the pair's work was accepted 16 cycles
   or more before. The service-bound checker (`mdc_progress_chk`) takes the

@@ -810,8 +810,8 @@ Four-port random mix       perf_mix_ref     >= 65 % of peak 72.1 % (23.06    pas
                                                             B per cycle)
 Switch overhead            fsp_back_to_back <= 64 cycles    19 cycles worst  failing
                                                             (other checks)
-First legal cycle          perf_b2b_full    >= 98 %         98.92 % (9,813   passing
-                                                            of 9,920)
+First legal cycle          perf_b2b_full    >= 98 %         98.13 % (9,781   passing
+                                                            of 9,967)
 ========================== ================ =============== ================ ========
 
 The CPU port reads one channel, so its peak is 16 bytes per cycle, and the
@@ -916,6 +916,12 @@ the tree itself.
    * - Pull-in stop of ref_temp
      - The probe read for channel 0 in ref_temp (ID 60 on port 0) reaches channel 1, so channel 0 gets no traffic
      - FAIL on seed 1 at code 0: channel 0 pulled a refresh in 11 cycles after its probe read was sent, against the bound of 9
+   * - Aligned-refresh monitor (``mdc_join_mon``)
+     - The harness passes the REFAB of channel 1 one cycle late whenever both channels present REFAB in the same cycle
+     - FAIL on refresh_ab seed 1: channel 0 REFAB alone at cycle 5,671 while both channels could join in cycle 5,670, each with a debt of at least 1. On an earlier copy with the same bug, ref_pullin_reprogram failed at cycle 1,022 through the idle clause, with debts of -1 and -2 and every port quiet.
+   * - Pull-in limit of ref_pullin_reprogram
+     - The test writes PULLIN 3 while the device model expects 2
+     - FAIL on seed 1: the device model stops the run at the REFAB of channel 0 in cycle 21,066, which takes the debt to -3 against the limit of 2.
    * - WR_CAP of wr_cap_zero
      - None needed: the test runs a cap of 43 first and requires the opposite outcome of the cap of 0
      - On seed 1 the cap of 43 left 0 of 240 RD after the first WR, and the cap of 0 left 229 of 240

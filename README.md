@@ -287,7 +287,11 @@ release: its refresh checks still fail in several tests.
   path and the arbiter now meet (refresh -6.7 ps). With the registered
   legality and the requesters off the pick, `top-perf_b2b_full` fell from
   98.92% to 98.26% (9,781 of 9,954 on the coverage build of `make ci`), still
-  above the 98% target.
+  above the 98% target. The device model now keeps the rule that bound a
+  command issued after a gap, so 30 MISS lines that named no rule now name
+  tRFCab with the true first legal cycle, and 13 more commands pass the
+  counting rules of the full set. The plain build then gives 98.13% (9,781
+  of 9,967, `make top-perf_b2b_full`).
 - `make pnr`: six runs pass on the source before this one's changes
   (`mdc_power`, `mdc_fsp_seq`, `mdc_calib`, `mdc_port_bresp`,
   `mdc_addr_map`, `mdc_port_split`), with every net routed, no DRC violation

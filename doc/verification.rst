@@ -918,10 +918,13 @@ the tree itself.
      - FAIL on seed 1 at code 0: channel 0 pulled a refresh in 11 cycles after its probe read was sent, against the bound of 9
    * - Aligned-refresh monitor (``mdc_join_mon``)
      - The harness passes the REFAB of channel 1 one cycle late whenever both channels present REFAB in the same cycle
-     - FAIL on refresh_ab seed 1: channel 0 REFAB alone at cycle 5,671 while both channels could join in cycle 5,670, each with a debt of at least 1. On an earlier copy with the same bug, ref_pullin_reprogram failed at cycle 1,022 through the idle clause, with debts of -1 and -2 and every port quiet.
+     - FAIL on refresh_ab seed 1: channel 0 REFAB alone at cycle 5,671 while both channels could join in cycle 5,670, each with a debt of at least 1. An earlier copy with the same bug and an earlier form of the monitor failed ref_pullin_reprogram at cycle 1,022 through the idle clause, with debts of -1 and -2 and every port quiet.
    * - Pull-in limit of ref_pullin_reprogram
      - The test writes PULLIN 3 while the device model expects 2
      - FAIL on seed 1: the device model stops the run at the REFAB of channel 0 in cycle 21,066, which takes the debt to -3 against the limit of 2.
+   * - Wait and split count of review_t11
+     - Not shown on a copy. The wait bound was not exceeded by any run.
+     - An earlier form of the test, with UPD_WIN 1 and windows of 120 cycles, formed no split pair and failed on its own check for that on seed 1
    * - WR_CAP of wr_cap_zero
      - None needed: the test runs a cap of 43 first and requires the opposite outcome of the cap of 0
      - On seed 1 the cap of 43 left 0 of 240 RD after the first WR, and the cap of 0 left 229 of 240

@@ -298,7 +298,7 @@ section 5.4). Results are for seed 1.
      - Performance (display wake latency)
      - State the excess as max(4, 10 - tCKE) and max(4, 10 - tSR), or compare the bound of section 15.1 itself with 16 * LAT_Un.
      - None (recomputed from the documents)
-     - Fixed in the text. Section 15.1 states the excess as max(4, 10 - tSR) and max(4, 10 - tCKE); top-level sr_urgent_display checks the bound of section 15.1 at the top set point only. A copy of that test run once after a switch to set points 1 and 2 charged exactly the bound (125 and 68 cycles), and at set point 3 it reached no self-refresh
+     - Fixed in the text. Section 15.1 states the excess as max(4, 10 - tSR) and max(4, 10 - tCKE); top-level sr_urgent_display checks the bound of section 15.1 at the top set point only. A copy of that test run once after a switch to set points 1, 2 and 3 charged exactly the bound (125, 68 and 39 cycles), with SR_IDLE lowered to 200 at set point 3, where 700 never lets the channel reach self-refresh (section 15)
    * - T14
      - A maintenance request meets a traffic pick on one bank. Per-bank refresh at POSTPONE 1 with no pull-in, so every REFPB is forced, under reads and writes to random rows of every bank: with the open page policy the refresh PRE meets row misses and hits, and with the closed policy every column command closes its row, so a refresh PRE can meet an auto-precharge to the same bank and a REFPB an ACT to its pair in the same cycle. Section 6.2 of the Design Description withholds such requests for one cycle.
      - Device timing violation

@@ -329,11 +329,11 @@ release: its refresh checks still fail in several tests.
   the refresh, power, calibration and switch tests no chunk waited past
   STARVE, so there the bound was applied but not approached.
   `top-sr_urgent_display` checks the wake bound of section 15.1 at the top
-  set point only. A copy of the test that first switched to set point 1 or 2
-  (run once, not in the test list) charged 125 and 68 cycles against bounds
-  of 125 and 68, both with the SRE two cycles before the AR handshake and
-  with the channel already in self-refresh. At set point 3 the copy never
-  reached self-refresh, so the bound is unchecked there (see the next item).
+  set point only. A copy of the test that first switched to set point 1, 2
+  or 3 (run once, not in the test list, with SR_IDLE lowered to 200 at set
+  point 3, see the next item) charged 125, 68 and 39 cycles against bounds of
+  125, 68 and 39, both with the SRE two cycles before the AR handshake and
+  with the channel already in self-refresh.
 - At a low set point self-refresh can be out of reach. A refresh that falls
   due in power-down ends it and restarts the idle time (section 15), so
   self-refresh is entered only while SR_IDLE is shorter than the refresh

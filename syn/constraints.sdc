@@ -7,8 +7,20 @@ set in_min        [expr {$clk_period * 0.05}]
 set out_max       [expr {$clk_period * 0.30}]
 set out_min       [expr {$clk_period * 0.05}]
 
+# Setup keeps 50 ps for period jitter and for skew before the tree is built.
+# A hold check compares launch and capture on one clock edge, so period
+# jitter cancels there, and once the tree is built the propagated clock gives
+# the skew itself. Hold therefore keeps 20 ps, about 15% of the fast-corner
+# insertion delay of these units, for variation between clock branches, which
+# the flow does not derate. With the setup figure on hold as well, every flop
+# that keeps its value through an enable multiplexer failed hold against
+# itself, and hold repair ran out of buffers.
+set setup_margin  50.0
+set hold_margin   20.0
+
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup $setup_margin [get_clocks clk]
+set_clock_uncertainty -hold  $hold_margin  [get_clocks clk]
 
 # ----------------------------------------------------------------------------
 # Port delays, maximum and minimum on every port but the clock

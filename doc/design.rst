@@ -556,15 +556,16 @@ the reports give cells and paths per unit. The constraints are listed below.
 =============================  ==============================================
 Constraint                     Value
 =============================  ==============================================
-Clock ``clk``                  600 MHz (1,666.7 ps), 50 ps uncertainty
+Clock ``clk``                  600 MHz (1,666.7 ps), 50 ps setup and 20 ps
+                               hold uncertainty
 Input delay, every data input  maximum 30% and minimum 5% of the period,
                                after the earliest register clock once the
                                tree is built, the insertion spread added to
                                the maximum
 Output delay, every output     maximum 30% and minimum 5% of the period,
-                               after the latest register clock once the tree
-                               is built, the insertion spread taken off the
-                               maximum
+                               after the earliest register clock once the
+                               tree is built, the insertion spread taken off
+                               the minimum
 Corners                        WC (slow, setup and hold) and BC (fast, setup
                                and hold)
 ``rst_n``                      cut up to clock-tree synthesis, then maximum
@@ -575,16 +576,39 @@ Corners                        WC (slow, setup and hold) and BC (fast, setup
 Every data input of a unit is driven, and every output captured, by a flop
 on the same clock tree as the unit's own registers. Up to clock-tree
 synthesis the port delays are taken from the ideal clock edge. After it,
-``syn/reset_timing.tcl`` refers them to the clock pins of the unit's
-registers, at each corner. Inputs are referred to the register clocked first,
-with the spread up to the register clocked last, taken over both corners,
-added to the maximum. Outputs are referred to the register clocked last, with
-the spread taken off the maximum. Setup is thus timed as if the flop outside
-launched no earlier, or captured no later, than any register of the unit,
-and hold the other way. Without this, every input path was held to the ideal
-edge while its capture clock arrived 50 to 140 ps later, so hold repair
-buffered every input, and in ``mdc_fsp_seq`` reached the flow's limit on
-inserted buffers.
+``syn/reset_timing.tcl`` reads the unit's earliest and latest register clock
+at each corner and refers every port delay to the clock pin of the register
+clocked first. A flop outside is taken to be clocked anywhere in that range,
+so the spread (latest minus earliest, the larger of the two corners) is added
+to the maximum input delay and taken off the minimum output delay. Setup of
+an input is thus timed as if the flop outside were clocked last, hold of an
+input as if it were clocked first, and the other way round for outputs. The
+reference pin's own insertion delay at each corner stands for the clock
+outside, which is what a virtual clock with the unit's measured insertion
+delay as its latency would give, per corner.
+
+The spread is taken inside each corner because the two corners' trees differ
+far more than the skew inside either. In ``mdc_phy_if`` after clock-tree
+synthesis the register clocks arrive between 174.4 and 210.0 ps at WC and
+between 107.4 and 132.0 ps at BC, a spread of 35.6 and 24.6 ps. The earlier
+method took the spread over both corners (102.6 ps), which made every input
+path 67 ps too slow at setup. It also referred outputs to the register
+clocked last and took the spread off the maximum output delay, so output
+setup was timed against a flop outside clocked later than any register of
+the unit, which was optimistic by more than the spread.
+
+Setup keeps 50 ps of clock uncertainty for period jitter and for skew before
+the tree is built. A hold check compares launch and capture on one clock
+edge, so jitter cancels there, and after clock-tree synthesis the
+propagated clock gives the skew. Hold keeps 20 ps, about 15% of the
+fast-corner insertion delay, for variation between clock branches, which the
+flow does not derate. With 50 ps on hold as well, 1,827 endpoints of
+``mdc_phy_if`` were under the flow's 20 ps hold margin at BC after clock-tree
+synthesis, all but 71 of them between registers, most of them a flop that
+keeps its value through an enable multiplexer and is checked against itself.
+Hold repair then reached the flow's limit on inserted buffers in global
+routing. With the split uncertainty 71 endpoints are under the margin,
+most of them reset pins and paths from inputs.
 
 ``rst_n`` is driven by a reset synchronizer flop on ``clk`` outside the
 block. It is asserted asynchronously and released on a clock edge (Interface
@@ -594,7 +618,7 @@ removal at every reset pin. Its delays are those of that flop
 at the slow corner plus 50 ps of wire, and the minimum is 35 ps at the fast
 corner with the fastest clock slew, the lightest load and no wire. After
 clock-tree synthesis they are referred to the register clocked first like
-the data inputs. Until then ``rst_n`` reaches every flop unbuffered, so it
+the data inputs, with the spread added to the maximum. Until then ``rst_n`` reaches every flop unbuffered, so it
 is cut, and the timing after synthesis (``make synth``) covers data pins
 only.
 
@@ -745,7 +769,7 @@ The smoke test therefore takes its flops from ``dv/gate/mdc_gate_seq.v``,
 which updates them on the clock edge.
 
 The results are below. The netlists were synthesized from the RTL of commit
-32cf2e0, like the layout runs.
+60ada62 with ``make gate-netlists`` and the default ``GATE_UNITS``.
 
 =======================  ============================  ===============  ==============================
 Check                    Netlists                      Flop models      Result
@@ -753,16 +777,14 @@ Check                    Netlists                      Flop models      Result
 ``make gate-reset``      all seven units               PDK (Icarus 13)  pass, 36 control bits known
                                                                         for 64 cycles, 932 of 1,066
                                                                         payload bits unknown
-``make gate-smoke``      six units, refresh in RTL     PDK (Verilator)  fail at cycle 247 of PHY 0,
-                                                                        write data not expected
-``make gate-smoke``      ``mdc_phy_if`` alone          PDK (Verilator)  the same failure
-``make gate-smoke``      ``mdc_phy_if`` alone          own (Verilator)  pass, 806 cycles
+``make gate-smoke``      six units, refresh in RTL     own (Verilator)  pass, ``smoke`` seed 1 in
+                                                                        806 cycles
 =======================  ============================  ===============  ==============================
 
-The reset check took 14 minutes and 2.0 GB. A Verilator build with all six
-netlists took 69 minutes, and one with ``mdc_phy_if`` alone
-(``GATE_SMOKE_UNITS=mdc_phy_if``) 31 minutes. With the own flop models the
-``mdc_phy_if`` netlist passes the test in the same 806 cycles as the RTL
-(``make top-smoke SEEDS=1``), so the failures with the PDK flop models come
-from the race described above. ``make gate-smoke`` with the own flop models
-and all six netlists was not run on this release.
+The reset check took 6 minutes, and the Verilator build of the smoke test
+with the six netlists 43 minutes, on the shared machine. A unit netlist is
+synthesized with the module's default parameters, so it can stand only for
+instances that set none. ``mdc_fsp_seq`` (``NUM_CH``), ``mdc_addr_map``,
+``mdc_port_split`` and ``mdc_port_bresp`` (per-port widths) were synthesized
+and refused by Icarus for that reason. The queue, scheduler, port front end,
+write buffer, read return and register block were not run at gate level.

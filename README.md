@@ -67,11 +67,16 @@ overrides `DEPTH` and `IDX_W`), and the hazard tracker at 4 waiting reads per
 port (`RD_DEPTH`), against 48 and 16 in the product. The channel wrapper and
 the top level have no run, because they hold every other unit (about 160,000
 and 650,000 cells). Port and `rst_n` delays are referred to the register
-clocks once the clock tree is built (Design Description, section 9.1).
+clocks once the clock tree is built, with the insertion spread of each
+corner, and hold is timed with 20 ps of clock uncertainty against 50 ps for
+setup (Design Description, section 9.1).
 `make gate` runs the X-start reset check on `mdc_top` in Icarus with seven
-units replaced by their synthesized netlists, and the top-level smoke test in
-Verilator with unit netlists on flop models of its own (Design Description,
-section 9.4).
+units replaced by their synthesized netlists (`mdc_timing`, `mdc_refresh`,
+`mdc_power`, `mdc_calib`, `mdc_phy_if`, `mdc_hazard` and `mdc_qos_arb`,
+each flattened by `make gate-netlists`), and the top-level test `smoke` in
+Verilator with the same netlists but the refresh engine's, on flop models of
+its own (Design Description, section 9.4). The full `mdc_top` netlist is
+used in neither.
 
 ## Features
 

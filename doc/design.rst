@@ -607,8 +607,8 @@ flow does not derate. With 50 ps on hold as well, 1,827 endpoints of
 synthesis, all but 71 of them between registers, most of them a flop that
 keeps its value through an enable multiplexer and is checked against itself.
 Hold repair then reached the flow's limit on inserted buffers in global
-routing. With the split uncertainty 71 endpoints are under the margin,
-most of them reset pins and paths from inputs.
+routing. With the split uncertainty, 73 endpoints were under the margin in
+global routing, and repair fixed them with 65 buffers.
 
 ``rst_n`` is driven by a reset synchronizer flop on ``clk`` outside the
 block. It is asserted asynchronously and released on a clock edge (Interface
@@ -697,13 +697,16 @@ pins on about 740 cells, so its die is set by its pins, and it is laid out at
 (``SKIP_CTS_REPAIR_TIMING``), because the port delays are moved onto the
 clock tree only after clock-tree synthesis (section 9.1).
 
-The runs below were made with ``make pnr RUNS=<run> NUM_CORES=3``, two at a
-time, on a shared eight-core machine with 24 GB, from the RTL of commit
-32cf2e0. The later changes to the scheduler, PHY interface unit, sequencer,
-refresh engine and channel wrapper have not been laid out. Slack is in picoseconds at
-600 MHz, setup at the slow corner (WC) and hold at the fast corner (BC).
-``make pnr-report`` gives the other corners, the total negative slack, the
-wall time and the peak memory of each run.
+The runs below were made with ``make pnr RUNS=<run>`` on a shared
+eight-core machine with 24 GB. Slack is in picoseconds at 600 MHz, setup at
+the slow corner (WC) and hold at the fast corner (BC). ``make pnr-report``
+gives the other corners, the total negative slack, the wall time and the
+peak memory of each run. The ``mdc_phy_if`` row was laid out from the RTL of
+commit 60ada62 under the constraints of section 9.1, with ``NUM_CORES=2``,
+one layout at a time. The other rows were made earlier under the former
+constraints (the insertion spread taken over both corners, 50 ps of hold
+uncertainty), the first six from the RTL of commit 32cf2e0, two at a time
+with ``NUM_CORES=3``.
 
 ==================  ==================  ==========  =====  ========  =======  ===  ======  ======
 Run                 Module              Parameters  Cells  Setup WC  Hold BC  DRC  Routed  Result
@@ -715,22 +718,41 @@ Run                 Module              Parameters  Cells  Setup WC  Hold BC  DR
 ``mdc_qos_arb``     ``mdc_qos_arb``     none        2,937     103.0     14.7    0  yes     pass
 ``mdc_addr_map``    ``mdc_addr_map``    none        3,169     328.3     12.6    0  yes     pass
 ``mdc_port_split``  ``mdc_port_split``  none        4,252     352.2     15.3    0  yes     pass
+``mdc_phy_if``      ``mdc_phy_if``      none        9,872     243.3     14.6    0  yes     pass
 ==================  ==================  ==========  =====  ========  =======  ===  ======  ======
 
-``mdc_port_bresp`` was laid out before the port delays were moved onto the
-clock tree. Its routed layout was timed again under the final constraints
-(``syn/reset_timing.tcl`` on the extracted final layout, without repair) and
-then has 420.7 ps of setup slack at WC and 15.0 ps of hold slack at BC. The
-``mdc_qos_arb`` row is a later run on the changed arbiter of section 4, made
-with ``make pnr RUNS=mdc_qos_arb NUM_CORES=2`` under the final constraints.
-It took 1 h 0 min and peaked at 2.6 GB, with 55.4 ps of hold slack at WC and
+``mdc_phy_if`` (``make pnr RUNS=mdc_phy_if``) took 1 h 29 min and peaked at
+3.3 GB. It has 27.1 ps of hold slack at WC and 426.1 ps of setup slack at
+BC, and all 10,280 signal nets are routed. Hold repair in global routing
+inserted 65 buffers for 73 endpoints. On the extracted final layout the
+register clocks arrive between 148.0 and 176.9 ps at WC and between 82.3 and
+99.5 ps at BC, a spread of 29.0 and 17.2 ps, inside the 35.6 ps that the
+port delays allow for after clock-tree synthesis. An earlier run of the
+unchanged unit under the former constraints stopped in global routing when
+hold repair reached the flow's buffer limit (worst hold -331 ps on the
+launch register), and missed setup by 166.4 ps after clock-tree synthesis on
+the path from the ``oos_train_done`` input. In this run that path had
+1,023 ps of setup slack after clock-tree synthesis.
+
+The rows made under the former constraints are not comparable with the
+``mdc_phy_if`` row on their port paths. The former method timed output
+setup against a flop outside clocked later than any register of the unit,
+and input setup with the spread over both corners, so a combinational path
+from an input to an output, such as the grant path of ``mdc_qos_arb``, has
+less setup slack under the present constraints than its row shows. Those
+runs were not repeated. ``mdc_port_bresp`` was laid out before the port
+delays were moved onto the clock tree at all, and was timed again on its
+extracted layout (``syn/reset_timing.tcl`` without repair) with 420.7 ps of
+setup slack at WC and 15.0 ps of hold slack at BC. The ``mdc_qos_arb`` row
+is a later run on the changed arbiter of section 4, with ``NUM_CORES=2``. It
+took 1 h 0 min and peaked at 2.6 GB, with 55.4 ps of hold slack at WC and
 389.5 ps of setup slack at BC.
 
-The other runs of ``syn/pnr_runs.txt``
-(``mdc_refresh``, ``mdc_port_wbuf``, ``mdc_phy_if``, ``mdc_hazard_rd4``,
-``mdc_timing``, ``mdc_txq_d16``, ``mdc_sched_d8``, ``mdc_rd_return``,
-``mdc_port_fe`` and ``mdc_regs``) were not run on this release. The finished
-runs took 10 to 55 minutes each and peaked below 4 GB.
+The other runs of ``syn/pnr_runs.txt`` (``mdc_refresh``, ``mdc_port_wbuf``,
+``mdc_hazard_rd4``, ``mdc_timing``, ``mdc_txq_d16``, ``mdc_sched_d8``,
+``mdc_rd_return``, ``mdc_port_fe`` and ``mdc_regs``) were not run on this
+source, and ``mdc_power``, ``mdc_fsp_seq`` and ``mdc_calib`` have changed
+since their rows were made.
 
 Before that change ``mdc_qos_arb`` failed setup by 188.7 ps on its
 combinational path from the queue's accept inputs (``txq_acc_rd``,

@@ -295,32 +295,32 @@ release: its refresh checks still fail in several tests.
   legality and the requesters off the pick, `top-perf_b2b_full` fell from
   98.92% to 98.26% (9,781 of 9,954 on the coverage build of `make ci`), still
   above the 98% target.
-- `make pnr`: six runs pass on the source before this one's changes
-  (`mdc_power`, `mdc_fsp_seq`, `mdc_calib`, `mdc_port_bresp`,
-  `mdc_addr_map`, `mdc_port_split`), with every net routed, no DRC violation
-  and setup and hold met at both corners; the power, sequencer and
-  calibration units have changed since and were not laid out again.
-  `mdc_qos_arb` now passes on this source's arbiter (103.0 ps of setup slack
-  at the slow corner, 14.7 ps of hold slack at the fast corner, `make pnr
-  RUNS=mdc_qos_arb`). `mdc_phy_if`, `mdc_rd_return` and `mdc_hazard_rd4`
-  (units unchanged by this source's timing work, run on the source before
-  it) stop in global routing when hold repair reaches the flow's buffer
-  limit (worst hold -331 ps on the launch register of the PHY interface,
-  -14.8 ps at the read-return RAM macros' data pins), and the PHY interface
-  also missed setup by 166.4 ps after clock-tree synthesis on the path from
-  the `oos_train_done` input. The cause of the hold failures is not traced.
-  The timing-engine run was stopped unfinished; the refresh engine, write
-  buffer, queue, scheduler, port front end and register block were not
-  started, and the channel wrapper and top level cannot be laid out on this
-  machine.
-- Gate level (`make gate`): the X-start reset check passes in Icarus with
-  the netlists of `mdc_timing`, `mdc_refresh`, `mdc_power`, `mdc_calib`,
-  `mdc_phy_if`, `mdc_hazard` and `mdc_qos_arb`, and the smoke test with the
-  `mdc_phy_if` netlist alone, on netlists of the source before the timing
-  engine, scheduler, requester and refresh changes. The timing engine's new
-  netlist alone passes the reset check (`make gate-reset
-  GATE_UNITS=mdc_timing`). The full `mdc_top` netlist does not fit the
-  Icarus compiler in 7 GB.
+- `make pnr` is not complete on this source. `mdc_phy_if` passes on it
+  (`make pnr RUNS=mdc_phy_if`: 9,872 cells, 243.3 ps of setup slack at the
+  slow corner, 14.6 ps of hold slack at the fast corner, every net routed,
+  no DRC violation). Its earlier hold failure came from the constraints:
+  50 ps of clock uncertainty on hold made every flop that holds its value
+  through an enable multiplexer fail hold against itself, and the port
+  delays took the insertion spread over both corners. Hold now has 20 ps and
+  the spread is taken inside each corner (Design Description, section 9.1).
+  Seven runs (`mdc_power`, `mdc_fsp_seq`, `mdc_calib`, `mdc_port_bresp`,
+  `mdc_qos_arb`, `mdc_addr_map`, `mdc_port_split`) passed earlier under the
+  former constraints, which timed output setup optimistically, and the
+  power, sequencer and calibration units have changed since. They were not
+  run again. `mdc_rd_return` and `mdc_hazard_rd4` stopped under the former
+  constraints when hold repair reached the flow's buffer limit (-14.8 ps at
+  the read-return RAM macros' data pins) and were not run again. The refresh
+  engine, write buffer, timing engine, queue, scheduler, port front end and
+  register block were not laid out, and the channel wrapper and top level
+  cannot be laid out on this machine.
+- Gate level (`make gate`) passes on this source's netlists: the X-start
+  reset check in Icarus with all seven unit netlists (36 control bits known
+  for 64 cycles), and `smoke` in Verilator with six of them on the own flop
+  models (806 cycles). Netlists of units whose instances set parameters
+  (`mdc_fsp_seq`, `mdc_addr_map`, `mdc_port_split`, `mdc_port_bresp`)
+  cannot stand in for them, and the queue, scheduler, port front end and
+  register block are not checked at gate level. The full `mdc_top` netlist
+  does not fit the Icarus compiler in 7 GB.
 - `make ci` took 37 min 33 s in a clean clone with an empty HOME on this
   eight-core machine, against an aim of 30 minutes, while a full-size
   synthesis and two layout runs shared the machine. In that run

@@ -585,7 +585,9 @@ an input is thus timed as if the flop outside were clocked last, hold of an
 input as if it were clocked first, and the other way round for outputs. The
 reference pin's own insertion delay at each corner stands for the clock
 outside, which is what a virtual clock with the unit's measured insertion
-delay as its latency would give, per corner.
+delay as its latency would give, per corner. Should another register be
+clocked first at the other corner, the minimum input delay and the maximum
+output delay also allow for the spread.
 
 The spread is taken inside each corner because the two corners' trees differ
 far more than the skew inside either. In ``mdc_phy_if`` after clock-tree
@@ -604,8 +606,9 @@ propagated clock gives the skew. Hold keeps 20 ps, about 15% of the
 fast-corner insertion delay, for variation between clock branches, which the
 flow does not derate. With 50 ps on hold as well, 1,827 endpoints of
 ``mdc_phy_if`` were under the flow's 20 ps hold margin at BC after clock-tree
-synthesis, all but 71 of them between registers, most of them a flop that
-keeps its value through an enable multiplexer and is checked against itself.
+synthesis, all but 71 of them between registers. Most were paths within
+one register array, such as a flop that keeps its value through an enable
+multiplexer and is checked against itself.
 Hold repair then reached the flow's limit on inserted buffers in global
 routing. With the split uncertainty, 73 endpoints were under the margin in
 global routing, and repair fixed them with 65 buffers.
@@ -618,9 +621,9 @@ removal at every reset pin. Its delays are those of that flop
 at the slow corner plus 50 ps of wire, and the minimum is 35 ps at the fast
 corner with the fastest clock slew, the lightest load and no wire. After
 clock-tree synthesis they are referred to the register clocked first like
-the data inputs, with the spread added to the maximum. Until then ``rst_n`` reaches every flop unbuffered, so it
-is cut, and the timing after synthesis (``make synth``) covers data pins
-only.
+the data inputs, with the spread added to the maximum. Until then
+``rst_n`` reaches every flop unbuffered, so it is cut, and the timing after
+synthesis (``make synth``) covers data pins only.
 
 9.2 Full-size synthesis
 -----------------------

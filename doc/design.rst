@@ -704,8 +704,8 @@ The runs below were made with ``make pnr RUNS=<run>`` on a shared
 eight-core machine with 24 GB. Slack is in picoseconds at 600 MHz, setup at
 the slow corner (WC) and hold at the fast corner (BC). ``make pnr-report``
 gives the other corners, the total negative slack, the wall time and the
-peak memory of each run. The ``mdc_calib`` and ``mdc_phy_if`` rows were
-laid out from the RTL of commit 60ada62 under the constraints of section
+peak memory of each run. The ``mdc_fsp_seq``, ``mdc_calib`` and
+``mdc_phy_if`` rows were laid out from the RTL of commit 60ada62 under the constraints of section
 9.1, with ``NUM_CORES=2``, one layout at a time. The other rows were made
 earlier under the former constraints (the insertion spread taken over both
 corners, 50 ps of hold uncertainty), all but ``mdc_qos_arb`` from the RTL
@@ -715,7 +715,7 @@ of commit 32cf2e0, two at a time with ``NUM_CORES=3``.
 Run                 Module              Parameters  Cells  Setup WC  Hold BC  DRC  Routed  Result
 ==================  ==================  ==========  =====  ========  =======  ===  ======  ======
 ``mdc_power``       ``mdc_power``       none          813     309.7     14.2    0  yes     pass
-``mdc_fsp_seq``     ``mdc_fsp_seq``     none        1,321     484.5     11.1    0  yes     pass
+``mdc_fsp_seq``     ``mdc_fsp_seq``     none        1,169     404.2     17.4    0  yes     pass
 ``mdc_calib``       ``mdc_calib``       none        1,166     353.1     16.0    0  yes     pass
 ``mdc_port_bresp``  ``mdc_port_bresp``  none        2,776     625.4     15.0    0  yes     pass
 ``mdc_qos_arb``     ``mdc_qos_arb``     none        2,937     103.0     14.7    0  yes     pass
@@ -724,9 +724,11 @@ Run                 Module              Parameters  Cells  Setup WC  Hold BC  DR
 ``mdc_phy_if``      ``mdc_phy_if``      none        9,872     243.3     14.6    0  yes     pass
 ==================  ==================  ==========  =====  ========  =======  ===  ======  ======
 
-``mdc_calib`` (``make pnr RUNS=mdc_calib``) took 7 minutes of flow steps,
-peaked at 1.2 GB and has 25.2 ps of hold slack at WC and 483.0 ps of setup
-slack at BC. ``mdc_phy_if`` (``make pnr RUNS=mdc_phy_if``) took 1 h 29 min
+``mdc_fsp_seq`` (``make pnr RUNS=mdc_fsp_seq``) took 9 minutes of flow
+steps, peaked at 1.4 GB and has 27.5 ps of hold slack at WC and 506.8 ps of
+setup slack at BC. ``mdc_calib`` (``make pnr RUNS=mdc_calib``) took 7
+minutes, peaked at 1.2 GB and has 25.2 ps of hold slack at WC and 483.0 ps
+of setup slack at BC. ``mdc_phy_if`` (``make pnr RUNS=mdc_phy_if``) took 1 h 29 min
 and peaked at 3.3 GB. It has 27.1 ps of hold slack at WC and 426.1 ps of
 setup slack at BC, and all 10,280 signal nets are routed. Hold repair in global routing
 inserted 65 buffers for 73 endpoints. On the extracted final layout the
@@ -756,8 +758,7 @@ took 1 h 0 min and peaked at 2.6 GB, with 55.4 ps of hold slack at WC and
 The other runs of ``syn/pnr_runs.txt`` (``mdc_refresh``, ``mdc_port_wbuf``,
 ``mdc_hazard_rd4``, ``mdc_timing``, ``mdc_txq_d16``, ``mdc_sched_d8``,
 ``mdc_rd_return``, ``mdc_port_fe`` and ``mdc_regs``) were not run on this
-source, and ``mdc_power`` and ``mdc_fsp_seq`` have changed since their rows
-were made.
+source, and ``mdc_power`` has changed since its row was made.
 
 Before that change ``mdc_qos_arb`` failed setup by 188.7 ps on its
 combinational path from the queue's accept inputs (``txq_acc_rd``,

@@ -298,16 +298,17 @@ release: its refresh checks still fail in several tests.
 - `make pnr` is not complete on this source. `mdc_phy_if` passes on it
   (`make pnr RUNS=mdc_phy_if`: 9,872 cells, 243.3 ps of setup slack at the
   slow corner, 14.6 ps of hold slack at the fast corner, every net routed,
-  no DRC violation), and so does `mdc_calib` (`make pnr RUNS=mdc_calib`:
-  1,166 cells, 353.1 ps and 16.0 ps). Its earlier hold failure came from the constraints:
+  no DRC violation), and so do `mdc_calib` (`make pnr RUNS=mdc_calib`:
+  1,166 cells, 353.1 ps and 16.0 ps) and `mdc_fsp_seq` (`make pnr
+  RUNS=mdc_fsp_seq`: 1,169 cells, 404.2 ps and 17.4 ps). Its earlier hold failure came from the constraints:
   50 ps of clock uncertainty on hold made every flop that holds its value
   through an enable multiplexer fail hold against itself, and the port
   delays took the insertion spread over both corners. Hold now has 20 ps and
   the spread is taken inside each corner (Design Description, section 9.1).
-  Six runs (`mdc_power`, `mdc_fsp_seq`, `mdc_port_bresp`, `mdc_qos_arb`,
-  `mdc_addr_map`, `mdc_port_split`) passed earlier under the former
-  constraints, which timed output setup optimistically, and the power and
-  sequencer units have changed since. They were not run again. `mdc_rd_return` and `mdc_hazard_rd4` stopped under the former
+  Five runs (`mdc_power`, `mdc_port_bresp`, `mdc_qos_arb`, `mdc_addr_map`,
+  `mdc_port_split`) passed earlier under the former constraints, which
+  timed output setup optimistically, and the power unit has changed since.
+  They were not run again. `mdc_rd_return` and `mdc_hazard_rd4` stopped under the former
   constraints when hold repair reached the flow's buffer limit (-14.8 ps at
   the read-return RAM macros' data pins) and were not run again. The refresh
   engine, write buffer, timing engine, queue, scheduler, port front end and

@@ -656,15 +656,16 @@ the reports give cells and paths per unit. The constraints are listed below.
 =============================  ==============================================
 Constraint                     Value
 =============================  ==============================================
-Clock ``clk``                  600 MHz (1,666.7 ps), 50 ps uncertainty
+Clock ``clk``                  600 MHz (1,666.7 ps), 50 ps setup and 20 ps
+                               hold uncertainty
 Input delay, every data input  maximum 30% and minimum 5% of the period,
                                after the earliest register clock once the
                                tree is built, the insertion spread added to
                                the maximum
 Output delay, every output     maximum 30% and minimum 5% of the period,
-                               after the latest register clock once the tree
-                               is built, the insertion spread taken off the
-                               maximum
+                               after the earliest register clock once the
+                               tree is built, the insertion spread taken off
+                               the minimum
 Corners                        WC (slow, setup and hold) and BC (fast, setup
                                and hold)
 ``rst_n``                      cut up to clock-tree synthesis, then maximum
@@ -675,16 +676,42 @@ Corners                        WC (slow, setup and hold) and BC (fast, setup
 Every data input of a unit is driven, and every output captured, by a flop
 on the same clock tree as the unit's own registers. Up to clock-tree
 synthesis the port delays are taken from the ideal clock edge. After it,
-``syn/reset_timing.tcl`` refers them to the clock pins of the unit's
-registers, at each corner. Inputs are referred to the register clocked first,
-with the spread up to the register clocked last, taken over both corners,
-added to the maximum. Outputs are referred to the register clocked last, with
-the spread taken off the maximum. Setup is thus timed as if the flop outside
-launched no earlier, or captured no later, than any register of the unit,
-and hold the other way. Without this, every input path was held to the ideal
-edge while its capture clock arrived 50 to 140 ps later, so hold repair
-buffered every input, and in ``mdc_fsp_seq`` reached the flow's limit on
-inserted buffers.
+``syn/reset_timing.tcl`` reads the unit's earliest and latest register clock
+at each corner and refers every port delay to the clock pin of the register
+clocked first. A flop outside is taken to be clocked anywhere in that range,
+so the spread (latest minus earliest, the larger of the two corners) is added
+to the maximum input delay and taken off the minimum output delay. Setup of
+an input is thus timed as if the flop outside were clocked last, hold of an
+input as if it were clocked first, and the other way round for outputs. The
+reference pin's own insertion delay at each corner stands for the clock
+outside, which is what a virtual clock with the unit's measured insertion
+delay as its latency would give, per corner. Should another register be
+clocked first at the other corner, the minimum input delay and the maximum
+output delay also allow for the spread.
+
+The spread is taken inside each corner because the two corners' trees differ
+far more than the skew inside either. In ``mdc_phy_if`` after clock-tree
+synthesis the register clocks arrive between 174.4 and 210.0 ps at WC and
+between 107.4 and 132.0 ps at BC, a spread of 35.6 and 24.6 ps. The earlier
+method took the spread over both corners (102.6 ps), which made every input
+path 67 ps too slow at setup. It also referred outputs to the register
+clocked last and took the spread off the maximum output delay, so output
+setup was timed against a flop outside clocked later than any register of
+the unit, which was optimistic by more than the spread.
+
+Setup keeps 50 ps of clock uncertainty for period jitter and for skew before
+the tree is built. A hold check compares launch and capture on one clock
+edge, so jitter cancels there, and after clock-tree synthesis the
+propagated clock gives the skew. Hold keeps 20 ps, about 15% of the
+fast-corner insertion delay, for variation between clock branches, which the
+flow does not derate. With 50 ps on hold as well, 1,827 endpoints of
+``mdc_phy_if`` were under the flow's 20 ps hold margin at BC after clock-tree
+synthesis, all but 71 of them between registers. Most were paths within
+one register array, such as a flop that keeps its value through an enable
+multiplexer and is checked against itself.
+Hold repair then reached the flow's limit on inserted buffers in global
+routing. With the split uncertainty, 73 endpoints were under the margin in
+global routing, and repair fixed them with 65 buffers.
 
 ``rst_n`` is driven by a reset synchronizer flop on ``clk`` outside the
 block. It is asserted asynchronously and released on a clock edge (Interface
@@ -694,9 +721,9 @@ removal at every reset pin. Its delays are those of that flop
 at the slow corner plus 50 ps of wire, and the minimum is 35 ps at the fast
 corner with the fastest clock slew, the lightest load and no wire. After
 clock-tree synthesis they are referred to the register clocked first like
-the data inputs. Until then ``rst_n`` reaches every flop unbuffered, so it
-is cut, and the timing after synthesis (``make synth``) covers data pins
-only.
+the data inputs, with the spread added to the maximum. Until then
+``rst_n`` reaches every flop unbuffered, so it is cut, and the timing after
+synthesis (``make synth``) covers data pins only.
 
 9.2 Full-size synthesis
 -----------------------
@@ -773,40 +800,65 @@ pins on about 740 cells, so its die is set by its pins, and it is laid out at
 (``SKIP_CTS_REPAIR_TIMING``), because the port delays are moved onto the
 clock tree only after clock-tree synthesis (section 9.1).
 
-The runs below were made with ``make pnr RUNS=<run> NUM_CORES=3``, two at a
-time, on a shared eight-core machine with 24 GB, from the RTL of commit
-32cf2e0. The later changes to the scheduler, PHY interface unit, sequencer,
-refresh engine and channel wrapper have not been laid out. Slack is in picoseconds at
-600 MHz, setup at the slow corner (WC) and hold at the fast corner (BC).
-``make pnr-report`` gives the other corners, the total negative slack, the
-wall time and the peak memory of each run.
+The runs below were made with ``make pnr RUNS=<run>`` on a shared
+eight-core machine with 24 GB. Slack is in picoseconds at 600 MHz, setup at
+the slow corner (WC) and hold at the fast corner (BC). ``make pnr-report``
+gives the other corners, the total negative slack, the wall time and the
+peak memory of each run. The ``mdc_fsp_seq``, ``mdc_calib`` and
+``mdc_phy_if`` rows were laid out from the RTL of commit 60ada62 under the constraints of section
+9.1, with ``NUM_CORES=2``, one layout at a time. The other rows were made
+earlier under the former constraints (the insertion spread taken over both
+corners, 50 ps of hold uncertainty), all but ``mdc_qos_arb`` from the RTL
+of commit 32cf2e0, two at a time with ``NUM_CORES=3``.
 
 ==================  ==================  ==========  =====  ========  =======  ===  ======  ======
 Run                 Module              Parameters  Cells  Setup WC  Hold BC  DRC  Routed  Result
 ==================  ==================  ==========  =====  ========  =======  ===  ======  ======
 ``mdc_power``       ``mdc_power``       none          813     309.7     14.2    0  yes     pass
-``mdc_fsp_seq``     ``mdc_fsp_seq``     none        1,321     484.5     11.1    0  yes     pass
-``mdc_calib``       ``mdc_calib``       none        1,288     349.2     15.8    0  yes     pass
+``mdc_fsp_seq``     ``mdc_fsp_seq``     none        1,169     404.2     17.4    0  yes     pass
+``mdc_calib``       ``mdc_calib``       none        1,166     353.1     16.0    0  yes     pass
 ``mdc_port_bresp``  ``mdc_port_bresp``  none        2,776     625.4     15.0    0  yes     pass
 ``mdc_qos_arb``     ``mdc_qos_arb``     none        2,937     103.0     14.7    0  yes     pass
 ``mdc_addr_map``    ``mdc_addr_map``    none        3,169     328.3     12.6    0  yes     pass
 ``mdc_port_split``  ``mdc_port_split``  none        4,252     352.2     15.3    0  yes     pass
+``mdc_phy_if``      ``mdc_phy_if``      none        9,872     243.3     14.6    0  yes     pass
 ==================  ==================  ==========  =====  ========  =======  ===  ======  ======
 
-``mdc_port_bresp`` was laid out before the port delays were moved onto the
-clock tree. Its routed layout was timed again under the final constraints
-(``syn/reset_timing.tcl`` on the extracted final layout, without repair) and
-then has 420.7 ps of setup slack at WC and 15.0 ps of hold slack at BC. The
-``mdc_qos_arb`` row is a later run on the changed arbiter of section 4, made
-with ``make pnr RUNS=mdc_qos_arb NUM_CORES=2`` under the final constraints.
-It took 1 h 0 min and peaked at 2.6 GB, with 55.4 ps of hold slack at WC and
+``mdc_fsp_seq`` (``make pnr RUNS=mdc_fsp_seq``) took 9 minutes of flow
+steps, peaked at 1.4 GB and has 27.5 ps of hold slack at WC and 506.8 ps of
+setup slack at BC. ``mdc_calib`` (``make pnr RUNS=mdc_calib``) took 7
+minutes, peaked at 1.2 GB and has 25.2 ps of hold slack at WC and 483.0 ps
+of setup slack at BC. ``mdc_phy_if`` (``make pnr RUNS=mdc_phy_if``) took 1 h 29 min
+and peaked at 3.3 GB. It has 27.1 ps of hold slack at WC and 426.1 ps of
+setup slack at BC, and all 10,280 signal nets are routed. Hold repair in global routing
+inserted 65 buffers for 73 endpoints. On the extracted final layout the
+register clocks arrive between 148.0 and 176.9 ps at WC and between 82.3 and
+99.5 ps at BC, a spread of 29.0 and 17.2 ps, inside the 35.6 ps that the
+port delays allow for after clock-tree synthesis. An earlier run of the
+unchanged unit under the former constraints stopped in global routing when
+hold repair reached the flow's buffer limit (worst hold -331 ps on the
+launch register), and missed setup by 166.4 ps after clock-tree synthesis on
+the path from the ``oos_train_done`` input. In this run that path had
+1,023 ps of setup slack after clock-tree synthesis.
+
+The rows made under the former constraints are not comparable with the
+``mdc_phy_if`` row on their port paths. The former method timed output
+setup against a flop outside clocked later than any register of the unit,
+and input setup with the spread over both corners, so a combinational path
+from an input to an output, such as the grant path of ``mdc_qos_arb``, has
+less setup slack under the present constraints than its row shows. Those
+runs were not repeated. ``mdc_port_bresp`` was laid out before the port
+delays were moved onto the clock tree at all, and was timed again on its
+extracted layout (``syn/reset_timing.tcl`` without repair) with 420.7 ps of
+setup slack at WC and 15.0 ps of hold slack at BC. The ``mdc_qos_arb`` row
+is a later run on the changed arbiter of section 4, with ``NUM_CORES=2``. It
+took 1 h 0 min and peaked at 2.6 GB, with 55.4 ps of hold slack at WC and
 389.5 ps of setup slack at BC.
 
-The other runs of ``syn/pnr_runs.txt``
-(``mdc_refresh``, ``mdc_port_wbuf``, ``mdc_phy_if``, ``mdc_hazard_rd4``,
-``mdc_timing``, ``mdc_txq_d16``, ``mdc_sched_d8``, ``mdc_rd_return``,
-``mdc_port_fe`` and ``mdc_regs``) were not run on this release. The finished
-runs took 10 to 55 minutes each and peaked below 4 GB.
+The other runs of ``syn/pnr_runs.txt`` (``mdc_refresh``, ``mdc_port_wbuf``,
+``mdc_hazard_rd4``, ``mdc_timing``, ``mdc_txq_d16``, ``mdc_sched_d8``,
+``mdc_rd_return``, ``mdc_port_fe`` and ``mdc_regs``) were not run on this
+source, and ``mdc_power`` has changed since its row was made.
 
 Before that change ``mdc_qos_arb`` failed setup by 188.7 ps on its
 combinational path from the queue's accept inputs (``txq_acc_rd``,
@@ -845,7 +897,7 @@ The smoke test therefore takes its flops from ``dv/gate/mdc_gate_seq.v``,
 which updates them on the clock edge.
 
 The results are below. The netlists were synthesized from the RTL of commit
-32cf2e0, like the layout runs.
+60ada62 with ``make gate-netlists`` and the default ``GATE_UNITS``.
 
 =======================  ============================  ===============  ==============================
 Check                    Netlists                      Flop models      Result
@@ -853,16 +905,14 @@ Check                    Netlists                      Flop models      Result
 ``make gate-reset``      all seven units               PDK (Icarus 13)  pass, 36 control bits known
                                                                         for 64 cycles, 932 of 1,066
                                                                         payload bits unknown
-``make gate-smoke``      six units, refresh in RTL     PDK (Verilator)  fail at cycle 247 of PHY 0,
-                                                                        write data not expected
-``make gate-smoke``      ``mdc_phy_if`` alone          PDK (Verilator)  the same failure
-``make gate-smoke``      ``mdc_phy_if`` alone          own (Verilator)  pass, 806 cycles
+``make gate-smoke``      six units, refresh in RTL     own (Verilator)  pass, ``smoke`` seed 1 in
+                                                                        806 cycles
 =======================  ============================  ===============  ==============================
 
-The reset check took 14 minutes and 2.0 GB. A Verilator build with all six
-netlists took 69 minutes, and one with ``mdc_phy_if`` alone
-(``GATE_SMOKE_UNITS=mdc_phy_if``) 31 minutes. With the own flop models the
-``mdc_phy_if`` netlist passes the test in the same 806 cycles as the RTL
-(``make top-smoke SEEDS=1``), so the failures with the PDK flop models come
-from the race described above. ``make gate-smoke`` with the own flop models
-and all six netlists was not run on this release.
+The reset check took 6 minutes, and the Verilator build of the smoke test
+with the six netlists 43 minutes, on the shared machine. A unit netlist is
+synthesized with the module's default parameters, so it can stand only for
+instances that set none. ``mdc_fsp_seq`` (``NUM_CH``), ``mdc_addr_map``,
+``mdc_port_split`` and ``mdc_port_bresp`` (per-port widths) were synthesized
+and refused by Icarus for that reason. The queue, scheduler, port front end,
+write buffer, read return and register block were not run at gate level.

@@ -494,7 +494,9 @@ therefore never separate.
 
 The engine keeps three terms of its own for the join. A joined refresh is
 requested forced, so a channel under traffic closes its banks as soon as the
-other channel is ready. A REFAB that went out unpaired, or an SRX, sets a
+other channel is ready. Its PREA stays forced until the banks are closed,
+because the ready term of the other channel can drop in the cycle of the
+pick while the slot cycle still needs the hold. A REFAB that went out unpaired, or an SRX, sets a
 flag that keeps ``ab_join_ok`` low until ``tm_refab_ok`` is seen again, so
 the other channel never waits out tRFCab or tXSR. The pull-in limit is held
 in a register that takes REF0.PULLIN only while the engine has no request, no

@@ -704,7 +704,9 @@ still go out later by design only in the following cases:
   an MRW after an MRW with tMRW and CAMR at 1).
 - The command is an aligned all-bank refresh (section 12.7). Both REFAB
   commands go out one cycle after the later of the two first legal cycles,
-  because the join between the channels is registered on both sides.
+  because the join between the channels is registered on both sides. A
+  cycle in which a calibration, power-state or switch command of either
+  channel waits to go out does not count as legal for the pair.
 - The command is the first after a set-point switch or initialization and
   tFC of the new set is below 6. It goes out 6 cycles after the swap (section
   13.1).
@@ -1726,7 +1728,8 @@ more cycles after its MR4 result arrives.
 
 The debt of a channel is the number of refreshes that have fallen due minus
 the number issued. Under traffic a refresh that has fallen due is postponed
-while the debt is at most REF0.POSTPONE. When the debt reaches POSTPONE, or
+while the debt is at most REF0.POSTPONE, unless in all-bank mode it joins a
+refresh of the other channel (section 12.7). When the debt reaches POSTPONE, or
 when a bank approaches the deadline of section 12.6, the refresh request
 reaches its deadline. Column commands and ACTs to its banks are then masked,
 its PRE or PREA ignores the row-hit rule, and the refresh goes out as soon as
@@ -1880,7 +1883,9 @@ has a refresh to issue, for any reason of sections 12.2 to 12.6, and that
 refresh has reached its deadline or is ready, the other engine joins it if
 it can. It joins as a pull-in when its own debt is not positive. The joining
 refresh is treated as at its deadline (section 12.2), so its PREA ignores
-the row-hit rule. A joining channel in power-down leaves it, and each
+the row-hit rule. Once that PREA is requested, the refresh stays at its
+deadline until its REFAB goes out, even if the other channel is no longer
+ready. A joining channel in power-down leaves it, and each
 channel then closes its banks. A refresh that another channel postpones
 under traffic therefore does not keep an idle channel awake. An idle channel
 that leaves power-down for its own refresh waits only until the other

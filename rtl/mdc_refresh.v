@@ -566,6 +566,11 @@ module mdc_refresh (
   reg ref_join_lock_q;
   wire join_keep = join_ok && step_is_ref && (ref_join_lock_q || (paired && ab_ready));
 
+  // A forced PREA stays forced until the banks are closed. A join can lapse
+  // in the cycle of its pick, and the slot cycle must still see the hold.
+  wire close_keep = ref_req_valid_q && ref_req_force_q && !cfg_ref_pb && !step_is_ref &&
+      (ref_req_op_q == MDC_OP_PREA);
+
   reg req_valid_d;
   reg req_own_d;
   reg [4:0] req_op_d;
@@ -582,7 +587,7 @@ module mdc_refresh (
     req_banks_d = tgt_banks;
     if (quiet) begin
       req_valid_d = 1'b0;
-    end else if (want_force || (join_now && pair_force) || force_hold || join_keep) begin
+    end else if (want_force || (join_now && pair_force) || force_hold || join_keep || close_keep) begin
       req_valid_d = 1'b1;
       req_own_d   = want_force || want_pull || want_due;
       req_force_d = 1'b1;

@@ -343,8 +343,10 @@ on the sequencer checker's section 12.7 assertion when an aligned all-bank
 refresh splits, review_refpb_traffic stops on the refresh engine's own
 checker, refpb_idle_pair fails its pair choice while headroom is paid,
 review_join_power and review_urgency_race fail findings T7 and T5 of the
-design review, sched_wrhi_min fails on the write-high turn and qos_share
-misses port 0's share.
+design review, review_refpb_pre fails finding T3, sched_wrhi_min fails on
+the write-high turn, qos_share misses port 0's share, and
+sr_urgent_display_sp1 to sr_urgent_display_sp3 exceed the power-down row of
+the wake bound of section 15.1 by one cycle.
 
 fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
 tests do, keep the channels busy with deep traffic and the longest idle time
@@ -465,6 +467,10 @@ that check it.
      - First legal cycle
      - unit-timing (passing), unit-sched (passing), perf_b2b (failing, 94.5 %)
      - The engine releases on the exact cycle, the scheduler never leaves a ready head without a pick, and the top level lists every miss of the back-to-back set.
+   * - 5.4
+     - Maintenance requester spacing, PRE of the refresh engine after its REFPB
+     - review_refpb_pre (failing)
+     - In per-bank headroom payments with every bank open, each PRE that follows a REFPB goes out exactly two cycles after it, and every other command of the payment after its first is on its first legal cycle.
    * - 5.4
      - Column command two cycles after its ACT
      - unit-sched (passing)
@@ -685,8 +691,8 @@ that check it.
      - The boot set is loaded without device commands.
    * - 15
      - Power-down and self-refresh
-     - unit-power (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing)
-     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1.
+     - unit-power (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), sr_urgent_display_sp1 to sr_urgent_display_sp3 (failing)
+     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1 at the top set point. At set points 1 to 3 the exit command and the charged latency of both rows of the bound are checked with the AR handshake swept across the entry command.
    * - 16
      - ZQ calibration and periodic retraining
      - unit-calib (passing), cal_zq and cal_train_update (passing), cal_zq_ref_owed
@@ -827,6 +833,10 @@ cal_zq_ref_owed       ZQ calibration due while a refresh is owed                
 refpb_idle_pair       Per-bank refresh pair choice, idle pairs preferred           failing
 ref_unmet             Refresh programming outside the condition of section 12.8    failing
 sr_urgent_display     Urgent display read pending at self-refresh entry            passing
+sr_urgent_display_sp1 Wake bound of section 15.1, both rows, at set point 1        failing
+sr_urgent_display_sp2 The same at set point 2                                      failing
+sr_urgent_display_sp3 The same at set point 3                                      failing
+review_refpb_pre      PRE after a REFPB in per-bank headroom payments (T3)         failing
 refpb_faw_on/off      Per-bank refresh inside four-activate windows                passing
 pwr_idle              Idle-timed power-down and self-refresh under bursty traffic  passing
 pwr_wake_urgent       Wake latency against urgent reads at every urgency level     passing
@@ -937,35 +947,47 @@ SEED=<n>`` runs the all-bank half and ``make top-soak_long_pb SEED=<n>`` the
 per-bank half, each for 200,000 cycles followed by the read-back, and each
 checks the commands of its own mode. ``make top-soak_long SEED=<n>`` still
 runs both halves at 4,000,000 cycles, which no run under the limit can
-finish. The halves were run on this source, one run at a time, beside other
-builds on the shared machine. For a failing run the cycle is the last one the
-run logged before the failure. The results are listed below.
+finish. The halves were run on this source, at most two at a time, beside
+other builds on the shared machine. For a failing run the cycle is that of the
+first failure, counted by the testbench from the start of the run, and each
+failing run was repeated with ``+vt_trace``, which prints every command and
+every refresh due of the device models. The results are listed below.
 
 ==== ============ ========= ======= =========================================================================
 Seed Test         Cycles    Result  First failure
 ==== ============ ========= ======= =========================================================================
-1    soak_long_ab 203,616   passing None
-2    soak_long_ab 72,628    failing REFAB of channel 0 at cycle 73,288 takes the debt to -9 against PULLIN 8
-3    soak_long_ab 95,184    failing The block's all-bank pull-in assertion on channel 0, debt -9 against PULLIN 8
-4    soak_long_ab 203,350   passing None
-5    soak_long_ab 203,580   passing None
-1    soak_long_pb 99,150    failing Debt 9 against POSTPONE 8 on channel 1, first event after a switch
-2    soak_long_pb 30,872    failing Debt 9 against POSTPONE 8 on channel 1, not traced
-3    soak_long_pb 89,230    failing Debt 9 against POSTPONE 8 on channel 1, first event after a switch
-4    soak_long_pb 25,954    failing Debt 9 against POSTPONE 8 on channel 1, first event after a switch
-5    soak_long_pb 32,895    failing Debt 9 against POSTPONE 8 on channel 0, not traced
+1    soak_long_ab 1,703     failing REFAB of channel 1 alone, one cycle after a ZQL of channel 0 (section 12.7 assertion)
+2    soak_long_ab 5,209     failing REFAB of channel 0 alone, one cycle after a ZQL of channel 1 (section 12.7 assertion)
+3    soak_long_ab 5,926     failing REFAB of channel 1 alone, one cycle after a ZQL of channel 0 (section 12.7 assertion)
+4    soak_long_ab 78,566    failing REFAB of channel 1 alone, one cycle after a ZQL of channel 0 (section 12.7 assertion)
+5    soak_long_ab 116,295   failing REFAB of channel 1 alone, one cycle after a ZQL of channel 0 (section 12.7 assertion)
+1    soak_long_pb 86,578    failing REFPB of channel 1 takes the debt to -10 against PULLIN 8 after idle pull-ins
+2    soak_long_pb 136,556   failing REFPB of channel 0 takes the debt to -10 against PULLIN 8 after idle pull-ins
+3    soak_long_pb 40,160    failing Debt 9 against POSTPONE 8 on channel 0 in a switch window opened one refresh short
+4    soak_long_pb 122,941   failing REFPB of channel 0 takes the debt to -9 against PULLIN 8 after idle pull-ins
+5    soak_long_pb 203,758   passing None
 ==== ============ ========= ======= =========================================================================
 
-Every failing run stopped on a refresh rule in the block. In the all-bank
-half, seeds 2 and 3 stop when a REFAB takes the debt to -9 against a PULLIN of
-8, which section 12.2 does not allow in all-bank mode (the device model and
-the block's own assertion each caught it first on one seed). In the per-bank
-half every seed stops with the debt at POSTPONE+1. On seeds 1, 3 and 4 that
-is the first event logged after a switch, and fsp_ref_headroom shows the
-cause of that case on its own: one channel opens its switch window while the
-other still pays headroom (sections 12.4 and 13.1). Seeds 2 and 5 are not
-traced. The three runs of the all-bank half that passed took 181, 298 and 757
-seconds.
+Every all-bank run stops on the section 12.7 assertion of the sequencer
+checker. In each, the ZQL of one channel went out on its first legal cycle,
+tRFCab after the last REFAB of that channel, and the other channel issued a
+REFAB alone in the next cycle. Section 12.7 of the specification excepts a
+lone REFAB after a command of another maintenance requester of the other
+channel in the cycle before (its example is a ZQ command forced at its
+deadline), so the assertion and the exception disagree on this case.
+
+Three per-bank runs stop in the device model's pull-in check. In each the
+idle channel cycled between PDE and PDX about every 66 cycles, a ZQS then
+kept it out of power-down, and 37 cycles later a run of REFPB commands went
+out, 54 cycles apart at set point 0 and 37 at set point 1, where tpbR2pbR
+is 36. Runs 1 and 2 passed -PULLIN within that run, and run 4 stopped at
+-PULLIN and issued one more REFPB 205 cycles later with no due in between.
+On seed 3 channel 0 paid five refreshes before the PREA of a switch from set
+point 1 to 3, which left the debt of the device model at -2 in the cycle of
+the PREA. SWITCH_WIN 11 and POSTPONE 8 need -3 (section 12.4), and no REFPB
+went out in the window until the debt reached 9, 10.8 refresh intervals
+after the PREA. The debts are those of the device model, which counts a due
+up to one tick early (section 12.1).
 
 3. Cover points
 ===============

@@ -485,16 +485,33 @@ target pair of a per-bank step is therefore taken, in order, from:
 
 1. the step lock (``ref_lock_q``, ``ref_lock_pair_q``), set at the grant of a
    PRE of the engine and cleared at the refresh grant or in any cycle after
-   one without a refresh request (``ref_req_valid_q`` low),
+   one without a refresh request (``ref_req_valid_q`` low), and ignored in
+   the grant cycle of the REFPB,
 2. the PRE in the slot register, in its grant cycle,
 3. the step offered now, when the request being built is forced, because
    that step may be in the slot in the next cycle and its force mask must not
-   move to another pair,
+   move to another pair, except in the grant cycle of that step's REFPB,
 4. the oldest pair of the round (``ref_oldest_q``) for a refresh forced by
    age, or for a headroom payment that is made only for a pair that would
    pass its deadline inside the window,
-5. the preferred pair (``ref_pref_q``), the lowest pair of the round without
-   queued work, or the lowest pair of the round when every one has work.
+5. the preferred pair, the lowest pair of the round without queued work, or
+   the lowest pair of the round when every one has work. It is
+   ``ref_pref_q`` except in the grant cycle of a REFPB, where it is
+   ``ref_pref_skip_q``, the same choice made one cycle earlier with the pair
+   of the REFPB then offered counted as refreshed.
+
+The step after a REFPB is built in the grant cycle of that REFPB, so that a
+PRE of the next pair is offered in the next cycle and goes out two cycles
+after the REFPB (Interface Specification, section 5.4). In that cycle the
+debt thresholds are taken from the debt that the grant leaves, as the
+threshold registers take them at the end of the cycle. The pair ages of the
+deadline pipeline see the REFPB four cycles after its grant, so for those
+four cycles (``ref_settle_q`` after a REFPB) the engine ignores the age
+force and age payment terms and requests only what the debt calls for. A
+refresh at its age deadline can therefore be requested up to four cycles
+after a REFPB of another pair, as before this step was built early. After a
+REFAB or an MRR the engine makes no request until the four cycles have
+passed.
 
 A pull-in whose PRE was granted and whose request then stopped for traffic
 releases its pair, so the next refresh chooses from the queue again.

@@ -238,7 +238,7 @@ section 5.4). Results are for seed 1.
      - Exactness
      - Correct the claim and add the pair to the list of section 6.3 and to the exceptions of the Interface Specification, section 5.4.
      - top-level review_refpb_pre (per-bank headroom payments before PHY update windows with every bank open, six on each channel, each PRE after a REFPB checked against the cycle that section 5.4 allows and every other command of the payment against its first legal cycle)
-     - Text fixed. The Design Description, section 6.3, and the Interface Specification, section 5.4, now name the PRE after a REFPB as a late-by-design case. review_refpb_pre fails on this source: each of the 78 such PREs goes out six cycles after its REFPB, four cycles later than section 5.4 allows, while every REFPB and every second PRE of a pair is on its first legal cycle. Known failure
+     - Text fixed. The Design Description, section 6.3, and the Interface Specification, section 5.4, now name the PRE after a REFPB as a late-by-design case. The refresh engine now builds the step after a REFPB in the grant cycle of that REFPB (Design Description, section 6.5), and review_refpb_pre passes on seed 1 with each of the 80 such PREs two cycles after its REFPB
    * - T4
      - A refresh falls due in the cycle in which PDE is in the slot. The refresh engine builds its request from its own registers and the slot broadcast, and the checks of the Design Description, section 6.2, name bank state only, so nothing written stops the REFAB in the cycle after PDE, which section 4.1 forbids. The same holds for MRW, which section 4.1 sends only with every bank closed and section 6.2 does not check.
      - Device timing violation

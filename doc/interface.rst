@@ -1773,7 +1773,12 @@ that has no queued work whenever there is one. A refresh forced by the age of
 its banks (section 12.2) takes the pair of the round that was refreshed
 longest ago. The choice is made from the queue as it was three cycles before
 the grant of the REFPB, or of the first PRE of the refresh, and from the round
-as it was two cycles before that grant.
+as it is after every REFPB granted up to two cycles before that grant. A
+refresh whose first command follows a REFPB of the engine by two cycles
+chooses from the queue and the round as they were three cycles before its
+grant, with the pair of that REFPB counted as refreshed. A refresh forced by
+age is not forced in the four cycles after a REFPB of another pair,
+because the ages include a REFPB only four cycles after its grant.
 
 The pair of a refresh is kept from the grant of its first PRE until its REFPB
 goes out, for as long as the engine requests the refresh. A refresh whose

@@ -343,7 +343,7 @@ on the sequencer checker's section 12.7 assertion when an aligned all-bank
 refresh splits, review_refpb_traffic stops on the refresh engine's own
 checker, refpb_idle_pair fails its pair choice while headroom is paid,
 review_join_power and review_urgency_race fail findings T7 and T5 of the
-design review, review_refpb_pre fails finding T3, sched_wrhi_min fails on
+design review, sched_wrhi_min fails on
 the write-high turn, qos_share misses port 0's share, and
 sr_urgent_display_sp1 to sr_urgent_display_sp3 exceed the power-down row of
 the wake bound of section 15.1 by one cycle.
@@ -469,7 +469,7 @@ that check it.
      - The engine releases on the exact cycle, the scheduler never leaves a ready head without a pick, and the top level lists every miss of the back-to-back set.
    * - 5.4
      - Maintenance requester spacing, PRE of the refresh engine after its REFPB
-     - review_refpb_pre (failing)
+     - review_refpb_pre (passing)
      - In per-bank headroom payments with every bank open, each PRE that follows a REFPB goes out exactly two cycles after it, and every other command of the payment after its first is on its first legal cycle.
    * - 5.4
      - Column command two cycles after its ACT
@@ -836,7 +836,7 @@ sr_urgent_display     Urgent display read pending at self-refresh entry         
 sr_urgent_display_sp1 Wake bound of section 15.1, both rows, at set point 1        failing
 sr_urgent_display_sp2 The same at set point 2                                      failing
 sr_urgent_display_sp3 The same at set point 3                                      failing
-review_refpb_pre      PRE after a REFPB in per-bank headroom payments (T3)         failing
+review_refpb_pre      PRE after a REFPB in per-bank headroom payments (T3)         passing
 refpb_faw_on/off      Per-bank refresh inside four-activate windows                passing
 pwr_idle              Idle-timed power-down and self-refresh under bursty traffic  passing
 pwr_wake_urgent       Wake latency against urgent reads at every urgency level     passing

@@ -354,6 +354,7 @@ module mdc_refresh (
   wire ref_age_pay_q;
   wire [PAIR_W-1:0] ref_oldest_q;
   wire [PAIR_W-1:0] ref_pref_q;
+  wire [PAIR_W-1:0] ref_pref_skip_q;
   wire [NUM_PAIRS-1:0] ref_pair_work_q;
   wire ref_any_work_q;
 
@@ -367,6 +368,7 @@ module mdc_refresh (
       .grant_refab    (grant_refab),
       .grant_refpb    (grant_refpb),
       .grant_pair     (slot_bank[PAIR_W-1:0]),
+      .offer_pair     (ref_req_bank_q[PAIR_W-1:0]),
       .ref_prep_req   (ref_prep_req),
       .ref_prep_win   (ref_prep_win),
       .txq_bank_work  (txq_bank_work),
@@ -375,6 +377,7 @@ module mdc_refresh (
       .ref_age_pay_q  (ref_age_pay_q),
       .ref_oldest_q   (ref_oldest_q),
       .ref_pref_q     (ref_pref_q),
+      .ref_pref_skip_q(ref_pref_skip_q),
       .ref_pair_work_q(ref_pair_work_q),
       .ref_any_work_q (ref_any_work_q)
   );
@@ -429,9 +432,11 @@ module mdc_refresh (
   // Settle time, target lock and prep state
   // ==========================================================================
   // After a refresh or MRR reaches the slot no request is made until the
-  // deadline pipeline has seen the command.
+  // deadline pipeline has seen the command. After a REFPB the engine goes on
+  // at once, but ignores the pair ages until they include that REFPB.
 
   reg [SETTLE_W-1:0] ref_settle_q;
+  reg ref_settle_pb_q;
   reg ref_lock_q;
   reg [PAIR_W-1:0] ref_lock_pair_q;
   reg [PREP_W-1:0] ref_prep_age_q;
@@ -439,12 +444,14 @@ module mdc_refresh (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_settle_q <= {SETTLE_W{1'b0}};
+      ref_settle_pb_q <= 1'b0;
       ref_lock_q <= 1'b0;
       ref_lock_pair_q <= {PAIR_W{1'b0}};
       ref_prep_age_q <= {PREP_W{1'b0}};
     end else begin
       if (slot_own && !grant_close) ref_settle_q <= SETTLE_CYCLES;
       else if (ref_settle_q != {SETTLE_W{1'b0}}) ref_settle_q <= ref_settle_q - 1'b1;
+      if (slot_own && !grant_close) ref_settle_pb_q <= cfg_ref_pb && grant_refpb;
 
       if (!ref_run || grant_ref) ref_lock_q <= 1'b0;
       else if (grant_close) ref_lock_q <= 1'b1;
@@ -484,17 +491,37 @@ module mdc_refresh (
   // Next request
   // ==========================================================================
 
+  // Step after a REFPB
+  // In the grant cycle of a REFPB the next step is built from the debt that
+  // the grant leaves and from the pair choice that counts the granted pair as
+  // refreshed, so that a PRE of the next pair can follow two cycles after the
+  // REFPB. The pair ages trail the grant by four cycles, so age terms are
+  // ignored until they have seen it.
+  wire own_other = slot_own && !grant_close && !grant_refpb;
+  wire pb_fast = cfg_ref_pb && !own_other &&
+      (grant_refpb || (ref_settle_pb_q && (ref_settle_q != {SETTLE_W{1'b0}})));
+  wire pb_view = cfg_ref_pb && grant_refpb && !ref_due_q;
+  wire debt_force_view = pb_view ? force_cand[2] : ref_debt_force_q;
+  wire debt_pos_view = pb_view ? pos_cand[2] : ref_debt_pos_q;
+  wire above_pullin_view = pb_view ? pullin_cand[2] : ref_above_pullin_q;
+  wire prep_debt_view = pb_view ? prep_cand[2] : ref_prep_debt_q;
+  wire age_force_view = ref_age_force_q && !pb_fast;
+  wire age_pay_view = ref_age_pay_q && !pb_fast;
+  wire lock_view = ref_lock_q && !grant_ref;
+  wire [PAIR_W-1:0] pref_view = grant_refpb ? ref_pref_skip_q : ref_pref_q;
+
   // A forced step keeps the pair of the step offered now, because that step
   // may be in the slot already and the force mask must not move off its pair.
   wire step_force;
-  wire step_kept = cfg_ref_pb && ref_req_valid_q && (ref_req_op_q != MDC_OP_MRR) && step_force;
+  wire step_kept = cfg_ref_pb && ref_req_valid_q && (ref_req_op_q != MDC_OP_MRR) && step_force &&
+      !grant_refpb;
 
   // Headroom below -PULLIN is paid only for the pair nearest its deadline
-  wire age_pick = ref_age_force_q ||
-      (ref_prep_req && ref_age_pay_q && !(ref_above_pullin_q && ref_prep_debt_q));
-  wire [PAIR_W-1:0] free_pair = age_pick ? ref_oldest_q : ref_pref_q;
+  wire age_pick = age_force_view ||
+      (ref_prep_req && age_pay_view && !(above_pullin_view && prep_debt_view));
+  wire [PAIR_W-1:0] free_pair = age_pick ? ref_oldest_q : pref_view;
 
-  wire [PAIR_W-1:0] tgt_pair = ref_lock_q ? ref_lock_pair_q :
+  wire [PAIR_W-1:0] tgt_pair = lock_view ? ref_lock_pair_q :
       (grant_close ? slot_bank[PAIR_W-1:0] : (step_kept ? ref_req_bank_q[PAIR_W-1:0] : free_pair));
   wire [15:0] tgt_banks = cfg_ref_pb ? ((16'h0101) << tgt_pair) : 16'hFFFF;
   wire [15:0] tgt_open = bank_open_view & tgt_banks;
@@ -521,13 +548,13 @@ module mdc_refresh (
   // Headroom is paid down to -PULLIN for the debt. A pair that would pass its
   // deadline inside the window is refreshed even below -PULLIN, because in
   // per-bank mode the debt alone does not bound the age of a pair.
-  wire prep_pay = (ref_above_pullin_q && ref_prep_debt_q) || ref_age_pay_q;
-  wire want_force = ref_prep_req ? prep_pay : (ref_debt_force_q || ref_age_force_q);
+  wire prep_pay = (above_pullin_view && prep_debt_view) || age_pay_view;
+  wire want_force = ref_prep_req ? prep_pay : (debt_force_view || age_force_view);
   wire want_mrr = ref_mr4_pend_q && !ref_prep_req;
-  wire want_pull = chan_rest && ref_above_pullin_q;
-  wire want_due = ref_debt_pos_q && (step_is_ref || tgt_quiet);
-  wire quiet = !ref_run || ref_prep_done_q || (ref_settle_q != {SETTLE_W{1'b0}}) ||
-      (slot_own && !grant_close);
+  wire want_pull = chan_rest && above_pullin_view;
+  wire want_due = debt_pos_view && (step_is_ref || tgt_quiet);
+  wire settling = (ref_settle_q != {SETTLE_W{1'b0}}) || (slot_own && !grant_close);
+  wire quiet = !ref_run || ref_prep_done_q || (settling && !pb_fast);
 
   // In all-bank mode the engine joins a refresh of another channel as long as
   // it can still take a pull-in, and then takes over its deadline. Under

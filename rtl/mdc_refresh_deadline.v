@@ -16,6 +16,7 @@ module mdc_refresh_deadline (
     input wire        grant_refab,
     input wire        grant_refpb,
     input wire [ 2:0] grant_pair,
+    input wire [ 2:0] offer_pair,
     input wire        ref_prep_req,
     input wire [ 7:0] ref_prep_win,
     input wire [15:0] txq_bank_work,
@@ -28,6 +29,7 @@ module mdc_refresh_deadline (
     output reg       ref_age_pay_q,
     output reg [2:0] ref_oldest_q,
     output reg [2:0] ref_pref_q,
+    output reg [2:0] ref_pref_skip_q,
     output reg [7:0] ref_pair_work_q,
     output reg       ref_any_work_q
 );
@@ -59,11 +61,13 @@ module mdc_refresh_deadline (
   endgenerate
 
   wire [NUM_PAIRS-1:0] round_next = ref_round_q | (8'd1 << grant_pair);
+  wire [NUM_PAIRS-1:0] round_upd = !grant_refpb ? ref_round_q :
+      ((&round_next) ? {NUM_PAIRS{1'b0}} : round_next);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_round_q <= {NUM_PAIRS{1'b0}};
     else if (!ref_run) ref_round_q <= {NUM_PAIRS{1'b0}};
-    else if (grant_refpb) ref_round_q <= (&round_next) ? {NUM_PAIRS{1'b0}} : round_next;
+    else ref_round_q <= round_upd;
   end
 
   wire [NUM_PAIRS-1:0] pair_live = cfg_ref_pb ? ~ref_round_q : 8'h01;
@@ -188,32 +192,41 @@ module mdc_refresh_deadline (
   // Preferred pair
   // ==========================================================================
   // Among the pairs still owed in this round, the lowest one without queued
-  // work is taken, and otherwise the lowest one.
+  // work is taken, and otherwise the lowest one. The skip choice also counts
+  // the pair of the REFPB offered now as refreshed, so that the engine can
+  // build its next step in the cycle in which it sees that REFPB granted.
 
-  wire [NUM_PAIRS-1:0] pair_work = txq_bank_work[7:0] | txq_bank_work[15:8];
-  wire [NUM_PAIRS-1:0] pair_quiet = ~ref_round_q & ~pair_work;
-
-  reg [PAIR_W-1:0] pref_idx;
-  always @(*) begin
-    pref_idx = {PAIR_W{1'b0}};
-    for (i = NUM_PAIRS - 1; i >= 0; i = i - 1) begin
-      if (|pair_quiet) begin
-        if (pair_quiet[i]) pref_idx = i[PAIR_W-1:0];
-      end else if (!ref_round_q[i]) begin
-        pref_idx = i[PAIR_W-1:0];
+  function [PAIR_W-1:0] pref_pick;
+    input [NUM_PAIRS-1:0] round;
+    input [NUM_PAIRS-1:0] work;
+    integer k;
+    begin
+      pref_pick = {PAIR_W{1'b0}};
+      for (k = NUM_PAIRS - 1; k >= 0; k = k - 1) begin
+        if (|(~round & ~work)) begin
+          if (!round[k] && !work[k]) pref_pick = k[PAIR_W-1:0];
+        end else if (!round[k]) begin
+          pref_pick = k[PAIR_W-1:0];
+        end
       end
     end
-  end
+  endfunction
+
+  wire [NUM_PAIRS-1:0] pair_work = txq_bank_work[7:0] | txq_bank_work[15:8];
+  wire [NUM_PAIRS-1:0] offer_next = round_upd | (8'd1 << offer_pair);
+  wire [NUM_PAIRS-1:0] round_skip = (&offer_next) ? {NUM_PAIRS{1'b0}} : offer_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_pair_work_q <= {NUM_PAIRS{1'b0}};
       ref_any_work_q <= 1'b0;
       ref_pref_q <= {PAIR_W{1'b0}};
+      ref_pref_skip_q <= {PAIR_W{1'b0}};
     end else begin
       ref_pair_work_q <= pair_work;
       ref_any_work_q <= |txq_bank_work;
-      ref_pref_q <= pref_idx;
+      ref_pref_q <= pref_pick(round_upd, pair_work);
+      ref_pref_skip_q <= pref_pick(round_skip, pair_work);
     end
   end
 

@@ -15,6 +15,7 @@ module mdc_refresh_chk (
     input logic [15:0] mreq_banks,
     input logic        slot_own,
     input logic [ 4:0] slot_op,
+    input logic [ 3:0] slot_bank,
     input logic        grant_close,
     input logic        ref_sent_force_q,
     input logic        ref_lock_q,
@@ -59,8 +60,17 @@ module mdc_refresh_chk (
   else $error("refresh request offered while its own command is in the slot");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_own && (slot_op inside {MDC_OP_REFAB, MDC_OP_REFPB, MDC_OP_MRR}) |=> !mreq_valid)
+      slot_own && (slot_op inside {MDC_OP_REFAB, MDC_OP_MRR}) |=> !mreq_valid)
   else $error("refresh request repeated in the cycle after its command");
+
+  // The step after a REFPB is built in its grant cycle, so it never repeats
+  // that REFPB unless a new round has begun with its pair.
+  a_refpb_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_own && (slot_op == MDC_OP_REFPB) && (slot_bank[3] == 1'b0) |=>
+      !mreq_valid || (mreq_banks != (16'h0101 << $past(slot_bank[2:0]))) ||
+      (ref_round_q == 8'd0))
+  else $error("REFPB request repeated in the cycle after its command");
 
   // A forced precharge step is followed at once by the next step of the same
   // refresh, so the force mask has no gap.
@@ -269,6 +279,7 @@ bind mdc_refresh mdc_refresh_chk u_refresh_chk (
     .mreq_banks    (mreq_banks),
     .slot_own      (slot_own),
     .slot_op       (slot_op),
+    .slot_bank     (slot_bank),
     .grant_close   (grant_close),
     .ref_sent_force_q(ref_sent_force_q),
     .ref_lock_q    (ref_lock_q),

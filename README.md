@@ -245,14 +245,6 @@ release: its refresh checks still fail in several tests.
   `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
   u+1, while section 15 holds off an entry command from the cycle in which
   its cause appears (design review T5).
-- `top-review_refpb_pre` fails (design review T3). In a per-bank headroom
-  payment before a PHY update window, with every bank open, the PRE of the
-  next pair goes out six cycles after the REFPB of the pair before, while
-  its first legal cycle is at most one cycle after that REFPB. Section 5.4
-  allows such a PRE two cycles after the REFPB (a requester's two commands
-  at least two cycles apart) and lists no longer spacing. On seed 1 all 78
-  such PREs of 12 payments were four cycles later than allowed, and every
-  REFPB and every second PRE of a pair went out on its first legal cycle.
 - `top-sr_urgent_display_sp1`, `_sp2` and `_sp3` fail on the power-down
   row of the wake bound of section 15.1 at set points 1, 2 and 3 (tCKE and
   tXP 3, bound max(tCKE+4, 10) + tXP = 13). The exit command goes out by

@@ -1775,8 +1775,7 @@ longest ago. The choice is made from the queue as it was three cycles before
 the grant of the REFPB, or of the first PRE of the refresh, and from the round
 as it is after every REFPB granted up to two cycles before that grant. A
 refresh whose first command follows a REFPB of the engine by two cycles
-chooses from the queue and the round as they were three cycles before its
-grant, with the pair of that REFPB counted as refreshed. A refresh forced by
+counts the pair of that REFPB as refreshed as well. A refresh forced by
 age is not forced in the four cycles after a REFPB of another pair,
 because the ages include a REFPB only four cycles after its grant.
 

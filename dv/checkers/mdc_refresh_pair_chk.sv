@@ -59,16 +59,22 @@ module mdc_refresh_pair_chk #(
   // --------------------------------------------------------------------------
   // The first step of an unforced per-bank refresh is checked in the cycle
   // in which it is in the slot, against the queue four cycles before and the
-  // round three cycles before, which is three and two cycles before its grant.
+  // round after every REFPB that was in the slot three cycles before or
+  // earlier. A step two cycles after a REFPB of the engine also counts the
+  // pair of that REFPB as refreshed.
   logic       first_step;
   logic [7:0] quiet_owed;
+  logic [7:0] round_seen;
   logic [2:0] pair;
   logic       prev_close;
+  logic       after_refpb;
 
   assign pair = slot_bank[2:0];
   assign first_step = slot_own && (slot_op inside {MDC_OP_PRE, MDC_OP_REFPB}) && cfg_ref_pb &&
       ref_run && !ref_sent_force_q;
-  assign quiet_owed = ~$past(ref_round_q, 3) & ~$past(pair_work, 4);
+  assign after_refpb = $past(slot_own && (slot_op == MDC_OP_REFPB), 2);
+  assign round_seen = after_refpb ? $past(ref_round_q, 1) : $past(ref_round_q, 2);
+  assign quiet_owed = ~round_seen & ~$past(pair_work, 4);
   assign prev_close = $past(slot_own && (slot_op == MDC_OP_PRE));
 
   a_pair_quiet :

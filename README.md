@@ -280,11 +280,24 @@ release: its refresh checks still fail in several tests.
   falls behind is not traced; the hazard tracker's queue of 16 waiting reads
   per port and channel is one candidate.
 - The long soak (outside CI) runs as `top-soak_long_ab` and
-  `top-soak_long_pb`. Nine of its ten runs on the source before the per-bank step fixes fail (see Long
-  soak). Every all-bank run stops on the section 12.7 assertion when one
-  channel issues a REFAB alone right after a ZQL of the other, and three
-  per-bank runs take the debt below -PULLIN with idle pull-ins, one opens a
-  switch window one refresh short of the headroom of section 12.4.
+  `top-soak_long_pb`. Nine of its ten runs on the source before the
+  per-bank step fixes fail (see Long soak). Every all-bank run stops on the
+  section 12.7 assertion when one channel issues a REFAB alone right after a
+  ZQL of the other, and three per-bank runs take the debt below -PULLIN with
+  idle pull-ins, one opens a switch window one refresh short of the headroom
+  of section 12.4.
+- The refresh dues drift against time across set-point switches, beyond the
+  one tick early that section 12.1 allows. On seed 1 of `top-soak_long_pb`
+  every due of the engine came 90,235 ps (1.8 ticks) before the device
+  model's nominal due from 226 us on, and a pull-in then took the model's
+  debt to -10 against PULLIN 8 while the engine counted -8. The cause was
+  not traced. By reasoning, the shared tick counter keeps its count of
+  cycles across a swap and only changes its end value, so each switch moves
+  the tick against time by up to one tick (late after a switch to a shorter
+  period, early after one to a longer period), and these steps add up over
+  many switches instead of staying within one tick. Carrying the elapsed
+  fraction of the tick across the swap in a unit that does not depend on
+  the set would keep the count within the rule.
 - Found by reading or reasoning, with no test: a REFAB of a channel that
   missed a split pair can wait about tRFCab for the other channel, which the
   all-bank row of the programming condition (section 12.8) does not cover

@@ -216,6 +216,12 @@ With the per-bank step fixes, seeds 1 and 2 of `top-soak_long_pb` were run
 again. Both fail on the device model's pull-in check (debt -10 against PULLIN
 8), seed 1 at cycle 86,578 with the engine's own debt at -8 and its last due
 counted 90,235 ps before the model's nominal due, and seed 2 at cycle 95,871.
+With the step after a REFPB built in its grant cycle as well, seed 1 fails
+earlier, at 128,319,238 ps, on the device model's postponement check (debt 9
+against POSTPONE 8 on channel 1). The engine's own debt assertion did not
+fire, so the engine had counted at least one due fewer than the model. The
+debt rose from 6 to 9 in the 1.6 us after two REFPB commands that followed a
+PREA of a switch, with no refresh issued. The cause was not traced.
 
 ## Known issues
 

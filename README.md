@@ -221,7 +221,9 @@ earlier, at 128,319,238 ps, on the device model's postponement check (debt 9
 against POSTPONE 8 on channel 1). The engine's own debt assertion did not
 fire, so the engine had counted at least one due fewer than the model. The
 debt rose from 6 to 9 in the 1.6 us after two REFPB commands that followed a
-PREA of a switch, with no refresh issued. The cause was not traced.
+PREA of a switch, with no refresh issued. The cause was not traced. Seed 2
+fails earlier too, at cycle 40,542, where a REFPB of channel 1 takes the
+model's debt to -10 against PULLIN 8, as before.
 
 ## Known issues
 

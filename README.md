@@ -217,6 +217,19 @@ channel out of power-down. Its REFPB commands were 54 cycles apart at set
 point 0 (tpbR2pbR 54) and 37 at set point 1 (tpbR2pbR 36). The debts above
 are those of the device model, counted up to one tick early (section 12.1).
 
+With the per-bank step fixes, seeds 1 and 2 of `top-soak_long_pb` were run
+again. Both fail on the device model's pull-in check (debt -10 against PULLIN
+8), seed 1 at cycle 86,578 with the engine's own debt at -8 and its last due
+counted 90,235 ps before the model's nominal due, and seed 2 at cycle 95,871.
+With the step after a REFPB built in its grant cycle as well, seed 1 fails
+earlier, at 128,319,238 ps, on the device model's postponement check (debt 9
+against POSTPONE 8 on channel 1). The engine's own debt assertion did not
+fire, so the engine had counted at least one due fewer than the model. The
+debt rose from 6 to 9 in the 1.6 us after two REFPB commands that followed a
+PREA of a switch, with no refresh issued. The cause was not traced. Seed 2
+fails earlier too, at cycle 40,542, where a REFPB of channel 1 takes the
+model's debt to -10 against PULLIN 8, as before.
+
 ## Known issues
 
 Each line below is a missed target, a failing test, a missing feature or a
@@ -244,14 +257,6 @@ release: its refresh checks still fail in several tests.
   `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
   u+1, while section 15 holds off an entry command from the cycle in which
   its cause appears (design review T5).
-- `top-review_refpb_pre` fails (design review T3). In a per-bank headroom
-  payment before a PHY update window, with every bank open, the PRE of the
-  next pair goes out six cycles after the REFPB of the pair before, while
-  its first legal cycle is at most one cycle after that REFPB. Section 5.4
-  allows such a PRE two cycles after the REFPB (a requester's two commands
-  at least two cycles apart) and lists no longer spacing. On seed 1 all 78
-  such PREs of 12 payments were four cycles later than allowed, and every
-  REFPB and every second PRE of a pair went out on its first legal cycle.
 - `top-sr_urgent_display_sp1`, `_sp2` and `_sp3` fail on the power-down
   row of the wake bound of section 15.1 at set points 1, 2 and 3 (tCKE and
   tXP 3, bound max(tCKE+4, 10) + tXP = 13). The exit command goes out by
@@ -282,6 +287,30 @@ release: its refresh checks still fail in several tests.
   a write of REF0.PULLIN below the present debt while REF_EN is 1. Both now
   follow rules of sections 12.7 and 12.2, and the second is run only in the
   refresh unit testbench. A TXQ_CFG.WR_CAP of 0 admitted no write at all against section
+  `top-soak_long_pb`. Nine of its ten runs on the source before the
+  per-bank step fixes fail (see Long soak). Every all-bank run stops on the
+  section 12.7 assertion when one channel issues a REFAB alone right after a
+  ZQL of the other, and three per-bank runs take the debt below -PULLIN with
+  idle pull-ins, one opens a switch window one refresh short of the headroom
+  of section 12.4.
+- The refresh dues drift against time across set-point switches, beyond the
+  one tick early that section 12.1 allows. On seed 1 of `top-soak_long_pb`
+  every due of the engine came 90,235 ps (1.8 ticks) before the device
+  model's nominal due from 226 us on, and a pull-in then took the model's
+  debt to -10 against PULLIN 8 while the engine counted -8. The cause was
+  not traced. By reasoning, the shared tick counter keeps its count of
+  cycles across a swap and only changes its end value, so each switch moves
+  the tick against time by up to one tick (late after a switch to a shorter
+  period, early after one to a longer period), and these steps add up over
+  many switches instead of staying within one tick. Carrying the elapsed
+  fraction of the tick across the swap in a unit that does not depend on
+  the set would keep the count within the rule.
+- Found by reading or reasoning, with no test: a REFAB of a channel that
+  missed a split pair can wait about tRFCab for the other channel, which the
+  all-bank row of the programming condition (section 12.8) does not cover
+  (design review T11); reprogramming REF0.PULLIN below the present debt while
+  REF_EN is 1 fires the block's pull-in assertion, and section 12 has no rule
+  for it; a TXQ_CFG.WR_CAP of 0 admitted no write at all against section
   10.3 and now sets no cap, and no test programs it.
 - Found by reasoning, with no test: in per-bank mode a refresh at its
   deadline keeps its pair until its REFPB goes out (section 12.3), so a pair

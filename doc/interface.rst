@@ -1909,9 +1909,12 @@ holds: its debt is positive, its channel is idle as for a pull-in (section
 12.2), or the refresh of the other channel has reached its deadline. A
 channel under traffic therefore never joins a pull-in of the other channel.
 After a REFAB that a channel issued without the other channel, and after its
-SRX, the channel cannot join until a REFAB of its own would meet the timing
-rules again (tRFCab or tXSR later), so that the other channel never waits
-for those times.
+SRX, the channel cannot join a refresh that has reached its deadline until a
+REFAB of its own would meet the timing rules again (tRFCab or tXSR later), so
+that a refresh at its deadline never waits for those times. It can join any
+other refresh of the other channel, which then waits for it. Without this,
+two idle channels whose pull-ins once went out apart would keep taking turns
+and never pair again.
 
 A channel is ready while it has a REFAB to issue, the other channel could
 join in the previous cycle, every bank of its channel is closed, it is

@@ -151,9 +151,13 @@ side that cannot make a legal split fail.
   switch, recovery) around cycle n-1, or opened a window (``phy_upd_ack``,
   ``phy_train_start``, ``phy_freq_req``, ``phy_init_req`` or SRE) up to the
   judgement.
-- A REFAB alone after a command other than a traffic command or a refresh of
-  the other channel in cycle n-1 is the exception of section 12.7 and is
-  printed as such.
+- Section 12.7 has no exception for a maintenance command of the other
+  channel, so none is made (parameter ``MAINT_EXCEPT`` at 0). Set to 1, the
+  monitor would excuse a REFAB alone after a command other than a traffic
+  command or a refresh of the other channel in cycle n-1.
+- The wait of a channel after its own lone REFAB or SRX (section 12.7) is not
+  modelled, so a REFAB at its deadline that goes out alone while the other
+  channel is inside that wait would be reported as a split.
 
 Each test prints the number of pairs, of lone REFABs judged, allowed, excepted
 and failed, of lone REFABs not judged, and of lone REFABs that follow a lone
@@ -684,7 +688,7 @@ that check it.
    * - 12.7
      - Aligned all-bank refresh
      - every top-level test with all-bank refresh and the deadline check on (``mdc_join_mon``), review_t11 (see section 2.5)
-     - No REFAB goes out alone while both channels could join one cycle earlier, apart from the exception of section 12.7 (section 1.3).
+     - No REFAB goes out alone while both channels could join one cycle earlier (section 1.3).
    * - 12.4
      - Headroom before a window
      - unit-refresh, unit-calib, unit-power (passing), fsp_ref_headroom (passing)

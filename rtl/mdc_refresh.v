@@ -570,11 +570,14 @@ module mdc_refresh (
   // In all-bank mode the engine joins a refresh of another channel as long as
   // it can still take a pull-in, and then takes over its deadline. Under
   // traffic it joins only a refresh that it owes or that is at its deadline.
-  // After a REFAB of its own alone or an SRX it does not join until a REFAB
-  // is legal again, so that no other channel waits out tRFCab or tXSR here.
+  // After a REFAB of its own alone or an SRX it does not join a refresh at
+  // its deadline until a REFAB is legal again, so that no refresh at its
+  // deadline waits out tRFCab or tXSR here. It still joins one that is not,
+  // which waits, because two idle channels would otherwise take turns at
+  // their pull-ins and never pair again.
   reg ref_ab_alone_q;
   wire join_ok = ref_run && !cfg_ref_pb && !ref_prep_done_q && ref_above_pullin_q &&
-      !ref_ab_alone_q && (ref_debt_pos_q || chan_rest || pair_force);
+      !(ref_ab_alone_q && pair_force) && (ref_debt_pos_q || chan_rest || pair_force);
   wire join_now = join_ok && pair_want;
   wire step_refab = ref_req_valid_q && (ref_req_op_q == MDC_OP_REFAB);
   wire paired = !cfg_ref_pb && pair_on && step_refab;

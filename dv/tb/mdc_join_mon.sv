@@ -6,7 +6,7 @@ module mdc_join_mon
   import mdc_dv_pkg::*;
 #(
     parameter int NUM_CH       = 2,
-    parameter bit MAINT_EXCEPT = 1'b1
+    parameter bit MAINT_EXCEPT = 1'b0
 ) (
     input logic                clk,
     input logic                rst_n,

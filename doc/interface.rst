@@ -705,6 +705,11 @@ still go out later by design only in the following cases:
 - The command is an aligned all-bank refresh (section 12.7). Both REFAB
   commands go out one cycle after the later of the two first legal cycles,
   because the join between the channels is registered on both sides.
+- The command is the first of a chunk that has just been inserted into the
+  queue. It goes out no earlier than six cycles after the cycle in which the
+  chunk is inserted, because the queue settles the bank state of a new entry
+  for one cycle and the two scheduler stages are registered. A chunk inserted
+  in cycle i is a candidate in cycle i+5 and in the slot in cycle i+6.
 - The command is the first after a set-point switch or initialization and
   tFC of the new set is below 6. It goes out 6 cycles after the swap (section
   13.1).
@@ -2293,21 +2298,25 @@ channel sees it from cycle h+8. The read holds off every entry command from
 cycle h+4 until it has been served, so an SRE or PDE that the read has to
 wait for goes out in cycle h+4 at the latest. The exit command then goes out
 no later than the cycle given below, and the channel can issue its next
-command tXSR or tXP after it.
+command tXSR or tXP after it. The chunk is inserted in cycle h+8 at the
+earliest, so by section 5.4 the first command of the read itself goes out in
+cycle h+14 at the earliest, which sets the floor of 14 in the table.
 
-========================= ======================= =========================
+========================= ======================= ===============================
 State                     Exit command no later   Latency charged, at most
-========================= ======================= =========================
-Self-refresh              h + max(tSR+4, 10)      max(tSR+4, 10) + tXSR
-Power-down                h + max(tCKE+4, 10)     max(tCKE+4, 10) + tXP
-========================= ======================= =========================
+========================= ======================= ===============================
+Self-refresh              h + max(tSR+4, 10)      max(max(tSR+4, 10) + tXSR, 14)
+Power-down                h + max(tCKE+4, 10)     max(max(tCKE+4, 10) + tXP, 14)
+========================= ======================= ===============================
 
 The charged latency is counted from cycle h to the first command of the
-channel after the exit command. For tSR of 6 or more it is tSR + tXSR + 4,
-and for tCKE of 6 or more it is tCKE + tXP + 4. The entry conditions above
-compare only tSR + tXSR and tCKE + tXP with 16 * PWR1.LAT_Un, so the charged
-latency can exceed the compared value by max(4, 10 - tSR) cycles in
-self-refresh and by max(4, 10 - tCKE) cycles in power-down.
+channel after the exit command. Above the floor, it is tSR + tXSR + 4 for tSR
+of 6 or more and tCKE + tXP + 4 for tCKE of 6 or more. The floor applies only
+where tXSR or tXP is below 4 (for example tCKE and tXP of 3, a bound of 14).
+The entry conditions above compare only tSR + tXSR and tCKE + tXP with
+16 * PWR1.LAT_Un, so the charged latency can exceed the compared value by
+max(4, 10 - tSR, 14 - tSR - tXSR) cycles in self-refresh and by
+max(4, 10 - tCKE, 14 - tCKE - tXP) cycles in power-down.
 
 16. Calibration and training
 ============================

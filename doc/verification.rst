@@ -383,8 +383,9 @@ port 0's share.
 review_join_power and review_urgency_race fail findings T7 and T5 of the
 design review, review_refpb_pre fails finding T3, sched_wrhi_min fails on
 the write-high turn, qos_share misses port 0's share, and
-sr_urgent_display_sp1 to sr_urgent_display_sp3 exceed the power-down row of
-the wake bound of section 15.1 by one cycle.
+sr_urgent_display_sp1 to sr_urgent_display_sp3 still apply the power-down
+row of the wake bound of section 15.1 without its floor of 14 and fail by
+one cycle.
 
 fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
 tests do, keep the channels busy with deep traffic and the longest idle time

@@ -1609,6 +1609,45 @@ module tb_sched;
     if (entry_drops != 2) $fatal(1, "%0d entries dropped, expected 2", entry_drops);
   endtask
 
+  // --------------------------------------------------------------------------
+  // ACT right after PDX
+  // --------------------------------------------------------------------------
+  // A read to a closed bank waits in the queue through power-down. Its ACT
+  // goes out exactly tXP after the PDX (Interface Specification, section
+  // 5.4, no exception for the command after an exit).
+  task automatic case_act_after_pdx();
+    int     id;
+    int     waited = 0;
+    longint t_pdx = -1;
+    longint t_act = -1;
+    timing_random();
+    t_xp  = 3;
+    t_cke = 3;
+    set_config(2, 40, 0, 40, 1, 0, 0, 1);
+    start_directed();
+    repeat (20) @(posedge clk);
+    add_mreq(2, MDC_OP_PDE, 0, 1'b1, 16'hffff);
+    while (!(slot_valid && slot_op == 5'(MDC_OP_PDE))) begin
+      @(negedge clk);
+      if (++waited > 2000) $fatal(1, "PDE never reached the slot");
+    end
+    add_chunk(1'b0, 1'b0, 0, 6, 9, 2, id);
+    repeat (30) @(posedge clk);
+    add_mreq(2, MDC_OP_PDX, 0, 1'b1, 16'h0000);
+    waited = 0;
+    while (t_act < 0) begin
+      @(negedge clk);
+      if (slot_valid && slot_op == 5'(MDC_OP_PDX)) t_pdx = cyc;
+      if (slot_valid && slot_op == 5'(MDC_OP_ACT) && slot_bank == 4'd6) t_act = cyc;
+      if (++waited > 2000) $fatal(1, "ACT after PDX never reached the slot");
+    end
+    if (t_pdx < 0) $fatal(1, "ACT went out before the PDX");
+    $display("case act_after_pdx: PDX at %0d, ACT at %0d, tXP %0d", t_pdx, t_act, t_xp);
+    if (t_act - t_pdx != longint'(t_xp))
+      $fatal(1, "ACT %0d cycles after PDX, expected tXP %0d", t_act - t_pdx, t_xp);
+    wait_drain(4000, "read after the exit");
+  endtask
+
   task automatic case_other_dir_act();
     int w;
     int id;
@@ -1767,6 +1806,7 @@ module tb_sched;
     case_read_batch_limit();
     case_wrhi_min();
     case_entry_drop();
+    case_act_after_pdx();
 
     if (served != inserted) $fatal(1, "served %0d of %0d chunks", served, inserted);
     $display("commands %0d, chunks %0d, maintenance grants %0d, turnarounds %0d", commands, served,

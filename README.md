@@ -249,13 +249,15 @@ release: its refresh checks still fail in several tests.
   REFPB and every second PRE of a pair went out on its first legal cycle.
 - `top-sr_urgent_display_sp1`, `_sp2` and `_sp3` fail on the power-down
   row of the wake bound of section 15.1 at set points 1, 2 and 3 (tCKE and
-  tXP 3, bound max(tCKE+4, 10) + tXP = 13). The exit command goes out by
-  h+10 as the table allows, but the first command after PDX follows it by
-  tXP+1, so the read is charged 14 cycles. At set point 3, with LAT_U2 and
-  LAT_U3 at 1, channel 0 in power-down from cycle 3,118 and the AR handshake
-  of a one-chunk port 2 read at 3,132, PDX went out at 3,142 and its ACT at
-  3,146, where tXP allows 3,145. The self-refresh row holds at all three set
-  points, with the charge equal to the bound (125, 68 and 39 cycles).
+  tXP 3), because the tests still apply the old bound max(tCKE+4, 10) + tXP
+  = 13. The specification now gives max(max(tCKE+4, 10) + tXP, 14) = 14,
+  since the first command of a newly inserted chunk goes out no earlier than
+  six cycles after its insertion (section 5.4). At set point 3 (seed 1), with
+  the AR handshake of a one-chunk port 2 read at 3,132, PDX went out at
+  3,142 and the ACT at 3,146. The head of the bank became a candidate only
+  at 3,145, five cycles after the earliest insertion at 3,140 allowed by
+  section 7.7, so the ACT was not held by PDX or tXP. The self-refresh row holds at all three set points, with the charge
+  equal to the bound (125, 68 and 39 cycles).
 - `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves 4,851 chunks
   against its share of 4,968. A bucket now keeps its credit while its port
   has a head (section 10.4), and a port no longer drops `arready` while a
@@ -386,7 +388,8 @@ release: its refresh checks still fail in several tests.
   for a refresh about every 390 cycles and never enters self-refresh.
 - The wake latency charged to an urgent display read accepted just before a
   power-state entry can exceed the compared tSR+tXSR or tCKE+tXP by
-  max(4, 10 - tSR) or max(4, 10 - tCKE) cycles (section 15.1).
+  max(4, 10 - tSR, 14 - tSR - tXSR) or max(4, 10 - tCKE, 14 - tCKE - tXP)
+  cycles (section 15.1).
 - With the mixed-traffic map the sequential figures without refresh fell by
   0.02 and 0.01 bytes per cycle (31.75 to 31.73 NPU, 15.88 to 15.87 CPU).
 - The mix figure is counted in bytes at the ports over an 8,000-cycle window,

@@ -707,9 +707,10 @@ still go out later by design only in the following cases:
   because the join between the channels is registered on both sides.
 - The command is the first of a chunk that has just been inserted into the
   queue. It goes out no earlier than six cycles after the cycle in which the
-  chunk is inserted, because the queue settles the bank state of a new entry
-  for one cycle and the two scheduler stages are registered. A chunk inserted
-  in cycle i is a candidate in cycle i+5 and in the slot in cycle i+6.
+  chunk is inserted, because the queue takes a new entry through its insertion
+  register and holds it back for one more cycle, and the two scheduler stages
+  are registered. A chunk inserted in cycle i is a candidate in cycle i+5 and
+  in the slot in cycle i+6.
 - The command is the first after a set-point switch or initialization and
   tFC of the new set is below 6. It goes out 6 cycles after the swap (section
   13.1).

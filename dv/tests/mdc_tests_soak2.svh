@@ -47,13 +47,18 @@
     return found;
   endfunction
 
+  // Charged latency bound of section 15.1, with its floor of 14 cycles
+  function automatic int vt_sk_charge_bound(int exit_and_wait);
+    return (exit_and_wait > 14) ? exit_and_wait : 14;
+  endfunction
+
   // One urgent read, with the checks of section 15.1
   task automatic vt_sk_wake_round(string what, int k, int ch, int level, longint start, bit self_refresh,
                                   mdc_timing_set s);
     bit [4:0]    entry = self_refresh ? MDC_OP_SRE : MDC_OP_PDE;
     bit [4:0]    leave = self_refresh ? MDC_OP_SRX : MDC_OP_PDX;
     int          exit_by = vt_sk_exit_by(self_refresh ? s.tsr : s.tcke);
-    int          bound = exit_by + int'(self_refresh ? s.txsr : s.txp);
+    int          bound = vt_sk_charge_bound(exit_by + int'(self_refresh ? s.txsr : s.txp));
     mdc_addr_map map = get_ref().map;
     mdc_axi_txn  r;
     longint      h;
@@ -176,10 +181,10 @@
 
     $display("RESULT %s: self-refresh %0d rounds checked, %0d with SRE at or after the AR, worst exit h+%0d (bound h+%0d), worst charge %0d (bound %0d)",
              vt_name, vt_sk_tally[0].rounds, vt_sk_tally[0].raced, vt_sk_tally[0].worst_exit, vt_sk_exit_by(s.tsr),
-             vt_sk_tally[0].worst, vt_sk_exit_by(s.tsr) + int'(s.txsr));
+             vt_sk_tally[0].worst, vt_sk_charge_bound(vt_sk_exit_by(s.tsr) + int'(s.txsr)));
     $display("RESULT %s: power-down %0d rounds checked, %0d with PDE at or after the AR, worst exit h+%0d (bound h+%0d), worst charge %0d (bound %0d)",
              vt_name, vt_sk_tally[1].rounds, vt_sk_tally[1].raced, vt_sk_tally[1].worst_exit, vt_sk_exit_by(s.tcke),
-             vt_sk_tally[1].worst, vt_sk_exit_by(s.tcke) + int'(s.txp));
+             vt_sk_tally[1].worst, vt_sk_charge_bound(vt_sk_exit_by(s.tcke) + int'(s.txp)));
     // Only rounds that passed through the power state check the bound.
     if (vt_sk_tally[0].rounds == 0) vt_fail("no self-refresh round was checked");
     if (vt_sk_tally[1].rounds == 0) vt_fail("no power-down round was checked");

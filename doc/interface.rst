@@ -1931,7 +1931,9 @@ has a refresh to issue, for any reason of sections 12.2 to 12.6, and that
 refresh has reached its deadline or is ready, the other engine joins it if
 it can. It joins as a pull-in when its own debt is not positive. The joining
 refresh is treated as at its deadline (section 12.2), so its PREA ignores
-the row-hit rule. Once that PREA is requested, the refresh stays at its
+the row-hit rule. A refresh that the other channel has only requested, not
+yet ready or at its deadline, is joined as an ordinary request under the
+row-hit rule, so that two channels under traffic can both postpone. Once that PREA is requested, the refresh stays at its
 deadline until its REFAB goes out, even if the other channel is no longer
 ready. A joining channel in power-down leaves it, and each
 channel then closes its banks. A refresh that another channel postpones

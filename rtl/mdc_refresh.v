@@ -643,8 +643,10 @@ module mdc_refresh (
       req_valid_d = 1'b1;
       req_own_d   = want_pull || want_due;
       // Joined refresh that is ready on the other channel: close against the
-      // row-hit rule, so that an idle channel is not kept awake
-      req_force_d = join_now;
+      // row-hit rule, so that an idle channel is not kept awake. A refresh
+      // that the other channel only wants is joined without force, so that
+      // both channels can still postpone under traffic.
+      req_force_d = join_now && pair_ready;
     end
   end
 

@@ -141,8 +141,10 @@ side that cannot make a legal split fail.
   earlier, which trail the block's own, against the REFAB commands issued
   before cycle n.
 - A channel is idle only when no port has had a transaction outstanding or a
-  request waiting for 512 cycles and the channel has had no traffic command
-  and no data for as long.
+  request waiting for 512 cycles, the channel has had no traffic command and
+  no data for as long, and it has sent no command of any kind for REF0.IDLE
+  plus 16 cycles, because any command in flight at the PHY interface restarts
+  the idle time of section 12.2.
 - A refresh has reached its deadline only when its debt is at least POSTPONE,
   or 1 while POSTPONE is 0. The deadline through the age of section 12.6 is
   not used.

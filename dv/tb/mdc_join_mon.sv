@@ -56,6 +56,7 @@ module mdc_join_mon
   localparam int DECIDE = 1024;
   localparam int MARGIN = 8;
   localparam int QUIET = 512;
+  localparam int COMMAND_SETTLE = 16;
   localparam int SWITCH_LIMIT = 20000;
 
   // ==========================================================================
@@ -91,6 +92,7 @@ module mdc_join_mon
   bit           ref_pb;
   int           postpone;
   int           pullin;
+  int           idle_limit;
   bit           switch_busy;
   bit           switch_swap;
   longint       switch_at;
@@ -99,6 +101,7 @@ module mdc_join_mon
   int           outstanding    [     4];
   longint       last_port;
   longint       last_traffic   [NUM_CH];
+  longint       last_command   [NUM_CH];
   bit           train_start_q  [NUM_CH];
   bit           upd_ack_q      [NUM_CH];
   bit           freq_req_q     [NUM_CH];
@@ -134,6 +137,7 @@ module mdc_join_mon
       ref_pb      <= 1'b0;
       postpone    <= 8;
       pullin      <= 8;
+      idle_limit  <= 32;
       switch_busy <= 1'b0;
       switch_swap <= 1'b0;
     end else begin
@@ -143,8 +147,9 @@ module mdc_join_mon
           ref_pb <= apb_pwdata[CTRL_REF_PB];
         end
         if (apb_paddr[11:2] == REG_REF0[11:2]) begin
-          postpone <= int'(apb_pwdata[3:0]);
-          pullin   <= int'(apb_pwdata[7:4]);
+          postpone   <= int'(apb_pwdata[3:0]);
+          pullin     <= int'(apb_pwdata[7:4]);
+          idle_limit <= int'(apb_pwdata[15:8]);
         end
         if (apb_paddr[11:2] == REG_FSP_SWITCH[11:2]) begin
           switch_busy <= 1'b1;
@@ -205,6 +210,7 @@ module mdc_join_mon
       r.valid = phy_cmd_valid[c];
       r.op    = op;
       if (r.valid && is_traffic(op)) last_traffic[c] = cycle;
+      if (r.valid) last_command[c] = cycle;
       if (phy_rd_valid[c] || phy_wr_valid[c]) last_traffic[c] = cycle;
       r.check_on = (d != null) && d.ref_check_en && ref_en && !ref_pb;
       r.self_refresh = (d != null) && d.power_state == mdc_dev_model::PS_SELF_REFRESH;
@@ -214,7 +220,8 @@ module mdc_join_mon
       r.opens        = (phy_train_start[c] && !train_start_q[c]) || (phy_upd_ack[c] && !upd_ack_q[c]) ||
                        (phy_freq_req[c] && !freq_req_q[c]) || (phy_init_req[c] && !init_req_q[c]) ||
                        (r.valid && op == MDC_OP_SRE);
-      r.idle = cycle - last_port > QUIET && cycle - last_traffic[c] > QUIET;
+      r.idle = cycle - last_port > QUIET && cycle - last_traffic[c] > QUIET &&
+               cycle - last_command[c] > idle_limit + COMMAND_SETTLE;
       train_start_q[c] = phy_train_start[c];
       upd_ack_q[c] = phy_upd_ack[c];
       freq_req_q[c] = phy_freq_req[c];

@@ -379,19 +379,11 @@ planned     Not yet written
 =========== ================================================================
 
 Every unit test is passing. The top-level tests that fail are listed in
-``dv/known_failures.txt`` and in the README's known issues: soak,
-soak_refpb_gap, cal_zq (plain build) and fsp_all_pairs (coverage build) stop
-on the sequencer checker's section 12.7 assertion when an aligned all-bank
-refresh splits, review_refpb_traffic stops on the refresh engine's own
-checker, refpb_idle_pair fails its pair choice while headroom is paid,
-review_join_power fails finding T7 of the design review and qos_share misses
-port 0's share.
-review_join_power and review_urgency_race fail findings T7 and T5 of the
-design review, sched_wrhi_min fails on
-the write-high turn, qos_share misses port 0's share, and
-sr_urgent_display_sp1 to sr_urgent_display_sp3 still apply the power-down
-row of the wake bound of section 15.1 without its floor of 14 and fail by
-one cycle.
+``dv/known_failures.txt`` and in the README's known issues: soak and
+soak_refpb_gap stop in their per-bank half with one refresh more due than
+POSTPONE, qos_share misses port 0's share, ref_temp finds the debt under
+traffic at code 3 reaching only 1, and cal_zq_ref_owed stops on the
+aligned-refresh monitor, whose debt there runs ahead of the engine's.
 
 fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
 tests do, keep the channels busy with deep traffic and the longest idle time
@@ -682,7 +674,7 @@ that check it.
      - A refresh at its limit is forced and pull-in never takes the debt below -PULLIN, at every refresh-rate code. The device model checks the pull-in limit at every REFAB and REFPB, with the dues counted up to one tick early, and no pull-in starts later than the bound after a read arrives that was sent just before a due.
    * - 12.3
      - Per-bank rounds and pair choice
-     - unit-refresh (passing), refpb_idle_pair (failing)
+     - unit-refresh (passing), refpb_idle_pair (passing)
      - No pair is refreshed twice in a round, and a pair without queued work is preferred. At the top level the work of each pair is counted at the ports, from the AR or AW handshake of a chunk to its column command on the PHY slot, and the choices paid before an update window are made with the queue frozen.
    * - 12.2
      - REF0.PULLIN lowered below the present debt with REF_EN at 1
@@ -738,7 +730,7 @@ that check it.
      - The boot set is loaded without device commands.
    * - 15
      - Power-down and self-refresh
-     - unit-power (passing), unit-sched (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), review_urgency_race (passing), sr_urgent_display_sp1 to sr_urgent_display_sp3 (failing)
+     - unit-power (passing), unit-sched (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), review_urgency_race (passing), sr_urgent_display_sp1 to sr_urgent_display_sp3 (passing)
      - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An entry command picked before a rise of the urgency level that forbids the entry does not reach the slot (PDE, SRE and PREA in unit-power, PDE and SRE in unit-sched, SRE at the top level). An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1 at the top set point. At set points 1 to 3 the exit command and the charged latency of both rows of the bound are checked with the AR handshake swept across the entry command.
    * - 16
      - ZQ calibration and periodic retraining
@@ -821,8 +813,7 @@ Sequential read, CPU port  perf_seq_cpu_ref >= 85 % of peak 99.4 % (15.91    pas
                                                             B per cycle)
 Four-port random mix       perf_mix_ref     >= 65 % of peak 72.1 % (23.06    passing
                                                             B per cycle)
-Switch overhead            fsp_back_to_back <= 64 cycles    19 cycles worst  failing
-                                                            (other checks)
+Switch overhead            fsp_back_to_back <= 64 cycles    20 cycles worst  passing
 First legal cycle          perf_b2b_full    >= 98 %         98.13 % (9,781   passing
                                                             of 9,967)
 ========================== ================ =============== ================ ========
@@ -864,25 +855,25 @@ models, the reference model and every bound checker active.
 ===================== ============================================================ ========
 Test                  Feature or corner case                                       Status
 ===================== ============================================================ ========
-fsp_all_pairs         All twelve ordered set-point pairs under four-port traffic    failing
-fsp_back_to_back      Switches requested back to back                              failing
-fsp_ref_postponed     Switch with refresh postponed to its limit                   failing
-fsp_train_mid_drain   Retraining request in the drain of a switch                  failing
+fsp_all_pairs         All twelve ordered set-point pairs under four-port traffic    passing
+fsp_back_to_back      Switches requested back to back                              passing
+fsp_ref_postponed     Switch with refresh postponed to its limit                   passing
+fsp_train_mid_drain   Retraining request in the drain of a switch                  passing
 fsp_train_ref_limit   Retraining at the refresh limit, alone and in a switch drain passing
-fsp_uncommitted       Switch to a set with a rewritten, uncommitted shadow         failing
+fsp_uncommitted       Switch to a set with a rewritten, uncommitted shadow         passing
 fsp_model_carry       Device model check of a constraint carried across a switch   passing
 fsp_ref_headroom      Switch with one channel postponed to its limit, per-bank     passing
 axi_sideband          Exclusive accesses with random AxCACHE, AxPROT and AxQOS     passing
 reset_hs_switch       Block-alone reset at seven handshake steps of a switch         passing
 reset_hs_update       Block-alone reset at three steps of a PHY update             passing
 reset_hs_train        Block-alone reset at four steps of a retraining              passing
-cal_zq_ref_owed       ZQ calibration due while a refresh is owed                   passing
-refpb_idle_pair       Per-bank refresh pair choice, idle pairs preferred           failing
-ref_unmet             Refresh programming outside the condition of section 12.8    failing
+cal_zq_ref_owed       ZQ calibration due while a refresh is owed                   failing
+refpb_idle_pair       Per-bank refresh pair choice, idle pairs preferred           passing
+ref_unmet             Refresh programming outside the condition of section 12.8    passing
 sr_urgent_display     Urgent display read pending at self-refresh entry            passing
-sr_urgent_display_sp1 Wake bound of section 15.1, both rows, at set point 1        failing
-sr_urgent_display_sp2 The same at set point 2                                      failing
-sr_urgent_display_sp3 The same at set point 3                                      failing
+sr_urgent_display_sp1 Wake bound of section 15.1, both rows, at set point 1        passing
+sr_urgent_display_sp2 The same at set point 2                                      passing
+sr_urgent_display_sp3 The same at set point 3                                      passing
 review_refpb_pre      PRE after a REFPB in per-bank headroom payments (T3)         passing
 refpb_faw_on/off      Per-bank refresh inside four-activate windows                passing
 pwr_idle              Idle-timed power-down and self-refresh under bursty traffic  passing
@@ -891,7 +882,7 @@ pwr_sr_owed           Refreshes and ZQ owed across a self-refresh               
 cal_zq                Periodic ZQ start and latch under traffic                    passing
 cal_zq_mr4            The same with MR4 polling on                                 passing
 cal_train_update      Random retraining and PHY update requests under traffic      passing
-ref_temp              MR4 temperature through every rate step                      passing
+ref_temp              MR4 temperature through every rate step                      failing
 qos_share             Regulator shares and audio latency under saturation          failing
 sched_wrhi_min        Write-high turn of a read batch against BATCH_MIN            passing
 qos_urgency           Display urgency at every level                               passing
@@ -950,7 +941,7 @@ the tree itself.
      - FAIL on seed 1 at cycle 1,794, where the device model stops the run on the REFPB to an open bank before the pair check is reached. The pair check itself fails without a test bug on this source (section 2.5, refpb_idle_pair).
    * - Wake bound of sr_urgent_display_sp1 to sr_urgent_display_sp3
      - The self-refresh row of the bound taken one cycle lower
-     - FAIL in sr_urgent_display_sp3 on seed 1 in every checked self-refresh round, each charged 39 cycles against the lowered bound of 38 (the bound is 39). The power-down row fails without a test bug on this source.
+     - FAIL in sr_urgent_display_sp3 on seed 1 in every checked self-refresh round, each charged 39 cycles against the lowered bound of 38 (the bound is 39). The power-down row passes with the floor of 14 of section 15.1.
    * - First legal cycle in review_refpb_pre
      - The device model of channel 0 takes tpbR2pbR one cycle shorter than programmed
      - FAIL on seed 1 at each of the 46 REFPB commands of channel 0 bound by tpbR2pbR, one cycle after the first legal cycle of the shortened rule. The check of the PRE after a REFPB fails without a test bug on this source.

@@ -185,8 +185,8 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 The long soak runs outside CI as one test per refresh mode, each for 200,000
 cycles and its read-back, with every feature on (Verification Plan, section
 2.6). A run is started by `make top-soak_long_ab SEED=<n>` (all-bank) or
-`make top-soak_long_pb SEED=<n>` (per-bank). The runs of this source are
-listed below. For a failing run the cycle is that of the first failure, as
+`make top-soak_long_pb SEED=<n>` (per-bank). The runs below were made on
+the source before this one's refresh, power and port changes. For a failing run the cycle is that of the first failure, as
 counted by the testbench from the start of the run, and the failure was traced
 again with `+vt_trace`, which prints every command and every refresh due of
 the device models.
@@ -209,8 +209,9 @@ cycle, tRFCab after the last REFAB of that channel, and the other channel
 issued a REFAB alone in the next cycle. In four of the five runs the two
 channels had issued that last REFAB together. Section 12.7 excepts a lone
 REFAB after a command of another maintenance requester of the other channel
-in the cycle before, and names a ZQ command forced at its deadline as the
-example, so either the assertion or the exception has to change. In the
+in the cycle before. The split is fixed in this source instead: a channel is
+not ready for the pair while another of its maintenance commands waits, and
+the exception is gone from section 12.7. In the
 per-bank runs 1, 2 and 4 the channel was idle and cycled between PDE and
 PDX, and each run of pull-ins began 37 cycles after a ZQS had held the
 channel out of power-down. Its REFPB commands were 54 cycles apart at set
@@ -235,146 +236,107 @@ model's debt to -10 against PULLIN 8, as before.
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
 in `dv/known_failures.txt`. Because of the first four, this source is not a
-release: its refresh checks still fail in several tests.
+release: refresh deadlines are still missed in the per-bank soak and in the
+long soak, and a port misses its regulated share.
 
 - `top-soak` (seeds 1, 2 and 3) and `top-soak_refpb_gap` (the soak on seed
-  2) pass their all-bank half and stop in the per-bank half with 9
-  refreshes due against a POSTPONE of 8, shortly after a set-point switch on
-  seeds 1 and 2, as the per-bank long soak runs listed above do. The cause
-  is not traced. The aligned all-bank refresh no longer splits (Interface
-  Specification, section 12.7).
-- `top-review_refpb_traffic` fails on the refresh engine's own checker
-  ("refresh step after a precharge missing or retargeted", first at
-  5,923,685 ps on channel 0) under forced per-bank refreshes against random
-  traffic. The device model and the AXI checks pass in that run (design
-  review T14). The cause is not traced.
-- `top-refpb_idle_pair` fails on seed 1 since its check moved to the ports:
-  channel 0 refreshes pair 0 at cycle 24,256 while paying headroom before a
-  PHY update window, with a read for bank 8 still queued and pairs 1, 2, 4
-  and 7 without any work (section 12.3). Either the engine or section 12.4,
-  which could say that headroom payments are at their deadline, is wrong.
-- `top-review_urgency_race` fails. With LAT_U3 at 0, a rise of
-  `axi2_urgency` to 3 in cycle u does not stop an SRE that goes out in cycle
-  u+1, while section 15 holds off an entry command from the cycle in which
-  its cause appears (design review T5).
-- `top-sr_urgent_display_sp1`, `_sp2` and `_sp3` fail on the power-down
-  row of the wake bound of section 15.1 at set points 1, 2 and 3 (tCKE and
-  tXP 3), because the tests still apply the old bound max(tCKE+4, 10) + tXP
-  = 13. The specification now gives max(max(tCKE+4, 10) + tXP, 14) = 14,
-  since the first command of a newly inserted chunk goes out no earlier than
-  six cycles after its insertion (section 5.4). At set point 3 (seed 1), with
-  the AR handshake of a one-chunk port 2 read at 3,132, PDX went out at
-  3,142 and the ACT at 3,146. The head of the bank became a candidate only
-  at 3,145, five cycles after the earliest insertion at 3,140 allowed by
-  section 7.7, so the ACT was not held by PDX or tXP. The self-refresh row holds at all three set points, with the charge
-  equal to the bound (125, 68 and 39 cycles).
-- `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves 4,851 chunks
-  against its share of 4,968. A bucket now keeps its credit while its port
-  has a head (section 10.4), and a port no longer drops `arready` while a
-  read slot is free, which together raised the figure from 4,770. Channel 0
-  now inserts 2,514 chunks of port 0, above its per-channel share of 2,484,
-  but channel 1 inserts only 2,388, because port 0 has a head at its arbiter
-  in only 46.6% of the window. Most of the 24 transactions that the test
-  keeps outstanding on port 0 wait on channel 0, whose queue is full for
-  much of the window, so the master has few left to send to channel 1. A
-  bucket is per channel and cannot carry credit across. No credit is lost
-  to aged heads, and a copy of the queue without the read hold of section
-  10.3 gave the same 4,851 chunks, so that hold is not the cause.
-- The long soak (outside CI) runs as `top-soak_long_ab` and
-  `top-soak_long_pb`. Its runs were made on the source before the timing
-  engine, scheduler, requester and refresh changes and are listed under Long
-  soak; seven of ten failed there on refresh rules of the block. They were not run again on this source.
-- Found by reading or reasoning, with no test at the top level: a REFAB
-  that waits for the other channel's tRFCab or tXSR (design review T11) and
-  a write of REF0.PULLIN below the present debt while REF_EN is 1. Both now
-  follow rules of sections 12.7 and 12.2, and the second is run only in the
-  refresh unit testbench. A TXQ_CFG.WR_CAP of 0 admitted no write at all against section
-  `top-soak_long_pb`. Nine of its ten runs on the source before the
-  per-bank step fixes fail (see Long soak). Every all-bank run stops on the
-  section 12.7 assertion when one channel issues a REFAB alone right after a
-  ZQL of the other, and three per-bank runs take the debt below -PULLIN with
-  idle pull-ins, one opens a switch window one refresh short of the headroom
-  of section 12.4.
+  2) stop in their per-bank half with 9 refreshes due against a POSTPONE of
+  8, shortly after a set-point switch on seeds 1 and 2, as the per-bank long
+  soak runs do. The cause is not traced. The all-bank half now passes: the
+  aligned all-bank refresh no longer splits (Interface Specification,
+  section 12.7).
 - The refresh dues drift against time across set-point switches, beyond the
   one tick early that section 12.1 allows. On seed 1 of `top-soak_long_pb`
   every due of the engine came 90,235 ps (1.8 ticks) before the device
   model's nominal due from 226 us on, and a pull-in then took the model's
-  debt to -10 against PULLIN 8 while the engine counted -8. The cause was
-  not traced. By reasoning, the shared tick counter keeps its count of
-  cycles across a swap and only changes its end value, so each switch moves
-  the tick against time by up to one tick (late after a switch to a shorter
-  period, early after one to a longer period), and these steps add up over
-  many switches instead of staying within one tick. Carrying the elapsed
-  fraction of the tick across the swap in a unit that does not depend on
-  the set would keep the count within the rule.
-- Found by reading or reasoning, with no test: a REFAB of a channel that
-  missed a split pair can wait about tRFCab for the other channel, which the
-  all-bank row of the programming condition (section 12.8) does not cover
-  (design review T11); reprogramming REF0.PULLIN below the present debt while
-  REF_EN is 1 fires the block's pull-in assertion, and section 12 has no rule
-  for it; a TXQ_CFG.WR_CAP of 0 admitted no write at all against section
-  10.3 and now sets no cap, and no test programs it.
+  debt to -10 against PULLIN 8 while the engine counted -8. By reasoning,
+  not traced: the shared tick counter keeps its count of cycles across a
+  swap and only changes its end value, so each switch moves the tick by up
+  to one tick, and these steps add up over many switches.
+- `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves 4,851 chunks
+  against its share of 4,968. A bucket now keeps its credit while its port
+  has a head (section 10.4), and a port no longer drops `arready` while a
+  read slot is free, which together raised the figure from 4,770. Channel 0
+  inserts 2,514 chunks of port 0, above its per-channel share of 2,484, but
+  channel 1 inserts only 2,388, because port 0 has a head at its arbiter in
+  only 46.6% of the window. Most of the 24 transactions that the test keeps
+  outstanding on port 0 wait on channel 0, whose queue is full for much of
+  the window, so the master has few left to send to channel 1. A bucket is
+  per channel and cannot carry credit across.
+- `top-ref_temp` fails on the merged source: at refresh-rate code 3 the debt
+  under traffic reaches only 1 on both channels, where the test expects the
+  engine to postpone further. The test passes with the join changes of
+  section 12.7 alone and with the port front-end changes of section 7.6
+  alone; which combination stops the postponement is not traced. A joined
+  refresh is now forced only once the other channel is ready or at its
+  deadline, which did not change the result.
+- `top-cal_zq_ref_owed` (passing before the port-level monitor of section
+  12.7 was added) stops on that monitor: channel 1 issues an idle pull-in
+  REFAB alone at cycle 4,076 while channel 0 is busy. The monitor counts
+  both debts as 1 from the device model's dues, while the engines' own
+  debts are not yet positive, so it judges that channel 0 could have joined.
+  The engines' dues trail the model's there by more than the monitor's
+  margin of 8 cycles, which is the drift of section 12.1 above.
+- The long soak (outside CI) was run on the source before this one's
+  refresh changes (Long soak above). Its all-bank runs failed on the split
+  aligned refresh, fixed here, and were not run again. Seeds 1 and 2 of
+  `top-soak_long_pb` were run with the per-bank step changes and still fail
+  on the due drift above.
+- The port-level monitor of section 12.7 (`mdc_join_mon`, Verification
+  Plan, section 1.3) does not model the wait of a channel after its own
+  lone REFAB or SRX, uses no deadline through bank age, and takes its debts
+  from the device model, so a legal lone REFAB in those cases would be
+  reported as a split. The sequencer checker's section 12.7 assertion is the
+  internal form and takes the engines' own join flags as its condition.
+- A joined refresh that the other channel is ready for is requested forced,
+  so the block's check that a pull-in stops under traffic no longer covers
+  refreshes joined as a pull-in.
 - Found by reasoning, with no test: in per-bank mode a refresh at its
   deadline keeps its pair until its REFPB goes out (section 12.3), so a pair
-  that reaches its age deadline meanwhile waits for that refresh first, as it
-  already did after the grant of a PRE. Whether the constant 8 of the
-  per-bank row of the programming condition (section 12.8) covers that wait
-  at the tightest programming is not worked out.
-- The device model loses the rule that bound a command once the command is
-  later than that rule's reach, so a MISS line of `top-perf_b2b_full` can
-  name "bound by none" and give a first legal cycle far too early. The
-  percentage counts such a command as a miss.
-- A REFAB of a channel that missed a split pair can wait about tRFCab for
-  the other channel, which the all-bank row of the programming condition
-  (section 12.8) does not cover (design review T11). `top-review_t11`
-  T11_RESULT
-- Section 12 has no rule for REF0.PULLIN reprogrammed below the present
-  debt while REF_EN is 1. `top-ref_pullin_reprogram` lowers PULLIN from 8
-  to 2 with both debts at -8 and checks that no REFAB takes a debt below -2
-  afterwards and that every deadline is met. It passes on seed 1, and the
-  block's pull-in assertion did not fire in that run.
-- Mutant M58 (the refresh engine's view of queued work per bank) is killed
-  by `top-refpb_idle_pair`, which is itself a known failure on this source,
-  so its kill shows nothing until that test passes again.
+  that reaches its age deadline meanwhile waits for that refresh first.
+  Whether the constant 8 of the per-bank row of the programming condition
+  (section 12.8) covers that wait at the tightest programming is not worked
+  out.
+- With the refresh interval programmed at exactly tRFCab + tRPab + 8 (189
+  cycles) and update windows on the two channels in turn, no deadline was
+  missed, but the queued reads of both channels did not complete within
+  40,000 cycles after the last window. Section 12.8 promises deadlines, not
+  traffic progress, at that programming.
 - Timing closure at 600 MHz is not reached. `make synth` on the full design
   gives 676,060 cells and a worst slack of -550.9 ps at the slow corner, on
-  the source before the last refresh-engine changes (Design Description,
-  section 9.2); the earlier runs gave -885.9 ps, -1,144.9 ps and -1,563.2 ps.
-  Every remaining miss starts at the command slot register: the scheduler
-  heads (-550.9 ps) and the slot register itself (-462.7 ps) through the
-  pick, and the timing engine's registered terms (-179.8 ps per bank,
-  -91.7 ps and -51.4 ps channel-wide). The requesters, the queue's accept
-  path and the arbiter now meet (refresh -6.7 ps). With the registered
-  legality and the requesters off the pick, `top-perf_b2b_full` fell from
-  98.92% to 98.26% (9,781 of 9,954 on the coverage build of `make ci`), still
-  above the 98% target. The device model now keeps the rule that bound a
-  command issued after a gap, so 30 MISS lines that named no rule now name
-  tRFCab with the true first legal cycle, and 13 more commands pass the
-  counting rules of the full set. The plain build then gives 98.13% (9,781
-  of 9,967, `make top-perf_b2b_full`).
-- `make pnr` is not complete on this source. `mdc_phy_if` passes on it
-  (`make pnr RUNS=mdc_phy_if`: 9,872 cells, 243.3 ps of setup slack at the
-  slow corner, 14.6 ps of hold slack at the fast corner, every net routed,
-  no DRC violation), and so do `mdc_calib` (`make pnr RUNS=mdc_calib`:
-  1,166 cells, 353.1 ps and 16.0 ps) and `mdc_fsp_seq` (`make pnr
-  RUNS=mdc_fsp_seq`: 1,169 cells, 404.2 ps and 17.4 ps). Its earlier hold failure came from the constraints:
-  50 ps of clock uncertainty on hold made every flop that holds its value
-  through an enable multiplexer fail hold against itself, and the port
-  delays took the insertion spread over both corners. Hold now has 20 ps and
-  the spread is taken inside each corner (Design Description, section 9.1).
-  Five runs (`mdc_power`, `mdc_port_bresp`, `mdc_qos_arb`, `mdc_addr_map`,
-  `mdc_port_split`) passed earlier under the former constraints, which
-  timed output setup optimistically, and the power unit has changed since.
-  They were not run again. `mdc_rd_return` and `mdc_hazard_rd4` stopped under the former
-  constraints when hold repair reached the flow's buffer limit (-14.8 ps at
-  the read-return RAM macros' data pins) and were not run again. The refresh
-  engine, write buffer, timing engine, queue, scheduler, port front end and
-  register block were not laid out, and the channel wrapper and top level
-  cannot be laid out on this machine.
-- Gate level (`make gate`) passes on this source's netlists: the X-start
-  reset check in Icarus with all seven unit netlists (36 control bits known
-  for 64 cycles), and `smoke` in Verilator with six of them on the own flop
-  models (806 cycles). Netlists of units whose instances set parameters
+  the source before the last two sets of refresh-engine changes (Design
+  Description, section 9.2); the earlier runs gave -885.9 ps, -1,144.9 ps
+  and -1,563.2 ps. Every remaining miss starts at the command slot register:
+  the scheduler heads (-550.9 ps) and the slot register itself (-462.7 ps)
+  through the pick, and the timing engine's registered terms (-179.8 ps per
+  bank, -91.7 ps and -51.4 ps channel-wide). The power-state entry drop of
+  section 15 now gates `slot_valid` with one term from registers, which
+  lengthens every path from the slot register by about one gate; the full
+  design was not synthesized again.
+- `make pnr` is not complete. On the source before this one's refresh,
+  power and port changes, `mdc_phy_if` passes (`make pnr RUNS=mdc_phy_if`:
+  9,872 cells, 243.3 ps of setup slack at the slow corner, 14.6 ps of hold
+  slack at the fast corner, every net routed, no DRC violation), and so do
+  `mdc_calib` (`make pnr RUNS=mdc_calib`: 1,166 cells, 353.1 ps and
+  16.0 ps) and `mdc_fsp_seq` (`make pnr RUNS=mdc_fsp_seq`: 1,169 cells,
+  404.2 ps and 17.4 ps). The earlier hold failures came from the
+  constraints: 50 ps of clock uncertainty on hold made every flop that holds
+  its value through an enable multiplexer fail hold against itself, and the
+  port delays took the insertion spread over both corners. Hold now has
+  20 ps and the spread is taken inside each corner (Design Description,
+  section 9.1). Five runs (`mdc_power`, `mdc_port_bresp`, `mdc_qos_arb`,
+  `mdc_addr_map`, `mdc_port_split`) passed earlier under the former
+  constraints, which timed output setup optimistically, and were not run
+  again. `mdc_rd_return` and `mdc_hazard_rd4` stopped under the former
+  constraints at the flow's hold-repair buffer limit and were not run again.
+  The refresh engine, write buffer, timing engine, queue, scheduler, port
+  front end and register block were not laid out, and the channel wrapper
+  and top level cannot be laid out on this machine.
+- Gate level (`make gate`) passes on netlists of the source before this
+  one's refresh, power and port changes: the X-start reset check in Icarus
+  with all seven unit netlists (36 control bits known for 64 cycles), and
+  `smoke` in Verilator with six of them on the testbench's own flop models
+  (806 cycles). Netlists of units whose instances set parameters
   (`mdc_fsp_seq`, `mdc_addr_map`, `mdc_port_split`, `mdc_port_bresp`)
   cannot stand in for them, and the queue, scheduler, port front end and
   register block are not checked at gate level. The full `mdc_top` netlist
@@ -389,33 +351,20 @@ release: its refresh checks still fail in several tests.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).
-- Some checks are weaker than they look. The section 12.7 assertion of the
-  sequencer checker takes the refresh engines' own join flags as its
-  condition, so it cannot catch a wrong join decision; a form on ports alone
-  needs a model of each channel's refresh debt, which is not built. A joined
-  refresh is requested forced, so the block's check that a pull-in stops
-  under traffic no longer covers refreshes joined as a pull-in. The
-  condition, so it cannot catch a wrong join decision. The port-level
-  monitor `mdc_join_mon` (Verification Plan, section 1.3) judges a lone
-  REFAB only from what the ports show: it counts a channel as idle only
-  when every port has been quiet for 512 cycles, uses no deadline through
-  bank age, and leaves a REFAB near a window or self-refresh unjudged. In
-  `top-cal_zq` (seed 1) it judged 20 lone REFABs and found each allowed,
-  and 10 of them followed a lone REFAB of the other channel within 64
-  cycles. The split that the sequencer checker stops on there (a REFAB of
-  channel 1 alone in the cycle after a ZQL of channel 0) is the exception
-  that section 12.7 states, and the monitor cannot tell whether the idle
-  clause held for the REFAB of channel 0 that follows it. The
-  pair-choice check of `top-refpb_idle_pair` sees work at the ports, so a
-  choice counts as checked only where the pair's work was accepted 16 cycles
-  or more before. The service-bound checker (`mdc_progress_chk`) takes the
-  length of each maintenance window from what it sees on the channel, and in
-  the refresh, power, calibration and switch tests no chunk waited past
-  STARVE, so there the bound was applied but not approached.
-  `top-sr_urgent_display` checks the self-refresh row of the wake bound of
-  section 15.1 at the top set point, and `top-sr_urgent_display_sp1` to
-  `_sp3` check both rows at the three lower set points. The power-down row
-  is not checked at the top set point.
+- Some checks are weaker than they look. The pair-choice check of
+  `top-refpb_idle_pair` sees work at the ports, so a choice counts as
+  checked only where the pair's work was accepted 16 cycles or more before.
+  The service-bound checker (`mdc_progress_chk`) takes the length of each
+  maintenance window from what it sees on the channel, and in the refresh,
+  power, calibration and switch tests no chunk waited past STARVE, so there
+  the bound was applied but not approached. `top-sr_urgent_display` checks
+  the self-refresh row of the wake bound of section 15.1 at the top set
+  point, and `top-sr_urgent_display_sp1` to `_sp3` check both rows at the
+  three lower set points. The power-down row is not checked at the top set
+  point.
+- The refresh-off mix fell by up to 0.33 bytes per cycle on three of its
+  four runs with the port front-end changes of section 7.6 (still above
+  20.8); the cause is not traced.
 - At a low set point self-refresh can be out of reach. A refresh that falls
   due in power-down ends it and restarts the idle time (section 15), so
   self-refresh is entered only while SR_IDLE is shorter than the refresh

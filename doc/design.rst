@@ -587,8 +587,11 @@ requested forced, so a channel under traffic closes its banks as soon as the
 other channel is ready. Its PREA stays forced until the banks are closed,
 because the ready term of the other channel can drop in the cycle of the
 pick while the slot cycle still needs the hold. A REFAB that went out unpaired, or an SRX, sets a
-flag that keeps ``ab_join_ok`` low until ``tm_refab_ok`` is seen again, so
-the other channel never waits out tRFCab or tXSR. The pull-in limit is held
+flag that keeps ``ab_join_ok`` low against a refresh of the other channel at
+its deadline until ``tm_refab_ok`` is seen again, so a refresh at its
+deadline never waits out tRFCab or tXSR. Other refreshes are still joined and
+wait, because two idle channels would otherwise take turns at their pull-ins
+and never pair again. The pull-in limit is held
 in a register that takes REF0.PULLIN only while the engine has no request, no
 own command in the slot and no forced PREA waiting for its REFAB, and the
 threshold register is loaded from the compare against the new value in that

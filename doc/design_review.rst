@@ -286,7 +286,7 @@ section 5.4). Results are for seed 1.
      - Refresh deadline miss
      - Count a channel that has just refreshed alone in a split pair as unable to join until its next due, so that the late channel issues alone, or add tRFCab to the row of section 12.8.
      - None (found by reasoning, the ZQ deadline is not placed from the ports). top-level cal_zq and fsp_all_pairs pass the section 12.7 assertion of the block
-     - Fixed in the design. A channel is not ready while another maintenance request of its channel is valid, so the pair no longer splits. A channel that has issued a REFAB alone, or SRX, cannot join until a REFAB is legal on it again, so no REFAB waits for tRFCab or tXSR of the other channel. Sections 12.7 and 12.8 state both
+     - Fixed in the design. A channel is not ready while another maintenance request of its channel is valid, so the pair no longer splits. A channel that has issued a REFAB alone, or SRX, cannot join a refresh at its deadline until a REFAB is legal on it again, so no REFAB at its deadline waits for tRFCab or tXSR of the other channel; it still joins other refreshes, which wait, so that two idle channels do not take turns at their pull-ins. Sections 12.7 and 12.8 state both. top-level review_t11 passes on this source (on the source before the join changes it gave 30 split pairs and a worst wait of 171 cycles against 189)
    * - T12
      - The Design Description, section 3, and the Interface Specification, section 5.4, still describe the correction for the slot command as a pairwise table derived at the swap, while the timing change forms every output as a registered term with a mask for the slot command. Neither document says whether the mask follows the programmed values (T1).
      - Documentation

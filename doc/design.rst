@@ -582,6 +582,13 @@ The REFAB presented in the next cycle is then legal, and as the forced
 request of the lowest index it goes first. The two REFAB commands of a pair
 therefore never separate.
 
+An owed REFAB below its deadline is requested while every bank is closed,
+or while the queue has no work and the registered idle term of the pull-in
+(``ref_quiet_q``: queue empty, no chunk waiting at the ports and nothing in
+flight at the PHY interface) is set. The queue term alone would show a
+channel between two entries as quiet. Its REFAB would then become ready and
+end the postponement of the other channel, which joins it.
+
 The engine keeps three terms of its own for the join. A joined refresh is
 requested forced, so a channel under traffic closes its banks as soon as the
 other channel is ready. Its PREA stays forced until the banks are closed,

@@ -1752,15 +1752,26 @@ more cycles after its MR4 result arrives.
 The debt of a channel is the number of refreshes that have fallen due minus
 the number issued. Under traffic a refresh that has fallen due is postponed
 while the debt is at most REF0.POSTPONE, unless in all-bank mode it joins a
-refresh of the other channel (section 12.7). When the debt reaches POSTPONE, or
-when a bank approaches the deadline of section 12.6, the refresh request
-reaches its deadline. Column commands and ACTs to its banks are then masked,
-its PRE or PREA ignores the row-hit rule, and the refresh goes out as soon as
-its banks are closed and the timing rules allow (an aligned all-bank refresh
-one cycle later, section 12.7). The engine compares the debt
-with its limits in the cycle in which the debt changes, so the request that
-reaches its deadline through the debt is presented three cycles after the
-tick at which the refresh fell due.
+refresh of the other channel (section 12.7). A refresh that has fallen due
+and has not reached its deadline is requested only while every bank it
+refreshes is closed or no traffic waits for those banks, and its PRE or PREA
+then follows the row-hit rule. In per-bank mode no traffic waits while the
+pair that the refresh would take (section 12.3) has no queued work. In
+all-bank mode no traffic waits while the queue of the channel is empty, no
+chunk waits for the channel and the PHY interface has no command or data in
+flight, as the engine registers it for pull-in (below) but without the
+REF0.IDLE wait. In every other case the channel is under traffic. A channel
+between two queue entries, with a chunk still waiting at a port or read data
+still returning, therefore keeps postponing.
+
+When the debt reaches POSTPONE, or when a bank approaches the deadline of
+section 12.6, the refresh request reaches its deadline. Column commands and
+ACTs to its banks are then masked, its PRE or PREA ignores the row-hit rule,
+and the refresh goes out as soon as its banks are closed and the timing rules
+allow (an aligned all-bank refresh one cycle later, section 12.7). The engine
+compares the debt with its limits in the cycle in which the debt changes, so
+the request that reaches its deadline through the debt is presented three
+cycles after the tick at which the refresh fell due.
 
 The debt never exceeds POSTPONE, or 1 while POSTPONE is 0, because a refresh
 is owed from its due tick until it goes out. A refresh never takes the debt
@@ -1933,7 +1944,12 @@ it can. It joins as a pull-in when its own debt is not positive. The joining
 refresh is treated as at its deadline (section 12.2), so its PREA ignores
 the row-hit rule. A refresh that the other channel has only requested, not
 yet ready or at its deadline, is joined as an ordinary request under the
-row-hit rule, so that two channels under traffic can both postpone. Once that PREA is requested, the refresh stays at its
+row-hit rule, so that two channels under traffic can both postpone. A
+channel under traffic with a positive debt therefore ends its postponement
+at the first refresh of the other channel that is ready or at its deadline.
+Below its deadline the other channel requests a refresh only while its banks
+are closed or no traffic waits for them (section 12.2). Once the PREA of a
+joining refresh is requested, the refresh stays at its
 deadline until its REFAB goes out, even if the other channel is no longer
 ready. A joining channel in power-down leaves it, and each
 channel then closes its banks. A refresh that another channel postpones

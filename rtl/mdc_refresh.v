@@ -536,7 +536,9 @@ module mdc_refresh (
       (grant_close ? slot_bank[PAIR_W-1:0] : (step_kept ? ref_req_bank_q[PAIR_W-1:0] : free_pair));
   wire [15:0] tgt_banks = cfg_ref_pb ? ((16'h0101) << tgt_pair) : 16'hFFFF;
   wire [15:0] tgt_open = bank_open_view & tgt_banks;
-  wire tgt_quiet = cfg_ref_pb ? !ref_pair_work_q[tgt_pair] : !ref_any_work_q;
+  // An owed REFAB also waits for chunks at the ports and data in flight,
+  // because a channel between two queue entries is still under traffic.
+  wire tgt_quiet = cfg_ref_pb ? !ref_pair_work_q[tgt_pair] : (!ref_any_work_q && ref_quiet_q);
   wire [3:0] pre_bank = tgt_open[{1'b0, tgt_pair}] ? {1'b0, tgt_pair} : {1'b1, tgt_pair};
 
   reg [4:0] step_op;

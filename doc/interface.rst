@@ -1725,6 +1725,12 @@ section 15. With k = 0 and no window, T is the bound of one starved entry.
 Tests of starvation and of cross-port write-then-read ordering use this
 bound.
 
+Under all-bank refresh every refresh interval of the wait adds one window and
+one row cycle to T. Where a refresh window plus U is longer than the refresh
+interval, T grows faster than the wait and sets no limit. Queued reads then
+have the progress bound G of section 12.8, which holds inside its progress
+row.
+
 12. Refresh
 ===========
 
@@ -2014,6 +2020,65 @@ a deadline can be missed, and the controller does the following:
 The engine evaluates the condition once every 14 cycles, so STATUS.REF_UNMET
 follows a change of the programmed values or of the active set within 30
 cycles. A deadline check may be relaxed only while STATUS.REF_UNMET is 1.
+
+The rows above guarantee deadlines and say nothing of traffic. At the
+all-bank row a refresh can leave too little time after its tRFCab for a row
+access, and queued reads can then wait without bound while every deadline is
+met. In all-bank mode queued reads are guaranteed to progress when the
+interval also meets the progress row below, in the same programmed values. C
+is the longest close-out, from the last traffic command before a forced
+refresh to the first cycle in which its REFAB meets the rules of section
+5.3. S is the longest spacing of two REFAB commands of one channel while its
+debt stays positive.
+
+::
+
+    C = max(max(tRAS, tRTP, tWTP) + tRPab, tRDA_ACT, tWRA_ACT)
+    S = tRFCab + C + 8
+    L >= S + tRCD
+
+The constant 8 covers the three cycles from a due to the deadline
+presentation (section 12.2), the registered join of section 12.7 and the
+request and slot registers. The row follows from these rules:
+
+- After a REFAB every bank is closed. While the debt is positive at the end
+  of tRFCab, the engine requests the next REFAB, which ranks above every ACT
+  (section 11.2), and the hold of a paired REFAB (section 12.7) keeps ACTs
+  out. Such REFAB commands are at most S apart, and S is shorter than L, so
+  the debt reaches 0 after at most N of them (below).
+- The first ACT therefore goes out at the end of tRFCab of a REFAB that left
+  the debt at 0 or below. Its RD follows tRCD later unless a refresh of
+  either channel is forced first, which can happen only from the next due on.
+  A row opened in that case is closed unused, and the next REFAB goes out at
+  most C + 8 cycles after the force. The following due then comes more than
+  tRCD after the end of its tRFCab, so the next ACT is followed by its RD.
+
+While reads and no writes are queued on a channel, in all-bank mode inside
+the progress row, a channel issues an RD at least once in every G cycles. G
+holds while neither channel is inside or preparing a switch, update or
+retraining window, ZQ calibration and MR4 polling are off, no power state is
+entered and no out-of-step recovery runs. Each of these adds its own window
+to the wait.
+
+::
+
+    N = ceil((POSTPONE + 1) * L / (L - S))
+    G = N * S + 2 * L
+
+At the top set point of the testbench (tRFCab 168, tRPab 13, tRAS 26, tRCD
+11, tRTP 5, tWTP 28, tRDA_ACT 16, tWRA_ACT 39) the row gives C = 41, S = 217
+and L >= 228 cycles, and with POSTPONE 2 at L = 228, N = 63 and G = 14,127
+cycles. The deadline row alone allows 189 cycles there.
+
+Outside the progress row, with the deadline rows met, every deadline is still
+met, but a queued read can wait without bound, because each opened row can be
+closed by a forced refresh before its RD. STATUS.REF_UNMET reports only the
+deadline rows. Near the all-bank row the headroom before a window (section
+12.4) is also slow to pay, because each REFAB gains only about L - tRFCab
+cycles on the dues, and traffic stays stopped while it is paid (section
+4.7). The progress row is given for all-bank mode only. In per-bank mode a
+refresh closes only its own pair, and progress at the per-bank row has not
+been worked out.
 
 13. Frequency change
 ====================

@@ -221,8 +221,103 @@
   endtask
 
   // ==========================================================================
+  // Read progress at the all-bank progress row
+  // ==========================================================================
+  // The review_t11 programming (POSTPONE 2, PULLIN 1, UPD_WIN 2, one-cycle
+  // ticks, update windows on the two channels in turn) with the interval at
+  // exactly the progress row of section 12.8. While a channel holds a read
+  // and no update window is requested or open on either channel, an RD must
+  // go out on it within the progress gap G of section 12.8.
+  localparam int VT_TP_WINDOWS = 16;
+
+  bit            vt_tp_on;
+  int            vt_tp_gap;
+  longint        vt_tp_last [2];
+  longint        vt_tp_worst [2];
+  bit            vt_tp_failed [2];
+
+  always @(negedge clk) begin
+    if (vt_tp_on && rst_n)
+      for (int ch = 0; ch < 2; ch++) begin
+        bit read_here = phy_cmd_valid[ch] && phy_cmd_op[5*ch+:5] == MDC_OP_RD;
+        bit exempt = (phy_upd_req != 2'b00) || (phy_upd_ack != 2'b00);
+        if (read_here || exempt || get_agent(2 * ch).idle()) begin
+          vt_tp_last[ch] = vt_cycle;
+        end else begin
+          if (vt_cycle - vt_tp_last[ch] > vt_tp_worst[ch]) vt_tp_worst[ch] = vt_cycle - vt_tp_last[ch];
+          if (vt_cycle - vt_tp_last[ch] > vt_tp_gap && !vt_tp_failed[ch]) begin
+            vt_tp_failed[ch] = 1'b1;
+            vt_fail($sformatf("channel %0d issued no RD from cycle %0d to %0d with a read queued, more than G = %0d (section 12.8)",
+                              ch, vt_tp_last[ch], vt_cycle, vt_tp_gap));
+          end
+        end
+      end
+  end
+
+  task automatic vt_test_tp_ref_tight_progress();
+    mdc_timing_set s;
+    int            close_out;
+    int            step;
+    int            interval;
+    int            chain;
+    int            windows = 0;
+    bit     [31:0] status;
+    vt_cfg.ctrl = 32'd1 << CTRL_REF_EN;
+    vt_cfg.ref0 = 32'h0000_2012;
+    s = vt_ts[0];
+    s.tick = 1;
+
+    // Progress row and gap of section 12.8
+    close_out = int'(((s.tras > s.twtp) ? s.tras : s.twtp) + s.trpab);
+    if (int'(s.trtp + s.trpab) > close_out) close_out = int'(s.trtp + s.trpab);
+    if (int'(s.trdaact) > close_out) close_out = int'(s.trdaact);
+    if (int'(s.twraact) > close_out) close_out = int'(s.twraact);
+    step      = int'(s.trfcab) + close_out + 8;
+    interval  = step + int'(s.trcd);
+    chain     = ((int'(vt_cfg.ref0[3:0]) + 1) * interval + (interval - step) - 1) / (interval - step);
+    vt_tp_gap = chain * step + 2 * interval;
+    s.refiab  = interval;
+    vt_bring_up();
+    vt_reg_wr(REG_MAINT_WIN, 32'h0002_0101);
+    for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, 1'b0, 2, 1);
+    vt_cycles(40);
+    vt_reg_rd(REG_STATUS, status);
+    if (status[STATUS_REF_UNMET_LSB+:2] != 2'b00)
+      vt_fail($sformatf("STATUS.REF_UNMET %0b with the interval at the progress row", status[STATUS_REF_UNMET_LSB+:2]));
+    $display("NOTE ref_tight_progress: interval %0d cycles (tRFCab %0d, close-out %0d, tRCD %0d), chain %0d, G %0d cycles",
+             s.refiab, s.trfcab, close_out, s.trcd, chain, vt_tp_gap);
+
+    // Update windows in turn under reads on both channels
+    vt_tp_last   = '{vt_cycle, vt_cycle};
+    vt_tp_worst  = '{0, 0};
+    vt_tp_failed = '{1'b0, 1'b0};
+    vt_tp_on     = 1'b1;
+    for (int w = 0; w < VT_TP_WINDOWS; w++) begin
+      longint stop_at = vt_cycle + 4 * interval;
+      int     hold = 250 + 50 * (w % 4);
+      if (w % 2 == 0) g_phy[0].u_phy.request_update(hold);
+      else g_phy[1].u_phy.request_update(hold);
+      while (vt_cycle < stop_at) begin
+        if (get_agent(0).outstanding() < 8) void'(vt_rv_read(0, 0, 4'($urandom_range(15)), 16'($urandom_range(900)), 6'($urandom_range(63)), 1));
+        if (get_agent(2).outstanding() < 8) void'(vt_rv_read(2, 1, 4'($urandom_range(15)), 16'($urandom_range(900)), 6'($urandom_range(63)), 2));
+        @(negedge clk);
+        if (phy_upd_ack != 2'b00) windows++;
+      end
+    end
+
+    // At most 8 reads per channel are left after the last window
+    vt_wait_idle(8 * vt_tp_gap + 256, "reads after the last update window");
+    vt_tp_on = 1'b0;
+    $display("RESULT ref_tight_progress: longest span without RD %0d and %0d cycles against G %0d, %0d window cycles",
+             vt_tp_worst[0], vt_tp_worst[1], vt_tp_gap, windows);
+    if (windows == 0) vt_fail("no update window opened, so the refresh debt was never built up");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
   // Test list
   // ==========================================================================
   `VT_TEST("wr_cap_zero",          400000, vt_test_sg_wr_cap_zero())
   `VT_TEST("review_t11",           300000, vt_test_sg_review_t11())
   `VT_TEST("ref_pullin_reprogram", 400000, vt_test_sg_ref_pullin_reprogram())
+  `VT_TEST("ref_tight_progress",   400000, vt_test_tp_ref_tight_progress())

@@ -702,8 +702,8 @@ that check it.
      - STATUS.REF_UNMET follows REF_EN and REF_RATE within 30 cycles on both sides of the condition, IRQ_STATUS.REF_UNMET_CHc is set on each rise only, and refreshes keep going out at the spacing the condition allows while the device runs hot. The soak programs inside the condition and fails if it is reported unmet. The unit testbench checks that STATUS.REF_UNMET matches the condition within 32 cycles of any change, on random programming on both sides of it, that its event marks every rise, and that refreshes keep issuing outside it.
    * - 12.8
      - Progress row and the bound G between RD commands
-     - ref_tight_progress (not run)
-     - The review_t11 programming with the interval at exactly the progress row (228 cycles at the top set point) and update windows on the two channels in turn. While a channel holds a read and no update window is requested or open on either channel, every span without an RD on it is checked against G (14,127 cycles), and the reads left after the last window must complete within 8 G + 256 cycles. The windows follow each other closely, so the span check is active mostly after the last window, with the debt that the windows left. Writes, per-bank mode and the other windows are not covered.
+     - ref_tight_progress (failing)
+     - The review_t11 programming with the interval at exactly the progress row (228 cycles at the top set point) and update windows on the two channels in turn. While a channel holds a read and no update window is requested or open on either channel, every span without an RD on it is checked against G (14,127 cycles), and the reads left after the last window must complete within 8 G + 256 cycles. On seed 1 the run completed every read (422) with no deadline missed and no timing violation, but an update window was requested or open on one of the channels in every cycle with a read queued, so the span check never ran (longest checked spans 0 and 0). The test now fails when no span was checked, and a traffic stretch without windows is still to be added. Writes, per-bank mode and the other windows are not covered.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
@@ -904,7 +904,7 @@ soak_long             Both halves at 4,000,000 cycles, outside the runner's limi
 wr_cap_zero           TXQ_CFG.WR_CAP of 0 sets no write cap                        passing
 review_t11            Wait of the later REFAB of a split all-bank pair             passing
 ref_pullin_reprogram  REF0.PULLIN lowered below the present pull-in debt           passing
-ref_tight_progress    Read progress with the interval at the progress row          not run
+ref_tight_progress    Read progress with the interval at the progress row          failing
 ===================== ============================================================ ========
 
 The top-level dispatcher fails a test that returns without its finish step,

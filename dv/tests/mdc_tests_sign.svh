@@ -311,6 +311,8 @@
     $display("RESULT ref_tight_progress: longest span without RD %0d and %0d cycles against G %0d, %0d window cycles",
              vt_tp_worst[0], vt_tp_worst[1], vt_tp_gap, windows);
     if (windows == 0) vt_fail("no update window opened, so the refresh debt was never built up");
+    if (vt_tp_worst[0] == 0 && vt_tp_worst[1] == 0)
+      vt_fail("no span with a read queued fell outside the update windows, so G was never checked");
     vt_finish();
   endtask
 

@@ -186,50 +186,78 @@ The long soak runs outside CI as one test per refresh mode, each for 200,000
 cycles and its read-back, with every feature on (Verification Plan, section
 2.6). A run is started by `make top-soak_long_ab SEED=<n>` (all-bank) or
 `make top-soak_long_pb SEED=<n>` (per-bank). The runs below were made on
-the source before this one's refresh, power and port changes. For a failing run the cycle is that of the first failure, as
-counted by the testbench from the start of the run, and the failure was traced
-again with `+vt_trace`, which prints every command and every refresh due of
-the device models.
+commit 1c4343f, which is this source before the fix of the refresh due drift
+(known issues). Each was run with `+vt_trace`, which prints every command and
+every refresh due of the device models, and with the simulator arguments of
+the make target under a limit of 25 minutes. On a loaded machine one
+all-bank run took 1,218 s, beyond the 900 s after which the make target
+stops a run. For a failing run the cycle is that of the first failure,
+counted by the testbench from the start of the run.
 
 | Seed | Test | Cycles | Result | First failure |
 |---|---|---|---|---|
-| 1 | `top-soak_long_ab` | 1,703 | failing | REFAB of channel 1 alone at set point 0, one cycle after a ZQL of channel 0 (section 12.7 assertion of the sequencer checker) |
-| 2 | `top-soak_long_ab` | 5,209 | failing | REFAB of channel 0 alone at set point 1, one cycle after a ZQL of channel 1 (the same assertion) |
-| 3 | `top-soak_long_ab` | 5,926 | failing | REFAB of channel 1 alone at set point 1, one cycle after a ZQL of channel 0 (the same assertion) |
-| 4 | `top-soak_long_ab` | 78,566 | failing | REFAB of channel 1 alone at set point 1, one cycle after a ZQL of channel 0 (the same assertion) |
-| 5 | `top-soak_long_ab` | 116,295 | failing | REFAB of channel 1 alone at set point 0, one cycle after a ZQL of channel 0 (the same assertion) |
-| 1 | `top-soak_long_pb` | 86,578 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8, at the end of idle pull-ins that began 37 cycles after a ZQS |
-| 2 | `top-soak_long_pb` | 136,556 | failing | REFPB of channel 0 takes the debt to -10 against PULLIN 8, the seventh of a run of idle pull-ins that began at a debt of -3 |
-| 3 | `top-soak_long_pb` | 40,160 | failing | Debt 9 against POSTPONE 8 on channel 0 in the window of a switch from set point 1 to 3, opened at a debt of -2 where SWITCH_WIN 11 needs -3 |
-| 4 | `top-soak_long_pb` | 122,941 | failing | REFPB of channel 0 takes the debt to -9 against PULLIN 8, 205 cycles after idle pull-ins had reached -8 |
-| 5 | `top-soak_long_pb` | 203,758 | passing | None |
+| 1 | `top-soak_long_ab` | 203,663 | passing | None |
+| 2 | `top-soak_long_ab` | 203,775 | passing | None |
+| 3 | `top-soak_long_ab` | 204,351 | passing | None |
+| 4 | `top-soak_long_ab` | 204,864 | passing | None |
+| 5 | `top-soak_long_ab` | 203,427 | passing | None |
+| 6 | `top-soak_long_ab` | 203,797 | passing | None |
+| 7 | `top-soak_long_ab` | 204,042 | passing | None |
+| 8 | `top-soak_long_ab` | 203,568 | passing | None |
+| 9 | `top-soak_long_ab` | 203,782 | passing | None |
+| 10 | `top-soak_long_ab` | 204,152 | passing | None |
+| 11 | `top-soak_long_ab` | 10,920 | failing | REFAB of channel 1 alone while channel 0, idle in power-down, could join, by the port-level monitor of the Interface Specification, section 12.7 (reported at cycle 11,943) |
+| 12 | `top-soak_long_ab` | 203,521 | passing | None |
+| 13 | `top-soak_long_ab` | 203,750 | passing | None |
+| 1 | `top-soak_long_pb` | 25,784 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 3, code 7 |
+| 2 | `top-soak_long_pb` | 140,158 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 3, code 5 |
+| 3 | `top-soak_long_pb` | 45,871 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 1, code 2 |
+| 4 | `top-soak_long_pb` | 20,325 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 3, code 6 |
+| 5 | `top-soak_long_pb` | 25,342 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 3, code 6 |
+| 6 | `top-soak_long_pb` | 74,913 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 2, code 2 |
+| 7 | `top-soak_long_pb` | 109,433 | failing | Forced refresh PRE of channel 0 in the slot with no next step requested (refresh checker), 6 cycles after a switch request |
+| 8 | `top-soak_long_pb` | 32,210 | failing | Debt 9 against POSTPONE 8 on channel 0 at set point 3, code 5 |
+| 9 | `top-soak_long_pb` | 204,034 | passing | None |
+| 10 | `top-soak_long_pb` | 21,317 | failing | Debt 9 against POSTPONE 8 on channel 0 at set point 3, code 5 |
+| 11 | `top-soak_long_pb` | 203,824 | failing | Channel 0 never issued SRE (the run itself completed without a violation) |
+| 12 | `top-soak_long_pb` | 65,025 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 1, code 1 |
+| 13 | `top-soak_long_pb` | 203,710 | failing | Neither channel issued SRE (the run itself completed without a violation) |
 
-In every all-bank run the ZQL of one channel went out on its first legal
-cycle, tRFCab after the last REFAB of that channel, and the other channel
-issued a REFAB alone in the next cycle. In four of the five runs the two
-channels had issued that last REFAB together. Section 12.7 excepts a lone
-REFAB after a command of another maintenance requester of the other channel
-in the cycle before. The split is fixed in this source instead: a channel is
-not ready for the pair while another of its maintenance commands waits, and
-the exception is gone from section 12.7. In the
-per-bank runs 1, 2 and 4 the channel was idle and cycled between PDE and
-PDX, and each run of pull-ins began 37 cycles after a ZQS had held the
-channel out of power-down. Its REFPB commands were 54 cycles apart at set
-point 0 (tpbR2pbR 54) and 37 at set point 1 (tpbR2pbR 36). The debts above
-are those of the device model, counted up to one tick early (section 12.1).
+The code is the refresh-rate code of the device model, and the debts are
+those of the device model. Every debt failure came at set point 3 with a code
+of 5 to 7, where a per-bank refresh falls due every 20 cycles, and five of
+the six came 300 to 650 cycles after a switch request to set point 3. In
+seeds 1 and 2 the channel had issued no command for about 60 cycles, which
+took the debt from 4 or 5 to 7 or 8. In seeds 4, 5 and 8 the debt rose over
+five or six intervals under traffic with no REFPB. In every debt failure an
+MRR of the channel's MR4 polling went out within six intervals before the
+failure. Every pull-in failure came on an idle channel cycling between PDE
+and PDX at a code of 1 or 2. In seed 3 eight REFPB commands went out in a row at tpbR2pbR from a
+debt of -3, so the engine, if it stopped at its own -8, counted two dues
+more than the device model. The command trace does not show the engine's own
+dues, so whether these failures come from the due drift of the known issues
+or from a refresh held up behind another request was not decided. The
+failure of seed 7 is an engine assertion, not a deadline miss.
 
-With the per-bank step fixes, seeds 1 and 2 of `top-soak_long_pb` were run
-again. Both fail on the device model's pull-in check (debt -10 against PULLIN
-8), seed 1 at cycle 86,578 with the engine's own debt at -8 and its last due
-counted 90,235 ps before the model's nominal due, and seed 2 at cycle 95,871.
-With the step after a REFPB built in its grant cycle as well, seed 1 fails
-earlier, at 128,319,238 ps, on the device model's postponement check (debt 9
-against POSTPONE 8 on channel 1). The engine's own debt assertion did not
-fire, so the engine had counted at least one due fewer than the model. The
-debt rose from 6 to 9 in the 1.6 us after two REFPB commands that followed a
-PREA of a switch, with no refresh issued. The cause was not traced. Seed 2
-fails earlier too, at cycle 40,542, where a REFPB of channel 1 takes the
-model's debt to -10 against PULLIN 8, as before.
+The all-bank failure of seed 11 is reported by the port-level monitor, which
+takes its debts from the device model (known issues). Channel 0 had stopped
+its idle pull-ins at a device-model debt of -7, one short of PULLIN, which
+fits an engine debt of -8 at which it cannot join. The internal assertion of
+section 12.7 did not fire.
+
+In seeds 11 and 13 of the per-bank half no SRE was issued, and no rule was
+reported broken. Self-refresh is reached only while PWR0.SR_IDLE (400 cycles) is
+shorter than the time between refresh dues, MR4 reads and ZQ calibrations
+(Interface Specification, section 15). In per-bank mode that can hold only
+at set point 0 with a code of 0 to 2, and in seed 13 the longest stretch
+without a command at set point 0, outside a switch, was 333 cycles.
+
+Two earlier findings were looked for in these runs. No REFPB gap after a ZQ
+calibration with the device-model debt at POSTPONE was seen in any per-bank
+run. Outside switches and self-refresh the longest gap after a ZQ command
+was 3,037 cycles, and in no such gap did the debt rise above 0. The
+assertion on a refresh request inside a maintenance window did not fire in
+any run up to its first failure, including seed 13 of both halves.
 
 ## Known issues
 

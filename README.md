@@ -235,15 +235,23 @@ failure. Every pull-in failure came on an idle channel cycling between PDE
 and PDX at a code of 1 or 2. In seed 3 eight REFPB commands went out in a row at tpbR2pbR from a
 debt of -3, so the engine, if it stopped at its own -8, counted two dues
 more than the device model. The command trace does not show the engine's own
-dues, so whether these failures come from the due drift of the known issues
-or from a refresh held up behind another request was not decided. The
-failure of seed 7 is an engine assertion, not a deadline miss.
+dues, so seed 4 was run again with a copy of the testbench that also prints
+the engine's dues and debt. Its engine dues fell 118 ns after the device
+model's nominal dues before the switch from set point 1 to 3 at cycle 19,846
+and 206 ns after them from the swap on, about one interval of 200 ns. The
+engine therefore reached its own debt of 8, and requested the refresh at its
+deadline, only when the device model counted 9. This is the due drift of the
+known issues. The other debt and pull-in failures were not traced that way.
+The failure of seed 7 is an engine assertion, not a deadline miss.
 
 The all-bank failure of seed 11 is reported by the port-level monitor, which
 takes its debts from the device model (known issues). Channel 0 had stopped
-its idle pull-ins at a device-model debt of -7, one short of PULLIN, which
-fits an engine debt of -8 at which it cannot join. The internal assertion of
-section 12.7 did not fire.
+its idle pull-ins at a device-model debt of -7, one short of PULLIN. In the
+run with the engine's debts printed, the engine of channel 0 was at -8 from
+its REFAB at cycle 9,341 on, so it could not join, and the internal assertion
+of section 12.7 did not fire. Its last due before that came 85 ns before the
+device model's nominal due. Where the one due between the two counts was
+lost was not traced.
 
 In seeds 11 and 13 of the per-bank half no SRE was issued, and no rule was
 reported broken. Self-refresh is reached only while PWR0.SR_IDLE (400 cycles) is

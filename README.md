@@ -241,7 +241,10 @@ model's nominal dues before the switch from set point 1 to 3 at cycle 19,846
 and 206 ns after them from the swap on, about one interval of 200 ns. The
 engine therefore reached its own debt of 8, and requested the refresh at its
 deadline, only when the device model counted 9. This is the due drift of the
-known issues. The other debt and pull-in failures were not traced that way.
+known issues. Seed 1, run the same way, shows the engine one due behind the
+device model as well, with its dues 12 ns after the nominal ones, 5,200
+cycles after its last switch. The other debt and pull-in failures were not
+traced that way.
 The failure of seed 7 is an engine assertion, not a deadline miss.
 
 The all-bank failure of seed 11 is reported by the port-level monitor, which

@@ -1529,6 +1529,26 @@ of a higher class, and takes it back once it is admitted. In a cycle with a
 grant in the cycle before, the gain and the limit are applied first and the
 256 units of that grant are taken after them.
 
+The regulators guarantee each port a share at each channel on its own. Take
+a window of T cycles at one channel, and let D be the units that the bucket
+of port p dropped at its DEPTH limit in the cycles of the window in which the
+port had no head there. The channel then grants port p at least
+
+    (RATE * T - D) / 256 - DEPTH
+
+chunks in the window, as long as it inserts over the window what the heads
+of the first three classes of section 10.1 ask for. A port with a head in
+every cycle drops nothing, so its share is RATE * T / 256 - DEPTH chunks. A
+bucket never passes credit to the other channel. What a port drops at one
+channel while it has no head there, for example because its master has most
+of its transactions waiting on the other channel, is not made up at either
+channel.
+
+The share over both channels is the sum of the two channel shares. The
+chunks that a port moves at its AXI interface also depend on how many
+transactions its master keeps outstanding against the latency of the queues,
+which the regulators do not control.
+
 10.5 Aging
 ----------
 

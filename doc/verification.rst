@@ -626,8 +626,8 @@ that check it.
      - Insertions respect the admission flags. wr_cap_zero shows at the ports that a WR_CAP of 0 sets no cap: under a read backlog with WR_HI 44, a cap of 43 keeps every WR behind the last RD, and a cap of 0 lets the batch turn to writes while reads are still queued. Every write of all four ports completes and reads back.
    * - 10.4
      - Token regulators
-     - unit-hazard (passing)
-     - A bucket model decides which ports hold a token.
+     - unit-hazard (passing), qos_share (not run)
+     - A bucket model decides which ports hold a token. In qos_share a second bucket model runs beside both arbiters from reset, its level is compared with the arbiter's in every cycle, and each channel must insert at least the share of section 10.4 for ports 0 to 2, with the units that the model dropped at DEPTH without a head taken off.
    * - 10.5
      - Aging of the audio port
      - unit-hazard (passing), audio_starve (passing)

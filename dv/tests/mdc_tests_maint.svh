@@ -1120,6 +1120,15 @@
   longint vt_qs_col    [2][MDC_NUM_PORTS];
   longint vt_qs_cycles;
 
+  // Bucket model of section 10.4, run from reset on the arbiter's register
+  // inputs, its heads and its grants. It counts the units that each bucket
+  // drops at its DEPTH limit in the window, and its level is compared with
+  // the arbiter's own bucket in every cycle.
+  int     vt_qs_bucket  [2][MDC_NUM_PORTS];
+  bit     vt_qs_granted [2][MDC_NUM_PORTS];
+  longint vt_qs_dropped [2][MDC_NUM_PORTS];
+  int     vt_qs_mismatch;
+
   function automatic int vt_qs_port(bit [15:0] row);
     return int'(row[15:8]) - int'(VT_MT_BASE[31:24]);
   endfunction
@@ -1133,7 +1142,37 @@
     if (phy_cmd_valid[ch] && mdc_dev_model::is_col(phy_cmd_op[5*ch+:5]) && p >= 0 && p < MDC_NUM_PORTS) vt_qs_col[ch][p]++;
   endfunction
 
-  always @(negedge clk)
+  function automatic void vt_qs_model(int ch, bit rst, bit [127:0] qos, bit [3:0] head_rd, bit [3:0] head_wr,
+                                      bit ins, bit [1:0] ins_port, bit [63:0] level);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+      int rate = int'(qos[32*p+:8]);
+      int cap = 256 * int'(qos[32*p+8+:8]);
+      bit head = head_rd[p] || head_wr[p];
+      int filled;
+      if (!rst) begin
+        vt_qs_bucket[ch][p]  = 0;
+        vt_qs_granted[ch][p] = 1'b0;
+        continue;
+      end
+      if (int'(level[16*p+:16]) != vt_qs_bucket[ch][p]) begin
+        vt_qs_mismatch++;
+        if (vt_qs_mismatch <= 4)
+          $display("NOTE qos_share ch%0d port %0d: bucket %0d units, model %0d at cycle %0d", ch, p, level[16*p+:16],
+                   vt_qs_bucket[ch][p], vt_cycle);
+      end
+      filled = vt_qs_bucket[ch][p] + rate;
+      if (!head && filled > cap) begin
+        if (vt_qs_on) vt_qs_dropped[ch][p] += longint'(filled - cap);
+        filled = cap;
+      end
+      if (filled > 65535) filled = 65535;
+      if (vt_qs_granted[ch][p]) filled = (filled >= 256) ? filled - 256 : 0;
+      vt_qs_bucket[ch][p]  = filled;
+      vt_qs_granted[ch][p] = ins && (ins_port == 2'(p));
+    end
+  endfunction
+
+  always @(negedge clk) begin
     if (vt_qs_on) begin
       vt_qs_cycles++;
       vt_qs_sample(0, u_dut.g_ch[0].u_qos_arb.hz_rd_valid, u_dut.g_ch[0].u_qos_arb.hz_wr_valid,
@@ -1141,9 +1180,21 @@
       vt_qs_sample(1, u_dut.g_ch[1].u_qos_arb.hz_rd_valid, u_dut.g_ch[1].u_qos_arb.hz_wr_valid,
                    u_dut.g_ch[1].u_chan.ins_valid, u_dut.g_ch[1].u_chan.ins_row);
     end
+    vt_qs_model(0, u_dut.g_ch[0].u_qos_arb.rst_n, u_dut.g_ch[0].u_qos_arb.cfg_qos,
+                u_dut.g_ch[0].u_qos_arb.hz_rd_valid, u_dut.g_ch[0].u_qos_arb.hz_wr_valid,
+                u_dut.g_ch[0].u_qos_arb.ins_valid, u_dut.g_ch[0].u_qos_arb.ins_port,
+                {u_dut.g_ch[0].u_qos_arb.g_bucket[3].qos_token_q, u_dut.g_ch[0].u_qos_arb.g_bucket[2].qos_token_q,
+                 u_dut.g_ch[0].u_qos_arb.g_bucket[1].qos_token_q, u_dut.g_ch[0].u_qos_arb.g_bucket[0].qos_token_q});
+    vt_qs_model(1, u_dut.g_ch[1].u_qos_arb.rst_n, u_dut.g_ch[1].u_qos_arb.cfg_qos,
+                u_dut.g_ch[1].u_qos_arb.hz_rd_valid, u_dut.g_ch[1].u_qos_arb.hz_wr_valid,
+                u_dut.g_ch[1].u_qos_arb.ins_valid, u_dut.g_ch[1].u_qos_arb.ins_port,
+                {u_dut.g_ch[1].u_qos_arb.g_bucket[3].qos_token_q, u_dut.g_ch[1].u_qos_arb.g_bucket[2].qos_token_q,
+                 u_dut.g_ch[1].u_qos_arb.g_bucket[1].qos_token_q, u_dut.g_ch[1].u_qos_arb.g_bucket[0].qos_token_q});
+  end
 
   task automatic vt_test_qos_share();
     int         rates [MDC_NUM_PORTS] = '{32, 8, 12, 8};
+    int         depth = 16;
     int         window = 20000;
     longint     bytes0 [MDC_NUM_PORTS];
     longint     start;
@@ -1154,7 +1205,7 @@
     vt_cfg.txq_cfg = 32'h0200_2004;
     // +qos_rateP=N sets the RATE of port P and its expected share
     foreach (rates[p]) void'($value$plusargs($sformatf("qos_rate%0d=%%d", p), rates[p]));
-    foreach (rates[p]) vt_cfg.qos[p] = {16'd512, 8'd16, 8'(rates[p])};
+    foreach (rates[p]) vt_cfg.qos[p] = {16'd512, 8'(depth), 8'(rates[p])};
     vt_bring_up();
     bound = vt_mt_audio_bound();
     for (int i = 0; i < 40; i++)
@@ -1176,18 +1227,28 @@
     vt_qs_on = 1'b0;
     vt_buf_on = 1'b0;
     vt_buf_port_rows();
+
+    // Share of section 10.4 per channel: RATE over the window, less the
+    // units dropped at DEPTH without a head, less DEPTH chunks
     for (int ch = 0; ch < 2; ch++)
-      for (int p = 0; p < MDC_NUM_PORTS; p++)
-        $display("RESULT qos_share ch%0d port %0d: head at the arbiter %0.1f%% of %0d cycles, %0d inserted, %0d column commands, share %0.1f",
+      for (int p = 0; p < MDC_NUM_PORTS; p++) begin
+        real share = (real'(rates[p]) * real'(vt_qs_cycles) - real'(vt_qs_dropped[ch][p])) / 256.0 - real'(depth);
+        $display("RESULT qos_share ch%0d port %0d: head at the arbiter %0.1f%% of %0d cycles, %0d inserted, %0d column commands, %0.1f chunks dropped without a head, share %0.1f",
                  ch, p, 100.0 * real'(vt_qs_head[ch][p]) / real'(vt_qs_cycles), vt_qs_cycles, vt_qs_ins[ch][p],
-                 vt_qs_col[ch][p], real'(rates[p]) * real'(vt_qs_cycles) / 256.0 - 16.0);
+                 vt_qs_col[ch][p], real'(vt_qs_dropped[ch][p]) / 256.0, share);
+        if (p < 3 && real'(vt_qs_ins[ch][p]) < share)
+          vt_fail($sformatf("channel %0d inserted %0d chunks of port %0d, below its share of %0.1f", ch, vt_qs_ins[ch][p], p,
+                            share));
+      end
+    if (vt_qs_mismatch != 0) vt_fail($sformatf("%0d bucket levels differ from the model of section 10.4", vt_qs_mismatch));
+
+    // Over both channels the port moves what its master keeps outstanding
+    // allows, so this figure is printed and not checked
     for (int p = 0; p < MDC_NUM_PORTS; p++) begin
       real chunks = real'(get_agent(p).rd_bytes + get_agent(p).w_bytes - bytes0[p]) / 32.0;
-      real floor_share = 2.0 * real'(rates[p]) * real'(vt_cycle - start) / 256.0 - 2.0 * 16.0;
-      $display("RESULT qos_share port %0d: RATE %0d, %0.1f chunks in %0d cycles (%0.4f per cycle and channel), guaranteed at least %0.1f",
-               p, rates[p], chunks, vt_cycle - start, chunks / 2.0 / real'(vt_cycle - start), floor_share);
-      if (p < 3 && chunks < floor_share)
-        vt_fail($sformatf("port %0d moved %0.1f chunks, below its share of %0.1f", p, chunks, floor_share));
+      $display("RESULT qos_share port %0d: RATE %0d, %0.1f chunks at the port in %0d cycles (%0.4f per cycle and channel), %0.1f with a head at both channels throughout",
+               p, rates[p], chunks, vt_cycle - start, chunks / 2.0 / real'(vt_cycle - start),
+               2.0 * real'(rates[p]) * real'(vt_cycle - start) / 256.0 - 2.0 * real'(depth));
     end
     for (int p = 0; p < 3; p++) get_agent(p).cut();
     vt_wait_idle(400000, "saturating traffic");

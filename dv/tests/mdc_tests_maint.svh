@@ -1128,6 +1128,7 @@
   bit     vt_qs_granted [2][MDC_NUM_PORTS];
   longint vt_qs_dropped [2][MDC_NUM_PORTS];
   int     vt_qs_mismatch;
+  bit     vt_qs_reset_seen;
 
   function automatic int vt_qs_port(bit [15:0] row);
     return int'(row[15:8]) - int'(VT_MT_BASE[31:24]);
@@ -1149,11 +1150,14 @@
       int cap = 256 * int'(qos[32*p+8+:8]);
       bit head = head_rd[p] || head_wr[p];
       int filled;
+      // Flops hold random values until the first reset
       if (!rst) begin
         vt_qs_bucket[ch][p]  = 0;
         vt_qs_granted[ch][p] = 1'b0;
+        vt_qs_reset_seen     = 1'b1;
         continue;
       end
+      if (!vt_qs_reset_seen) continue;
       if (int'(level[16*p+:16]) != vt_qs_bucket[ch][p]) begin
         vt_qs_mismatch++;
         if (vt_qs_mismatch <= 4)

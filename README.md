@@ -253,8 +253,11 @@ long soak, and a port misses its regulated share.
   not traced: the shared tick counter keeps its count of cycles across a
   swap and only changes its end value, so each switch moves the tick by up
   to one tick, and these steps add up over many switches.
-- `top-qos_share` has not been run since its check was rewritten, and it
-  stays listed as failing. It failed before on seed 1 because port 0 (RATE
+- `top-qos_share` stays listed as failing. With its rewritten check it
+  passed on seed 1 and failed on seed 2 only because the bucket comparison
+  started at cycle 0, before the first reset. The comparison now starts at
+  that reset, and this form has not been run. Every channel share held on
+  both seeds. It failed before on seed 1 because port 0 (RATE
   32) moved 4,851 chunks at its AXI interface against 4,968 for a head at
   both channels throughout. Port 0 had a head at the arbiter of channel 1
   in only 46.6% of the window, because most of the 24 transactions that its

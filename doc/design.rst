@@ -597,6 +597,30 @@ own command in the slot and no forced PREA waiting for its REFAB, and the
 threshold register is loaded from the compare against the new value in that
 cycle.
 
+6.7 Refresh tick
+----------------
+
+The tick that both refresh engines count is made in ``mdc_tick`` at the top
+level. A 32-bit phase accumulator adds floor(2^32 / TICK) every cycle, and an
+error term adds the remainder of that division and carries one unit into the
+phase whenever it reaches TICK, so one set gives exactly one overflow every
+TICK cycles. An overflow is the tick, registered before it leaves the block.
+The phase is kept across a swap, so a tick in progress keeps the fraction
+that has elapsed. When TICK changes, the error term is cleared and a nonzero
+value adds one unit to the phase, which moves the tick earlier by less than
+2^-32 of a tick.
+
+The reciprocals are derived by ``mdc_tick_recip``, a restoring divider of
+2^32 by TICK that retires four quotient bits per cycle on a 13-bit
+compare and subtract, and finishes nine cycles after TICK changes. One
+divider follows TICK of the switch target (``tset_target``), so its result
+is ready long before the clock-manager handshake. From the cycle in which
+``clkm_ack_q`` is high until the active copy holds the target, the
+accumulator adds the target's increment, and at the swap the active divider
+takes the target's result without dividing again. The active divider
+divides on its own only after a load by initialization, and the accumulator
+stops until it is ready.
+
 7. Hazard tracker to arbiter
 ============================
 

@@ -583,8 +583,10 @@ Word   Bits    Name      Meaning
 
 The CA occupancy fields give the command-bus cycles that a command takes at
 the PHY. A value of 0 counts as 1, and ACT normally takes 2. Software must set
-TICK so that one tick lasts the same time at every set point, because refresh
-and calibration intervals count ticks across switches.
+TICK so that TICK clock periods last the same time at every set point (for
+example 30 at 1,667 ps and 5 at 10,000 ps), because refresh and calibration
+intervals count ticks across switches. Section 12.1 gives how the refresh
+tick is counted when TICK changes.
 
 5.2 Conventions of the rules
 ----------------------------
@@ -1732,13 +1734,40 @@ bound.
 --------------
 
 The refresh engine of each channel runs while CTRL.REF_EN is 1 and
-STATUS.INIT_DONE is 1. It counts time in ticks of TICK cycles of the active
-set, and the two channels share one tick counter, which runs from reset
-whatever REF_EN holds. A switch changes the tick length in cycles while a
-tick is in progress, so the tick can move against time at the swap. A
-refresh can therefore fall due up to one tick earlier than a count of whole
-ticks from the start of refresh places it, which a device allows because a
-refresh may always be issued early. With CTRL.REF_PB at 0 it issues
+STATUS.INIT_DONE is 1. It counts time in ticks. Both channels share one
+tick, which also paces the MR4 polling of section 12.5 and runs from reset
+whatever REF_EN holds. Every cycle adds 1/TICK of a tick to a running sum,
+with TICK of the active set (0 acts as 1), and a tick is counted in the cycle
+after the one whose addition brings the sum to the next whole number. The
+elapsed fraction of a tick is kept when TICK changes. During a switch the
+cycles from the first one in which the controller has registered
+``clkm_ack`` high (section 4.5) until the swap add 1/TICK of the target set,
+because the clock runs at the target period from the rise of ``clkm_ack``
+(section 4.6).
+
+The sum is held with 32 fraction bits, and within one set it counts whole
+ticks exactly, one every TICK cycles. At each change of TICK the part below
+the last fraction bit is rounded up, so a tick never comes later than the
+rule above places it, and it comes earlier by less than 2^-32 of a tick for
+every switch. After a load of the active copy by initialization, the sum
+stops for up to 10 cycles while the reciprocal of the new TICK is derived.
+Because the tick runs from reset, a refresh can fall due up to one tick
+earlier than a count of whole ticks from the start of refresh places it,
+which a device allows because a refresh may always be issued early. A
+refresh engine started within those 10 cycles can see its first due up to
+10 cycles later.
+
+When TICK is programmed as section 5.1 requires, the ticks follow time
+except inside the clock-manager handshake. The controller cannot see when
+the clock takes its new period there. If that happens n cycles before
+``clkm_ack`` is registered high, those n cycles count as cycles of the old
+set, and the tick moves against time by n times the difference of the two
+periods: later after a switch to a longer period, earlier after a switch to
+a shorter one. With a fixed n these moves cancel over any sequence of
+switches that returns to its first set point, and together they never
+exceed n times the difference between the longest and the shortest period.
+
+With CTRL.REF_PB at 0 the engine issues
 REFAB, and one refresh falls due every floor(REFIAB * E / 4) ticks. With
 REF_PB at 1 it issues REFPB, and one falls due every floor(REFIPB * E / 4)
 ticks. E is the REF_RATE multiplier of the current refresh-rate code (section
@@ -1889,8 +1918,10 @@ itself in self-refresh, so no refresh falls due between SRE and SRX, and at
 SRX the debt restarts at 0 with every bank counted as refreshed.
 
 The device model checks the two rules below in time, using the tick length of
-the active set. It allows one tick of tolerance, and for the interval in which
-the multiplier changed it uses the longer of the old and new intervals.
+the active set. It places the dues on the tick of section 12.1, clock-manager
+handshakes included, and measures bank ages in time. It allows one tick of
+tolerance, and for the interval in which the multiplier changed it uses the
+longer of the old and new intervals.
 
 - The debt never exceeds POSTPONE.
 - No bank goes longer than (POSTPONE+1) refresh intervals without a refresh.

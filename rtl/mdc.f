@@ -40,5 +40,7 @@ rtl/mdc_regs.v
 rtl/mdc_regs_cfg.v
 rtl/mdc_regs_cnt.v
 rtl/mdc_regs_tset.v
+rtl/mdc_tick_recip.v
+rtl/mdc_tick.v
 rtl/mdc_fsp_seq.v
 rtl/mdc_top.v

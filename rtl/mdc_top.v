@@ -826,25 +826,19 @@ module mdc_top #(
   // ==========================================================================
   // Refresh tick, shared by every channel
   // ==========================================================================
-  // The compare is >= so that a shorter period after a set-point swap ends
-  // the running tick at once instead of wrapping.
-  reg  [11:0]               ref_tick_cnt_q;
-  reg                       ref_tick_q;
-  wire [11:0]               tset_tick = tset_active[TS_TICK_LSB+:TS_TICK_W];
-  wire [11:0]               tick_last = (tset_tick == 12'd0) ? 12'd0 : tset_tick - 1'b1;
+  wire                      ref_tick_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_tick_cnt_q <= 12'd0;
-      ref_tick_q     <= 1'b0;
-    end else if (ref_tick_cnt_q >= tick_last) begin
-      ref_tick_cnt_q <= 12'd0;
-      ref_tick_q     <= 1'b1;
-    end else begin
-      ref_tick_cnt_q <= ref_tick_cnt_q + 1'b1;
-      ref_tick_q     <= 1'b0;
-    end
-  end
+  mdc_tick #(
+      .TICK_W(TS_TICK_W)
+  ) u_tick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .active_tick(tset_active[TS_TICK_LSB+:TS_TICK_W]),
+      .target_tick(tset_target[TS_TICK_LSB+:TS_TICK_W]),
+      .active_swap(tset_swap),
+      .clkm_ack_q (clkm_ack_q),
+      .tick       (ref_tick_q)
+  );
 
   // ==========================================================================
   // All-bank refresh across the channels

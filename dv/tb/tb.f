@@ -27,4 +27,5 @@ dv/checkers/mdc_power_chk.sv
 dv/checkers/mdc_calib_chk.sv
 dv/checkers/mdc_port_pend_chk.sv
 dv/checkers/mdc_progress_chk.sv
+dv/checkers/mdc_tick_chk.sv
 dv/tb/tb_top.sv

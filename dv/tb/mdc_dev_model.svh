@@ -22,6 +22,13 @@ class mdc_dev_model;
   mdc_timing_set        tset                 [MDC_NUM_FSP];
   int unsigned          active_sp;
 
+  // Refresh time as the controller counts it. From the PHY acknowledge of a
+  // switch until the registered clkm_ack, each cycle counts as one of the
+  // old period, whatever period the clock already runs at.
+  bit                   tick_held;
+  longint               tick_held_period;
+  longint               tick_offset;
+
   // Refresh deadline settings, as programmed in CTRL, REF0, REF1 and REF_RATE
   bit                   ref_check_en;
   string                ref_check_off_reason;
@@ -102,6 +109,7 @@ class mdc_dev_model;
   // Setup
   // --------------------------------------------------------------------------
   function void reset_state();
+    tick_held = 1'b0;
     foreach (bank_open[b]) begin
       bank_open[b]   = 1'b0;
       bank_row[b]    = 0;
@@ -124,6 +132,25 @@ class mdc_dev_model;
   function void set_active(int unsigned sp);
     if (tset[sp] == null) $fatal(1, "%s: set point %0d has no timing set", name, sp);
     active_sp = sp;
+    tick_held = 1'b0;
+  endfunction
+
+  // The PHY acknowledge of a switch. The clock keeps the old period at least
+  // until the clock-manager handshake starts.
+  function void switch_active(int unsigned sp);
+    set_active(sp);
+    tick_held        = 1'b1;
+    tick_held_period = cur_period;
+  endfunction
+
+  // clkm_ack as the controller registers it
+  function void clock_acked();
+    tick_held = 1'b0;
+  endfunction
+
+  // Time t on the controller's refresh clock (section 12.1)
+  function longint tick_t(longint t);
+    return t + tick_offset;
   endfunction
 
   // Refresh deadlines count from the start time, with every bank refreshed.
@@ -593,8 +620,8 @@ class mdc_dev_model;
     ref_due        = 0;
     ref_issued     = 0;
     debt_reported  = 0;
-    apply_results(t);
-    next_due_t     = t + interval_ps();
+    apply_results(tick_t(t));
+    next_due_t     = tick_t(t) + interval_ps();
     prev_bank_refi = 0;
   endfunction
 
@@ -608,7 +635,7 @@ class mdc_dev_model;
   function longint due_early(longint t);
     longint due = ref_due;
     longint step = interval_ps();
-    for (longint at = next_due_t; at <= t + tick_ps() && step > 0; at += step) due++;
+    for (longint at = next_due_t; at <= tick_t(t) + tick_ps() && step > 0; at += step) due++;
     return due;
   endfunction
 
@@ -636,17 +663,19 @@ class mdc_dev_model;
   endfunction
 
   // Called every cycle. Refreshes fall due one tick late, which is the
-  // tolerance the check allows.
+  // tolerance the check allows. Dues are placed on the controller's refresh
+  // clock, and bank ages in time.
   function void tick(longint t, longint p);
     longint limit;
     longint debt;
     cur_period = p;
+    if (tick_held && tick_held_period != 0) tick_offset += tick_held_period - p;
     if (!ref_check_en || power_state == PS_SELF_REFRESH) begin
-      apply_results(t);
+      apply_results(tick_t(t));
       return;
     end
 
-    while (t >= next_due_t + tick_ps()) begin
+    while (tick_t(t) >= next_due_t + tick_ps()) begin
       ref_due++;
       if (trace_dues)
         $display("%s: due %0d at %0d ps, %0d issued, code %0d", name, ref_due, next_due_t, ref_issued, mr4_seen[2:0]);
@@ -679,7 +708,7 @@ class mdc_dev_model;
   // the controller.
   function void mr4_result(bit [7:0] value, longint arrive_t);
     mr4_value_q.push_back(value);
-    mr4_arrive_q.push_back(arrive_t);
+    mr4_arrive_q.push_back(tick_t(arrive_t));
   endfunction
 
   // A result changes the multiplier. The longer of the old and new bank

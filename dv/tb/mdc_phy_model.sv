@@ -430,7 +430,7 @@ module mdc_phy_model
     if (freq_busy) begin
       if (freq_count > 0) freq_count--;
       else begin
-        if (dev.tset[freq_target] != null) dev.set_active(int'(freq_target));
+        if (dev.tset[freq_target] != null) dev.switch_active(int'(freq_target));
         freq_changes++;
         freq_busy = 1'b0;
         phy_freq_ack <= 1'b1;
@@ -621,6 +621,7 @@ module mdc_phy_model
         spurious_left = 0;
       end
       if (period > 0) dev.tick(now, period);
+      if (clkm_ack) dev.clock_acked();
       if (!clkm_ack && clkm_ack_q) dev.mark_swap(now);
       clkm_ack_q = clkm_ack;
       if (rst_n) begin

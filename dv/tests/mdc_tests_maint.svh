@@ -759,9 +759,12 @@
     int            limit = 400;
     longint        start;
     longint        run = 60000;
-    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN);
+    // REF_EN is set only by the write that starts the device model's check,
+    // so that an idle pull-in right after initialization is counted by both.
+    vt_cfg.ctrl = 32'd0;
     vt_cfg.ref0 = {16'd0, 8'd16, 4'd2, 4'd4};
     vt_bring_up();
+    vt_cfg.ctrl = vt_mt_bit(CTRL_REF_EN);
     vt_mt_start(vt_mt_bit(CTRL_ZQ_EN), {16'd4096, 16'd4096}, VT_MT_PWR1_FREE, {16'(limit), 16'(vt_zr_period)},
                 VT_MT_CAL_RESET, VT_MT_REF1_RESET);
     start = vt_cycle;

@@ -245,14 +245,19 @@ long soak, and a port misses its regulated share.
   soak runs do. The cause is not traced. The all-bank half now passes: the
   aligned all-bank refresh no longer splits (Interface Specification,
   section 12.7).
-- The refresh dues drift against time across set-point switches, beyond the
-  one tick early that section 12.1 allows. On seed 1 of `top-soak_long_pb`
-  every due of the engine came 90,235 ps (1.8 ticks) before the device
-  model's nominal due from 226 us on, and a pull-in then took the model's
-  debt to -10 against PULLIN 8 while the engine counted -8. By reasoning,
-  not traced: the shared tick counter keeps its count of cycles across a
-  swap and only changes its end value, so each switch moves the tick by up
-  to one tick, and these steps add up over many switches.
+- The refresh tick cannot follow time inside the clock-manager handshake,
+  because the controller does not see when the clock takes its new period
+  there (Interface Specification, section 12.1). The clock-manager model
+  changes the period 6 cycles before `clkm_ack` is registered high, so each
+  switch moves the tick by 6 cycles times the difference of the two periods,
+  up to 50,000 ps (one tick) between set points 0 and 3. The moves cancel
+  over switches that return to a set point, and the device model places its
+  dues by the same rule, but the device itself counts time. A fixed change
+  point in section 4.6 would remove the error.
+- The ZQ calibration and retraining intervals are still counted by a
+  prescaler of the calibration manager, which keeps its count of cycles
+  across a swap and only changes its end value, so each switch can move
+  those intervals by up to one tick against time.
 - `top-qos_share` fails. On seed 1 port 0 (RATE 32) moves 4,851 chunks
   against its share of 4,968. A bucket now keeps its credit while its port
   has a head (section 10.4), and a port no longer drops `arready` while a

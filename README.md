@@ -239,12 +239,10 @@ in `dv/known_failures.txt`. Because of the first four, this source is not a
 release: refresh deadlines are still missed in the per-bank soak and in the
 long soak, and a port misses its regulated share.
 
-- `top-soak` (seeds 1, 2 and 3) and `top-soak_refpb_gap` (the soak on seed
-  2) stop in their per-bank half with 9 refreshes due against a POSTPONE of
-  8, shortly after a set-point switch on seeds 1 and 2, as the per-bank long
-  soak runs do. The cause is not traced. The all-bank half now passes: the
-  aligned all-bank refresh no longer splits (Interface Specification,
-  section 12.7).
+- `top-soak` (seed 2) and `top-soak_refpb_gap` (the soak on seed 2) stop in
+  their per-bank half at cycle 103,137, where a REFPB of channel 1 takes the
+  device model's debt to -10 against PULLIN 8. Seed 1 of `top-soak` now
+  passes. Seed 3 was not run on this source. The cause is not traced.
 - The refresh tick cannot follow time inside the clock-manager handshake,
   because the controller does not see when the clock takes its new period
   there (Interface Specification, section 12.1). The clock-manager model
@@ -275,13 +273,6 @@ long soak, and a port misses its regulated share.
   alone; which combination stops the postponement is not traced. A joined
   refresh is now forced only once the other channel is ready or at its
   deadline, which did not change the result.
-- `top-cal_zq_ref_owed` (passing before the port-level monitor of section
-  12.7 was added) stops on that monitor: channel 1 issues an idle pull-in
-  REFAB alone at cycle 4,076 while channel 0 is busy. The monitor counts
-  both debts as 1 from the device model's dues, while the engines' own
-  debts are not yet positive, so it judges that channel 0 could have joined.
-  The engines' dues trail the model's there by more than the monitor's
-  margin of 8 cycles, which is the drift of section 12.1 above.
 - The long soak (outside CI) was run on the source before this one's
   refresh changes (Long soak above). Its all-bank runs failed on the split
   aligned refresh, fixed here, and were not run again. Seeds 1 and 2 of

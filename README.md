@@ -276,8 +276,10 @@ long soak, and a port misses its regulated share.
 - The long soak (outside CI) was run on the source before this one's
   refresh changes (Long soak above). Its all-bank runs failed on the split
   aligned refresh, fixed here, and were not run again. Seeds 1 and 2 of
-  `top-soak_long_pb` were run with the per-bank step changes and still fail
-  on the due drift above.
+  `top-soak_long_pb` were run with the per-bank step changes and failed on a
+  drift of the refresh tick across switches, which the phase accumulator of
+  the tick (Design Description, section 6.7) removes. The long soak was not
+  run again on this source.
 - The port-level monitor of section 12.7 (`mdc_join_mon`, Verification
   Plan, section 1.3) does not model the wait of a channel after its own
   lone REFAB or SRX, uses no deadline through bank age, and takes its debts

@@ -278,20 +278,23 @@ in `dv/known_failures.txt`. Because of the first four, this source is not a
 release: refresh deadlines are still missed in the per-bank soak and in the
 long soak, and a port misses its regulated share.
 
-- `top-soak` (seeds 1, 2 and 3) and `top-soak_refpb_gap` (the soak on seed
-  2) stop in their per-bank half with 9 refreshes due against a POSTPONE of
-  8, shortly after a set-point switch on seeds 1 and 2, as the per-bank long
-  soak runs do. The cause is not traced. The all-bank half now passes: the
-  aligned all-bank refresh no longer splits (Interface Specification,
-  section 12.7).
-- The refresh dues drift against time across set-point switches, beyond the
-  one tick early that section 12.1 allows. On seed 1 of `top-soak_long_pb`
-  every due of the engine came 90,235 ps (1.8 ticks) before the device
-  model's nominal due from 226 us on, and a pull-in then took the model's
-  debt to -10 against PULLIN 8 while the engine counted -8. By reasoning,
-  not traced: the shared tick counter keeps its count of cycles across a
-  swap and only changes its end value, so each switch moves the tick by up
-  to one tick, and these steps add up over many switches.
+- `top-soak` (seed 2) and `top-soak_refpb_gap` (the soak on seed 2) stop in
+  their per-bank half at cycle 103,137, where a REFPB of channel 1 takes the
+  device model's debt to -10 against PULLIN 8. Seed 1 of `top-soak` now
+  passes. Seed 3 was not run on this source. The cause is not traced.
+- The refresh tick cannot follow time inside the clock-manager handshake,
+  because the controller does not see when the clock takes its new period
+  there (Interface Specification, section 12.1). The clock-manager model
+  changes the period 6 cycles before `clkm_ack` is registered high, so each
+  switch moves the tick by 6 cycles times the difference of the two periods,
+  up to 50,000 ps (one tick) between set points 0 and 3. The moves cancel
+  over switches that return to a set point, and the device model places its
+  dues by the same rule, but the device itself counts time. A fixed change
+  point in section 4.6 would remove the error.
+- The ZQ calibration and retraining intervals are still counted by a
+  prescaler of the calibration manager, which keeps its count of cycles
+  across a swap and only changes its end value, so each switch can move
+  those intervals by up to one tick against time.
 - `top-qos_share` stays listed as failing. With its rewritten check it
   passed on seed 1 and failed on seed 2 only because the bucket comparison
   started at cycle 0, before the first reset. The comparison now starts at
@@ -316,18 +319,13 @@ long soak, and a port misses its regulated share.
   alone; which combination stops the postponement is not traced. A joined
   refresh is now forced only once the other channel is ready or at its
   deadline, which did not change the result.
-- `top-cal_zq_ref_owed` (passing before the port-level monitor of section
-  12.7 was added) stops on that monitor: channel 1 issues an idle pull-in
-  REFAB alone at cycle 4,076 while channel 0 is busy. The monitor counts
-  both debts as 1 from the device model's dues, while the engines' own
-  debts are not yet positive, so it judges that channel 0 could have joined.
-  The engines' dues trail the model's there by more than the monitor's
-  margin of 8 cycles, which is the drift of section 12.1 above.
 - The long soak (outside CI) was run on the source before this one's
   refresh changes (Long soak above). Its all-bank runs failed on the split
   aligned refresh, fixed here, and were not run again. Seeds 1 and 2 of
-  `top-soak_long_pb` were run with the per-bank step changes and still fail
-  on the due drift above.
+  `top-soak_long_pb` were run with the per-bank step changes and failed on a
+  drift of the refresh tick across switches, which the phase accumulator of
+  the tick (Design Description, section 6.7) removes. The long soak was not
+  run again on this source.
 - The port-level monitor of section 12.7 (`mdc_join_mon`, Verification
   Plan, section 1.3) does not model the wait of a channel after its own
   lone REFAB or SRX, uses no deadline through bank age, and takes its debts

@@ -622,11 +622,15 @@ The reciprocals are derived by ``mdc_tick_recip``, a restoring divider of
 compare and subtract, and finishes nine cycles after TICK changes. One
 divider follows TICK of the switch target (``tset_target``), so its result
 is ready long before the clock-manager handshake. From the cycle in which
-``clkm_ack_q`` is high until the active copy holds the target, the
-accumulator adds the target's increment, and at the swap the active divider
+``clkm_ack_q`` is high while ``clkm_req`` is high until the active copy
+holds the target, the accumulator adds the target's increment, and at the swap the active divider
 takes the target's result without dividing again. The active divider
 divides on its own only after a load by initialization, and the accumulator
 stops until it is ready.
+
+An acknowledge that a reset left high, from a handshake that the reset cut
+short, is ignored because ``clkm_req`` is low then. The tick keeps the
+active set's period until a switch asks for a new one.
 
 7. Hazard tracker to arbiter
 ============================

@@ -828,6 +828,10 @@ module mdc_top #(
   // ==========================================================================
   wire                      ref_tick_q;
 
+  // An acknowledge left high by a handshake that a reset cut short belongs
+  // to no switch, so the tick takes the new period only while it is asked.
+  wire                      tick_clkm_ack = clkm_ack_q && clkm_req;
+
   mdc_tick #(
       .TICK_W(TS_TICK_W)
   ) u_tick (
@@ -836,7 +840,7 @@ module mdc_top #(
       .active_tick(tset_active[TS_TICK_LSB+:TS_TICK_W]),
       .target_tick(tset_target[TS_TICK_LSB+:TS_TICK_W]),
       .active_swap(tset_swap),
-      .clkm_ack_q (clkm_ack_q),
+      .clkm_ack_q (tick_clkm_ack),
       .tick       (ref_tick_q)
   );
 

@@ -379,11 +379,12 @@ planned     Not yet written
 =========== ================================================================
 
 Every unit test is passing. The top-level tests that fail are listed in
-``dv/known_failures.txt`` and in the README's known issues: soak and
-soak_refpb_gap stop in their per-bank half with one refresh more due than
-POSTPONE, qos_share misses port 0's share, ref_temp finds the debt under
-traffic at code 3 reaching only 1, and cal_zq_ref_owed stops on the
-aligned-refresh monitor, whose debt there runs ahead of the engine's.
+``dv/known_failures.txt`` and in the README's known issues: soak on seed 2
+and soak_refpb_gap stop in their per-bank half on the device model's pull-in
+limit, ref_tight_progress has not yet timed a span outside the update
+windows, and cal_zq_ref_owed, which passes in the plain build, failed in the
+coverage build of the source before the last change to the tick and stays
+listed until traced.
 
 fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
 tests do, keep the channels busy with deep traffic and the longest idle time
@@ -886,8 +887,8 @@ pwr_sr_owed           Refreshes and ZQ owed across a self-refresh               
 cal_zq                Periodic ZQ start and latch under traffic                    passing
 cal_zq_mr4            The same with MR4 polling on                                 passing
 cal_train_update      Random retraining and PHY update requests under traffic      passing
-ref_temp              MR4 temperature through every rate step                      failing
-qos_share             Regulator shares and audio latency under saturation          failing
+ref_temp              MR4 temperature through every rate step                      passing
+qos_share             Regulator shares and audio latency under saturation          passing
 sched_wrhi_min        Write-high turn of a read batch against BATCH_MIN            passing
 qos_urgency           Display urgency at every level                               passing
 reset_banks_open      Reset with banks open, access in the first cycle after it    passing

@@ -274,14 +274,16 @@ any run up to its first failure, including seed 13 of both halves.
 
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
-in `dv/known_failures.txt`. Because of the first four, this source is not a
-release: refresh deadlines are still missed in the per-bank soak and in the
-long soak, and a port misses its regulated share.
+in `dv/known_failures.txt`. Because of the first two, this source is not a
+release: refresh pull-in limits are still exceeded in the per-bank soak on
+one seed and in the long per-bank soak.
 
-- `top-soak` (seed 2) and `top-soak_refpb_gap` (the soak on seed 2) stop in
+- `top-soak` on seed 2 and `top-soak_refpb_gap` (the same seed) stop in
   their per-bank half at cycle 103,137, where a REFPB of channel 1 takes the
-  device model's debt to -10 against PULLIN 8. Seed 1 of `top-soak` now
-  passes. Seed 3 was not run on this source. The cause is not traced.
+  device model's debt to -10 against PULLIN 8. Seeds 1 and 3 of `top-soak`
+  pass. The runs are sensitive to the random initial state of the build, and
+  the coverage build of `make ci` passed `top-soak_refpb_gap` before the
+  last change to the tick. The cause of the pull-in overrun is not traced.
 - The refresh tick cannot follow time inside the clock-manager handshake,
   because the controller does not see when the clock takes its new period
   there (Interface Specification, section 12.1). The clock-manager model
@@ -295,37 +297,33 @@ long soak, and a port misses its regulated share.
   prescaler of the calibration manager, which keeps its count of cycles
   across a swap and only changes its end value, so each switch can move
   those intervals by up to one tick against time.
-- `top-qos_share` stays listed as failing. With its rewritten check it
-  passed on seed 1 and failed on seed 2 only because the bucket comparison
-  started at cycle 0, before the first reset. The comparison now starts at
-  that reset, and this form has not been run. Every channel share held on
-  both seeds. It failed before on seed 1 because port 0 (RATE
-  32) moved 4,851 chunks at its AXI interface against 4,968 for a head at
-  both channels throughout. Port 0 had a head at the arbiter of channel 1
-  in only 46.6% of the window, because most of the 24 transactions that its
-  master keeps outstanding wait on channel 0. The Interface Specification,
-  section 10.4, now states the share per channel, less the credit a bucket
-  drops at DEPTH while its port has no head there, and the test checks that
-  rule at each channel against its own bucket model, which it also compares
-  with the arbiter's buckets in every cycle. The port-level figure is printed
-  and no longer checked. Passing the dropped credit to the other channel was
-  tried on a copy of the design and moved 4,707 and 4,783 chunks on seeds 1
-  and 2, because port 0 then lacked heads at both channels for part of the
-  window, so it was not kept.
-- `top-ref_temp` fails on the merged source: at refresh-rate code 3 the debt
-  under traffic reaches only 1 on both channels, where the test expects the
-  engine to postpone further. The test passes with the join changes of
-  section 12.7 alone and with the port front-end changes of section 7.6
-  alone; which combination stops the postponement is not traced. A joined
-  refresh is now forced only once the other channel is ready or at its
-  deadline, which did not change the result.
-- The long soak (outside CI) was run on the source before this one's
-  refresh changes (Long soak above). Its all-bank runs failed on the split
-  aligned refresh, fixed here, and were not run again. Seeds 1 and 2 of
-  `top-soak_long_pb` were run with the per-bank step changes and failed on a
-  drift of the refresh tick across switches, which the phase accumulator of
-  the tick (Design Description, section 6.7) removes. The long soak was not
-  run again on this source.
+- A port's regulated share is guaranteed per channel, not at the port
+  (Interface Specification, section 10.4), and `top-qos_share` checks it
+  per channel. Port 0 (RATE 32) moves 4,851 chunks at its AXI interface on
+  seed 1 against 4,968 for a head at both channels throughout, because most
+  of the 24 transactions that its master keeps outstanding wait on a backed-up
+  channel 0 and it has a head at the arbiter of channel 1 in only 46.6% of
+  the window. Passing the credit dropped at one channel to the other was
+  tried on a copy of the design and moved fewer chunks (4,707 and 4,783 on
+  seeds 1 and 2), so it was not kept.
+- `top-cal_zq_ref_owed` failed in the coverage build of the source before
+  the last change to the tick, where channel 1 issued an idle pull-in REFAB
+  alone at cycle 14,309 while the port-level monitor of section 12.7 judged
+  both channels idle at debt 0. It passes in the plain build of this source.
+  The case was not traced, so it stays listed.
+- `top-ref_tight_progress` fails by design of its check: the update windows
+  of the test cover every span in which a queued read could be timed, so the
+  progress bound of section 12.8 has not yet been checked. The test needs a
+  stretch of traffic with no window.
+- The long soak (outside CI) was run on the source before the phase
+  accumulator of the tick and the owed-refresh rule of section 12.2 (Long
+  soak above), and was not run again on this source. Its per-bank runs then
+  failed on 12 of 13 seeds, most of them on the tick drift that the
+  accumulator removes; seed 7 stopped on the refresh checker's forced-PRE
+  assertion, whose cause was not traced, and seeds 11 and 13 never entered
+  self-refresh, because PWR0.SR_IDLE of the test is longer than most idle
+  stretches in per-bank mode. All-bank seed 11 stopped on the port-level
+  monitor, whose debts are the device model's.
 - The port-level monitor of section 12.7 (`mdc_join_mon`, Verification
   Plan, section 1.3) does not model the wait of a channel after its own
   lone REFAB or SRX, uses no deadline through bank age, and takes its debts
@@ -341,11 +339,18 @@ long soak, and a port misses its regulated share.
   Whether the constant 8 of the per-bank row of the programming condition
   (section 12.8) covers that wait at the tightest programming is not worked
   out.
-- With the refresh interval programmed at exactly tRFCab + tRPab + 8 (189
-  cycles) and update windows on the two channels in turn, no deadline was
-  missed, but the queued reads of both channels did not complete within
-  40,000 cycles after the last window. Section 12.8 promises deadlines, not
-  traffic progress, at that programming.
+- Queued reads are guaranteed to progress only inside the all-bank progress
+  row of section 12.8 (228 cycles at the top set point). Between that row and
+  the deadline row (189 cycles) every deadline is met, but a read can wait
+  without bound: at 189 cycles with update windows on the two channels in
+  turn, the queued reads did not complete within 40,000 cycles after the
+  last window, because a row opened between refreshes is closed by the next
+  forced refresh before its RD. Progress in per-bank mode and with writes
+  queued is not worked out.
+- The tick (Design Description, section 6.7) feeds the error term's carry
+  into its 33-bit phase add in the same cycle. That path was not
+  synthesized, and by estimate it is longer than one 600 MHz cycle at the
+  slow corner.
 - Timing closure at 600 MHz is not reached. `make synth` on the full design
   gives 676,060 cells and a worst slack of -550.9 ps at the slow corner, on
   the source before the last two sets of refresh-engine changes (Design

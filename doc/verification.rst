@@ -382,9 +382,9 @@ Every unit test is passing. The top-level tests that fail are listed in
 ``dv/known_failures.txt`` and in the README's known issues: soak on seed 2
 and soak_refpb_gap stop in their per-bank half on the device model's pull-in
 limit, ref_tight_progress has not yet timed a span outside the update
-windows, and cal_zq_ref_owed, which passes in the plain build, failed in the
-coverage build of the source before the last change to the tick and stays
-listed until traced.
+windows, and cal_zq_ref_owed, which passes in the plain build, stops in the coverage
+build on the aligned-refresh monitor, which counts a channel with a write
+queued behind its maintenance commands as idle.
 
 fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
 tests do, keep the channels busy with deep traffic and the longest idle time

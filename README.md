@@ -132,8 +132,8 @@ to 16 write entries) and the adaptive page policy.
 | Target | Requirement | Refresh on, seed 1 / 2, window start and end | Refresh off, seed 1 / 2, window start and end | Make targets | Result |
 |---|---|---|---|---|---|
 | Sequential read, NPU port over both channels | at least 27.2 bytes per cycle (85%) | 31.90 on all four (99.7%) | 31.73 on all four (99.2%) | `top-perf_seq_npu_ref`, `top-perf_seq_npu` and their `_late` copies | met |
-| Sequential read, CPU port over one channel | at least 13.6 bytes per cycle (85%) | 15.91 on all four (99.4%) | 15.87 on all four (99.2%) | `top-perf_seq_cpu_ref`, `top-perf_seq_cpu` and their `_late` copies | met |
-| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 23.37 / 22.98 at the start, 23.07 / 22.84 at the end (71.4% or more) | 23.17 / 23.40 at the start, 23.18 / 22.88 at the end | `top-perf_mix_ref`, `top-perf_mix` and their `_late` copies | met |
+| Sequential read, CPU port over one channel | at least 13.6 bytes per cycle (85%) | 15.91 at the start and 15.92 at the end of the window (99.4% or more) | 15.87 on all four (99.2%) | `top-perf_seq_cpu_ref`, `top-perf_seq_cpu` and their `_late` copies | met |
+| Four-port random mix, two reads per write, half row hits | at least 20.8 bytes per cycle (65%) | 22.81 / 22.86 at the start, 22.95 / 22.84 at the end (71.2% or more) | 23.17 / 23.40 at the start, 23.18 / 22.88 at the end | `top-perf_mix_ref`, `top-perf_mix` and their `_late` copies | met |
 
 The mix prints each channel's data-bus cycles by class and the buffer table
 described in the verification plan (section 2.4). In the refresh-on mix on
@@ -152,8 +152,8 @@ channel and nearly every access needed its own ACT on both channels.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
-| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 20 cycles over 10 back-to-back switches, 20 over all 12 ordered pairs (plain build; the coverage build stops on a known failure), 11 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
-| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.19% (9,783 of 9,963) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
+| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 21 cycles over 10 back-to-back switches, 17 over all 12 ordered pairs, 11 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
+| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.09% (9,892 of 10,085) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
 22 cycles over its switches (seeds 1 to 3), and checks on each channel that
@@ -274,16 +274,17 @@ any run up to its first failure, including seed 13 of both halves.
 
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
-in `dv/known_failures.txt`. Because of the first two, this source is not a
-release: refresh pull-in limits are still exceeded in the per-bank soak on
-one seed and in the long per-bank soak.
+in `dv/known_failures.txt`. Because of the first item and the long soak
+item, this source is not a release: a refresh pull-in limit is still
+exceeded in the per-bank soak on one seed, and the long per-bank soak has
+not been run since the tick was fixed.
 
 - `top-soak` on seed 2 and `top-soak_refpb_gap` (the same seed) stop in
   their per-bank half at cycle 103,137, where a REFPB of channel 1 takes the
   device model's debt to -10 against PULLIN 8. Seeds 1 and 3 of `top-soak`
-  pass. The runs are sensitive to the random initial state of the build, and
-  the coverage build of `make ci` passed `top-soak_refpb_gap` before the
-  last change to the tick. The cause of the pull-in overrun is not traced.
+  pass. The runs are sensitive to the random initial state of the build:
+  the coverage build of `make ci` passes `top-soak_refpb_gap`, and the
+  plain build fails it. The cause of the pull-in overrun is not traced.
 - The refresh tick cannot follow time inside the clock-manager handshake,
   because the controller does not see when the clock takes its new period
   there (Interface Specification, section 12.1). The clock-manager model
@@ -306,15 +307,27 @@ one seed and in the long per-bank soak.
   the window. Passing the credit dropped at one channel to the other was
   tried on a copy of the design and moved fewer chunks (4,707 and 4,783 on
   seeds 1 and 2), so it was not kept.
-- `top-cal_zq_ref_owed` failed in the coverage build of the source before
-  the last change to the tick, where channel 1 issued an idle pull-in REFAB
-  alone at cycle 14,309 while the port-level monitor of section 12.7 judged
-  both channels idle at debt 0. It passes in the plain build of this source.
-  The case was not traced, so it stays listed.
-- `top-ref_tight_progress` fails by design of its check: the update windows
-  of the test cover every span in which a queued read could be timed, so the
-  progress bound of section 12.8 has not yet been checked. The test needs a
-  stretch of traffic with no window.
+- `top-cal_zq_ref_owed` fails in the coverage build of `make ci` and passes
+  in the plain build, whose random initial state differs. In the coverage
+  build the port-level monitor of section 12.7 stops the run when channel 1
+  issues an idle pull-in REFAB alone at cycle 14,310, judging both channels
+  idle at debt 0. Traced with `+vt_trace`: channel 0 then held a queued write
+  to bank 8 behind its own ZQL and REFAB, and issued its ACT in the same
+  cycle, so it was not idle and the lone pull-in is legal. The monitor judges
+  idleness from the age of the last command and from the ports, not from
+  work accepted and still queued. The monitor is at fault, and it is not yet
+  fixed.
+- `top-ref_tight_progress` fails. The update windows of the test cover every
+  span in which a queued read could be timed, so the progress bound of
+  section 12.8 has not yet been checked, and the test fails on that. In
+  `make ci` the port-level monitor of section 12.7 also reports channel 1
+  issuing a REFAB alone at cycle 15,392 with both debts at 1 and both
+  channels busy. That report was not traced, so whether it is a split of the
+  aligned refresh or the monitor's limit (below) is not known.
+- Mutant row M57 names `top-cal_zq_ref_owed`, which is a listed known
+  failure in the coverage build. The mutant runs use the plain build, where
+  the test passed on seed 1 of this source; seeds 2 and 3, which the mutant
+  run also uses, were not run on this source without the mutant.
 - The long soak (outside CI) was run on the source before the phase
   accumulator of the tick and the owed-refresh rule of section 12.2 (Long
   soak above), and was not run again on this source. Its per-bank runs then
@@ -362,41 +375,45 @@ one seed and in the long per-bank soak.
   section 15 now gates `slot_valid` with one term from registers, which
   lengthens every path from the slot register by about one gate; the full
   design was not synthesized again.
-- `make pnr` is not complete. On the source before this one's refresh,
-  power and port changes, `mdc_phy_if` passes (`make pnr RUNS=mdc_phy_if`:
-  9,872 cells, 243.3 ps of setup slack at the slow corner, 14.6 ps of hold
-  slack at the fast corner, every net routed, no DRC violation), and so do
+- `make pnr` is not complete. Under the present constraints (hold
+  uncertainty 20 ps, the port delays' insertion spread taken inside each
+  corner, Design Description, section 9.1) six runs pass, each with every net
+  routed, no DRC violation and `rst_n` timed. On the source before the
+  refresh, power and port changes of the last two sets of changes:
+  `mdc_phy_if` (`make pnr RUNS=mdc_phy_if`: 9,872 cells, 243.3 ps of setup
+  slack at the slow corner, 14.6 ps of hold slack at the fast corner),
   `mdc_calib` (`make pnr RUNS=mdc_calib`: 1,166 cells, 353.1 ps and
   16.0 ps) and `mdc_fsp_seq` (`make pnr RUNS=mdc_fsp_seq`: 1,169 cells,
-  404.2 ps and 17.4 ps). The earlier hold failures came from the
-  constraints: 50 ps of clock uncertainty on hold made every flop that holds
-  its value through an enable multiplexer fail hold against itself, and the
-  port delays took the insertion spread over both corners. Hold now has
-  20 ps and the spread is taken inside each corner (Design Description,
-  section 9.1). Five runs (`mdc_power`, `mdc_port_bresp`, `mdc_qos_arb`,
-  `mdc_addr_map`, `mdc_port_split`) passed earlier under the former
-  constraints, which timed output setup optimistically, and were not run
-  again. `mdc_rd_return` and `mdc_hazard_rd4` stopped under the former
-  constraints at the flow's hold-repair buffer limit and were not run again.
-  The refresh engine, write buffer, timing engine, queue, scheduler, port
-  front end and register block were not laid out, and the channel wrapper
-  and top level cannot be laid out on this machine.
-- Gate level (`make gate`) passes on netlists of the source before this
-  one's refresh, power and port changes: the X-start reset check in Icarus
-  with all seven unit netlists (36 control bits known for 64 cycles), and
-  `smoke` in Verilator with six of them on the testbench's own flop models
-  (806 cycles). Netlists of units whose instances set parameters
-  (`mdc_fsp_seq`, `mdc_addr_map`, `mdc_port_split`, `mdc_port_bresp`)
-  cannot stand in for them, and the queue, scheduler, port front end and
-  register block are not checked at gate level. The full `mdc_top` netlist
-  does not fit the Icarus compiler in 7 GB.
-- `make ci` took 37 min 33 s in a clean clone with an empty HOME on this
-  eight-core machine, against an aim of 30 minutes, while a full-size
-  synthesis and two layout runs shared the machine. In that run
-  `top-fsp_all_pairs` failed (the split aligned refresh, since fixed) before it was
-  listed as a known failure, and every other job passed or was a listed
-  known failure; the lists and documents changed after the run, no RTL or
-  test.
+  404.2 ps and 17.4 ps). On the source before the tick and owed-refresh
+  changes: `mdc_power` (`make pnr RUNS=mdc_power`: 839 cells, 225.2 ps and
+  25.9 ps), `mdc_port_bresp` (`make pnr RUNS=mdc_port_bresp`: 2,375 cells,
+  494.9 ps and 19.9 ps) and `mdc_qos_arb` (`make pnr RUNS=mdc_qos_arb`:
+  3,049 cells, 70.2 ps and 19.5 ps). `mdc_addr_map` and `mdc_port_split`
+  passed only under the former constraints, which timed output setup
+  optimistically, and `mdc_rd_return` and `mdc_hazard_rd4` stopped under
+  them at the flow's hold-repair buffer limit; none of the four was run
+  again. The refresh engine, write buffer, timing engine, queue, scheduler,
+  port front end, register block and the tick were not laid out, and the
+  channel wrapper and top level cannot be laid out on this machine.
+- Gate level (`make gate`) passes on netlists of the source before the
+  tick and owed-refresh changes: the X-start reset check in Icarus with all
+  seven unit netlists (`mdc_timing`, `mdc_refresh`, `mdc_power`,
+  `mdc_calib`, `mdc_phy_if`, `mdc_hazard`, `mdc_qos_arb`; 36 control bits
+  known for 64 cycles), and `smoke` in Verilator with six of them, the
+  refresh engine kept in RTL, on the testbench's own flop models (806
+  cycles). The refresh engine has changed since. Netlists of units whose
+  instances set parameters (`mdc_fsp_seq`, `mdc_addr_map`,
+  `mdc_port_split`, `mdc_port_bresp`) cannot stand in for them, and the
+  queue, scheduler, port front end, register block and tick are not checked
+  at gate level. The full `mdc_top` netlist does not fit the Icarus compiler
+  in 7 GB.
+- `make ci` took 30 min 46 s in a clean clone with an empty HOME on this
+  eight-core machine, against an aim of 30 minutes, with nothing else
+  running. It passed: 169 jobs passed, the two listed known failures
+  (`top-cal_zq_ref_owed`, `top-ref_tight_progress`) failed, all 49 mutant
+  rows were killed or listed, and coverage was 94.5% of lines and 99.5% of
+  branches with all 30 cover properties hit. Only the README and the
+  Verification Plan changed after the run.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).
@@ -413,7 +430,10 @@ one seed and in the long per-bank soak.
   point.
 - The refresh-off mix fell by up to 0.33 bytes per cycle on three of its
   four runs with the port front-end changes of section 7.6 (still above
-  20.8); the cause is not traced.
+  20.8); the cause is not traced. The refresh-on mix (per-bank refresh)
+  fell by up to 0.56 bytes per cycle (23.37 to 22.81 on seed 1 at the start
+  of the window) between the source before the last three sets of refresh,
+  power and port changes and this one. Which change moved it is not traced.
 - At a low set point self-refresh can be out of reach. A refresh that falls
   due in power-down ends it and restarts the idle time (section 15), so
   self-refresh is entered only while SR_IDLE is shorter than the refresh

@@ -275,9 +275,8 @@ any run up to its first failure, including seed 13 of both halves.
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
 in `dv/known_failures.txt`. Because of the first item and the long soak
-item, this source is not a release: a refresh pull-in limit is still
-exceeded in the per-bank soak on one seed, and the long per-bank soak has
-not been run since the tick was fixed.
+item, this source is not a release: refresh pull-in and postponement limits
+are still exceeded in the per-bank soak and the long per-bank soak.
 
 - `top-soak` on seed 2 and `top-soak_refpb_gap` (the same seed) stop in
   their per-bank half at cycle 103,137, where a REFPB of channel 1 takes the
@@ -328,15 +327,19 @@ not been run since the tick was fixed.
   failure in the coverage build. The mutant runs use the plain build, where
   the test passed on seed 1 of this source; seeds 2 and 3, which the mutant
   run also uses, were not run on this source without the mutant.
-- The long soak (outside CI) was run on the source before the phase
-  accumulator of the tick and the owed-refresh rule of section 12.2 (Long
-  soak above), and was not run again on this source. Its per-bank runs then
-  failed on 12 of 13 seeds, most of them on the tick drift that the
-  accumulator removes; seed 7 stopped on the refresh checker's forced-PRE
-  assertion, whose cause was not traced, and seeds 11 and 13 never entered
-  self-refresh, because PWR0.SR_IDLE of the test is longer than most idle
-  stretches in per-bank mode. All-bank seed 11 stopped on the port-level
-  monitor, whose debts are the device model's.
+- The long per-bank soak still fails on this source. Seeds 1 to 8 of
+  `top-soak_long_pb` were run on the plain build of this RTL after the tick
+  fix, with a limit of 18 minutes each. Seed 7 passes (204,307 cycles). Seed
+  8 completes without a violation but fails because channel 0 never issued
+  SRE. The others stop on the device model's refresh checks: a REFPB of
+  channel 1 takes the debt to -10 against PULLIN 8 at cycle 117,762 (seed
+  1), 41,505 (seed 3), 67,411 (seed 4) and 153,036 (seed 6), and 9
+  refreshes are due against POSTPONE 8 on channel 1 at 323.4 us (seed 2) and
+  on channel 0 at 263.1 us (seed 5). None of these was traced. The tick
+  fix therefore did not remove the per-bank soak failures, which have a
+  cause beyond the drift of the tick. The table above, with its traced
+  causes, is of the source before the tick fix, and the all-bank half was
+  not run again.
 - The port-level monitor of section 12.7 (`mdc_join_mon`, Verification
   Plan, section 1.3) does not model the wait of a channel after its own
   lone REFAB or SRX, uses no deadline through bank age, and takes its debts

@@ -617,6 +617,21 @@ that has elapsed. When TICK changes, the error term is cleared and a nonzero
 value adds one unit to the phase, which moves the tick earlier by less than
 2^-32 of a tick.
 
+The next phase, error term and tick are formed twice, by one
+``mdc_tick_step`` on the active reciprocal and one on the target's, and the
+registers take the copy of the set that the cycle counts. Each copy adds the
+increment to the phase both with and without the error term's carry, and the
+carry only selects the sum, so the error compare runs beside the 34-bit add
+instead of ahead of it. The set is chosen last because it depends on the
+ready compares of the period inputs. The result is the same in every cycle
+as that of one serial add.
+
+Synthesized alone (``make synth DESIGN=mdc_tick``), the tick has 4,752 cells
+and meets 600 MHz at the slow corner with 24.1 ps of slack, on a step of the
+reciprocal divider. The accumulator's own worst path, from ``active_tick`` to
+the phase, has 539.3 ps. With the ready compare, the error carry and the
+phase add in one chain, the path from ``target_tick`` missed by 243.7 ps.
+
 The reciprocals are derived by ``mdc_tick_recip``, a restoring divider of
 2^32 by TICK that retires four quotient bits per cycle on a 13-bit
 compare and subtract, and finishes nine cycles after TICK changes. One

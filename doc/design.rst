@@ -632,6 +632,11 @@ reciprocal divider. The accumulator's own worst path, from ``active_tick`` to
 the phase, has 539.3 ps. With the ready compare, the error carry and the
 phase add in one chain, the path from ``target_tick`` missed by 243.7 ps.
 
+The calibration manager of each channel counts the same tick for its ZQ
+calibration and retraining intervals (Interface Specification, section 16),
+so those intervals keep the elapsed fraction of a tick across a swap as the
+refresh intervals do.
+
 The reciprocals are derived by ``mdc_tick_recip``, a restoring divider of
 2^32 by TICK that retires four quotient bits per cycle on a 13-bit
 compare and subtract, and finishes nine cycles after TICK changes. One

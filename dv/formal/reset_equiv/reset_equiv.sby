@@ -11,6 +11,7 @@
 # pdr, so each task is an unbounded proof.
 
 [tasks]
+m19
 m33
 m60
 
@@ -21,6 +22,7 @@ mode prove
 abc scorr; pdr
 
 [script]
+m19: script m19.ys
 m33: script m33.ys
 m60: script m60.ys
 miter -equiv -flatten -make_assert gold gate miter
@@ -32,6 +34,23 @@ select -assert-none t:$adff %co1 w:* %i a:init %d
 ../../../rtl/include/mdc_defs.vh
 ../../../rtl/include/mdc_tset.vh
 ../../../rtl/include/mdc_regmap.vh
+m19: ../../../rtl/include/mdc_sched.vh
+m19: ../../../rtl/include/mdc_timing.vh
+m19: ../../../rtl/mdc_chan.v
+m19: ../../../rtl/mdc_txq.v
+m19: ../../../rtl/mdc_sched.v
+m19: ../../../rtl/mdc_sched_bank.v
+m19: ../../../rtl/mdc_sched_batch.v
+m19: ../../../rtl/mdc_sched_s1.v
+m19: ../../../rtl/mdc_sched_s1_bank.v
+m19: ../../../rtl/mdc_sched_head.v
+m19: ../../../rtl/mdc_sched_s2.v
+m19: ../../../rtl/mdc_timing.v
+m19: ../../../rtl/mdc_phy_if.v
+m19: ../../../rtl/mdc_refresh.v
+m19: ../../../rtl/mdc_calib.v
+m19: ../../../rtl/mdc_power.v
+m19: m19.ys
 m33: ../../../rtl/mdc_refresh_deadline.v
 m33: m33.ys
 m60: ../../../rtl/mdc_top.v

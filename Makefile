@@ -21,6 +21,7 @@ SEEDS        ?= 1 2 3
 MUTANTS      := $(shell awk -F'\t' 'NR > 1 {print $$1}' dv/mutants/mutants.tsv)
 FORMAL_TASKS := $(foreach f,$(wildcard dv/formal/*/*.sby),$(addprefix $(basename $(notdir $(f)))_, \
                 $(or $(shell awk '/^\[tasks\]/{t=1;next} /^\[/{t=0} t&&NF{print $$1}' $(f)),default)))
+EQUIV_TASKS  := $(shell grep -o -E 'make formal-[A-Za-z0-9_]+' dv/mutants/equivalent.txt | cut -d- -f2-)
 
 export TMPDIR := /tmp
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
@@ -38,12 +39,14 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 CI_BUILD     := $(BUILD)/ci
 
 ci:
-	@rm -f $(CI_BUILD)/unit/*/cov_*.dat $(CI_BUILD)/top/cov_*.dat
+	@rm -f $(CI_BUILD)/unit/*/cov_*.dat $(CI_BUILD)/top/cov_*.dat $(CI_BUILD)/mutants/*/result \
+	    $(CI_BUILD)/formal/*.log
 	@COVERAGE=1 BUILD=$(CI_BUILD) scripts/run_tests.sh lint elab \
 	    $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix unit-,$(UNITS)) \
 	    $(addprefix top-,$(TOP_TESTS)) $(addprefix mutant-,$(MUTANTS)) ; jobs=$$? ; \
+	BUILD=$(CI_BUILD) scripts/mutants.sh summary all ; mutants=$$? ; \
 	python3 scripts/coverage.py $(CI_BUILD) ; report=$$? ; \
-	[ $$jobs -eq 0 ] && [ $$report -eq 0 ]
+	[ $$jobs -eq 0 ] && [ $$mutants -eq 0 ] && [ $$report -eq 0 ]
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
@@ -212,11 +215,16 @@ gate-reset: gate-netlists
 	if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log ; then \
 	    grep 'control bit' $$log | head ; echo "FAIL gate-level reset" ; exit 1 ; fi
 
+# The proofs of the equivalent rows run first, so that the count can check them
 mutants:
-	BUILD=$(BUILD) scripts/mutants.sh run all
+	@$(MAKE) --no-print-directory -k BUILD=$(BUILD) $(addprefix formal-,$(EQUIV_TASKS)) ; proofs=$$? ; \
+	BUILD=$(BUILD) scripts/mutants.sh run all ; rows=$$? ; \
+	[ $$proofs -eq 0 ] && [ $$rows -eq 0 ]
 
 mutants-ci:
-	BUILD=$(BUILD) scripts/mutants.sh run ci
+	@$(MAKE) --no-print-directory -k BUILD=$(BUILD) $(addprefix formal-,$(EQUIV_TASKS)) ; proofs=$$? ; \
+	BUILD=$(BUILD) scripts/mutants.sh run ci ; rows=$$? ; \
+	[ $$proofs -eq 0 ] && [ $$rows -eq 0 ]
 
 mutant-%:
 	@BUILD=$(BUILD) MUTANT_JOBS=$(JOBS) scripts/mutants.sh run $*

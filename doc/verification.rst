@@ -273,7 +273,7 @@ during each wait.
      - A queued request issues within 24 cycles once its starvation limit has passed.
      - Queue and scheduler with every command legal and maintenance off. Bounded, BMC to depth 30, and a cover task.
    * - reset_equiv
-     - Mutants M33 and M60, which change only a reset value, are equivalent to the design.
+     - Mutants M19, M33 and M60, which change only a reset value, are equivalent to the design.
      - A miter of the register's partition against its mutated copy, from reset with ``rst_n`` free. Unbounded, one task per mutant.
 
 1.6 Ordering models
@@ -287,16 +287,40 @@ both.
 1.7 Mutants
 -----------
 
-The table in ``dv/mutants/mutants.tsv`` holds 56 one-line faults. The first
+The table in ``dv/mutants/mutants.tsv`` holds 50 one-line faults. The first
 30, M01 to M15 in control logic and M16 to M30 in data logic, were drawn from
-the units timing, sched, hazard, port, phy_if, regs and ram. M31 to M56 were
-drawn later, two to four per unit and half in control logic, from the
-refresh engine, sequencer, power-state manager, calibration manager, queue,
-address map, synchronous FIFO, channel and top level. Each row gives the old
-and new text and the test that must fail on it, which is the unit test of the
-unit or, for the channel and the top level, a top-level test. The mutants of
-the units listed in ``dv/mutants/ci_units.txt`` run in CI. The results and
-the way rows follow moved lines are described in Mamey-DMC Mutant Table.
+the units timing, sched, hazard, port, phy_if, regs and ram. The rows from
+M31 on were drawn later, two to four per unit and half in control logic, from
+the refresh engine, sequencer, power-state manager, calibration manager,
+queue, address map, synchronous FIFO, channel and top level. Each row gives
+the old and new text and the test that must fail on it, which is the unit
+test of the unit or, for the channel and the top level, a top-level test.
+
+Rows M15, M24, M32, M37, M38 and M59 left the table with their lines. Row
+M19, the reset value of the slot register's queue index, left when the
+register moved from the PHY interface unit into the scheduler, but its logic
+moved with it. It was added back at the end of the table on the scheduler's
+line that resets ``slot_qidx``. Rows M12, M22, M29 and M39 were moved by hand
+to the statements that took over their jobs, with the same faults.
+
+The counts of the table are given below.
+
+==================== ======= ===============================================
+Result               Rows    Rows by id
+==================== ======= ===============================================
+Must be killed       46      Every row not listed below
+Proved equivalent    3       M19, M33, M60 (section 1.5)
+Waived               1       M06
+Known survivors      0
+Total                50
+==================== ======= ===============================================
+
+After the mutant jobs, ``make ci`` and ``make mutants`` print these counts
+from the results of the run and fail when a row has no result, is gone, does
+not build, times out, survives without being waived, proved or listed as a
+known survivor, or is killed only by a test listed as a known failure. A
+proved row counts only when its proof passed in the same run. The results
+and the way rows follow moved lines are described in Mamey-DMC Mutant Table.
 
 1.8 Commands
 ------------

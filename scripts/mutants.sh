@@ -5,7 +5,7 @@
 # draw N KIND FILE...  draw N new lines of KIND (control or data) with shuf
 #                      from FILE... and append rows
 # run ci|all|ID        apply each row to a copy of the tree and run its test
-# summary ci|all       list the last results
+# summary ci|all|ID    count the last results and fail on any open row
 # list ci|all          list the row ids
 # repoint [REF] [ID...] move rows whose statement moved since REF
 #
@@ -137,9 +137,12 @@ run_one() {
 }
 
 # Waived, proved-equivalent and known survivors do not fail a run
+listed_in() {
+    awk '{print $1}' "dv/mutants/$1.txt" 2>/dev/null | grep -q -x -F "$2"
+}
+
 listed() {
-    cat dv/mutants/waived.txt dv/mutants/equivalent.txt dv/mutants/known_survivors.txt 2>/dev/null |
-        awk '{print $1}' | grep -q -x -F "$1"
+    listed_in waived "$1" || listed_in equivalent "$1" || listed_in known_survivors "$1"
 }
 
 # Row ids of ci, all or one id
@@ -170,19 +173,63 @@ run() {
     summary "$which"
 }
 
+# Counts of the selected rows from their last results. A row fails when it
+# has no result, is gone, does not build, times out, survives without a
+# listing or is killed only by a test in dv/known_failures.txt. In a count of
+# more than one row, an equivalent row also needs its proof to have passed in
+# the same build folder.
 summary() {
-    local id result killed=0 failed=0
-    for id in $(select_rows "$1"); do
-        result=$(cat "$build/mutants/$id/result" 2>/dev/null || echo "$id NOT-RUN")
-        echo "$result"
+    local which=$1 id result test proof failing
+    local rows=0 killed=0 equivalent=0 waived=0 known=0 failed=0
+    failing=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}')
+    for id in $(select_rows "$which"); do
+        rows=$((rows + 1))
+        result=$(cat "$build/mutants/$id/result" 2>/dev/null) || result="$id NO-RESULT"
         case "$result" in
-            *KILLED*) killed=$((killed + 1)) ;;
-            *SURVIVED*) if listed "$id"; then echo "    listed survivor (waived, proved equivalent or known issue)"
-                        else failed=$((failed + 1)); fi ;;
-            *) failed=$((failed + 1)) ;;
+            "$id KILLED by "*)
+                test=${result##* }
+                if echo "$failing" | grep -q -x -F "$test"; then
+                    echo "$result, which is a listed known failure"
+                    failed=$((failed + 1))
+                else
+                    killed=$((killed + 1))
+                fi ;;
+            "$id SURVIVED "*)
+                proof=$(awk -v id="$id" '$1 == id' dv/mutants/equivalent.txt | grep -o -E 'make formal-[A-Za-z0-9_]+' | head -1)
+                proof=${proof#make formal-}
+                if listed_in waived "$id"; then
+                    echo "$result, waived"
+                    waived=$((waived + 1))
+                elif listed_in equivalent "$id" && [ "$which" = "$id" ]; then
+                    echo "$result, listed as equivalent (formal-$proof)"
+                    equivalent=$((equivalent + 1))
+                elif listed_in equivalent "$id" && tail -1 "$build/formal/$proof.log" 2>/dev/null | grep -q 'DONE (PASS'; then
+                    echo "$result, proved equivalent by formal-$proof"
+                    equivalent=$((equivalent + 1))
+                elif listed_in equivalent "$id"; then
+                    echo "$result, listed as equivalent but formal-$proof has not passed in $build"
+                    failed=$((failed + 1))
+                elif listed_in known_survivors "$id"; then
+                    echo "$result, known survivor"
+                    known=$((known + 1))
+                else
+                    echo "$result"
+                    failed=$((failed + 1))
+                fi ;;
+            *)
+                echo "$result"
+                failed=$((failed + 1)) ;;
         esac
     done
-    echo "mutants: $killed killed, $failed survived or not run"
+
+    # The customer allows two waivers in the whole table
+    local waivers
+    waivers=$(grep -c -E '^M[0-9]+ ' dv/mutants/waived.txt)
+    if [ "$which" = all ] && [ "$waivers" -gt 2 ]; then
+        echo "waived.txt lists $waivers rows, more than two"
+        failed=$((failed + 1))
+    fi
+    echo "mutants: $rows rows, $killed killed, $equivalent proved equivalent, $waived waived, $known known survivors, $failed failed"
     [ "$failed" -eq 0 ]
 }
 

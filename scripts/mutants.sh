@@ -192,6 +192,7 @@ summary() {
                     echo "$result, which is a listed known failure"
                     failed=$((failed + 1))
                 else
+                    [ "$which" = "$id" ] && echo "$result"
                     killed=$((killed + 1))
                 fi ;;
             "$id SURVIVED "*)

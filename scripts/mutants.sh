@@ -230,7 +230,9 @@ summary() {
         echo "waived.txt lists $waivers rows, more than two"
         failed=$((failed + 1))
     fi
-    echo "mutants: $rows rows, $killed killed, $equivalent proved equivalent, $waived waived, $known known survivors, $failed failed"
+    if [ "$which" = all ] || [ "$which" = ci ]; then
+        echo "mutants: $rows rows, $killed killed, $equivalent proved equivalent, $waived waived, $known known survivors, $failed failed"
+    fi
     [ "$failed" -eq 0 ]
 }
 

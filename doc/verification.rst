@@ -338,10 +338,12 @@ make formal            Every formal task
 make formal-<p>_<task> One task of one proof, for example formal-timing_act
 make coverage          Every unit and top-level test on models built for
                        coverage, then the coverage report
-make mutants           Every row of the mutant table
+make mutants           The proofs of the equivalent rows, every row of the
+                       mutant table, then the counts of the table
 make mutant-<id>       One row of the mutant table
-make ci                Lint, elaboration, every test and the CI mutants as
-                       parallel jobs
+make ci                Lint, elaboration, every formal task, every test and
+                       every mutant row as parallel jobs, then the counts of
+                       the mutant table and the coverage report
 ====================== =====================================================
 
 1.9 Continuous integration
@@ -367,6 +369,8 @@ with ``-O0``. Random initial state (``--x-initial unique``) and
 ``make ci`` also runs every task of ``make formal`` and every row of the
 mutant table, and runs the tests on models built with coverage, so that
 ``make coverage``'s figures are checked on the same run (section 1.10).
+After the jobs it prints the counts of the mutant table and fails on any
+open row (section 1.7).
 
 1.10 Coverage
 -------------

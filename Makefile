@@ -156,15 +156,26 @@ pnr-report:
 # netlists (flattened, one module each). The smoke test leaves out the units'
 # bound checkers, which look at internal signals. The full mdc_top netlist
 # needs more than 7 GB in the Icarus compiler, so it is not used.
-GATE_UNITS   ?= mdc_timing mdc_refresh mdc_power mdc_calib mdc_phy_if mdc_hazard mdc_qos_arb
+GATE_UNITS   ?= mdc_timing mdc_refresh mdc_power mdc_calib mdc_phy_if mdc_hazard mdc_qos_arb \
+                mdc_tick
 CELL_DIR     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 GATE_DIR      = $(BUILD)/gate
 GATE_SMOKE   ?= smoke
 
-# The refresh engine stays in RTL in the smoke test, because the testbench
-# reads its state by hierarchical name, which a flattened netlist lacks.
-GATE_SMOKE_UNITS ?= $(filter-out mdc_refresh,$(GATE_UNITS))
+GATE_SMOKE_UNITS ?= $(GATE_UNITS)
+
+# The refresh pair checker is bound in mdc_chan but reads the refresh
+# engine's internal nets, so it leaves with the engine's own checker.
+gate_checkers = $(1) $(if $(filter mdc_refresh,$(1)),mdc_refresh_pair)
+
+# The testbench reads the QoS arbiter's bucket levels by hierarchical name,
+# which a netlist gets back from a probe bound over its flops.
+gate_probes   = $(wildcard $(foreach unit,$(1),dv/gate/$(unit)_probe.sv))
+
+# mdc_top sets TICK_W on the tick, so the tick's netlist is renamed and runs
+# inside a shell that takes the parameters and checks them.
+GATE_SHELLS  := mdc_tick
 
 # Verilator evaluates the UDP flops of the PDK models like continuous logic,
 # so the smoke test takes its flops from dv/gate/mdc_gate_seq.v. Icarus runs
@@ -173,21 +184,33 @@ SMOKE_CELL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_MODELS)) dv/gate/m
 
 gate_pattern  = $(subst $(eval) ,|,$(strip $(1)))
 gate_rtl      = $(shell grep -v -E '/($(call gate_pattern,$(1)))\.v$$' rtl/mdc.f)
-gate_netlists = $(foreach unit,$(1),$(abspath $(BUILD))/syn/results/asap7/gate_$(unit)/base/1_2_yosys.v)
+gate_netlist  = $(abspath $(BUILD))/syn/results/asap7/gate_$(1)/base/1_2_yosys.v
+gate_netlists = $(foreach unit,$(1),$(if $(filter $(unit),$(GATE_SHELLS)), \
+                    $(GATE_DIR)/$(unit)_netlist.v dv/gate/$(unit)_gate.v,$(call gate_netlist,$(unit))))
 
-.PHONY: gate gate-netlists gate-smoke gate-reset
+.PHONY: gate gate-netlists gate-shells gate-smoke gate-reset
 
 gate: gate-smoke gate-reset
 
 gate-netlists:
 	$(MAKE) -C syn gate-netlists GATE_UNITS="$(GATE_UNITS)" BUILD=$(abspath $(BUILD))
 
-gate-smoke: gate-netlists
+gate-shells: gate-netlists
+	@mkdir -p $(GATE_DIR)
+	@for unit in $(filter $(GATE_SHELLS),$(GATE_UNITS)) ; do \
+	    sed -E "s/^module $$unit ?\(/module $${unit}_netlist(/" $(call gate_netlist,$$unit) \
+	        > $(GATE_DIR)/$${unit}_netlist.v ; \
+	    grep -q "^module $${unit}_netlist(" $(GATE_DIR)/$${unit}_netlist.v || \
+	        { echo "FAIL no module $$unit in its netlist" ; exit 1 ; } ; \
+	done
+
+gate-smoke: gate-shells
 	@mkdir -p $(GATE_DIR)/smoke
 	@echo "$(call gate_rtl,$(GATE_SMOKE_UNITS))" | tr ' ' '\n' > $(GATE_DIR)/smoke/tb.f
-	@grep -v -E '^-f rtl/mdc.f|/($(call gate_pattern,$(GATE_SMOKE_UNITS)))_chk\.sv$$' dv/tb/tb.f \
+	@grep -v -E '^-f rtl/mdc.f|/($(call gate_pattern,$(call gate_checkers,$(GATE_SMOKE_UNITS))))_chk\.sv$$' dv/tb/tb.f \
 	    >> $(GATE_DIR)/smoke/tb.f
-	@echo "$(call gate_netlists,$(GATE_SMOKE_UNITS)) $(SMOKE_CELL_MODELS)" | tr ' ' '\n' >> $(GATE_DIR)/smoke/tb.f
+	@echo "$(call gate_netlists,$(GATE_SMOKE_UNITS)) $(call gate_probes,$(GATE_SMOKE_UNITS)) $(SMOKE_CELL_MODELS)" | \
+	    tr ' ' '\n' | grep . >> $(GATE_DIR)/smoke/tb.f
 	$(VERILATOR) --binary $(VFLAGS) -Wno-lint -Wno-style -f $(GATE_DIR)/smoke/tb.f \
 	    --top-module tb_top -Mdir $(GATE_DIR)/smoke -o sim > $(GATE_DIR)/smoke/build.log 2>&1 || \
 	    { tail -30 $(GATE_DIR)/smoke/build.log ; exit 1 ; }
@@ -201,7 +224,7 @@ gate-smoke: gate-netlists
 # Icarus runs in SystemVerilog mode because mdc_hazard drives variables from
 # continuous assignments, which Verilog-2005 does not allow, when GATE_UNITS
 # leaves it in RTL.
-gate-reset: gate-netlists
+gate-reset: gate-shells
 	@mkdir -p $(GATE_DIR)/reset
 	iverilog -g2012 -Irtl/include -o $(GATE_DIR)/reset/sim.vvp dv/gate/tb_gate_reset.v \
 	    $(call gate_rtl,$(GATE_UNITS)) $(call gate_netlists,$(GATE_UNITS)) $(CELL_MODELS) > $(GATE_DIR)/reset/build.log 2>&1 || \

@@ -958,8 +958,9 @@ in every run, with over 900 ps of recovery slack.
 ``make gate`` runs two checks on synthesized netlists. The netlists are made
 by the target (``make gate-netlists``) and never kept in the repository. The
 units ``mdc_timing``, ``mdc_refresh``, ``mdc_power``, ``mdc_calib``,
-``mdc_phy_if``, ``mdc_hazard`` and ``mdc_qos_arb`` are synthesized one by
-one, flattened to one module each (``GATE_UNITS`` selects others). The full
+``mdc_phy_if``, ``mdc_hazard``, ``mdc_qos_arb`` and ``mdc_tick`` are
+synthesized one by one, flattened to one module each (``GATE_UNITS`` selects
+others). The full
 ``mdc_top`` netlist of 700,000 cells is used in neither check, because its
 models do not fit the build machine.
 
@@ -973,29 +974,36 @@ or 1. Unknown payload bits are counted and printed but do not fail the check.
 ``make gate-smoke`` builds the top-level testbench in Verilator with the unit
 netlists in place of the units' RTL and runs the test ``smoke``
 (``GATE_SMOKE`` selects another). The units' bound checkers are left out,
-because they look at internal signals. The refresh engine stays in RTL
-(``GATE_SMOKE_UNITS``), because the testbench reads its state by
-hierarchical name. Verilator evaluates the UDP flops of the PDK's cell models
+because they look at internal signals, and so is the refresh pair checker
+with the refresh engine. The QoS share test reads the arbiter's bucket levels,
+which a bound probe (``dv/gate/mdc_qos_arb_probe.sv``) rebuilds from the
+netlist's flops. The tick's instance sets its width, which Icarus refuses on a
+netlist module, so the tick netlist runs inside a shell
+(``dv/gate/mdc_tick_gate.v``) that stops the run unless the parameters match
+the netlist. Verilator evaluates the UDP flops of the PDK's cell models
 like continuous logic, so that data passes two flops on one clock edge.
 A three-flop shift chain shows this in Verilator 5.052 and not in Icarus.
 The smoke test therefore takes its flops from ``dv/gate/mdc_gate_seq.v``,
 which updates them on the clock edge.
 
 The results are below. The netlists were synthesized from the RTL of commit
-60ada62 with ``make gate-netlists`` and the default ``GATE_UNITS``.
+72c0e28 with ``make gate-netlists`` and the default ``GATE_UNITS``. On the
+same gate-level build the tests ``qos_share``, ``refresh_pb``,
+``refresh_ab``, ``fsp_switch``, ``axi_smoke`` and ``cal_zq`` also passed on
+seed 1.
 
 =======================  ============================  ===============  ==============================
 Check                    Netlists                      Flop models      Result
 =======================  ============================  ===============  ==============================
-``make gate-reset``      all seven units               PDK (Icarus 13)  pass, 36 control bits known
+``make gate-reset``      all eight units               PDK (Icarus 13)  pass, 36 control bits known
                                                                         for 64 cycles, 932 of 1,066
                                                                         payload bits unknown
-``make gate-smoke``      six units, refresh in RTL     own (Verilator)  pass, ``smoke`` seed 1 in
+``make gate-smoke``      all eight units               own (Verilator)  pass, ``smoke`` seed 1 in
                                                                         806 cycles
 =======================  ============================  ===============  ==============================
 
 The reset check took 6 minutes, and the Verilator build of the smoke test
-with the six netlists 43 minutes, on the shared machine. A unit netlist is
+with the six netlists of the earlier run 43 minutes, on the shared machine. A unit netlist is
 synthesized with the module's default parameters, so it can stand only for
 instances that set none. ``mdc_fsp_seq`` (``NUM_CH``), ``mdc_addr_map``,
 ``mdc_port_split`` and ``mdc_port_bresp`` (per-port widths) were synthesized

@@ -4,6 +4,7 @@
 
 module mdc_join_mon
   import mdc_dv_pkg::*;
+  import mdc_ref_pkg::*;
 #(
     parameter int NUM_CH       = 2,
     parameter bit MAINT_EXCEPT = 1'b0
@@ -33,11 +34,19 @@ module mdc_join_mon
     input logic [  NUM_CH-1:0] phy_init_ack,
     input logic                clkm_req,
     input logic                clkm_ack,
+    input logic [       4*32-1:0] axi_araddr,
+    input logic [        4*8-1:0] axi_arlen,
+    input logic [        4*3-1:0] axi_arsize,
+    input logic [        4*2-1:0] axi_arburst,
     input logic [         3:0] axi_arvalid,
     input logic [         3:0] axi_arready,
     input logic [         3:0] axi_rvalid,
     input logic [         3:0] axi_rready,
     input logic [         3:0] axi_rlast,
+    input logic [       4*32-1:0] axi_awaddr,
+    input logic [        4*8-1:0] axi_awlen,
+    input logic [        4*3-1:0] axi_awsize,
+    input logic [        4*2-1:0] axi_awburst,
     input logic [         3:0] axi_awvalid,
     input logic [         3:0] axi_awready,
     input logic [         3:0] axi_wvalid,
@@ -52,11 +61,14 @@ module mdc_join_mon
   // other channel was preparing in its cycle has opened. Debts come from the
   // device model's due count, which trails the block by up to one tick, taken
   // MARGIN cycles early so that they never exceed the block's own.
+  // SETTLE covers the registers between the ports and the refresh engine and
+  // the end of a read window after its last beat. WAIT_SLACK stretches the
+  // wait after a lone REFAB or SRX over the registered join terms.
   localparam int DEPTH = 4096;
   localparam int DECIDE = 1024;
   localparam int MARGIN = 8;
-  localparam int QUIET = 512;
-  localparam int COMMAND_SETTLE = 16;
+  localparam int SETTLE = 32;
+  localparam int WAIT_SLACK = 4;
   localparam int SWITCH_LIMIT = 20000;
 
   // ==========================================================================
@@ -76,6 +88,7 @@ module mdc_join_mon
     chan_rec_t ch;
     longint    due;
     longint    issued;
+    longint    wait_until;
   } rec_t;
 
   rec_t         rec            [NUM_CH] [DEPTH];
@@ -96,10 +109,15 @@ module mdc_join_mon
   bit           switch_busy;
   bit           switch_swap;
   longint       switch_at;
+  bit    [31:0] amap           [     4];
+  mdc_addr_map  map            = new();
 
-  // Port activity
-  int           outstanding    [     4];
-  longint       last_port;
+  // Accepted work per channel
+  int           reads_out      [     4];
+  longint       read_chunks    [NUM_CH];
+  longint       write_chunks   [NUM_CH];
+  longint       last_busy      [NUM_CH];
+  longint       wait_until     [NUM_CH];
   longint       last_traffic   [NUM_CH];
   longint       last_command   [NUM_CH];
   bit           train_start_q  [NUM_CH];
@@ -111,6 +129,7 @@ module mdc_join_mon
   int           pairs;
   int           lone_checked;
   int           lone_allowed;
+  int           lone_waiting;
   int           lone_excepted;
   int           lone_unchecked;
   int           violations;
@@ -140,7 +159,12 @@ module mdc_join_mon
       idle_limit  <= 32;
       switch_busy <= 1'b0;
       switch_swap <= 1'b0;
+      amap        <= '{32'h0010_0A02, 32'h0908_0706, 32'h0, 32'h0};
     end else begin
+      if (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr)
+        for (int i = 0; i < 4; i++)
+          if (apb_paddr[11:2] == REG_AMAP0[11:2] + 10'(i))
+            for (int b = 0; b < 4; b++) if (apb_pstrb[b]) amap[i][8*b+:8] <= apb_pwdata[8*b+:8];
       if (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr && apb_pstrb[0]) begin
         if (apb_paddr[11:2] == REG_CTRL[11:2]) begin
           ref_en <= apb_pwdata[CTRL_REF_EN];
@@ -170,16 +194,62 @@ module mdc_join_mon
   end
 
   // ==========================================================================
-  // AXI activity
+  // Accepted work per channel
   // ==========================================================================
+  // Every chunk is one RD, WR or MWR command of its channel, so a channel
+  // holds work from the AR or AW handshake until the command of its last
+  // chunk. A write is answered once its chunks are in the queue, so B does
+  // not end it. A read chunk answered without RD (out-of-step recovery)
+  // would stay counted, so the read count is cleared whenever no read is
+  // outstanding at any port.
+  function automatic void add_chunks(int port, bit write, bit [31:0] addr, int len, int size, int burst);
+    mdc_axi_txn txn = new(port, write, 6'd0, addr, len, size, burst);
+    longint     region = -1;
+    if (txn.proto_err) return;
+    for (int n = 0; n <= len; n++) begin
+      int        ch;
+      bit [ 3:0] bank;
+      bit [15:0] row;
+      bit [ 5:0] col;
+      longint    here = longint'(txn.beat_addr[n]) >> 5;
+      if (n == 0 || burst == BURST_FIXED || here != region)
+        if (map.decode(longint'(txn.beat_addr[n]), ch, bank, row, col)) begin
+          if (write) write_chunks[ch]++;
+          else read_chunks[ch]++;
+        end
+      region = here;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      foreach (outstanding[p]) outstanding[p] <= 0;
+      foreach (reads_out[p]) reads_out[p] = 0;
+      foreach (read_chunks[c]) begin
+        read_chunks[c]  = 0;
+        write_chunks[c] = 0;
+      end
     end else begin
-      foreach (outstanding[p])
-      outstanding[p] <= outstanding[p] + ((axi_arvalid[p] && axi_arready[p]) ? 1 : 0) +
-            ((axi_awvalid[p] && axi_awready[p]) ? 1 : 0) - ((axi_rvalid[p] && axi_rready[p] && axi_rlast[p]) ? 1 : 0) -
-            ((axi_bvalid[p] && axi_bready[p]) ? 1 : 0);
+      map.set_regs(amap[0], amap[1], amap[2], amap[3]);
+      for (int p = 0; p < 4; p++) begin
+        if (axi_arvalid[p] && axi_arready[p]) begin
+          reads_out[p]++;
+          add_chunks(p, 1'b0, axi_araddr[32*p+:32], int'(axi_arlen[8*p+:8]), int'(axi_arsize[3*p+:3]),
+                     int'(axi_arburst[2*p+:2]));
+        end
+        if (axi_awvalid[p] && axi_awready[p])
+          add_chunks(p, 1'b1, axi_awaddr[32*p+:32], int'(axi_awlen[8*p+:8]), int'(axi_awsize[3*p+:3]),
+                     int'(axi_awburst[2*p+:2]));
+        if (axi_rvalid[p] && axi_rready[p] && axi_rlast[p]) reads_out[p]--;
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        bit [4:0] op;
+        op = phy_cmd_op[5*c+:5];
+        if (read_chunks[c] > 0 || write_chunks[c] > 0) last_busy[c] = cycle;
+        if (phy_cmd_valid[c] && op == MDC_OP_RD) read_chunks[c]--;
+        if (phy_cmd_valid[c] && (op == MDC_OP_WR || op == MDC_OP_MWR)) write_chunks[c]--;
+      end
+      if (reads_out[0] == 0 && reads_out[1] == 0 && reads_out[2] == 0 && reads_out[3] == 0)
+        foreach (read_chunks[c]) read_chunks[c] = 0;
     end
   end
 
@@ -194,10 +264,8 @@ module mdc_join_mon
 
   function automatic void sample ();
     int slot = int'(cycle % DEPTH);
-    bit ports_busy = 1'b0;
-    foreach (outstanding[p]) if (outstanding[p] != 0) ports_busy = 1'b1;
-    if ((axi_arvalid | axi_awvalid | axi_wvalid) != '0) ports_busy = 1'b1;
-    if (ports_busy) last_port = cycle;
+    bit paired = phy_cmd_valid[0] && phy_cmd_valid[1] && phy_cmd_op[4:0] == MDC_OP_REFAB &&
+        phy_cmd_op[9:5] == MDC_OP_REFAB;
 
     ref_en_rec[slot]   = ref_en && !ref_pb;
     postpone_rec[slot] = postpone;
@@ -220,8 +288,12 @@ module mdc_join_mon
       r.opens        = (phy_train_start[c] && !train_start_q[c]) || (phy_upd_ack[c] && !upd_ack_q[c]) ||
                        (phy_freq_req[c] && !freq_req_q[c]) || (phy_init_req[c] && !init_req_q[c]) ||
                        (r.valid && op == MDC_OP_SRE);
-      r.idle = cycle - last_port > QUIET && cycle - last_traffic[c] > QUIET &&
-               cycle - last_command[c] > idle_limit + COMMAND_SETTLE;
+      r.idle = cycle - last_busy[c] > idle_limit + SETTLE && cycle - last_traffic[c] > idle_limit + SETTLE &&
+               cycle - last_command[c] > idle_limit + SETTLE;
+      if (d != null && d.tset[d.active_sp] != null && r.valid && !paired) begin
+        if (op == MDC_OP_REFAB) wait_until[c] = cycle + longint'(d.tset[d.active_sp].trfcab);
+        if (op == MDC_OP_SRX) wait_until[c] = cycle + longint'(d.tset[d.active_sp].txsr);
+      end
       train_start_q[c] = phy_train_start[c];
       upd_ack_q[c] = phy_upd_ack[c];
       freq_req_q[c] = phy_freq_req[c];
@@ -229,11 +301,11 @@ module mdc_join_mon
       rec[c][slot].ch = r;
       rec[c][slot].due = (d != null) ? d.ref_due : 0;
       rec[c][slot].issued = (d != null) ? d.ref_issued : 0;
+      rec[c][slot].wait_until = wait_until[c];
       if (r.check_on) seen_on = 1'b1;
     end
 
-    if (phy_cmd_valid[0] && phy_cmd_valid[1] && phy_cmd_op[4:0] == MDC_OP_REFAB && phy_cmd_op[9:5] == MDC_OP_REFAB)
-      pairs++;
+    if (paired) pairs++;
     else if ((phy_cmd_valid[0] && phy_cmd_op[4:0] == MDC_OP_REFAB) ||
              (phy_cmd_valid[1] && phy_cmd_op[9:5] == MDC_OP_REFAB)) begin
       int lone = (phy_cmd_valid[0] && phy_cmd_op[4:0] == MDC_OP_REFAB) ? 0 : 1;
@@ -310,6 +382,14 @@ module mdc_join_mon
       return;
     end
 
+    // Wait after a lone REFAB or SRX of the other channel. The lone refresh
+    // may be at its deadline through bank age or headroom, which the ports
+    // do not show, so the other channel is taken as unable to join it.
+    if (m < rec[other][slot_of(m)].wait_until + WAIT_SLACK) begin
+      lone_waiting++;
+      return;
+    end
+
     // A maintenance command of the other channel in cycle n-1 excepts the split
     prior = rec[other][slot_of(m)].ch;
     if (MAINT_EXCEPT && prior.valid && !is_traffic(
@@ -342,8 +422,8 @@ module mdc_join_mon
     while (candidates.size() > 0) judge(candidates.pop_front(), cycle - 1);
     if (seen_on) begin
       $display(
-          "RESULT aligned refresh (section 12.7): %0d REFAB pairs, %0d lone REFABs checked (%0d allowed, %0d excepted, %0d splits), %0d not checked",
-          pairs, lone_checked, lone_allowed, lone_excepted, violations, lone_unchecked);
+          "RESULT aligned refresh (section 12.7): %0d REFAB pairs, %0d lone REFABs checked (%0d allowed, %0d in the wait of the other channel, %0d excepted, %0d splits), %0d not checked",
+          pairs, lone_checked, lone_allowed, lone_waiting, lone_excepted, violations, lone_unchecked);
       $display(
           "RESULT aligned refresh: %0d lone REFABs within 64 cycles after a lone REFAB of the other channel",
           near_splits);

@@ -3,8 +3,8 @@
 +incdir+dv/tests
 -f rtl/mdc.f
 dv/tb/mdc_dv_pkg.sv
-dv/tb/mdc_join_mon.sv
 dv/tests/mdc_ref_pkg.sv
+dv/tb/mdc_join_mon.sv
 dv/tb/mdc_clkm_model.sv
 dv/tb/mdc_phy_model.sv
 dv/tb/mdc_apb_master.sv

@@ -224,24 +224,42 @@
   // Read progress at the all-bank progress row
   // ==========================================================================
   // The review_t11 programming (POSTPONE 2, PULLIN 1, UPD_WIN 2, one-cycle
-  // ticks, update windows on the two channels in turn) with the interval at
-  // exactly the progress row of section 12.8. While a channel holds a read
-  // and no update window is requested or open on either channel, an RD must
-  // go out on it within the progress gap G of section 12.8.
-  localparam int VT_TP_WINDOWS = 16;
+  // ticks) with the interval at exactly the progress row of section 12.8.
+  // Update windows on the two channels in turn build up the debt, and each
+  // burst of windows is followed by a stretch of twice G without windows.
+  // While a channel holds a read and no update window is requested or open
+  // on either channel, an RD must go out on it within the progress gap G of
+  // section 12.8. Every stretch must keep a read queued outside the windows
+  // for longer than G on each channel, so that the bound is exercised.
+  localparam int VT_TP_ROUNDS  = 3;
+  localparam int VT_TP_WINDOWS = 4;
 
   bit            vt_tp_on;
   int            vt_tp_gap;
   longint        vt_tp_last [2];
   longint        vt_tp_worst [2];
   bit            vt_tp_failed [2];
+  longint        vt_tp_run [2];
+  longint        vt_tp_cover [2];
 
   always @(negedge clk) begin
     if (vt_tp_on && rst_n)
       for (int ch = 0; ch < 2; ch++) begin
-        bit read_here = phy_cmd_valid[ch] && phy_cmd_op[5*ch+:5] == MDC_OP_RD;
-        bit exempt = (phy_upd_req != 2'b00) || (phy_upd_ack != 2'b00);
-        if (read_here || exempt || get_agent(2 * ch).idle()) begin
+        bit read_here;
+        bit exempt;
+        bit queued;
+        read_here = phy_cmd_valid[ch] && phy_cmd_op[5*ch+:5] == MDC_OP_RD;
+        exempt    = (phy_upd_req != 2'b00) || (phy_upd_ack != 2'b00);
+        queued    = !get_agent(2 * ch).idle();
+
+        // Span with a read queued outside the windows
+        if (queued && !exempt) begin
+          vt_tp_run[ch]++;
+          if (vt_tp_run[ch] > vt_tp_cover[ch]) vt_tp_cover[ch] = vt_tp_run[ch];
+        end else vt_tp_run[ch] = 0;
+
+        // Gap between RD commands
+        if (read_here || exempt || !queued) begin
           vt_tp_last[ch] = vt_cycle;
         end else begin
           if (vt_cycle - vt_tp_last[ch] > vt_tp_worst[ch]) vt_tp_worst[ch] = vt_cycle - vt_tp_last[ch];
@@ -253,6 +271,15 @@
         end
       end
   end
+
+  // Reads on both channels, at most 8 outstanding per port
+  task automatic vt_tp_reads(longint stop_at);
+    while (vt_cycle < stop_at) begin
+      if (get_agent(0).outstanding() < 8) void'(vt_rv_read(0, 0, 4'($urandom_range(15)), 16'($urandom_range(900)), 6'($urandom_range(63)), 1));
+      if (get_agent(2).outstanding() < 8) void'(vt_rv_read(2, 1, 4'($urandom_range(15)), 16'($urandom_range(900)), 6'($urandom_range(63)), 2));
+      @(negedge clk);
+    end
+  endtask
 
   task automatic vt_test_tp_ref_tight_progress();
     mdc_timing_set s;
@@ -287,32 +314,43 @@
     $display("NOTE ref_tight_progress: interval %0d cycles (tRFCab %0d, close-out %0d, tRCD %0d), chain %0d, G %0d cycles",
              s.refiab, s.trfcab, close_out, s.trcd, chain, vt_tp_gap);
 
-    // Update windows in turn under reads on both channels
     vt_tp_last   = '{vt_cycle, vt_cycle};
     vt_tp_worst  = '{0, 0};
     vt_tp_failed = '{1'b0, 1'b0};
+    vt_tp_run    = '{0, 0};
     vt_tp_on     = 1'b1;
-    for (int w = 0; w < VT_TP_WINDOWS; w++) begin
-      longint stop_at = vt_cycle + 4 * interval;
-      int     hold = 250 + 50 * (w % 4);
-      if (w % 2 == 0) g_phy[0].u_phy.request_update(hold);
-      else g_phy[1].u_phy.request_update(hold);
-      while (vt_cycle < stop_at) begin
-        if (get_agent(0).outstanding() < 8) void'(vt_rv_read(0, 0, 4'($urandom_range(15)), 16'($urandom_range(900)), 6'($urandom_range(63)), 1));
-        if (get_agent(2).outstanding() < 8) void'(vt_rv_read(2, 1, 4'($urandom_range(15)), 16'($urandom_range(900)), 6'($urandom_range(63)), 2));
-        @(negedge clk);
-        if (phy_upd_ack != 2'b00) windows++;
+    for (int round = 0; round < VT_TP_ROUNDS; round++) begin
+      // Update windows in turn under reads
+      for (int w = 0; w < VT_TP_WINDOWS; w++) begin
+        longint stop_at = vt_cycle + 4 * interval;
+        int     hold = 250 + 50 * (w % 4);
+        if (w % 2 == 0) g_phy[0].u_phy.request_update(hold);
+        else g_phy[1].u_phy.request_update(hold);
+        while (vt_cycle < stop_at) begin
+          vt_tp_reads(vt_cycle + 1);
+          if (phy_upd_ack != 2'b00) windows++;
+        end
       end
+
+      // Stretch without windows
+      while (phy_upd_req != 2'b00 || phy_upd_ack != 2'b00 || g_phy[0].u_phy.upd_pending || g_phy[1].u_phy.upd_pending)
+        vt_tp_reads(vt_cycle + 1);
+      vt_tp_cover = '{0, 0};
+      vt_tp_reads(vt_cycle + 2 * longint'(vt_tp_gap));
+      $display("RESULT ref_tight_progress round %0d: reads queued outside windows for %0d and %0d cycles, longest span without RD so far %0d and %0d",
+               round, vt_tp_cover[0], vt_tp_cover[1], vt_tp_worst[0], vt_tp_worst[1]);
+      for (int ch = 0; ch < 2; ch++)
+        if (vt_tp_cover[ch] <= longint'(vt_tp_gap))
+          vt_fail($sformatf("round %0d: channel %0d held a read outside the windows for only %0d cycles, so G = %0d was not exercised",
+                            round, ch, vt_tp_cover[ch], vt_tp_gap));
     end
 
-    // At most 8 reads per channel are left after the last window
-    vt_wait_idle(8 * vt_tp_gap + 256, "reads after the last update window");
+    // At most 8 reads per channel are left
+    vt_wait_idle(8 * vt_tp_gap + 256, "reads after the last stretch");
     vt_tp_on = 1'b0;
     $display("RESULT ref_tight_progress: longest span without RD %0d and %0d cycles against G %0d, %0d window cycles",
              vt_tp_worst[0], vt_tp_worst[1], vt_tp_gap, windows);
     if (windows == 0) vt_fail("no update window opened, so the refresh debt was never built up");
-    if (vt_tp_worst[0] == 0 && vt_tp_worst[1] == 0)
-      vt_fail("no span with a read queued fell outside the update windows, so G was never checked");
     vt_finish();
   endtask
 

@@ -129,10 +129,11 @@ channel, the slot of that command binds and the rule is named CA occupancy.
 
 The aligned-refresh monitor (``mdc_join_mon``) checks section 12.7 from the
 ports in every top-level test that runs all-bank refresh with the device
-model's deadline check on. It follows CTRL and REF0 from the APB writes, each
-channel's debt from the REFAB commands on the slot and the device model's due
-count, the maintenance windows from the PHY and clock-manager handshakes and
-the FSP_SWITCH write, and the AXI handshakes of every port. A REFAB of one
+model's deadline check on. It follows CTRL, REF0 and the AMAP registers from
+the APB writes, each channel's debt from the REFAB commands on the slot and
+the device model's due count, the maintenance windows from the PHY and
+clock-manager handshakes and the FSP_SWITCH write, and the AR and AW
+handshakes of every port. A REFAB of one
 channel without a REFAB of the other in the same cycle n fails the test when
 both channels could join in cycle n-1 by the terms below, each taken at the
 side that cannot make a legal split fail.
@@ -140,14 +141,25 @@ side that cannot make a legal split fail.
 - The debt of each channel counts the dues of the device model eight cycles
   earlier, which trail the block's own, against the REFAB commands issued
   before cycle n.
-- A channel is idle only when no port has had a transaction outstanding or a
-  request waiting for 512 cycles, the channel has had no traffic command and
-  no data for as long, and it has sent no command of any kind for REF0.IDLE
-  plus 16 cycles, because any command in flight at the PHY interface restarts
-  the idle time of section 12.2.
+- A channel is idle only when it has held no accepted work and sent no
+  command of any kind for REF0.IDLE plus 16 cycles, and carried no data beat
+  for REF0.IDLE plus 32 cycles. The 16 cycles cover the registers between the
+  ports and the refresh engine, and the 32 also the rest of a read window
+  after its last beat.
+- Accepted work is counted per channel through the address map of section 9.
+  Every chunk of a read or a write (section 7.1) counts from its AR or AW
+  handshake until the RD, WR or MWR command of its channel, since each chunk
+  is one such command (section 8.1). The B response does not end a write,
+  because it is sent once the chunks are queued (section 7.5). Chunks with a
+  decode error and transactions with a protocol error are not counted. The
+  read count is cleared whenever no read is outstanding at any port, so that
+  a read answered without RD in out-of-step recovery does not hold the
+  channel busy.
 - A refresh has reached its deadline only when its debt is at least POSTPONE,
   or 1 while POSTPONE is 0. The deadline through the age of section 12.6 is
-  not used.
+  not used, because section 12.2 does not say how close to the deadline a
+  bank forces its refresh. It could only add joins, so leaving it out can
+  hide a split but cannot fail a legal REFAB.
 - A REFAB is judged 1,024 cycles after it, and is not judged when either
   channel was in self-refresh, in a window or a handshake (update, retraining,
   switch, recovery) around cycle n-1, or opened a window (``phy_upd_ack``,
@@ -157,12 +169,17 @@ side that cannot make a legal split fail.
   channel, so none is made (parameter ``MAINT_EXCEPT`` at 0). Set to 1, the
   monitor would excuse a REFAB alone after a command other than a traffic
   command or a refresh of the other channel in cycle n-1.
-- The wait of a channel after its own lone REFAB or SRX (section 12.7) is not
-  modelled, so a REFAB at its deadline that goes out alone while the other
-  channel is inside that wait would be reported as a split.
+- After a REFAB that a channel issued alone, and after its SRX, the channel
+  cannot join a refresh at its deadline for tRFCab or tXSR of the active set
+  (section 12.7). The monitor extends that wait by 4 cycles for the
+  registered join terms. A lone REFAB of the other channel inside the wait
+  is counted and not failed, because its refresh may be at the deadline
+  through bank age, which the ports do not show. A split in which the lone
+  refresh is not at its deadline is therefore missed inside the wait.
 
-Each test prints the number of pairs, of lone REFABs judged, allowed, excepted
-and failed, of lone REFABs not judged, and of lone REFABs that follow a lone
+Each test prints the number of pairs, of lone REFABs judged, allowed, in the
+wait of the other channel, excepted and failed, of lone REFABs not judged,
+and of lone REFABs that follow a lone
 REFAB of the other channel within 64 cycles.
 
 The device model counts refresh dues on a nominal time line that starts with
@@ -381,10 +398,7 @@ planned     Not yet written
 Every unit test is passing. The top-level tests that fail are listed in
 ``dv/known_failures.txt`` and in the README's known issues: soak on seed 2
 and soak_refpb_gap stop in their per-bank half on the device model's pull-in
-limit, ref_tight_progress has not yet timed a span outside the update
-windows, and cal_zq_ref_owed, which passes in the plain build, stops in the coverage
-build on the aligned-refresh monitor, which counts a channel with a write
-queued behind its maintenance commands as idle.
+limit.
 
 fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
 tests do, keep the channels busy with deep traffic and the longest idle time
@@ -703,8 +717,8 @@ that check it.
      - STATUS.REF_UNMET follows REF_EN and REF_RATE within 30 cycles on both sides of the condition, IRQ_STATUS.REF_UNMET_CHc is set on each rise only, and refreshes keep going out at the spacing the condition allows while the device runs hot. The soak programs inside the condition and fails if it is reported unmet. The unit testbench checks that STATUS.REF_UNMET matches the condition within 32 cycles of any change, on random programming on both sides of it, that its event marks every rise, and that refreshes keep issuing outside it.
    * - 12.8
      - Progress row and the bound G between RD commands
-     - ref_tight_progress (failing)
-     - The review_t11 programming with the interval at exactly the progress row (228 cycles at the top set point) and update windows on the two channels in turn. While a channel holds a read and no update window is requested or open on either channel, every span without an RD on it is checked against G (14,127 cycles), and the reads left after the last window must complete within 8 G + 256 cycles. On seed 1 the run completed every read (422) with no deadline missed and no timing violation, but an update window was requested or open on one of the channels in every cycle with a read queued, so the span check never ran (longest checked spans 0 and 0). The test now fails when no span was checked, and a traffic stretch without windows is still to be added. Writes, per-bank mode and the other windows are not covered.
+     - ref_tight_progress (passing)
+     - The review_t11 programming with the interval at exactly the progress row (228 cycles at the top set point). In each of three rounds, four update windows on the two channels in turn build up the debt under reads on both channels, and a stretch of 2 G without windows follows. While a channel holds a read and no update window is requested or open on either channel, every span without an RD on it is checked against G (14,127 cycles). Each stretch must keep a read queued outside the windows for longer than G on both channels, so that the bound is exercised, and the reads left at the end must complete within 8 G + 256 cycles. On seed 1 the longest spans without RD were 927 and 954 cycles, and every stretch held reads outside the windows for at least 28,328 cycles. Writes, per-bank mode and the other windows are not covered.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
@@ -739,7 +753,7 @@ that check it.
      - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An entry command picked before a rise of the urgency level that forbids the entry does not reach the slot (PDE, SRE and PREA in unit-power, PDE and SRE in unit-sched, SRE at the top level). An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1 at the top set point. At set points 1 to 3 the exit command and the charged latency of both rows of the bound are checked with the AR handshake swept across the entry command.
    * - 16
      - ZQ calibration and periodic retraining
-     - unit-calib (passing), cal_zq and cal_train_update (passing), cal_zq_ref_owed
+     - unit-calib (passing), cal_zq and cal_train_update (passing), cal_zq_ref_owed (passing)
      - ZQ placed after a refresh, in idle time or at its deadline, ZQL on its first legal cycle, and periodic retraining. At the top level ZQ falls due while a refresh is owed, and the device model checks ZQ against tRFCab.
    * - 17
      - PHY or clock manager that never acknowledges
@@ -872,7 +886,7 @@ axi_sideband          Exclusive accesses with random AxCACHE, AxPROT and AxQOS  
 reset_hs_switch       Block-alone reset at seven handshake steps of a switch         passing
 reset_hs_update       Block-alone reset at three steps of a PHY update             passing
 reset_hs_train        Block-alone reset at four steps of a retraining              passing
-cal_zq_ref_owed       ZQ calibration due while a refresh is owed                   failing
+cal_zq_ref_owed       ZQ calibration due while a refresh is owed                   passing
 refpb_idle_pair       Per-bank refresh pair choice, idle pairs preferred           passing
 ref_unmet             Refresh programming outside the condition of section 12.8    passing
 sr_urgent_display     Urgent display read pending at self-refresh entry            passing
@@ -905,7 +919,7 @@ soak_long             Both halves at 4,000,000 cycles, outside the runner's limi
 wr_cap_zero           TXQ_CFG.WR_CAP of 0 sets no write cap                        passing
 review_t11            Wait of the later REFAB of a split all-bank pair             passing
 ref_pullin_reprogram  REF0.PULLIN lowered below the present pull-in debt           passing
-ref_tight_progress    Read progress with the interval at the progress row          failing
+ref_tight_progress    Read progress with the interval at the progress row          passing
 ===================== ============================================================ ========
 
 The top-level dispatcher fails a test that returns without its finish step,

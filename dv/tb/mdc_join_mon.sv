@@ -61,13 +61,15 @@ module mdc_join_mon
   // other channel was preparing in its cycle has opened. Debts come from the
   // device model's due count, which trails the block by up to one tick, taken
   // MARGIN cycles early so that they never exceed the block's own.
-  // SETTLE covers the registers between the ports and the refresh engine and
-  // the end of a read window after its last beat. WAIT_SLACK stretches the
-  // wait after a lone REFAB or SRX over the registered join terms.
+  // SETTLE covers the registers between the ports and the refresh engine,
+  // and DATA_SETTLE also the end of a read window after its last beat.
+  // WAIT_SLACK stretches the wait after a lone REFAB or SRX over the
+  // registered join terms.
   localparam int DEPTH = 4096;
   localparam int DECIDE = 1024;
   localparam int MARGIN = 8;
-  localparam int SETTLE = 32;
+  localparam int SETTLE = 16;
+  localparam int DATA_SETTLE = 32;
   localparam int WAIT_SLACK = 4;
   localparam int SWITCH_LIMIT = 20000;
 
@@ -117,6 +119,7 @@ module mdc_join_mon
   longint       read_chunks    [NUM_CH];
   longint       write_chunks   [NUM_CH];
   longint       last_busy      [NUM_CH];
+  int           unmatched;
   longint       wait_until     [NUM_CH];
   longint       last_traffic   [NUM_CH];
   longint       last_command   [NUM_CH];
@@ -201,7 +204,8 @@ module mdc_join_mon
   // chunk. A write is answered once its chunks are in the queue, so B does
   // not end it. A read chunk answered without RD (out-of-step recovery)
   // would stay counted, so the read count is cleared whenever no read is
-  // outstanding at any port.
+  // outstanding at any port. A column command with no chunk counted for it
+  // is counted apart and never takes a channel below zero.
   function automatic void add_chunks(int port, bit write, bit [31:0] addr, int len, int size, int burst);
     mdc_axi_txn txn = new(port, write, 6'd0, addr, len, size, burst);
     longint     region = -1;
@@ -245,8 +249,14 @@ module mdc_join_mon
         bit [4:0] op;
         op = phy_cmd_op[5*c+:5];
         if (read_chunks[c] > 0 || write_chunks[c] > 0) last_busy[c] = cycle;
-        if (phy_cmd_valid[c] && op == MDC_OP_RD) read_chunks[c]--;
-        if (phy_cmd_valid[c] && (op == MDC_OP_WR || op == MDC_OP_MWR)) write_chunks[c]--;
+        if (phy_cmd_valid[c] && op == MDC_OP_RD) begin
+          if (read_chunks[c] > 0) read_chunks[c]--;
+          else unmatched++;
+        end
+        if (phy_cmd_valid[c] && (op == MDC_OP_WR || op == MDC_OP_MWR)) begin
+          if (write_chunks[c] > 0) write_chunks[c]--;
+          else unmatched++;
+        end
       end
       if (reads_out[0] == 0 && reads_out[1] == 0 && reads_out[2] == 0 && reads_out[3] == 0)
         foreach (read_chunks[c]) read_chunks[c] = 0;
@@ -288,8 +298,8 @@ module mdc_join_mon
       r.opens        = (phy_train_start[c] && !train_start_q[c]) || (phy_upd_ack[c] && !upd_ack_q[c]) ||
                        (phy_freq_req[c] && !freq_req_q[c]) || (phy_init_req[c] && !init_req_q[c]) ||
                        (r.valid && op == MDC_OP_SRE);
-      r.idle = cycle - last_busy[c] > idle_limit + SETTLE && cycle - last_traffic[c] > idle_limit + SETTLE &&
-               cycle - last_command[c] > idle_limit + SETTLE;
+      r.idle = cycle - last_busy[c] > idle_limit + SETTLE && cycle - last_command[c] > idle_limit + SETTLE &&
+               cycle - last_traffic[c] > idle_limit + DATA_SETTLE;
       if (d != null && d.tset[d.active_sp] != null && r.valid && !paired) begin
         if (op == MDC_OP_REFAB) wait_until[c] = cycle + longint'(d.tset[d.active_sp].trfcab);
         if (op == MDC_OP_SRX) wait_until[c] = cycle + longint'(d.tset[d.active_sp].txsr);
@@ -425,8 +435,8 @@ module mdc_join_mon
           "RESULT aligned refresh (section 12.7): %0d REFAB pairs, %0d lone REFABs checked (%0d allowed, %0d in the wait of the other channel, %0d excepted, %0d splits), %0d not checked",
           pairs, lone_checked, lone_allowed, lone_waiting, lone_excepted, violations, lone_unchecked);
       $display(
-          "RESULT aligned refresh: %0d lone REFABs within 64 cycles after a lone REFAB of the other channel",
-          near_splits);
+          "RESULT aligned refresh: %0d lone REFABs within 64 cycles after a lone REFAB of the other channel, %0d column commands with no accepted chunk",
+          near_splits, unmatched);
     end
     return violations;
   endfunction

@@ -718,7 +718,7 @@ that check it.
    * - 12.8
      - Progress row and the bound G between RD commands
      - ref_tight_progress (passing)
-     - The review_t11 programming with the interval at exactly the progress row (228 cycles at the top set point). In each of three rounds, four update windows on the two channels in turn build up the debt under reads on both channels, and a stretch of 2 G without windows follows. While a channel holds a read and no update window is requested or open on either channel, every span without an RD on it is checked against G (14,127 cycles). Each stretch must keep a read queued outside the windows for longer than G on both channels, so that the bound is exercised, and the reads left at the end must complete within 8 G + 256 cycles. On seed 1 the longest spans without RD were 927 and 954 cycles, and every stretch held reads outside the windows for at least 28,328 cycles. Writes, per-bank mode and the other windows are not covered.
+     - The review_t11 programming with the interval at exactly the progress row (228 cycles at the top set point). In each of three rounds, four update windows on the two channels in turn build up the debt under reads on both channels, and a stretch of 2 G without windows follows. While a channel holds a read and no update window is requested or open on either channel, every span without an RD on it is checked against G (14,127 cycles). Each stretch must keep a read queued outside the windows for longer than G on both channels, so that the bound is exercised, and the reads left at the end must complete within 8 G + 256 cycles. On seed 1 the longest spans without RD were 927 and 954 cycles in the plain build and 922 and 952 in the coverage build, and every stretch held reads outside the windows for at least 28,328 cycles. Writes, per-bank mode and the other windows are not covered.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
@@ -946,7 +946,10 @@ the tree itself.
      - FAIL on seed 1 at code 0: channel 0 pulled a refresh in 11 cycles after its probe read was sent, against the bound of 9
    * - Aligned-refresh monitor (``mdc_join_mon``)
      - The harness passes the REFAB of channel 1 one cycle late whenever both channels present REFAB in the same cycle
-     - FAIL on refresh_ab seed 1: channel 0 REFAB alone at cycle 5,671 while both channels could join in cycle 5,670, each with a debt of at least 1. An earlier copy with the same bug and an earlier form of the monitor failed ref_pullin_reprogram at cycle 1,022 through the idle clause, with debts of -1 and -2 and every port quiet.
+     - With the monitor that counts accepted work per channel: FAIL on refresh_ab seed 1, channel 0 REFAB alone at cycle 5,786 while both channels could join in cycle 5,785, each with a debt of at least 1. With the bug applied only from cycle 900 of ref_temp seed 1, the idle clause fails the run at cycle 931, with debts of -1 and -1 and both channels idle.
+   * - Progress gap of ref_tight_progress
+     - G taken as 900 cycles instead of 14,127 (the stretches shrink to 2 G with it)
+     - FAIL on seed 1: channel 0 issued no RD from cycle 5,154 to 6,055 and channel 1 none from cycle 9,674 to 10,575 with a read queued. With the interval one cycle below the progress row (227 cycles) and G kept, the test passed on seed 1 with longest spans of 925 and 970 cycles, because the row is a sufficient condition and reads still progressed there.
    * - Pull-in limit of ref_pullin_reprogram
      - The test writes PULLIN 3 while the device model expects 2
      - FAIL on seed 1: the device model stops the run at the REFAB of channel 0 in cycle 21,066, which takes the debt to -3 against the limit of 2.

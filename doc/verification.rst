@@ -133,10 +133,10 @@ model's deadline check on. It follows CTRL, REF0 and the AMAP registers from
 the APB writes, each channel's debt from the REFAB commands on the slot and
 the device model's due count, the maintenance windows from the PHY and
 clock-manager handshakes and the FSP_SWITCH write, and the AR and AW
-handshakes of every port. A REFAB of one
-channel without a REFAB of the other in the same cycle n fails the test when
-both channels could join in cycle n-1 by the terms below, each taken at the
-side that cannot make a legal split fail.
+handshakes of every port. A REFAB of one channel without a REFAB of the other
+in the same cycle n fails the test when both channels could join in cycle n-1
+by the terms below, each taken at the side that cannot make a legal split
+fail.
 
 - The debt of each channel counts the dues of the device model eight cycles
   earlier, which trail the block's own, against the REFAB commands issued
@@ -179,8 +179,11 @@ side that cannot make a legal split fail.
 
 Each test prints the number of pairs, of lone REFABs judged, allowed, in the
 wait of the other channel, excepted and failed, of lone REFABs not judged,
-and of lone REFABs that follow a lone
-REFAB of the other channel within 64 cycles.
+of lone REFABs that follow a lone REFAB of the other channel within 64
+cycles, and of column commands for which no accepted chunk was counted. The
+last was 0 in the runs of cal_zq_ref_owed (seeds 1 to 3), ref_tight_progress,
+ref_temp, soak, refresh_ab, review_t11 and review_join_power (seed 1) on
+this source.
 
 The device model counts refresh dues on a nominal time line that starts with
 the refresh check. A new refresh-rate code sets the interval from the first

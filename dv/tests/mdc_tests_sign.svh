@@ -91,7 +91,7 @@
   always @(negedge clk) begin
     if (vt_sg_on && rst_n)
       for (int ch = 0; ch < 2; ch++) begin
-        int limit = int'(vt_cfg.ref0[3:0]);
+        automatic int limit = int'(vt_cfg.ref0[3:0]);
         if (vt_sg_deadline[ch] < 0 && vt_sg_debt(ch) >= ((limit > 1) ? limit : 1)) vt_sg_deadline[ch] = vt_cycle;
         if (phy_upd_ack[ch]) vt_sg_win_end[ch] = vt_cycle + 1;
       end

@@ -174,7 +174,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Transaction queue: no entry lost or duplicated, same-address accesses with a write leave in arrival order | proved unbounded at 4 entries |
 | Hazard tracker: the same for chunks | bounded, no failure to depth 11 at full pool size |
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal; the service bound of the Interface Specification, section 11.6, is also checked by a concurrent assertion in every top-level test (`mdc_progress_chk`) |
-| Reset-value mutants M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
+| Reset-value mutants M19, M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m19`, `make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on this source |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.3% of lines and 99.3% of branches, no exclusions, 27 of 27 cover properties hit |
 | Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 46 killed in the last full run; M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
@@ -293,10 +293,6 @@ are still exceeded in the per-bank soak and the long per-bank soak.
   over switches that return to a set point, and the device model places its
   dues by the same rule, but the device itself counts time. A fixed change
   point in section 4.6 would remove the error.
-- The ZQ calibration and retraining intervals are still counted by a
-  prescaler of the calibration manager, which keeps its count of cycles
-  across a swap and only changes its end value, so each switch can move
-  those intervals by up to one tick against time.
 - A port's regulated share is guaranteed per channel, not at the port
   (Interface Specification, section 10.4), and `top-qos_share` checks it
   per channel. Port 0 (RATE 32) moves 4,851 chunks at its AXI interface on
@@ -306,27 +302,6 @@ are still exceeded in the per-bank soak and the long per-bank soak.
   the window. Passing the credit dropped at one channel to the other was
   tried on a copy of the design and moved fewer chunks (4,707 and 4,783 on
   seeds 1 and 2), so it was not kept.
-- `top-cal_zq_ref_owed` fails in the coverage build of `make ci` and passes
-  in the plain build, whose random initial state differs. In the coverage
-  build the port-level monitor of section 12.7 stops the run when channel 1
-  issues an idle pull-in REFAB alone at cycle 14,310, judging both channels
-  idle at debt 0. Traced with `+vt_trace`: channel 0 then held a queued write
-  to bank 8 behind its own ZQL and REFAB, and issued its ACT in the same
-  cycle, so it was not idle and the lone pull-in is legal. The monitor judges
-  idleness from the age of the last command and from the ports, not from
-  work accepted and still queued. The monitor is at fault, and it is not yet
-  fixed.
-- `top-ref_tight_progress` fails. The update windows of the test cover every
-  span in which a queued read could be timed, so the progress bound of
-  section 12.8 has not yet been checked, and the test fails on that. In
-  `make ci` the port-level monitor of section 12.7 also reports channel 1
-  issuing a REFAB alone at cycle 15,392 with both debts at 1 and both
-  channels busy. That report was not traced, so whether it is a split of the
-  aligned refresh or the monitor's limit (below) is not known.
-- Mutant row M57 names `top-cal_zq_ref_owed`, which is a listed known
-  failure in the coverage build. The mutant runs use the plain build, where
-  the test passed on seed 1 of this source; seeds 2 and 3, which the mutant
-  run also uses, were not run on this source without the mutant.
 - The long per-bank soak still fails on this source. Seeds 1 to 8 of
   `top-soak_long_pb` were run on the plain build of this RTL after the tick
   fix, with a limit of 18 minutes each. Seed 7 passes (204,307 cycles). Seed
@@ -341,10 +316,11 @@ are still exceeded in the per-bank soak and the long per-bank soak.
   causes, is of the source before the tick fix, and the all-bank half was
   not run again.
 - The port-level monitor of section 12.7 (`mdc_join_mon`, Verification
-  Plan, section 1.3) does not model the wait of a channel after its own
-  lone REFAB or SRX, uses no deadline through bank age, and takes its debts
-  from the device model, so a legal lone REFAB in those cases would be
-  reported as a split. The sequencer checker's section 12.7 assertion is the
+  Plan, section 1.3) uses no deadline through bank age, because section
+  12.2 does not say when a bank forces its refresh. It only counts, without
+  judging, a lone REFAB inside the other channel's wait, and it takes its
+  debts from the device model. These can hide a split but never fail a
+  legal REFAB. The sequencer checker's section 12.7 assertion is the
   internal form and takes the engines' own join flags as its condition.
 - A joined refresh that the other channel is ready for is requested forced,
   so the block's check that a pull-in stops under traffic no longer covers
@@ -363,10 +339,6 @@ are still exceeded in the per-bank soak and the long per-bank soak.
   last window, because a row opened between refreshes is closed by the next
   forced refresh before its RD. Progress in per-bank mode and with writes
   queued is not worked out.
-- The tick (Design Description, section 6.7) feeds the error term's carry
-  into its 33-bit phase add in the same cycle. That path was not
-  synthesized, and by estimate it is longer than one 600 MHz cycle at the
-  slow corner.
 - Timing closure at 600 MHz is not reached. `make synth` on the full design
   gives 676,060 cells and a worst slack of -550.9 ps at the slow corner, on
   the source before the last two sets of refresh-engine changes (Design

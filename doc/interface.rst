@@ -1798,8 +1798,11 @@ REFAB, and one refresh falls due every floor(REFIAB * E / 4) ticks. With
 REF_PB at 1 it issues REFPB, and one falls due every floor(REFIPB * E / 4)
 ticks. E is the REF_RATE multiplier of the current refresh-rate code (section
 12.5). It is 4 while REF1.MR4_EN is 0 and before the first valid MR4 result.
-A new code sets the length of every interval that starts at a due two or
-more cycles after its MR4 result arrives.
+A new code sets the length of every interval that starts at a due whose tick
+is counted five or more cycles after the cycle in which beat 0 of its MR4
+result is on ``phy_rd_valid``. The five cycles are the input register and the
+beat 1 capture of the read path (section 4.3), the result register, and the
+code and interval registers of the engine.
 
 12.2 Postponement and pull-in
 -----------------------------
@@ -1957,8 +1960,17 @@ SRX the debt restarts at 0 with every bank counted as refreshed.
 The device model checks the two rules below in time, using the tick length of
 the active set. It places the dues on the tick of section 12.1, clock-manager
 handshakes included, and measures bank ages in time. It allows one tick of
-tolerance, and for the interval in which the multiplier changed it uses the
-longer of the old and new intervals.
+tolerance, and for the bank ages in the interval in which the multiplier
+changed it uses the longer of the old and new intervals.
+
+Because a due can come up to one tick early, a due that lies within one tick
+after the point at which a new multiplier takes effect (section 12.1) can
+start an interval of either length, and every later due of the engine keeps
+the phase that this choice gives it. The model therefore follows both
+placements of the later dues. It drops a placement once the debt under it
+breaks the first rule below or the pull-in limit of section 12.2 while the
+debt under another placement keeps to both, and it reports a broken rule only
+when the rule is broken under every placement it still follows.
 
 - The debt never exceeds POSTPONE.
 - No bank goes longer than (POSTPONE+1) refresh intervals without a refresh.

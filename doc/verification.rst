@@ -167,10 +167,12 @@ REFAB of the other channel within 64 cycles.
 
 The device model counts refresh dues on a nominal time line that starts with
 the refresh check. A new refresh-rate code sets the interval from the first
-due at least two cycles after its MR4 result can have arrived, which is
-RDLY+RWIN cycles after the MRR. A due that lies within one tick of the cycles
-in which the result can arrive takes the longer of the old and new intervals
-(section 12.6).
+due at least five cycles after beat 0 of its MR4 result, which the PHY model
+hands to the device model with the time of that beat (section 12.1). A due
+that lies within one tick of that point starts an interval of either length,
+so the model follows both placements of the later dues and keeps those under
+which the debt has stayed inside POSTPONE and PULLIN (section 12.6). Bank ages
+use the longer of the old and new intervals.
 
 The PHY model returns each read burst at an offset k inside its read window
 (section 4.3). In the functional and fault tests k is drawn afresh for every
@@ -987,6 +989,12 @@ condition holds. At the end of each half the test reads STATUS and
 IRQ_STATUS, and fails if either channel reports the condition unmet. The
 first half of a run starts from the reset timing sets, so it programs the
 values below whatever the seed.
+
+Each half sets CTRL.REF_EN by a write of its own, after the other registers,
+and starts the refresh check of the device models with that write. The models
+then count dues from within a cycle of the engines' own start (section 12.6).
+A check started later places every due later than the engine counts it, and
+a new refresh-rate code can then be taken up one interval apart by the two.
 
 ============ ========== ==========
 First half   MAINT_WIN  REF0

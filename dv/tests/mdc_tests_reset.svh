@@ -725,7 +725,11 @@
       vt_dev(ch).ref_rate = VT_SOAK_REF_RATE;
     end
     vt_soak_windows(per_bank, vt_cfg.ref0, maint_win);
+    // REF_EN is set only by the write that starts the device model's check,
+    // so that both count dues from the same cycle (section 12.6).
+    vt_cfg.ctrl[CTRL_REF_EN] = 1'b0;
     vt_bring_up();
+    vt_cfg.ctrl[CTRL_REF_EN] = 1'b1;
     vt_reg_wr(REG_MAINT_WIN, maint_win);
     vt_reg_wr(REG_REF_RATE, VT_SOAK_REF_RATE);
     pwr1 = {8'd2, 8'd12, 8'd64, 8'hFF};
@@ -734,12 +738,12 @@
     vt_reg_wr(REG_REF1, (32'd1 << REF_MR4_EN) | (32'd6 << REF_TEMP_CODE_LSB) | 32'd60);
     vt_reg_wr(REG_CAL0, (32'd40 << CAL_LIMIT_LSB) | 32'd60);
     vt_reg_wr(REG_CAL1, (32'd60 << CAL_LIMIT_LSB) | 32'd150);
-    // REF_EN is on from the bring-up, so the condition can be unmet for a
-    // few cycles before REF_RATE is written. Its interrupt is cleared once
-    // STATUS has followed the writes (within 30 cycles).
+    vt_reg_wr(REG_CTRL, vt_cfg.ctrl | (32'd1 << CTRL_SKIP_INIT));
+    vt_refresh_check(1'b1, "");
+    // Any interrupt of the condition is cleared once STATUS has followed the
+    // writes (within 30 cycles).
     vt_cycles(32);
     vt_reg_wr(REG_IRQ_STATUS, (32'd1 << IRQ_REF_UNMET_CH0) | (32'd1 << IRQ_REF_UNMET_CH1));
-    vt_refresh_check(1'b1, "");
     vt_phy_fsp_zero();
     vt_soak_maint(1'b1);
     $display("NOTE soak: segment with %s refresh, REFPB_FAW %0d, from cycle %0d", per_bank ? "per-bank" : "all-bank",

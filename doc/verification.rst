@@ -381,9 +381,8 @@ planned     Not yet written
 =========== ================================================================
 
 Every unit test is passing. The top-level tests that fail are listed in
-``dv/known_failures.txt`` and in the README's known issues: soak on seed 2
-and soak_refpb_gap stop in their per-bank half on the device model's pull-in
-limit, ref_tight_progress has not yet timed a span outside the update
+``dv/known_failures.txt`` and in the README's known issues:
+ref_tight_progress has not yet timed a span outside the update
 windows, and cal_zq_ref_owed, which passes in the plain build, stops in the coverage
 build on the aligned-refresh monitor, which counts a channel with a write
 queued behind its maintenance commands as idle.
@@ -899,8 +898,8 @@ reset_selfrefresh     Reset in self-refresh                                     
 reset_mid_switch_fsp0 Reset at six points of a switch to device FSP 0              passing
 reset_mid_switch_fsp1 Reset at six points of a switch to device FSP 1              passing
 reset_mid_refresh     Reset during REFAB and REFPB                                 passing
-soak                  Every feature at once, short seed                            failing
-soak_refpb_gap        The soak on seed 2, kept for its per-bank refresh gap        failing
+soak                  Every feature at once, short seed                            passing
+soak_refpb_gap        The soak on seed 2, kept for its per-bank refresh gap        passing
 soak_long_ab          All-bank half of the long soak, outside CI (section 2.6)     failing
 soak_long_pb          Per-bank half of the long soak, outside CI (section 2.6)     failing
 soak_long             Both halves at 4,000,000 cycles, outside the runner's limit  not run
@@ -1013,6 +1012,15 @@ channel 0, the first event after a switch at cycle 62,636. With the soak's
 earlier programming it stopped in the all-bank half on the block's pull-in
 assertion. The gap was not seen before either failure, so the seed is kept
 under its own name until they are fixed and the gap can be looked for.
+
+On this source ``make top-soak`` passes on seeds 1 to 3 and
+``make top-soak_refpb_gap`` passes, both in the plain build. The earlier stop
+of seed 2 at cycle 103,137, a REFPB of channel 1 that took the device model's
+debt to -10 against PULLIN 8, was traced to the device model. Its refresh
+check started several tens of cycles after the engines, and it took up a new
+MR4 code three cycles earlier than the engine does, so at a change of the
+refresh rate the two counted one interval apart. The engine's own debt stayed
+inside -PULLIN. The gap of 330 cycles was not seen in these runs.
 
 The long soak is split into one test per half, so that a run fits the 900
 seconds after which the test runner stops it. ``make top-soak_long_ab

@@ -1960,17 +1960,8 @@ SRX the debt restarts at 0 with every bank counted as refreshed.
 The device model checks the two rules below in time, using the tick length of
 the active set. It places the dues on the tick of section 12.1, clock-manager
 handshakes included, and measures bank ages in time. It allows one tick of
-tolerance, and for the bank ages in the interval in which the multiplier
-changed it uses the longer of the old and new intervals.
-
-Because a due can come up to one tick early, a due that lies within one tick
-after the point at which a new multiplier takes effect (section 12.1) can
-start an interval of either length, and every later due of the engine keeps
-the phase that this choice gives it. The model therefore follows both
-placements of the later dues. It drops a placement once the debt under it
-breaks the first rule below or the pull-in limit of section 12.2 while the
-debt under another placement keeps to both, and it reports a broken rule only
-when the rule is broken under every placement it still follows.
+tolerance, and for the interval in which the multiplier changed it uses the
+longer of the old and new intervals.
 
 - The debt never exceeds POSTPONE.
 - No bank goes longer than (POSTPONE+1) refresh intervals without a refresh.

@@ -169,10 +169,8 @@ The device model counts refresh dues on a nominal time line that starts with
 the refresh check. A new refresh-rate code sets the interval from the first
 due at least five cycles after beat 0 of its MR4 result, which the PHY model
 hands to the device model with the time of that beat (section 12.1). A due
-that lies within one tick of that point starts an interval of either length,
-so the model follows both placements of the later dues and keeps those under
-which the debt has stayed inside POSTPONE and PULLIN (section 12.6). Bank ages
-use the longer of the old and new intervals.
+that lies within one tick of that point, widened by two cycles on each side,
+takes the longer of the old and new intervals (section 12.6).
 
 The PHY model returns each read burst at an offset k inside its read window
 (section 4.3). In the functional and fault tests k is drawn afresh for every

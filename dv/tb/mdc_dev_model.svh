@@ -74,8 +74,6 @@ class mdc_dev_model;
   longint               ref_issued;
   longint               debt_reported;
   longint               next_due_t;
-  longint               place_due          [$];
-  longint               place_next         [$];
   longint               prev_bank_refi;
   longint               rate_change_t;
   bit                   mr4_read;
@@ -626,68 +624,6 @@ class mdc_dev_model;
     apply_results(tick_t(t));
     next_due_t     = tick_t(t) + interval_ps();
     prev_bank_refi = 0;
-    place_due.delete();
-    place_next.delete();
-    place_due.push_back(0);
-    place_next.push_back(next_due_t);
-  endfunction
-
-  // Placements of the dues
-  // A due within one tick of the point at which a new code takes effect can
-  // start an interval of either length, and the block's dues then keep that
-  // phase. Each such due splits its placement in two, and a placement is
-  // dropped when a refresh breaks a debt rule under it while another
-  // placement still holds. The first placement is the one shown in ref_due
-  // and next_due_t.
-  int unsigned          max_placements                      = 16;
-
-  function void show_placement();
-    ref_due    = place_due[0];
-    next_due_t = place_next[0];
-  endfunction
-
-  function void drop_placements(bit keep[$]);
-    for (int i = place_due.size() - 1; i >= 0; i--)
-    if (!keep[i]) begin
-      place_due.delete(i);
-      place_next.delete(i);
-    end
-    show_placement();
-  endfunction
-
-  // Count every due that has passed by one tick, in time order over the
-  // placements, so that MR4 results are taken up in order.
-  function void count_dues(longint t);
-    while (1'b1) begin
-      int     first = -1;
-      longint stale;
-      longint fresh;
-      foreach (place_next[i])
-      if (tick_t(t) >= place_next[i] + tick_ps() && (first < 0 || place_next[i] < place_next[first])) first = i;
-      if (first < 0) break;
-      place_due[first]++;
-      if (trace_dues)
-        $display("%s: due %0d at %0d ps, %0d issued, code %0d, placement %0d of %0d", name, place_due[first],
-                 place_next[first], ref_issued, mr4_seen[2:0], first, place_due.size());
-      interval_from(place_next[first], stale, fresh);
-      if (fresh != stale) begin
-        if (place_due.size() >= max_placements)
-          violation("refresh model", $sformatf("more than %0d placements of the dues", max_placements));
-        place_due.push_back(place_due[first]);
-        place_next.push_back(place_next[first] + fresh);
-      end
-      place_next[first] += stale;
-      for (int i = place_due.size() - 1; i > 0; i--)
-      for (int j = 0; j < i; j++)
-      if (place_due[i] == place_due[j] && place_next[i] == place_next[j]) begin
-        place_due.delete(i);
-        place_next.delete(i);
-        break;
-      end
-      if (prev_bank_refi != 0 && t > rate_change_t + 2 * prev_bank_refi * (longint'(ref_postpone) + 1))
-        prev_bank_refi = 0;
-    end
-    show_placement();
   endfunction
 
   function void refreshed(int bank, longint t);
@@ -697,10 +633,10 @@ class mdc_dev_model;
 
   // Dues up to one tick ahead of time t, which the block may count already
   // (section 12.1)
-  function longint due_early(longint t, int placement = 0);
-    longint due = place_due[placement];
+  function longint due_early(longint t);
+    longint due = ref_due;
     longint step = interval_ps();
-    for (longint at = place_next[placement]; at <= tick_t(t) + tick_ps() && step > 0; at += step) due++;
+    for (longint at = next_due_t; at <= tick_t(t) + tick_ps() && step > 0; at += step) due++;
     return due;
   endfunction
 
@@ -711,20 +647,12 @@ class mdc_dev_model;
   function void check_pullin(longint t, string where);
     longint debt;
     longint slack;
-    bit     keep[$];
-    bit     any = 1'b0;
     if (!ref_check_en || ref_pullin < 0) return;
+    debt  = due_early(t) - ref_issued;
     slack = (prev_bank_refi != 0) ? 1 : 0;
     foreach (mr4_value_q[i]) if (mr4_en && code_scale(ref_rate, mr4_value_q[i]) != rate_scale()) slack = 1;
-    foreach (place_due[i]) begin
-      keep.push_back(due_early(t, i) - ref_issued >= -longint'(ref_pullin) - slack);
-      any |= keep[i];
-    end
-    if (any) drop_placements(keep);
-    else begin
-      debt = due_early(t) - ref_issued;
+    if (debt < -longint'(ref_pullin) - slack)
       violation("refresh pull-in", $sformatf("%s takes the debt to %0d, pull-in limit %0d", where, debt, ref_pullin));
-    end
   endfunction
 
   // A refresh of banks that have reached their deadline may take the debt
@@ -748,15 +676,13 @@ class mdc_dev_model;
       return;
     end
 
-    count_dues(t);
-    begin
-      bit keep[$];
-      bit any = 1'b0;
-      foreach (place_due[i]) begin
-        keep.push_back(place_due[i] - ref_issued <= longint'(ref_postpone));
-        any |= keep[i];
-      end
-      if (any) drop_placements(keep);
+    while (tick_t(t) >= next_due_t + tick_ps()) begin
+      ref_due++;
+      if (trace_dues)
+        $display("%s: due %0d at %0d ps, %0d issued, code %0d", name, ref_due, next_due_t, ref_issued, mr4_seen[2:0]);
+      next_due_t += interval_from(next_due_t);
+      if (prev_bank_refi != 0 && t > rate_change_t + 2 * prev_bank_refi * (longint'(ref_postpone) + 1))
+        prev_bank_refi = 0;
     end
     debt = ref_due - ref_issued;
     if (debt > longint'(ref_postpone) && debt > debt_reported) begin
@@ -810,20 +736,21 @@ class mdc_dev_model;
   // Length of the interval that starts at the nominal due due_t. The block
   // can count a due up to one tick before its nominal time, so a due within
   // one tick after the point at which a new code takes effect may start
-  // either interval, and both lengths are returned. A margin of a quarter
-  // tick and two cycles on each side covers the placement of the due within
-  // its cycle, a check that starts a cycle away from the block's own start,
-  // and what is left of the tick's moves inside clock-manager handshakes.
-  function void interval_from(longint due_t, output longint stale, output longint fresh);
-    longint margin = tick_ps() / 4 + 2 * cur_period;
+  // either interval, and the longer one is taken. Two cycles more on each
+  // side cover the placement of the due within its cycle and a check that
+  // starts a cycle away from the block's own start.
+  function longint interval_from(longint due_t);
+    longint margin = 2 * cur_period;
+    longint stale;
+    longint fresh;
     apply_results(due_t - tick_ps() - margin);
     stale = interval_ps();
-    fresh = stale;
-    if (mr4_arrive_q.size() == 0 || mr4_arrive_q[0] + mr4_take_cycles * cur_period > due_t + margin) return;
+    if (mr4_arrive_q.size() == 0 || mr4_arrive_q[0] + mr4_take_cycles * cur_period > due_t + margin) return stale;
     fresh = scaled_interval_ps((mr4_en) ? code_scale(ref_rate, mr4_value_q[0]) : 4);
     if (fresh != stale)
-      $display("%s: refresh due at %0d ps falls within a tick of a new MR4 code, intervals %0d and %0d ps", name,
-               due_t, stale, fresh);
+      $display("%s: refresh due at %0d ps falls within a tick of a new MR4 code, interval %0d ps", name, due_t,
+               (fresh > stale) ? fresh : stale);
+    return (fresh > stale) ? fresh : stale;
   endfunction
 
   // --------------------------------------------------------------------------

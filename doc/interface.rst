@@ -1798,8 +1798,11 @@ REFAB, and one refresh falls due every floor(REFIAB * E / 4) ticks. With
 REF_PB at 1 it issues REFPB, and one falls due every floor(REFIPB * E / 4)
 ticks. E is the REF_RATE multiplier of the current refresh-rate code (section
 12.5). It is 4 while REF1.MR4_EN is 0 and before the first valid MR4 result.
-A new code sets the length of every interval that starts at a due two or
-more cycles after its MR4 result arrives.
+A new code sets the length of every interval that starts at a due whose tick
+is counted five or more cycles after the cycle in which beat 0 of its MR4
+result is on ``phy_rd_valid``. The five cycles are the input register and the
+beat 1 capture of the read path (section 4.3), the result register, and the
+code and interval registers of the engine.
 
 12.2 Postponement and pull-in
 -----------------------------

@@ -187,10 +187,10 @@ this source.
 
 The device model counts refresh dues on a nominal time line that starts with
 the refresh check. A new refresh-rate code sets the interval from the first
-due at least two cycles after its MR4 result can have arrived, which is
-RDLY+RWIN cycles after the MRR. A due that lies within one tick of the cycles
-in which the result can arrive takes the longer of the old and new intervals
-(section 12.6).
+due at least five cycles after beat 0 of its MR4 result, which the PHY model
+hands to the device model with the time of that beat (section 12.1). A due
+that lies within one tick of that point, widened by two cycles on each side,
+takes the longer of the old and new intervals (section 12.6).
 
 The PHY model returns each read burst at an offset k inside its read window
 (section 4.3). In the functional and fault tests k is drawn afresh for every
@@ -427,9 +427,9 @@ planned     Not yet written
 =========== ================================================================
 
 Every unit test is passing. The top-level tests that fail are listed in
-``dv/known_failures.txt`` and in the README's known issues: soak on seed 2
-and soak_refpb_gap stop in their per-bank half on the device model's pull-in
-limit.
+``dv/known_failures.txt`` and in the README's known issues. None is listed
+on this source. The long per-bank soak, which runs outside ``make ci``, still
+stops on the device model's pull-in check on five of its seeds.
 
 fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
 tests do, keep the channels busy with deep traffic and the longest idle time
@@ -942,8 +942,8 @@ reset_selfrefresh     Reset in self-refresh                                     
 reset_mid_switch_fsp0 Reset at six points of a switch to device FSP 0              passing
 reset_mid_switch_fsp1 Reset at six points of a switch to device FSP 1              passing
 reset_mid_refresh     Reset during REFAB and REFPB                                 passing
-soak                  Every feature at once, short seed                            failing
-soak_refpb_gap        The soak on seed 2, kept for its per-bank refresh gap        failing
+soak                  Every feature at once, short seed                            passing
+soak_refpb_gap        The soak on seed 2, kept for its per-bank refresh gap        passing
 soak_long_ab          All-bank half of the long soak, outside CI (section 2.6)     failing
 soak_long_pb          Per-bank half of the long soak, outside CI (section 2.6)     failing
 soak_long             Both halves at 4,000,000 cycles, outside the runner's limit  not run
@@ -1036,6 +1036,12 @@ IRQ_STATUS, and fails if either channel reports the condition unmet. The
 first half of a run starts from the reset timing sets, so it programs the
 values below whatever the seed.
 
+Each half sets CTRL.REF_EN by a write of its own, after the other registers,
+and starts the refresh check of the device models with that write. The models
+then count dues from within a cycle of the engines' own start (section 12.6).
+A check started later places every due later than the engine counts it, and
+a new refresh-rate code can then be taken up one interval apart by the two.
+
 ============ ========== ==========
 First half   MAINT_WIN  REF0
 ============ ========== ==========
@@ -1053,6 +1059,15 @@ channel 0, the first event after a switch at cycle 62,636. With the soak's
 earlier programming it stopped in the all-bank half on the block's pull-in
 assertion. The gap was not seen before either failure, so the seed is kept
 under its own name until they are fixed and the gap can be looked for.
+
+On this source ``make top-soak`` passes on seeds 1 to 3 and
+``make top-soak_refpb_gap`` passes, both in the plain build. The earlier stop
+of seed 2 at cycle 103,137, a REFPB of channel 1 that took the device model's
+debt to -10 against PULLIN 8, was traced to the device model. Its refresh
+check started several tens of cycles after the engines, and it took up a new
+MR4 code three cycles earlier than the engine does, so at a change of the
+refresh rate the two counted one interval apart. The engine's own debt stayed
+inside -PULLIN. The gap of 330 cycles was not seen in these runs.
 
 The long soak is split into one test per half, so that a run fits the 900
 seconds after which the test runner stops it. ``make top-soak_long_ab

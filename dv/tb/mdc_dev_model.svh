@@ -36,6 +36,7 @@ class mdc_dev_model;
   int unsigned          ref_postpone;
   int                   ref_pullin;
   bit                   deadline_pullin                     = 1'b1;
+  int unsigned          mr4_take_cycles                     = 5;
   bit                   mr4_en;
   bit            [31:0] ref_rate                            = 32'h1112_4888;
 
@@ -723,25 +724,28 @@ class mdc_dev_model;
     end
   endfunction
 
-  // Take up every result that arrived two cycles or more before time t
+  // Take up every result whose beat 0 came five cycles or more before time t
+  // (section 12.1)
   function void apply_results(longint t);
-    while (mr4_arrive_q.size() > 0 && mr4_arrive_q[0] + 2 * cur_period <= t) begin
+    while (mr4_arrive_q.size() > 0 && mr4_arrive_q[0] + mr4_take_cycles * cur_period <= t) begin
       void'(mr4_arrive_q.pop_front());
       new_rate(mr4_value_q.pop_front(), t);
     end
   endfunction
 
-  // Length of the interval that starts at the nominal due due_t. A new code
-  // sets every interval that starts at a due two or more cycles after its
-  // result arrives. The block can count a due up to one tick before its
-  // nominal time, so a due within one tick after that point may start
-  // either interval, and the longer one is taken.
+  // Length of the interval that starts at the nominal due due_t. The block
+  // can count a due up to one tick before its nominal time, so a due within
+  // one tick after the point at which a new code takes effect may start
+  // either interval, and the longer one is taken. Two cycles more on each
+  // side cover the placement of the due within its cycle and a check that
+  // starts a cycle away from the block's own start.
   function longint interval_from(longint due_t);
+    longint margin = 2 * cur_period;
     longint stale;
     longint fresh;
-    apply_results(due_t - tick_ps());
-    if (mr4_arrive_q.size() == 0 || mr4_arrive_q[0] + 2 * cur_period > due_t) return interval_ps();
+    apply_results(due_t - tick_ps() - margin);
     stale = interval_ps();
+    if (mr4_arrive_q.size() == 0 || mr4_arrive_q[0] + mr4_take_cycles * cur_period > due_t + margin) return stale;
     fresh = scaled_interval_ps((mr4_en) ? code_scale(ref_rate, mr4_value_q[0]) : 4);
     if (fresh != stale)
       $display("%s: refresh due at %0d ps falls within a tick of a new MR4 code, interval %0d ps", name, due_t,

@@ -533,11 +533,14 @@
   // ==========================================================================
   // Soak: every feature at once
   // ==========================================================================
-  int vt_soak_ops [2][32];
+  // Commands count only while a segment's refresh check runs, so that an
+  // entry made before REF_EN is set does not stand for one under traffic.
+  int vt_soak_ops      [2][32];
+  bit vt_soak_counting;
 
   always @(posedge clk)
     for (int ch = 0; ch < 2; ch++)
-      if (rst_n && phy_cmd_valid[ch]) vt_soak_ops[ch][phy_cmd_op[5*ch+:5]]++;
+      if (rst_n && vt_soak_counting && phy_cmd_valid[ch]) vt_soak_ops[ch][phy_cmd_op[5*ch+:5]]++;
 
   // Longest random update or retraining window of the PHY models, in cycles
   localparam int VT_SOAK_HOLD_MAX = 40;
@@ -714,6 +717,7 @@
                   (32'($urandom_range(1)) << CTRL_REFPB_FAW);
     // The devices restart as after an external device reset, while the
     // block is held in reset.
+    vt_soak_counting = 1'b0;
     vt_refresh_check(1'b0, "the block and the devices are reset between soak segments");
     vt_set_reset(1'b1);
     vt_cycles(4);
@@ -740,6 +744,7 @@
     vt_reg_wr(REG_CAL1, (32'd60 << CAL_LIMIT_LSB) | 32'd150);
     vt_reg_wr(REG_CTRL, vt_cfg.ctrl | (32'd1 << CTRL_SKIP_INIT));
     vt_refresh_check(1'b1, "");
+    vt_soak_counting = 1'b1;
     // Any interrupt of the condition is cleared once STATUS has followed the
     // writes (within 30 cycles).
     vt_cycles(32);

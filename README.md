@@ -45,7 +45,8 @@ It runs, as jobs shared out over the machine's cores by
 `scripts/run_tests.sh`: `make lint` (Verilator -Wall and slang), `make elab`
 (Yosys elaboration with latch, loop and driver checks), every task of
 `make formal` (SymbiYosys), every unit testbench and every listed top-level
-test on fixed seeds, and every row of the mutant table. The tests run once, on
+test on fixed seeds, and every row of the mutant table, then one count of
+the whole table that fails on any open row. The tests run once, on
 models built with line and branch coverage, and `scripts/coverage.py` then
 checks the coverage figures of `make coverage` on that data, so `make ci`
 also fails on a missed coverage figure. Tests listed in
@@ -70,12 +71,12 @@ and 650,000 cells). Port and `rst_n` delays are referred to the register
 clocks once the clock tree is built, with the insertion spread of each
 corner, and hold is timed with 20 ps of clock uncertainty against 50 ps for
 setup (Design Description, section 9.1).
-`make gate` runs the X-start reset check on `mdc_top` in Icarus with seven
+`make gate` runs the X-start reset check on `mdc_top` in Icarus with eight
 units replaced by their synthesized netlists (`mdc_timing`, `mdc_refresh`,
-`mdc_power`, `mdc_calib`, `mdc_phy_if`, `mdc_hazard` and `mdc_qos_arb`,
-each flattened by `make gate-netlists`), and the top-level test `smoke` in
-Verilator with the same netlists but the refresh engine's, on flop models of
-its own (Design Description, section 9.4). The full `mdc_top` netlist is
+`mdc_power`, `mdc_calib`, `mdc_phy_if`, `mdc_hazard`, `mdc_qos_arb` and
+`mdc_tick`, each flattened by `make gate-netlists`), and the top-level test
+`smoke` in Verilator with the same netlists, on flop models of its own
+(Design Description, section 9.4). The full `mdc_top` netlist is
 used in neither.
 
 ## Features
@@ -177,7 +178,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Reset-value mutants M19, M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m19`, `make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on this source |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.3% of lines and 99.3% of branches, no exclusions, 27 of 27 cover properties hit |
-| Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | 46 killed in the last full run; M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`) |
+| Mutants (50 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M19, M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 46 must be killed, and `make ci` prints the counts and fails on any open row. The result of the last run is given under known issues with the CI time |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 676,060 cells, worst slack -550.9 ps on the source before the last refresh-engine changes, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
 ### Long soak
@@ -185,105 +186,94 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 The long soak runs outside CI as one test per refresh mode, each for 200,000
 cycles and its read-back, with every feature on (Verification Plan, section
 2.6). A run is started by `make top-soak_long_ab SEED=<n>` (all-bank) or
-`make top-soak_long_pb SEED=<n>` (per-bank). The runs below were made on
-commit 1c4343f, which is this source before the fix of the refresh due drift
-(known issues). Each was run with `+vt_trace`, which prints every command and
-every refresh due of the device models, and with the simulator arguments of
-the make target under a limit of 25 minutes. On a loaded machine one
-all-bank run took 1,218 s, beyond the 900 s after which the make target
-stops a run. For a failing run the cycle is that of the first failure,
-counted by the testbench from the start of the run.
+`make top-soak_long_pb SEED=<n>` (per-bank). The runs were made with
+`+vt_trace` and the simulator arguments of the make target under a limit of
+25 minutes, at most two at a time. For a failing run the cycle is that of
+the first failure, counted by the testbench from the start of the run.
+
+The first table was run on commit 3cfaf75, whose refresh engine is that of
+this source, with the device model and soak test of that commit.
 
 | Seed | Test | Cycles | Result | First failure |
 |---|---|---|---|---|
-| 1 | `top-soak_long_ab` | 203,663 | passing | None |
-| 2 | `top-soak_long_ab` | 203,775 | passing | None |
-| 3 | `top-soak_long_ab` | 204,351 | passing | None |
-| 4 | `top-soak_long_ab` | 204,864 | passing | None |
-| 5 | `top-soak_long_ab` | 203,427 | passing | None |
-| 6 | `top-soak_long_ab` | 203,797 | passing | None |
-| 7 | `top-soak_long_ab` | 204,042 | passing | None |
-| 8 | `top-soak_long_ab` | 203,568 | passing | None |
-| 9 | `top-soak_long_ab` | 203,782 | passing | None |
-| 10 | `top-soak_long_ab` | 204,152 | passing | None |
-| 11 | `top-soak_long_ab` | 10,920 | failing | REFAB of channel 1 alone while channel 0, idle in power-down, could join, by the port-level monitor of the Interface Specification, section 12.7 (reported at cycle 11,943) |
-| 12 | `top-soak_long_ab` | 203,521 | passing | None |
-| 13 | `top-soak_long_ab` | 203,750 | passing | None |
-| 1 | `top-soak_long_pb` | 25,784 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 3, code 7 |
-| 2 | `top-soak_long_pb` | 140,158 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 3, code 5 |
-| 3 | `top-soak_long_pb` | 45,871 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 1, code 2 |
-| 4 | `top-soak_long_pb` | 20,325 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 3, code 6 |
-| 5 | `top-soak_long_pb` | 25,342 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 3, code 6 |
-| 6 | `top-soak_long_pb` | 74,913 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 2, code 2 |
-| 7 | `top-soak_long_pb` | 109,433 | failing | Forced refresh PRE of channel 0 in the slot with no next step requested (refresh checker), 6 cycles after a switch request |
-| 8 | `top-soak_long_pb` | 32,210 | failing | Debt 9 against POSTPONE 8 on channel 0 at set point 3, code 5 |
-| 9 | `top-soak_long_pb` | 204,034 | passing | None |
-| 10 | `top-soak_long_pb` | 21,317 | failing | Debt 9 against POSTPONE 8 on channel 0 at set point 3, code 5 |
-| 11 | `top-soak_long_pb` | 203,824 | failing | Channel 0 never issued SRE (the run itself completed without a violation) |
-| 12 | `top-soak_long_pb` | 65,025 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 1, code 1 |
-| 13 | `top-soak_long_pb` | 203,710 | failing | Neither channel issued SRE (the run itself completed without a violation) |
+| 1 | `top-soak_long_ab` | 203,711 | passing | None |
+| 2 | `top-soak_long_ab` | 204,209 | passing | None |
+| 3 | `top-soak_long_ab` | 203,480 | passing | None |
+| 4 | `top-soak_long_ab` | 204,564 | passing | None |
+| 5 | `top-soak_long_ab` | 204,784 | passing | None |
+| 6 | `top-soak_long_ab` | 204,103 | passing | None |
+| 7 | `top-soak_long_ab` | 204,909 | passing | None |
+| 8 | `top-soak_long_ab` | 203,549 | passing | None |
+| 9 | `top-soak_long_ab` | 203,412 | passing | None |
+| 10 | `top-soak_long_ab` | 203,490 | passing | None |
+| 11 | `top-soak_long_ab` | 10,920 | failing | REFAB of channel 1 alone while channel 0 could join, by the port-level monitor of the Interface Specification, section 12.7 (reported at cycle 11,943) |
+| 12 | `top-soak_long_ab` | 203,400 | passing | None |
+| 1 | `top-soak_long_pb` | 117,762 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 0, code 1 |
+| 2 | `top-soak_long_pb` | 61,751 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 3, code 7 |
+| 3 | `top-soak_long_pb` | 41,505 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 1, code 2 |
+| 4 | `top-soak_long_pb` | 67,411 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 0, code 1 |
+| 5 | `top-soak_long_pb` | 45,269 | failing | Debt 9 against POSTPONE 8 on channel 0 at set point 3, code 5 |
+| 6 | `top-soak_long_pb` | 153,036 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 1, code 0 |
+| 7 | `top-soak_long_pb` | 204,307 | passing | None |
+| 8 | `top-soak_long_pb` | 203,617 | failing | Channel 0 never issued SRE (the run itself completed without a violation) |
+| 9 | `top-soak_long_pb` | 82,508 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 3, code 7 |
+| 10 | `top-soak_long_pb` | 204,168 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 1, code 3, in the read-back |
+| 11 | `top-soak_long_pb` | 22,749 | failing | Debt 9 against POSTPONE 8 on channel 0 at set point 3, code 5 |
+| 12 | `top-soak_long_pb` | 90,545 | failing | REFPB of channel 1 takes the debt to -9 against PULLIN 8 at set point 2, code 1 |
 
 The code is the refresh-rate code of the device model, and the debts are
-those of the device model. Every debt failure came at set point 3 with a code
-of 5 to 7, where a per-bank refresh falls due every 20 cycles, and five of
-the six came 300 to 650 cycles after a switch request to set point 3. In
-seeds 1 and 2 the channel had issued no command for about 60 cycles, which
-took the debt from 4 or 5 to 7 or 8. In seeds 4, 5 and 8 the debt rose over
-five or six intervals under traffic with no REFPB. In every debt failure an
-MRR of the channel's MR4 polling went out within six intervals before the
-failure. Every pull-in failure came on an idle channel cycling between PDE
-and PDX at a code of 1 or 2. In seed 3 eight REFPB commands went out in a row at tpbR2pbR from a
-debt of -3, so the engine, if it stopped at its own -8, counted two dues
-more than the device model. The command trace does not show the engine's own
-dues, so seed 4 was run again with a copy of the testbench that also prints
-the engine's dues and debt. Its engine dues fell 118 ns after the device
-model's nominal dues before the switch from set point 1 to 3 at cycle 19,846
-and 206 ns after them from the swap on, about one interval of 200 ns. The
-engine therefore reached its own debt of 8, and requested the refresh at its
-deadline, only when the device model counted 9. This is the due drift of the
-known issues. Seed 1, run the same way, shows the engine one due behind the
-device model as well, with its dues 12 ns after the nominal ones, 5,200
-cycles after its last switch. The other debt and pull-in failures were not
-traced that way.
-The failure of seed 7 is an engine assertion, not a deadline miss.
+those of the device model. The failures were traced with copies of the
+testbench that also print the engines' dues and debts. On that commit the
+soak started the device models' refresh check about 56 cycles after
+initialization had set REF_EN, while section 12.6 starts it in the first
+cycle with REF_EN and INIT_DONE both 1. The models therefore missed the
+idle pull-in that each engine issued at cycle 857 (REFPB) or 859 (REFAB),
+and the engine's debt stayed one below the model's until the next SRX. The
+engine reached its own POSTPONE when the model counted 9, and in all-bank
+seed 11 the monitor took channel 0 at -7 while its engine stood at -8. The
+late start also placed the model's dues about 93 ns after the engine's, more
+than the one tick that the model allows, and the model took up a new MR4
+code two cycles after beat 0 of its result where the engine takes five, so
+a new code could take effect one interval apart in the two (per-bank seed
+11: a change from code 0 to 5 at cycle 21,203 left the engine three dues
+behind the model). None of these failures was a missed deadline of the
+engine, whose own debt assertions did not fire.
 
-The all-bank failure of seed 11 is reported by the port-level monitor, which
-takes its debts from the device model (known issues). Channel 0 had stopped
-its idle pull-ins at a device-model debt of -7, one short of PULLIN. In the
-run with the engine's debts printed, the engine of channel 0 was at -8 from
-its REFAB at cycle 9,341 on, so it could not join, and the internal assertion
-of section 12.7 did not fire. Its last due before that came 85 ns before the
-device model's nominal due. Where the one due between the two counts was
-lost was not traced.
+The soak now sets REF_EN with a write of its own and starts the models'
+check with it, the model takes up a new code five cycles after beat 0
+(section 12.1), and commands count toward the soak's every-feature check
+only while the check runs. The second table was run with that device model
+and soak start on the refresh engine of this source, before the calibration
+and tick changes and before the change to the every-feature count.
 
-In seeds 11 and 13 of the per-bank half no SRE was issued, and no rule was
-reported broken. Self-refresh is reached only while PWR0.SR_IDLE (400 cycles) is
-shorter than the time between refresh dues, MR4 reads and ZQ calibrations
-(Interface Specification, section 15). In per-bank mode that can hold only
-at set point 0 with a code of 0 to 2, and in seed 13 the longest stretch
-without a command at set point 0, outside a switch, was 333 cycles.
+| Seed | Test | Cycles | Result | First failure |
+|---|---|---|---|---|
+| 1 | `top-soak_long_pb` | 171,123 | failing | device model's pull-in check |
+| 2 | `top-soak_long_pb` | 204,224 | passing | None |
+| 3 | `top-soak_long_pb` | 72,586 | failing | device model's pull-in check |
+| 4 | `top-soak_long_pb` | 132,971 | failing | device model's pull-in check |
+| 5 | `top-soak_long_pb` | 132,990 | failing | device model's pull-in check |
+| 6 | `top-soak_long_pb` | 107,490 | failing | device model's pull-in check |
 
-Two earlier findings were looked for in these runs. No REFPB gap after a ZQ
-calibration with the device-model debt at POSTPONE was seen in any per-bank
-run. Outside switches and self-refresh the longest gap after a ZQ command
-was 3,037 cycles, and in no such gap did the debt rise above 0. The
-assertion on a refresh request inside a maintenance window did not fire in
-any run up to its first failure, including seed 13 of both halves.
+Seeds 7 to 12 and the all-bank half were not run with this model. The
+remaining pull-in failures are listed under known issues.
 
 ## Known issues
 
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
-in `dv/known_failures.txt`. Because of the first item and the long soak
-item, this source is not a release: refresh pull-in and postponement limits
-are still exceeded in the per-bank soak and the long per-bank soak.
+in `dv/known_failures.txt`. Because of the long soak item, this source is not a
+release: the long per-bank soak still stops on the device model's pull-in
+check, and it is not known whether the engine or the model is at fault.
 
-- `top-soak` on seed 2 and `top-soak_refpb_gap` (the same seed) stop in
-  their per-bank half at cycle 103,137, where a REFPB of channel 1 takes the
-  device model's debt to -10 against PULLIN 8. Seeds 1 and 3 of `top-soak`
-  pass. The runs are sensitive to the random initial state of the build:
-  the coverage build of `make ci` passes `top-soak_refpb_gap`, and the
-  plain build fails it. The cause of the pull-in overrun is not traced.
+- `top-cal_train_update` passes on seed 1, which `make ci` runs, and fails
+  on seed 2 in the plain build. The port-level monitor of section 12.7
+  stops the run at cycle 2,897, where channel 1 issues an idle pull-in REFAB
+  alone with device-model debts of -6 and -7, PULLIN 8. Channel 0 had issued
+  a ZQS and its own REFAB alone at cycles 2,675 and 2,676. The monitor takes
+  its debts from the device model (below), so an engine at its own limit of
+  -8 would make the lone REFAB legal, as in an earlier long-soak failure. It
+  was not traced.
 - The refresh tick cannot follow time inside the clock-manager handshake,
   because the controller does not see when the clock takes its new period
   there (Interface Specification, section 12.1). The clock-manager model
@@ -302,19 +292,23 @@ are still exceeded in the per-bank soak and the long per-bank soak.
   the window. Passing the credit dropped at one channel to the other was
   tried on a copy of the design and moved fewer chunks (4,707 and 4,783 on
   seeds 1 and 2), so it was not kept.
-- The long per-bank soak still fails on this source. Seeds 1 to 8 of
-  `top-soak_long_pb` were run on the plain build of this RTL after the tick
-  fix, with a limit of 18 minutes each. Seed 7 passes (204,307 cycles). Seed
-  8 completes without a violation but fails because channel 0 never issued
-  SRE. The others stop on the device model's refresh checks: a REFPB of
-  channel 1 takes the debt to -10 against PULLIN 8 at cycle 117,762 (seed
-  1), 41,505 (seed 3), 67,411 (seed 4) and 153,036 (seed 6), and 9
-  refreshes are due against POSTPONE 8 on channel 1 at 323.4 us (seed 2) and
-  on channel 0 at 263.1 us (seed 5). None of these was traced. The tick
-  fix therefore did not remove the per-bank soak failures, which have a
-  cause beyond the drift of the tick. The table above, with its traced
-  causes, is of the source before the tick fix, and the all-bank half was
-  not run again.
+- The long per-bank soak still fails. On the refresh engine of this
+  source, with the device model taking up a new MR4 code five cycles after
+  beat 0 of its result (section 12.1) and the soak starting the model's check
+  with the write that sets REF_EN, `top-soak_long_pb` passes on seed 2 and
+  stops on the device model's pull-in check on seeds 1, 3, 4, 5 and 6 (table
+  in the long-soak section). In seeds 1, 3 and 4 the failing channel earlier
+  had a due within one tick of a new MR4 code, where the model takes the
+  longer interval, and the model can then count one interval away from the
+  engine. The engine's own pull-in assertion did not fire. The model knows
+  the engine's tick phase only to within one tick, so the fault may be in
+  the model, but that was not shown. Seeds 7 to 12 and the all-bank half
+  were not run on this source. With the REF_EN write moved, each channel
+  entered self-refresh once while the soak set up, before the check; such an
+  entry no longer counts toward the soak's every-feature check. In 8 of 12
+  per-bank runs with that start there was no other SRE on at least one
+  channel, so those seeds will now fail that check as well (the limit of
+  self-refresh at a short refresh interval, below).
 - The port-level monitor of section 12.7 (`mdc_join_mon`, Verification
   Plan, section 1.3) uses no deadline through bank age, because section
   12.2 does not say when a bank forces its refresh. It only counts, without
@@ -352,36 +346,47 @@ are still exceeded in the per-bank soak and the long per-bank soak.
   design was not synthesized again.
 - `make pnr` is not complete. Under the present constraints (hold
   uncertainty 20 ps, the port delays' insertion spread taken inside each
-  corner, Design Description, section 9.1) six runs pass, each with every net
-  routed, no DRC violation and `rst_n` timed. On the source before the
-  refresh, power and port changes of the last two sets of changes:
-  `mdc_phy_if` (`make pnr RUNS=mdc_phy_if`: 9,872 cells, 243.3 ps of setup
-  slack at the slow corner, 14.6 ps of hold slack at the fast corner),
-  `mdc_calib` (`make pnr RUNS=mdc_calib`: 1,166 cells, 353.1 ps and
-  16.0 ps) and `mdc_fsp_seq` (`make pnr RUNS=mdc_fsp_seq`: 1,169 cells,
-  404.2 ps and 17.4 ps). On the source before the tick and owed-refresh
-  changes: `mdc_power` (`make pnr RUNS=mdc_power`: 839 cells, 225.2 ps and
-  25.9 ps), `mdc_port_bresp` (`make pnr RUNS=mdc_port_bresp`: 2,375 cells,
-  494.9 ps and 19.9 ps) and `mdc_qos_arb` (`make pnr RUNS=mdc_qos_arb`:
-  3,049 cells, 70.2 ps and 19.5 ps). `mdc_addr_map` and `mdc_port_split`
-  passed only under the former constraints, which timed output setup
-  optimistically, and `mdc_rd_return` and `mdc_hazard_rd4` stopped under
-  them at the flow's hold-repair buffer limit; none of the four was run
-  again. The refresh engine, write buffer, timing engine, queue, scheduler,
-  port front end, register block and the tick were not laid out, and the
-  channel wrapper and top level cannot be laid out on this machine.
-- Gate level (`make gate`) passes on netlists of the source before the
-  tick and owed-refresh changes: the X-start reset check in Icarus with all
-  seven unit netlists (`mdc_timing`, `mdc_refresh`, `mdc_power`,
-  `mdc_calib`, `mdc_phy_if`, `mdc_hazard`, `mdc_qos_arb`; 36 control bits
-  known for 64 cycles), and `smoke` in Verilator with six of them, the
-  refresh engine kept in RTL, on the testbench's own flop models (806
-  cycles). The refresh engine has changed since. Netlists of units whose
-  instances set parameters (`mdc_fsp_seq`, `mdc_addr_map`,
-  `mdc_port_split`, `mdc_port_bresp`) cannot stand in for them, and the
-  queue, scheduler, port front end, register block and tick are not checked
-  at gate level. The full `mdc_top` netlist does not fit the Icarus compiler
-  in 7 GB.
+  corner, Design Description, section 9.1) ten runs pass, each with every
+  net routed, no DRC violation and `rst_n` timed. The figures are cells,
+  setup slack at the slow corner and hold slack at the fast corner. On this
+  source: `mdc_tick` (`make pnr RUNS=mdc_tick`: 5,119 cells, 36.1 ps and
+  18.9 ps), `mdc_addr_map` (`make pnr RUNS=mdc_addr_map`: 2,979 cells,
+  381.2 ps and 18.1 ps), `mdc_port_split` (`make pnr RUNS=mdc_port_split`:
+  3,881 cells, 354.1 ps and 19.7 ps) and `mdc_refresh`
+  (`make pnr RUNS=mdc_refresh`: 6,951 cells, 29.0 ps and 16.2 ps; the
+  estimate before detailed routing was -8.9 ps, so the margin is thin). On
+  the source before the tick and owed-refresh changes: `mdc_power`
+  (`make pnr RUNS=mdc_power`: 839 cells, 225.2 ps and 25.9 ps),
+  `mdc_port_bresp` (`make pnr RUNS=mdc_port_bresp`: 2,375 cells, 494.9 ps
+  and 19.9 ps) and `mdc_qos_arb` (`make pnr RUNS=mdc_qos_arb`: 3,049 cells,
+  70.2 ps and 19.5 ps). On the source before the refresh, power and port
+  changes of the sets of changes before that: `mdc_phy_if`
+  (`make pnr RUNS=mdc_phy_if`: 9,872 cells, 243.3 ps and 14.6 ps),
+  `mdc_calib` (`make pnr RUNS=mdc_calib`: 1,166 cells, 353.1 ps and 16.0 ps;
+  the calibration manager has changed since) and `mdc_fsp_seq`
+  (`make pnr RUNS=mdc_fsp_seq`: 1,169 cells, 404.2 ps and 17.4 ps).
+  `mdc_rd_return` (23,702 cells after synthesis) misses after two attempts:
+  the first stopped at the flow's hold-repair buffer limit under the former
+  constraints, and the second, on this source, repaired hold with 634
+  buffers and reached +109.2 ps of setup slack before detailed routing, whose
+  first pass ended with 6,305 violations; it was stopped in the second pass
+  after 82 minutes. `mdc_hazard_rd4` stopped once at the hold-repair buffer
+  limit under the former constraints and was not run again. The write
+  buffer, timing engine, queue, scheduler, port front end and register block
+  were not laid out, and the channel wrapper and top level cannot be laid
+  out on this machine.
+- Gate level (`make gate`) passes on netlists synthesized from the RTL of
+  this source by `make gate-netlists`, for `mdc_timing`, `mdc_refresh`, `mdc_power`,
+  `mdc_calib`, `mdc_phy_if`, `mdc_hazard`, `mdc_qos_arb` and `mdc_tick`.
+  The X-start reset check in Icarus keeps 36 control bits known for 64
+  cycles, with 932 of 1,066 payload bits unknown, and `smoke` seed 1 passes
+  in Verilator with the same netlists in 806 cycles. The tick netlist runs
+  in a shell that checks its parameters, and a bound probe rebuilds the QoS
+  bucket levels from the netlist's flops. `smoke` leaves refresh off. The
+  queue, scheduler, port front end and register block are not checked at
+  gate level, because their instances set parameters and no shell checks
+  them. The full `mdc_top` netlist does not fit the Icarus compiler in
+  7 GB.
 - `make ci` took 30 min 46 s in a clean clone with an empty HOME on this
   eight-core machine, against an aim of 30 minutes, with nothing else
   running. It passed: 169 jobs passed, the two listed known failures

@@ -427,9 +427,11 @@ planned     Not yet written
 =========== ================================================================
 
 Every unit test is passing. The top-level tests that fail are listed in
-``dv/known_failures.txt`` and in the README's known issues. None is listed
-on this source. The long per-bank soak, which runs outside ``make ci``, still
-stops on the device model's pull-in check on five of its seeds.
+``dv/known_failures.txt`` and in the README's known issues. soak on seed 1
+stops in its per-bank half on the device model's pull-in check in the
+coverage build of ``make ci`` and passes in the plain build, and the long
+per-bank soak, which runs outside ``make ci``, stops on the same check on
+five of its seeds.
 
 fsp_ref_postponed and fsp_train_ref_limit count the debt as the maintenance
 tests do, keep the channels busy with deep traffic and the longest idle time

@@ -191,8 +191,8 @@ cycles and its read-back, with every feature on (Verification Plan, section
 25 minutes, at most two at a time. For a failing run the cycle is that of
 the first failure, counted by the testbench from the start of the run.
 
-The first table was run on commit 3cfaf75, whose refresh engine is that of
-this source, with the device model and soak test of that commit.
+The first table was run on commit 3cfaf75, whose RTL is that of this
+source, with the device model and soak test of that commit.
 
 | Seed | Test | Cycles | Result | First failure |
 |---|---|---|---|---|
@@ -243,8 +243,8 @@ The soak now sets REF_EN with a write of its own and starts the models'
 check with it, the model takes up a new code five cycles after beat 0
 (section 12.1), and commands count toward the soak's every-feature check
 only while the check runs. The second table was run with that device model
-and soak start on the refresh engine of this source, before the calibration
-and tick changes and before the change to the every-feature count.
+and soak start on the RTL of this source, before the change to the
+every-feature count.
 
 | Seed | Test | Cycles | Result | First failure |
 |---|---|---|---|---|
@@ -263,9 +263,30 @@ remaining pull-in failures are listed under known issues.
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
 in `dv/known_failures.txt`. Because of the long soak item, this source is not a
-release: the long per-bank soak still stops on the device model's pull-in
-check, and it is not known whether the engine or the model is at fault.
+release: the per-bank soak and the long per-bank soak still stop on the
+device model's pull-in check, and it is not known whether the engine or the
+model is at fault.
 
+- `top-soak` on seed 1 stops in its per-bank half in the coverage build of
+  `make ci`, where a REFPB of channel 0 at cycle 94,263 takes the device
+  model's debt to -10 against PULLIN 8, and passes on seeds 1 to 3 in the
+  plain build, whose random initial state differs. This is the device
+  model's pull-in check of the long per-bank soak item below, and it is not
+  traced. The engine's own pull-in assertion did not fire.
+- A change that counted the ZQ calibration and retraining intervals on the
+  shared refresh tick, and formed the tick's next state ahead of its carry
+  select, was withdrawn from this source, because `unit-calib` failed on
+  seed 3 in the coverage build of `make ci` (refresh debt 3 over POSTPONE 2
+  in the random part, after a reset in mid-run) while passing seeds 1 to 3
+  in the plain build. The cause was not traced. The two items below stand
+  because of it.
+- The ZQ calibration and retraining intervals are still counted by a
+  prescaler of the calibration manager, which keeps its count of cycles
+  across a swap and only changes its end value, so each switch can move
+  those intervals by up to one tick against time.
+- The tick (Design Description, section 6.7) feeds the error term's carry
+  into its 33-bit phase add in the same cycle. By `make synth DESIGN=mdc_tick`
+  it misses 600 MHz at the slow corner by 243.7 ps.
 - `top-cal_train_update` passes on seed 1, which `make ci` runs, and fails
   on seed 2 in the plain build. The port-level monitor of section 12.7
   stops the run at cycle 2,897, where channel 1 issues an idle pull-in REFAB
@@ -292,10 +313,10 @@ check, and it is not known whether the engine or the model is at fault.
   the window. Passing the credit dropped at one channel to the other was
   tried on a copy of the design and moved fewer chunks (4,707 and 4,783 on
   seeds 1 and 2), so it was not kept.
-- The long per-bank soak still fails. On the refresh engine of this
-  source, with the device model taking up a new MR4 code five cycles after
-  beat 0 of its result (section 12.1) and the soak starting the model's check
-  with the write that sets REF_EN, `top-soak_long_pb` passes on seed 2 and
+- The long per-bank soak still fails. On the RTL of this source, with the
+  device model taking up a new MR4 code five cycles after beat 0 of its
+  result (section 12.1) and the soak starting the model's check with the
+  write that sets REF_EN, `top-soak_long_pb` passes on seed 2 and
   stops on the device model's pull-in check on seeds 1, 3, 4, 5 and 6 (table
   in the long-soak section). In seeds 1, 3 and 4 the failing channel earlier
   had a due within one tick of a new MR4 code, where the model takes the
@@ -346,11 +367,10 @@ check, and it is not known whether the engine or the model is at fault.
   design was not synthesized again.
 - `make pnr` is not complete. Under the present constraints (hold
   uncertainty 20 ps, the port delays' insertion spread taken inside each
-  corner, Design Description, section 9.1) ten runs pass, each with every
+  corner, Design Description, section 9.1) nine runs pass, each with every
   net routed, no DRC violation and `rst_n` timed. The figures are cells,
   setup slack at the slow corner and hold slack at the fast corner. On this
-  source: `mdc_tick` (`make pnr RUNS=mdc_tick`: 5,119 cells, 36.1 ps and
-  18.9 ps), `mdc_addr_map` (`make pnr RUNS=mdc_addr_map`: 2,979 cells,
+  source: `mdc_addr_map` (`make pnr RUNS=mdc_addr_map`: 2,979 cells,
   381.2 ps and 18.1 ps), `mdc_port_split` (`make pnr RUNS=mdc_port_split`:
   3,881 cells, 354.1 ps and 19.7 ps) and `mdc_refresh`
   (`make pnr RUNS=mdc_refresh`: 6,951 cells, 29.0 ps and 16.2 ps; the
@@ -373,10 +393,11 @@ check, and it is not known whether the engine or the model is at fault.
   after 82 minutes. `mdc_hazard_rd4` stopped once at the hold-repair buffer
   limit under the former constraints and was not run again. The write
   buffer, timing engine, queue, scheduler, port front end and register block
-  were not laid out, and the channel wrapper and top level cannot be laid
-  out on this machine.
-- Gate level (`make gate`) passes on netlists synthesized from the RTL of
-  this source by `make gate-netlists`, for `mdc_timing`, `mdc_refresh`, `mdc_power`,
+  and the tick were not laid out, and the channel wrapper and top level
+  cannot be laid out on this machine.
+- Gate level (`make gate`) passes on netlists synthesized by
+  `make gate-netlists` from the RTL of commit 72c0e28, which differs from
+  this source only in the withdrawn calibration and tick change (above), for `mdc_timing`, `mdc_refresh`, `mdc_power`,
   `mdc_calib`, `mdc_phy_if`, `mdc_hazard`, `mdc_qos_arb` and `mdc_tick`.
   The X-start reset check in Icarus keeps 36 control bits known for 64
   cycles, with 932 of 1,066 payload bits unknown, and `smoke` seed 1 passes

@@ -278,8 +278,12 @@ model is at fault.
   select, was withdrawn from this source, because `unit-calib` failed on
   seed 3 in the coverage build of `make ci` (refresh debt 3 over POSTPONE 2
   in the random part, after a reset in mid-run) while passing seeds 1 to 3
-  in the plain build. The cause was not traced. The two items below stand
-  because of it.
+  in the plain build. The cause was traced to the unit testbench: its
+  refresh model kept counting debt while its power model held the channel
+  in self-refresh, where the device refreshes itself. With that corrected,
+  `unit-calib` passed seeds 1 to 3 in both builds, but the change was not
+  run through `make ci` again and is not in this source. The two items
+  below stand because of it.
 - The ZQ calibration and retraining intervals are still counted by a
   prescaler of the calibration manager, which keeps its count of cycles
   across a swap and only changes its end value, so each switch can move

@@ -177,8 +177,8 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal; the service bound of the Interface Specification, section 11.6, is also checked by a concurrent assertion in every top-level test (`mdc_progress_chk`) |
 | Reset-value mutants M19, M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m19`, `make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on this source |
-| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.3% of lines and 99.3% of branches, no exclusions, 27 of 27 cover properties hit |
-| Mutants (50 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M19, M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 46 must be killed, and `make ci` prints the counts and fails on any open row. The result of the last run is given under known issues with the CI time |
+| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.5% of lines and 99.4% of branches, no exclusions, 30 of 30 cover properties hit |
+| Mutants (50 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M19, M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 46 killed in the last `make ci`, which prints the counts and fails on any open row |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 676,060 cells, worst slack -550.9 ps on the source before the last refresh-engine changes, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
 ### Long soak
@@ -267,10 +267,12 @@ release: the per-bank soak and the long per-bank soak still stop on the
 device model's pull-in check, and it is not known whether the engine or the
 model is at fault.
 
-- `top-soak` on seed 1 stops in its per-bank half in the coverage build of
-  `make ci`, where a REFPB of channel 0 at cycle 94,263 takes the device
-  model's debt to -10 against PULLIN 8, and passes on seeds 1 to 3 in the
-  plain build, whose random initial state differs. This is the device
+- `top-soak` is listed as failing. On seed 1 it stopped in its per-bank
+  half in the coverage build of a `make ci` run of this source with the
+  withdrawn calibration change (below), where a REFPB of channel 0 at cycle
+  94,263 took the device model's debt to -10 against PULLIN 8. It passed in
+  the `make ci` run of this source and on seeds 1 to 3 in the plain build.
+  The runs differ only in their random initial state. This is the device
   model's pull-in check of the long per-bank soak item below, and it is not
   traced. The engine's own pull-in assertion did not fire.
 - A change that counted the ZQ calibration and retraining intervals on the
@@ -412,13 +414,12 @@ model is at fault.
   gate level, because their instances set parameters and no shell checks
   them. The full `mdc_top` netlist does not fit the Icarus compiler in
   7 GB.
-- `make ci` took 30 min 46 s in a clean clone with an empty HOME on this
+- `make ci` took 26 min 47 s in a clean clone with an empty HOME on this
   eight-core machine, against an aim of 30 minutes, with nothing else
-  running. It passed: 169 jobs passed, the two listed known failures
-  (`top-cal_zq_ref_owed`, `top-ref_tight_progress`) failed, all 49 mutant
-  rows were killed or listed, and coverage was 94.5% of lines and 99.5% of
-  branches with all 30 cover properties hit. Only the README and the
-  Verification Plan changed after the run.
+  running. It passed: all 194 jobs passed, and no listed known failure
+  failed. Of the 50 mutant rows 46 were killed, 3 proved equivalent and 1
+  waived, and coverage was 94.5% of lines and 99.4% of branches with all
+  30 cover properties hit. Only the README changed after the run.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).

@@ -428,8 +428,9 @@ planned     Not yet written
 
 Every unit test is passing. The top-level tests that fail are listed in
 ``dv/known_failures.txt`` and in the README's known issues. soak on seed 1
-stops in its per-bank half on the device model's pull-in check in the
-coverage build of ``make ci`` and passes in the plain build, and the long
+stopped in its per-bank half on the device model's pull-in check in one
+coverage build of ``make ci`` and passes in others and in the plain build,
+whose random initial state differs, and the long
 per-bank soak, which runs outside ``make ci``, stops on the same check on
 five of its seeds.
 

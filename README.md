@@ -419,7 +419,8 @@ model is at fault.
   running. It passed: all 194 jobs passed, and no listed known failure
   failed. Of the 50 mutant rows 46 were killed, 3 proved equivalent and 1
   waived, and coverage was 94.5% of lines and 99.4% of branches with all
-  30 cover properties hit. Only the README changed after the run.
+  30 cover properties hit. Only the README and the Verification Plan
+  changed after the run.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).

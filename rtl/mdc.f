@@ -41,6 +41,7 @@ rtl/mdc_regs_cfg.v
 rtl/mdc_regs_cnt.v
 rtl/mdc_regs_tset.v
 rtl/mdc_tick_recip.v
+rtl/mdc_tick_step.v
 rtl/mdc_tick.v
 rtl/mdc_fsp_seq.v
 rtl/mdc_top.v

@@ -95,25 +95,50 @@ module mdc_tick #(
   // less than 2^-FRAC_W of a tick.
   wire              use_target = tick_target_clock && target_ready;
   wire              weight_ok = use_target || active_ready;
-  wire [  FRAC_W:0] inc_sel = use_target ? target_inc : active_inc;
-  wire [TICK_W-1:0] rem_sel = use_target ? target_rem : active_rem;
-  wire [TICK_W-1:0] len_sel = use_target ? target_len : active_len;
 
   reg  [FRAC_W-1:0] tick_phase_q;
   reg  [  TICK_W:0] tick_err_q;
   reg  [TICK_W-1:0] tick_len_q;
 
-  wire              len_same = (len_sel == tick_len_q);
-  wire              round_up = !len_same && (tick_err_q != {(TICK_W + 1) {1'b0}});
-  wire [  TICK_W:0] err_sum = (len_same ? tick_err_q : {(TICK_W + 1) {1'b0}}) + {1'b0, rem_sel};
-  wire              err_carry = (err_sum >= {1'b0, len_sel});
-  wire [  TICK_W:0] err_next = err_carry ? err_sum - {1'b0, len_sel} : err_sum;
-  wire [FRAC_W+1:0] phase_sum = {2'b00, tick_phase_q} + {1'b0, inc_sel} +
-      {{(FRAC_W + 1) {1'b0}}, err_carry || round_up};
+  // The next state is formed for both sets and the set is chosen last,
+  // because the ready compares on the period inputs would otherwise stand
+  // in series with the error carry and the phase add.
+  wire [FRAC_W-1:0] active_phase_next;
+  wire [  TICK_W:0] active_err_next;
+  wire              active_whole;
+  wire [FRAC_W-1:0] target_phase_next;
+  wire [  TICK_W:0] target_err_next;
+  wire              target_whole;
 
-  // Two whole ticks in one cycle need TICK 1 and a round-up at a full
-  // phase. One tick is given and the phase kept full.
-  wire [FRAC_W-1:0] phase_next = phase_sum[FRAC_W+1] ? {FRAC_W{1'b1}} : phase_sum[FRAC_W-1:0];
+  mdc_tick_step #(
+      .TICK_W(TICK_W),
+      .FRAC_W(FRAC_W)
+  ) u_active_step (
+      .phase     (tick_phase_q),
+      .err       (tick_err_q),
+      .len_last  (tick_len_q),
+      .inc       (active_inc),
+      .rem       (active_rem),
+      .len       (active_len),
+      .phase_next(active_phase_next),
+      .err_next  (active_err_next),
+      .whole     (active_whole)
+  );
+
+  mdc_tick_step #(
+      .TICK_W(TICK_W),
+      .FRAC_W(FRAC_W)
+  ) u_target_step (
+      .phase     (tick_phase_q),
+      .err       (tick_err_q),
+      .len_last  (tick_len_q),
+      .inc       (target_inc),
+      .rem       (target_rem),
+      .len       (target_len),
+      .phase_next(target_phase_next),
+      .err_next  (target_err_next),
+      .whole     (target_whole)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,10 +147,10 @@ module mdc_tick #(
       tick_len_q   <= {{(TICK_W - 1) {1'b0}}, 1'b1};
       tick         <= 1'b0;
     end else if (weight_ok) begin
-      tick_phase_q <= phase_next;
-      tick_err_q   <= err_next;
-      tick_len_q   <= len_sel;
-      tick         <= phase_sum[FRAC_W+1] || phase_sum[FRAC_W];
+      tick_phase_q <= use_target ? target_phase_next : active_phase_next;
+      tick_err_q   <= use_target ? target_err_next : active_err_next;
+      tick_len_q   <= use_target ? target_len : active_len;
+      tick         <= use_target ? target_whole : active_whole;
     end else begin
       tick <= 1'b0;
     end

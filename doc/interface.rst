@@ -2494,6 +2494,23 @@ section 4.8. Retraining requested by the PHY or by out-of-step recovery runs
 as soon as the channel has been prepared. Each channel is calibrated and
 retrained on its own.
 
+Both intervals count the refresh tick of section 12.1, which the channels
+share. The ZQ count restarts in the cycle in which the ZQS is issued, and the
+retraining count in the cycle before ``phy_train_start`` rises. A tick in
+that cycle belongs to the interval that ended there. The calibration is due,
+and counts as due for the placement rules above, from the second cycle after
+the tick that completes CAL0.PERIOD, and the deadline follows CAL0.LIMIT
+ticks later in the same way. CAL1 is counted likewise.
+
+With TICK programmed as section 5.1 requires, every tick lasts the same time
+at every set point, and the tick keeps the elapsed fraction of a tick across
+a swap. CAL0.PERIOD ticks therefore last more than PERIOD - 1 and at most
+PERIOD tick times, as measured from the issue of the ZQS to the time at which
+the sum of section 12.1 reaches its last whole number, whatever switches fall
+inside the interval. A switch moves an interval against time only as it moves
+the tick inside the clock-manager handshake (section 12.1), and the rounding
+at each change of TICK makes the tick earlier by less than 2^-32 of a tick.
+
 17. Error cases
 ===============
 

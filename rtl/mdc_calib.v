@@ -13,7 +13,7 @@ module mdc_calib (
     input wire [31:0] cfg_cal0,
     input wire [31:0] cfg_cal1,
     input wire [31:0] cfg_maint_win,
-    input wire [11:0] tset_tick,
+    input wire        ref_tick,
     input wire        init_done,
     input wire        seq_busy,
 
@@ -79,7 +79,6 @@ module mdc_calib (
   `include "mdc_defs.vh"
   `include "mdc_regmap.vh"
 
-  localparam TICK_W = 12;
   localparam PERIOD_W = 16;
   localparam COUNT_W = 17;
 
@@ -115,29 +114,10 @@ module mdc_calib (
   reg cal_hs_kind_q;
 
   // ==========================================================================
-  // Tick prescaler
-  // ==========================================================================
-
-  reg [TICK_W-1:0] cal_tick_cnt_q;
-  reg cal_tick_q;
-  wire [TICK_W-1:0] tick_last = (tset_tick == {TICK_W{1'b0}}) ? {TICK_W{1'b0}} : tset_tick - 1'b1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cal_tick_cnt_q <= {TICK_W{1'b0}};
-      cal_tick_q <= 1'b0;
-    end else if (cal_tick_cnt_q >= tick_last) begin
-      cal_tick_cnt_q <= {TICK_W{1'b0}};
-      cal_tick_q <= 1'b1;
-    end else begin
-      cal_tick_cnt_q <= cal_tick_cnt_q + 1'b1;
-      cal_tick_q <= 1'b0;
-    end
-  end
-
-  // ==========================================================================
   // Interval counters
   // ==========================================================================
+  // Both intervals count the refresh tick shared by the channels, which
+  // keeps the elapsed part of a tick across a timing-set swap.
 
   wire slot_zqs = slot_valid && (slot_op == MDC_OP_ZQS);
   wire slot_ref = slot_valid && ((slot_op == MDC_OP_REFAB) || (slot_op == MDC_OP_REFPB));
@@ -152,10 +132,10 @@ module mdc_calib (
       cal_tr_cnt_q <= {COUNT_W{1'b0}};
     end else begin
       if (slot_zqs) cal_zq_cnt_q <= {COUNT_W{1'b0}};
-      else if (cal_tick_q && !(&cal_zq_cnt_q)) cal_zq_cnt_q <= cal_zq_cnt_q + 1'b1;
+      else if (ref_tick && !(&cal_zq_cnt_q)) cal_zq_cnt_q <= cal_zq_cnt_q + 1'b1;
 
       if (train_rise) cal_tr_cnt_q <= {COUNT_W{1'b0}};
-      else if (cal_tick_q && !(&cal_tr_cnt_q)) cal_tr_cnt_q <= cal_tr_cnt_q + 1'b1;
+      else if (ref_tick && !(&cal_tr_cnt_q)) cal_tr_cnt_q <= cal_tr_cnt_q + 1'b1;
     end
   end
 

@@ -641,7 +641,7 @@ module mdc_chan (
       .cfg_cal0        (cfg_cal0),
       .cfg_cal1        (cfg_cal1),
       .cfg_maint_win   (cfg_maint_win),
-      .tset_tick       (tset_active[TS_TICK_LSB+:TS_TICK_W]),
+      .ref_tick        (ref_tick),
       .init_done       (init_done),
       .seq_busy        (seq_busy),
       .chan_idle       (chan_quiet),

@@ -5,6 +5,14 @@
 module mdc_calib_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic [31:0] cfg_cal0,
+    input logic [31:0] cfg_cal1,
+    input logic        ref_tick,
+    input logic        train_rise,
+    input logic        cal_zq_due_q,
+    input logic        cal_zq_force_q,
+    input logic        cal_tr_due_q,
+    input logic        cal_tr_force_q,
     input logic [ 1:0] cal_zq_state_q,
     input logic [ 1:0] cal_hs_state_q,
     input logic        mreq_valid,
@@ -32,6 +40,9 @@ module mdc_calib_chk (
 );
 
   `include "mdc_defs.vh"
+  `include "mdc_regmap.vh"
+
+  localparam int COUNT_W = 17;
 
   // --------------------------------------------------------------------------
   // Request handshake
@@ -78,6 +89,58 @@ module mdc_calib_chk (
   c_zq_clear :
   cover property (@(posedge clk) disable iff (!rst_n)
       (cal_zq_state_q == 2'd1) && !mreq_valid && $past(other_mreq_valid));
+
+  // --------------------------------------------------------------------------
+  // Intervals in refresh ticks
+  // --------------------------------------------------------------------------
+  // Ticks since the last ZQS in the slot and since the last retraining
+  // window, counted here from the shared refresh tick. A tick in the cycle
+  // of the ZQS or of the window opening belongs to the old interval.
+  logic [COUNT_W-1:0] zq_ticks;
+  logic [COUNT_W-1:0] tr_ticks;
+  logic               zq_due_exp;
+  logic               zq_force_exp;
+  logic               tr_due_exp;
+  logic               tr_force_exp;
+
+  wire                slot_zqs = slot_valid && (slot_op == MDC_OP_ZQS);
+  wire  [COUNT_W-1:0] zq_period = COUNT_W'(cfg_cal0[CAL_PERIOD_LSB+:16]);
+  wire  [COUNT_W-1:0] zq_limit = COUNT_W'(cfg_cal0[CAL_LIMIT_LSB+:16]);
+  wire  [COUNT_W-1:0] tr_period = COUNT_W'(cfg_cal1[CAL_PERIOD_LSB+:16]);
+  wire  [COUNT_W-1:0] tr_limit = COUNT_W'(cfg_cal1[CAL_LIMIT_LSB+:16]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zq_ticks     <= '0;
+      tr_ticks     <= '0;
+      zq_due_exp   <= 1'b0;
+      zq_force_exp <= 1'b0;
+      tr_due_exp   <= 1'b0;
+      tr_force_exp <= 1'b0;
+    end else begin
+      if (slot_zqs) zq_ticks <= '0;
+      else if (ref_tick && !(&zq_ticks)) zq_ticks <= zq_ticks + 1'b1;
+      if (train_rise) tr_ticks <= '0;
+      else if (ref_tick && !(&tr_ticks)) tr_ticks <= tr_ticks + 1'b1;
+
+      zq_due_exp   <= !slot_zqs && (zq_ticks >= zq_period);
+      zq_force_exp <= !slot_zqs && (zq_ticks >= zq_period + zq_limit);
+      tr_due_exp   <= !train_rise && (tr_ticks >= tr_period);
+      tr_force_exp <= !train_rise && (tr_ticks >= tr_period + tr_limit);
+    end
+  end
+
+  a_zq_interval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cal_zq_due_q == zq_due_exp) && (cal_zq_force_q == zq_force_exp))
+  else $error("ZQ due %0d force %0d after %0d ticks, PERIOD %0d LIMIT %0d", cal_zq_due_q,
+              cal_zq_force_q, zq_ticks, zq_period, zq_limit);
+
+  a_train_interval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cal_tr_due_q == tr_due_exp) && (cal_tr_force_q == tr_force_exp))
+  else $error("retraining due %0d force %0d after %0d ticks, PERIOD %0d LIMIT %0d",
+              cal_tr_due_q, cal_tr_force_q, tr_ticks, tr_period, tr_limit);
 
   // --------------------------------------------------------------------------
   // Windows
@@ -147,6 +210,14 @@ endmodule
 bind mdc_calib mdc_calib_chk u_calib_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .cfg_cal0        (cfg_cal0),
+    .cfg_cal1        (cfg_cal1),
+    .ref_tick        (ref_tick),
+    .train_rise      (train_rise),
+    .cal_zq_due_q    (cal_zq_due_q),
+    .cal_zq_force_q  (cal_zq_force_q),
+    .cal_tr_due_q    (cal_tr_due_q),
+    .cal_tr_force_q  (cal_tr_force_q),
     .cal_zq_state_q  (cal_zq_state_q),
     .cal_hs_state_q  (cal_hs_state_q),
     .mreq_valid      (mreq_valid),

@@ -15,6 +15,21 @@ module tb_calib;
   localparam int TICK = 8;
   localparam int SERVE_BOUND = 4000;
 
+  // Set points of the switch case. Every set keeps a tick of SWITCH_TICK_TIME
+  // time units, as software must program TICK.
+  localparam int SWITCH_SETS = 4;
+  localparam int SWITCH_TICK_TIME = 48;
+  localparam int SWITCH_HALF[SWITCH_SETS] = '{1, 2, 3, 4};
+  localparam int SWITCH_ZQ_PERIOD = 6;
+  localparam int SWITCH_INTERVALS = 40;
+
+  // A tick is seen one or two cycles after the sum reaches a whole number,
+  // so against the first tick seen at set 0 (period 2), a later one is
+  // seen less than 2 units earlier and less than 14 units later than the
+  // time grid.
+  localparam int GRID_EARLY = 2;
+  localparam int GRID_LATE = 14;
+
   // Slot sources
   localparam int SRC_NONE = 0;
   localparam int SRC_CAL = 1;
@@ -32,7 +47,20 @@ module tb_calib;
   longint cyc = 0;
   int     seed;
 
-  always #1 clk = ~clk;
+  // The period of a cycle is taken at its rising edge, so a set-point
+  // switch changes it at a cycle boundary.
+  int     clk_half = 1;
+  int     clk_half_next = 1;
+
+  initial begin
+    #1;
+    forever begin
+      clk = 1'b1;
+      clk_half = clk_half_next;
+      #(clk_half) clk = 1'b0;
+      #(clk_half);
+    end
+  end
 
   always @(posedge clk) begin
     cyc <= cyc + 1;
@@ -52,7 +80,11 @@ module tb_calib;
   logic [31:0] cfg_cal0;
   logic [31:0] cfg_cal1;
   logic [31:0] cfg_maint_win;
-  logic [11:0] tset_tick;
+  logic [11:0] tick_active = 12'(TICK);
+  logic [11:0] tick_target;
+  logic        tick_swap = 1'b0;
+  logic        tick_ack_q = 1'b0;
+  wire         ref_tick;
   logic        init_done;
   logic        seq_busy;
   wire         chan_idle;
@@ -96,7 +128,7 @@ module tb_calib;
       .cfg_cal0        (cfg_cal0),
       .cfg_cal1        (cfg_cal1),
       .cfg_maint_win   (cfg_maint_win),
-      .tset_tick       (tset_tick),
+      .ref_tick        (ref_tick),
       .init_done       (init_done),
       .seq_busy        (seq_busy),
       .chan_idle       (chan_idle),
@@ -134,6 +166,29 @@ module tb_calib;
       .st_train_busy   (st_train_busy),
       .ev_train_done   (ev_train_done)
   );
+
+  // The refresh tick of the top level, driven through set-point switches
+  mdc_tick #(
+      .TICK_W(12)
+  ) u_tick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .active_tick(tick_active),
+      .target_tick(tick_target),
+      .active_swap(tick_swap),
+      .clkm_ack_q (tick_ack_q),
+      .tick       (ref_tick)
+  );
+
+  // Switch handshake as the top level registers it
+  bit tick_ack_req;
+  bit tick_swap_req;
+
+  always @(posedge clk) begin
+    tick_ack_q <= tick_ack_req;
+    tick_swap  <= tick_swap_req;
+    if (tick_swap_req) tick_active <= tick_target;
+  end
 
   // ==========================================================================
   // Environment controls, written only by the test sequence
@@ -499,6 +554,8 @@ module tb_calib;
   // ==========================================================================
 
   longint tick_count;
+  longint tick_time = 2 * TICK;
+  longint tick_next_at = 0;
   longint zq_last_tick;
   longint train_last_tick;
   longint upd_since;
@@ -545,8 +602,9 @@ module tb_calib;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_count <= 0;
-    end else if ((cyc % TICK) == 0) begin
-      tick_count <= tick_count + 1;
+    end else if ($time >= tick_next_at) begin
+      tick_count   <= tick_count + 1;
+      tick_next_at <= tick_next_at + tick_time;
     end
   end
 
@@ -707,6 +765,69 @@ module tb_calib;
       if (train_since > SERVE_BOUND) fail("PHY retraining request not served");
       if (oos_since > SERVE_BOUND + 4 * win_max) fail("out-of-step retraining not served");
       if (seq_since > SERVE_BOUND + 4 * win_max) fail("switch retraining not served");
+    end
+  end
+
+  // ==========================================================================
+  // Tick and ZQ interval against time
+  // ==========================================================================
+  // Ticks are checked against a grid of SWITCH_TICK_TIME units anchored at
+  // the first tick of the switch case. Each ZQ interval is checked in ticks
+  // and in time, from the ZQS in the slot to the next ZQS request.
+  bit     grid_start;
+  bit     grid_on;
+  longint grid_anchor;
+  longint grid_index;
+  longint grid_dev;
+  longint grid_dev_min;
+  longint grid_dev_max;
+  longint zq_slot_time;
+  int     zq_ticks_seen;
+  int     zq_swaps_seen;
+  bit     zq_slot_seen;
+  int     n_zq_timed;
+  int     n_zq_switched;
+  int     n_switches;
+
+  always @(posedge clk) begin
+    if (grid_start && ref_tick) begin
+      grid_anchor = $time;
+      grid_index  = 0;
+      grid_start  = 1'b0;
+      grid_on     = 1'b1;
+    end else if (!rst_n || !grid_on) begin
+      zq_slot_seen <= 1'b0;
+    end else begin
+      if (ref_tick) begin
+        grid_index = grid_index + 1;
+        grid_dev = $time - (grid_anchor + grid_index * SWITCH_TICK_TIME);
+        if (grid_dev < grid_dev_min) grid_dev_min = grid_dev;
+        if (grid_dev > grid_dev_max) grid_dev_max = grid_dev;
+        if (grid_dev <= -GRID_EARLY || grid_dev >= GRID_LATE)
+          fail($sformatf("tick %0d seen %0d units off the time grid", grid_index, grid_dev));
+      end
+
+      if (slot_valid && slot_op == MDC_OP_ZQS) begin
+        zq_slot_time  <= $time;
+        zq_ticks_seen <= 0;
+        zq_swaps_seen <= 0;
+        zq_slot_seen  <= 1'b1;
+      end else begin
+        if (ref_tick) zq_ticks_seen <= zq_ticks_seen + 1;
+        if (tick_swap) zq_swaps_seen <= zq_swaps_seen + 1;
+      end
+
+      if (mreq_valid && mreq_op == MDC_OP_ZQS && !zq_req_prev && zq_slot_seen) begin
+        if (zq_ticks_seen != SWITCH_ZQ_PERIOD)
+          fail($sformatf("ZQ requested after %0d ticks, PERIOD %0d", zq_ticks_seen,
+                         SWITCH_ZQ_PERIOD));
+        if ($time - zq_slot_time < (SWITCH_ZQ_PERIOD - 1) * SWITCH_TICK_TIME - 8 ||
+            $time - zq_slot_time > SWITCH_ZQ_PERIOD * SWITCH_TICK_TIME + 40)
+          fail($sformatf("ZQ requested %0d units after the last ZQS, tick %0d units, PERIOD %0d",
+                         $time - zq_slot_time, SWITCH_TICK_TIME, SWITCH_ZQ_PERIOD));
+        n_zq_timed <= n_zq_timed + 1;
+        if (zq_swaps_seen != 0) n_zq_switched <= n_zq_switched + 1;
+      end
     end
   end
 
@@ -1059,6 +1180,74 @@ module tb_calib;
     init_done = 1'b1;
   endtask
 
+  // Set-point switch as the top level makes it: the target period is
+  // derived first, the clock takes its new period in the first cycle of the
+  // registered acknowledge, and the active set is swapped a few cycles later.
+  task automatic tick_switch(int half, int tick);
+    @(negedge clk);
+    tick_target = 12'(tick);
+    wait_cycles(12);
+    @(negedge clk);
+    clk_half_next = half;
+    tick_ack_req  = 1'b1;
+    wait_cycles(1 + $urandom % 4);
+    @(negedge clk);
+    tick_ack_req  = 1'b0;
+    tick_swap_req = 1'b1;
+    @(negedge clk);
+    tick_swap_req = 1'b0;
+    n_switches++;
+  endtask
+
+  // ZQ intervals in idle time while set points switch at random cycles
+  task automatic test_zq_switch();
+    int set_index;
+    bit switch_stop;
+    $display("TEST zq_switch");
+    quiet_env();
+    set_ctrl(0, 0);
+    tick_switch(SWITCH_HALF[0], SWITCH_TICK_TIME / (2 * SWITCH_HALF[0]));
+    wait_cycles(30);
+    grid_dev_min = 0;
+    grid_dev_max = 0;
+    grid_start = 1'b1;
+    while (!grid_on) @(posedge clk);
+    tick_time = SWITCH_TICK_TIME;
+    tick_next_at = grid_anchor + SWITCH_TICK_TIME;
+
+    cfg_cal0 = {16'd200, 16'(SWITCH_ZQ_PERIOD)};
+    set_ctrl(1, 0);
+    n_zq_timed = 0;
+    n_zq_switched = 0;
+    switch_stop = 1'b0;
+    fork
+      begin
+        wait_count(n_zq_timed, SWITCH_INTERVALS, SWITCH_INTERVALS * 8 * SWITCH_ZQ_PERIOD *
+                   SWITCH_TICK_TIME, "ZQ intervals across switches");
+        switch_stop = 1'b1;
+      end
+      begin
+        while (!switch_stop) begin
+          wait_cycles($urandom % 60);
+          if (!switch_stop) begin
+            set_index = $urandom % SWITCH_SETS;
+            tick_switch(SWITCH_HALF[set_index], SWITCH_TICK_TIME / (2 * SWITCH_HALF[set_index]));
+          end
+        end
+      end
+    join
+    set_ctrl(0, 0);
+    $display("RESULT zq_switch %0d intervals (%0d with a swap), %0d switches, %0d ticks %0d to %0d units off the grid",
+             n_zq_timed, n_zq_switched, n_switches, grid_index, grid_dev_min, grid_dev_max);
+    if (n_zq_switched < SWITCH_INTERVALS / 2) fail("too few ZQ intervals with a swap inside");
+
+    grid_on = 1'b0;
+    tick_switch(1, TICK);
+    tick_time = 2 * TICK;
+    tick_next_at = $time + 2 * TICK;
+    wait_cycles(200);
+  endtask
+
   // Random mix
   task automatic test_random(int cycles);
     $display("TEST random");
@@ -1103,7 +1292,9 @@ module tb_calib;
     cfg_cal0 = {16'd256, 16'd1024};
     cfg_cal1 = {16'd256, 16'd1024};
     cfg_maint_win = 32'h0001_0101;
-    tset_tick = 12'(TICK);
+    tick_target = 12'(TICK);
+    tick_ack_req = 1'b0;
+    tick_swap_req = 1'b0;
     set_ctrl(0, 0);
     init_done = 1'b0;
     repeat (5) @(posedge clk);
@@ -1121,6 +1312,7 @@ module tb_calib;
     test_update();
     test_debt_limit_long_window();
     test_headroom_tail();
+    test_zq_switch();
     test_random(200000);
 
     $display("RESULT ZQS %0d (forced %0d, after refresh %0d, idle %0d) ZQL %0d", n_zqs,

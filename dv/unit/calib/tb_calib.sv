@@ -376,7 +376,12 @@ module tb_calib;
       prep_age <= 0;
       prep_delay <= 1;
     end else begin
-      if (ref_on && ref_timer + 1 >= ref_interval) begin
+      // The device refreshes itself in self-refresh, and the debt restarts
+      // at 0 on exit.
+      if (pwr_sr) begin
+        ref_timer <= 0;
+        ref_debt  <= 0;
+      end else if (ref_on && ref_timer + 1 >= ref_interval) begin
         ref_timer <= 0;
         ref_debt <= ref_debt + 1 - ((slot_valid && slot_src == SRC_REF && slot_op == MDC_OP_REFAB) ? 1 : 0);
       end else begin
@@ -384,7 +389,8 @@ module tb_calib;
         if (slot_valid && slot_src == SRC_REF && slot_op == MDC_OP_REFAB) ref_debt <= ref_debt - 1;
       end
 
-      if (pick_ref && sched_bank_open == 0) ref_req <= 1'b0;
+      if (pwr_sr) ref_req <= 1'b0;
+      else if (pick_ref && sched_bank_open == 0) ref_req <= 1'b0;
       else if (ref_prep_req)
         ref_req <= !ref_prep_done && !prep_met &&
           !(slot_valid && slot_src == SRC_REF && slot_op == MDC_OP_REFAB);

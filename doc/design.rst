@@ -608,14 +608,25 @@ cycle.
 ----------------
 
 The tick that both refresh engines count is made in ``mdc_tick`` at the top
-level. A 32-bit phase accumulator adds floor(2^32 / TICK) every cycle, and an
-error term adds the remainder of that division and carries one unit into the
-phase whenever it reaches TICK, so one set gives exactly one overflow every
-TICK cycles. An overflow is the tick, registered before it leaves the block.
-The phase is kept across a swap, so a tick in progress keeps the fraction
-that has elapsed. When TICK changes, the error term is cleared and a nonzero
+level. The calibration managers count it as well for the ZQ calibration and
+retraining intervals (Interface Specification, section 16). A 32-bit phase
+accumulator adds floor(2^32 / TICK) every cycle, and an error term adds the
+remainder of that division and carries one unit into the phase whenever it
+reaches TICK, so one set gives exactly one overflow every TICK cycles. An
+overflow is the tick, registered before it leaves the block. The phase is
+kept across a swap, so a tick in progress keeps the fraction that has
+elapsed. When TICK changes, the error term is cleared and a nonzero
 value adds one unit to the phase, which moves the tick earlier by less than
 2^-32 of a tick.
+
+The next phase, error term and tick are formed twice, by one
+``mdc_tick_step`` on the active reciprocal and one on the target's, and the
+registers take the copy of the set that the cycle counts. Each copy adds the
+increment to the phase both with and without the error term's carry, and the
+carry only selects the sum, so the error compare runs beside the 34-bit add
+instead of ahead of it. The set is chosen last because it depends on the
+ready compares of the period inputs. The result is the same in every cycle
+as that of one serial add.
 
 The reciprocals are derived by ``mdc_tick_recip``, a restoring divider of
 2^32 by TICK that retires four quotient bits per cycle on a 13-bit
@@ -631,6 +642,22 @@ stops until it is ready.
 An acknowledge that a reset left high, from a handshake that the reset cut
 short, is ignored because ``clkm_req`` is low then. The tick keeps the
 active set's period until a switch asks for a new one.
+
+The tick was synthesized alone at 600 MHz, with the result below. Slack is
+in picoseconds and timed at the slow corner only. The worst path is a step of
+the reciprocal divider. The accumulator's own worst path, from
+``active_tick`` to the phase, has 539.3 ps. With the ready compare, the
+error carry and the phase add in one chain, the path from ``target_tick``
+missed by 243.7 ps.
+
+===============================  =====  ========  =========  =======  =======
+Target                           Cells  Setup WC  Hold BC    DRC      Routed
+===============================  =====  ========  =========  =======  =======
+``make synth DESIGN=mdc_tick``   4,752      24.1  not timed  not run  not run
+===============================  =====  ========  =========  =======  =======
+
+The layout run (``make pnr RUNS=mdc_tick``) has not been completed on this
+source.
 
 7. Hazard tracker to arbiter
 ============================

@@ -643,21 +643,22 @@ An acknowledge that a reset left high, from a handshake that the reset cut
 short, is ignored because ``clkm_req`` is low then. The tick keeps the
 active set's period until a switch asks for a new one.
 
-The tick was synthesized alone at 600 MHz, with the result below. Slack is
-in picoseconds and timed at the slow corner only. The worst path is a step of
-the reciprocal divider. The accumulator's own worst path, from
-``active_tick`` to the phase, has 539.3 ps. With the ready compare, the
-error carry and the phase add in one chain, the path from ``target_tick``
-missed by 243.7 ps.
+The tick was synthesized and laid out alone at 600 MHz, with the results
+below. Slack is in picoseconds. The synthesis row is timed at the slow corner
+only, and its worst path is a step of the reciprocal divider. The
+accumulator's own worst path there, from ``active_tick`` to the phase, has
+539.3 ps. With the ready compare, the error carry and the phase add in one
+chain, the path from ``target_tick`` missed by 243.7 ps.
 
 ===============================  =====  ========  =========  =======  =======
 Target                           Cells  Setup WC  Hold BC    DRC      Routed
 ===============================  =====  ========  =========  =======  =======
 ``make synth DESIGN=mdc_tick``   4,752      24.1  not timed  not run  not run
+``make pnr RUNS=mdc_tick``       5,119      36.1       18.9  0        yes
 ===============================  =====  ========  =========  =======  =======
 
-The layout run (``make pnr RUNS=mdc_tick``) has not been completed on this
-source.
+The layout was run with ``NUM_CORES=2`` beside other jobs on a loaded
+machine, took 2 hours 1 minute and peaked at 2.1 GB.
 
 7. Hazard tracker to arbiter
 ============================

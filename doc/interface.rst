@@ -420,12 +420,18 @@ this handshake in the switch.
 
 After both PHY handshakes have completed, the controller raises ``clkm_req``
 with ``clkm_fsp`` holding the target set point, stable until ``clkm_ack``
-falls. The clock manager raises ``clkm_ack`` once ``clk`` runs at the period
-of that set point. The controller then drops ``clkm_req`` and the clock
-manager drops ``clkm_ack``. No command is on either slot during this
-handshake. The clock may change its period at any time between the rise of
-``clkm_req`` and the rise of ``clkm_ack``, and it must keep every cycle
-at least as long as the shorter of the two periods.
+falls. The clock manager raises ``clkm_ack`` when it changes the period of
+``clk`` to that of the set point. The controller then drops ``clkm_req`` and
+the clock manager drops ``clkm_ack``. No command is on either slot during
+this handshake.
+
+The clock keeps the old period up to and including the cycle in which the
+clock manager raises ``clkm_ack``, and every later cycle has the period of
+the target. The delay from the rise of ``clkm_req`` to the rise of
+``clkm_ack`` is the clock manager's own and may differ from one switch to
+the next. Because ``clkm_ack`` is registered at the pins (section 4.5), the
+first cycle in which the controller has registered ``clkm_ack`` high is
+exactly the first cycle at the new period.
 
 4.7 PHY update handshake
 ------------------------
@@ -1784,14 +1790,12 @@ refresh engine started within those 10 cycles can see its first due up to
 10 cycles later.
 
 When TICK is programmed as section 5.1 requires, the ticks follow time
-except inside the clock-manager handshake. The controller cannot see when
-the clock takes its new period there. If that happens n cycles before
-``clkm_ack`` is registered high, those n cycles count as cycles of the old
-set, and the tick moves against time by n times the difference of the two
-periods: later after a switch to a longer period, earlier after a switch to
-a shorter one. With a fixed n these moves cancel over any sequence of
-switches that returns to its first set point, and together they never
-exceed n times the difference between the longest and the shortest period.
+across switches as well. The clock takes its new period in the first cycle
+in which the controller has registered ``clkm_ack`` high (section 4.6), and
+from that cycle on every cycle adds 1/TICK of the target, so each cycle adds
+its own length in ticks. The tick therefore departs from time only by the
+rounding at each change of TICK and by the stop after a load by
+initialization, both given above.
 
 With CTRL.REF_PB at 0 the engine issues
 REFAB, and one refresh falls due every floor(REFIAB * E / 4) ticks. With

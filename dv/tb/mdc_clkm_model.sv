@@ -14,17 +14,24 @@ module mdc_clkm_model (
   // --------------------------------------------------------------------------
   // Periods in ps per set point, and knobs
   // --------------------------------------------------------------------------
+  // With random_delays set, every request waits a delay drawn from
+  // min_delay to max_delay cycles before clkm_ack rises. Otherwise it waits
+  // switch_delay + lock_delay cycles, whose default sum is the longest
+  // random delay.
   int unsigned       period_ps             [4] = '{1667, 2500, 5000, 10000};
   int unsigned       current_ps;
   int unsigned       next_ps;
+  int unsigned       min_delay = 3;
+  int unsigned       max_delay = 40;
   int unsigned       switch_delay = 4;
-  int unsigned       lock_delay = 6;
+  int unsigned       lock_delay = 36;
   int unsigned       release_delay = 0;
-  bit                random_delays;
+  bit                random_delays = 1'b1;
   bit                fatal_on_error = 1'b1;
   int                errors;
   int                switches;
   int                pairs                 [4] [4];
+  int unsigned       delays                [$];
   bit          [1:0] clock_sp;
   longint            last_change_t;
 
@@ -72,11 +79,16 @@ module mdc_clkm_model (
   // --------------------------------------------------------------------------
   // Handshake
   // --------------------------------------------------------------------------
+  // The cycle in which clkm_ack rises still has the old period, and every
+  // later cycle has the period of the target (Interface Specification,
+  // section 4.6). The period is set in the same edge that raises clkm_ack,
+  // so it takes effect at the next rising edge.
+  //
   // The model has its own reset and keeps its state through a reset of the
   // block. A request that a block reset withdraws before the acknowledge is
-  // abandoned: no acknowledge follows, and a period that has already changed
-  // stays. An acknowledge that is high falls release_delay cycles after the
-  // request, so it can still be high after the block leaves reset.
+  // abandoned: no acknowledge follows and the period stays. An acknowledge
+  // that is high falls release_delay cycles after the request, so it can
+  // still be high after the block leaves reset.
   initial clkm_ack = 1'b0;
 
   always @(posedge clk) begin
@@ -89,12 +101,9 @@ module mdc_clkm_model (
       if (!rst_n && clkm_req) error("clkm_req high in reset");
       if (clkm_req && !req_q) begin
         if (clkm_ack) error("request while ack still high");
-        if (random_delays) begin
-          switch_delay = $urandom_range(8, 1);
-          lock_delay   = $urandom_range(12, 1);
-        end
         busy  = 1'b1;
-        count = int'(switch_delay + lock_delay);
+        count = random_delays ? int'($urandom_range(max_delay, min_delay)) : int'(switch_delay + lock_delay);
+        delays.push_back(count);
       end
       if (clkm_req && req_q && clkm_fsp != fsp_q) error("clkm_fsp changed during a request");
       if (!clkm_req && req_q && !clkm_ack) begin
@@ -106,16 +115,13 @@ module mdc_clkm_model (
         end
       end
       if (busy) begin
-        if (count == int'(lock_delay)) begin
+        if (count > 1) count--;
+        else begin
           set_period(period_ps[clkm_fsp]);
           pairs[clock_sp][clkm_fsp]++;
           clock_sp      = clkm_fsp;
           last_change_t = $time;
           switches++;
-        end
-        if (count > 0) count--;
-        else begin
-          if (current_ps != period_ps[clkm_fsp]) error("period not reached at the acknowledge");
           busy = 1'b0;
           clkm_ack <= 1'b1;
           release_count = int'(release_delay);

@@ -22,13 +22,6 @@ class mdc_dev_model;
   mdc_timing_set        tset                 [MDC_NUM_FSP];
   int unsigned          active_sp;
 
-  // Refresh time as the controller counts it. From the PHY acknowledge of a
-  // switch until the registered clkm_ack, each cycle counts as one of the
-  // old period, whatever period the clock already runs at.
-  bit                   tick_held;
-  longint               tick_held_period;
-  longint               tick_offset;
-
   // Refresh deadline settings, as programmed in CTRL, REF0, REF1 and REF_RATE
   bit                   ref_check_en;
   string                ref_check_off_reason;
@@ -36,7 +29,6 @@ class mdc_dev_model;
   int unsigned          ref_postpone;
   int                   ref_pullin;
   bit                   deadline_pullin                     = 1'b1;
-  int unsigned          mr4_take_cycles                     = 5;
   bit                   mr4_en;
   bit            [31:0] ref_rate                            = 32'h1112_4888;
 
@@ -77,8 +69,6 @@ class mdc_dev_model;
   longint               prev_bank_refi;
   longint               rate_change_t;
   bit                   mr4_read;
-  bit           [  7:0] mr4_value_q        [$];
-  longint               mr4_arrive_q       [$];
   bit                   swap_pending;
   longint               swap_t;
 
@@ -110,7 +100,6 @@ class mdc_dev_model;
   // Setup
   // --------------------------------------------------------------------------
   function void reset_state();
-    tick_held = 1'b0;
     foreach (bank_open[b]) begin
       bank_open[b]   = 1'b0;
       bank_row[b]    = 0;
@@ -119,8 +108,6 @@ class mdc_dev_model;
       ref_overdue[b] = 1'b0;
     end
     power_state = PS_ACTIVE;
-    mr4_value_q.delete();
-    mr4_arrive_q.delete();
     history.delete();
     faw_window.delete();
     last_cmd = null;
@@ -128,42 +115,44 @@ class mdc_dev_model;
 
   function void set_tset(int sp, mdc_timing_set s);
     tset[sp] = s.copy();
+    widen_tick_den();
   endfunction
 
   function void set_active(int unsigned sp);
     if (tset[sp] == null) $fatal(1, "%s: set point %0d has no timing set", name, sp);
     active_sp = sp;
-    tick_held = 1'b0;
   endfunction
 
-  // The PHY acknowledge of a switch. The clock keeps the old period at least
-  // until the clock-manager handshake starts.
+  // The PHY acknowledge of a switch. Refresh time follows the clock, so only
+  // the timing set changes here.
   function void switch_active(int unsigned sp);
     set_active(sp);
-    tick_held        = 1'b1;
-    tick_held_period = cur_period;
   endfunction
 
-  // clkm_ack as the controller registers it
   function void clock_acked();
-    tick_held = 1'b0;
   endfunction
 
-  // Time t on the controller's refresh clock (section 12.1)
-  function longint tick_t(longint t);
-    return t + tick_offset;
-  endfunction
-
-  // Refresh deadlines count from the start time, with every bank refreshed.
-  // A pull-in limit below 0 leaves the pull-in check off.
+  // The check of the refresh deadlines starts at time t, with every bank
+  // refreshed. The dues follow the refresh engine from its own start, which
+  // the port monitor reports (engine_started), so a check that starts a few
+  // cycles away from the engine still counts the same dues. Without a port
+  // monitor the engine is taken to start at t. A pull-in limit below 0 leaves
+  // the pull-in check off.
   function void start_refresh_check(longint t, bit pb_mode, int unsigned postpone, int pullin = -1);
-    ref_check_en = 1'b1;
-    ref_pb_mode  = pb_mode;
-    ref_postpone = postpone;
-    ref_pullin   = pullin;
-    restart_refresh(t);
-    $display("%s: refresh deadline check on, %s refresh, postpone %0d, pull-in %0d, limit %0d ps", name,
-             pb_mode ? "per-bank" : "all-bank", postpone, pullin, bank_limit_ps());
+    ref_check_en  = 1'b1;
+    ref_pb_mode   = pb_mode;
+    ref_postpone  = postpone;
+    ref_pullin    = pullin;
+    debt_reported = 0;
+    prev_bank_refi = 0;
+    foreach (last_ref_t[b]) refreshed(b, t);
+    if (!port_monitor) begin
+      if (!have_phase) phase_unknown();
+      start_trackers(t, 0, 0, pb_mode);
+    end
+    check_tick_lengths();
+    $display("%s: refresh deadline check on, %s refresh, postpone %0d, pull-in %0d, limit %0d ps, %0d due hypotheses",
+             name, pb_mode ? "per-bank" : "all-bank", postpone, pullin, bank_limit_ps(), trackers.size());
   endfunction
 
   function void stop_refresh_check(string reason);
@@ -570,6 +559,378 @@ class mdc_dev_model;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Refresh time
+  // --------------------------------------------------------------------------
+  // Refresh time is counted from the clock edges. Each cycle adds 1/TICK of
+  // the set whose clock period it has, which is its length over the tick
+  // length of section 5.1. The sum is kept exactly, in units of 1/tick_den
+  // of a tick, with tick_den the least common multiple of every TICK given.
+  //
+  // The engine's tick phase is known from its last initialization (section
+  // 12.1). Before the load of the active copy every cycle is a whole tick, so
+  // the fraction is 0 at the load, and after it the sum stops for up to 10
+  // cycles. One phase is kept for every delay that this allows. For every
+  // phase and every cycle in which the engine can have started, one
+  // hypothesis places the dues by the rule of section 12.1, and a limit is
+  // broken only when every hypothesis breaks it. The tolerance is therefore
+  // the following, and nothing more:
+  //
+  //   - the initialization stall, 0 to 10 cycles, and one cycle on each side
+  //     of it for the load and the input register of clkm_ack
+  //   - 0 to 2 cycles between the register write that starts the engine and
+  //     its first counting cycle, and the same around an SRX
+  //   - without a port monitor, or with no initialization seen, one tick
+  //
+  // The rounding at a TICK change moves a tick earlier by less than 2^-32 of
+  // a tick for every swap, and the exact sums here step by at least
+  // 1/tick_den, so that rounding cannot move a tick to another cycle while
+  // tick_den times the number of swaps stays below 2^32.
+  localparam int MR4_TAKE_EDGES = 4;
+  localparam int EV_ANCHOR = 0;
+  localparam int EV_START = 1;
+  localparam int EV_STOP = 2;
+  localparam int EV_RESET = 3;
+
+  typedef struct {
+    int     phase;
+    longint start_t;
+    bit     counting;
+    int     since;
+    int     length;
+    longint dues;
+    longint dues_lag;
+    int     taken;
+  } tracker_t;
+
+  typedef struct {
+    longint t;
+    int     kind;
+    int     lo;
+    int     hi;
+    bit     pb;
+  } event_t;
+
+  typedef struct {
+    longint   arrive_t;
+    longint   index;
+    bit [7:0] value;
+  } mr4_result_t;
+
+  bit                   port_monitor;
+  bit                   have_phase;
+  bit                   anchor_pending;
+  int                   anchor_lo;
+  int                   anchor_hi;
+  longint               tick_den = 1;
+  longint               tick_sum;
+  longint               phase_next     [$];
+  bit                   phase_fired    [$];
+  bit                   phase_fired_prev [$];
+  longint               edge_index;
+  longint               last_edge_t = -1;
+  longint               prev_edge_t = -1;
+  event_t               events         [$];
+  event_t               deferred       [$];
+  tracker_t             trackers       [$];
+  bit                   trackers_dirty;
+  int                   tracker_limit = 4096;
+  mr4_result_t          mr4_results    [$];
+  int                   mr4_indexed;
+  int                   mr4_applied;
+  int                   mr4_base;
+  bit                   engine_on;
+  bit                   engine_pb;
+  int                   hypotheses_max;
+  longint               dues_checked;
+  longint               pullins_checked;
+
+  static function longint gcd(longint a, longint b);
+    while (b != 0) begin
+      longint r = a % b;
+      a = b;
+      b = r;
+    end
+    return a;
+  endfunction
+
+  static function longint tick_of(mdc_timing_set s);
+    return (s.tick == 0) ? 1 : longint'(s.tick);
+  endfunction
+
+  // Every TICK given divides tick_den. The sums are scaled when it grows.
+  function void widen_tick_den();
+    longint den = tick_den;
+    longint f;
+    foreach (tset[sp]) if (tset[sp] != null) den = den / gcd(den, tick_of(tset[sp])) * tick_of(tset[sp]);
+    if (den == tick_den) return;
+    if (den > (longint'(1) << 40)) $fatal(1, "%s: TICK values need a common denominator of %0d", name, den);
+    f = den / tick_den;
+    tick_sum *= f;
+    foreach (phase_next[i]) phase_next[i] *= f;
+    tick_den = den;
+  endfunction
+
+  // Set point whose clock has period p, the active one where several match
+  function int clock_set(longint p);
+    if (tset[active_sp] != null && longint'(tset[active_sp].period_ps) == p) return int'(active_sp);
+    foreach (tset[sp]) if (tset[sp] != null && longint'(tset[sp].period_ps) == p) return sp;
+    return -1;
+  endfunction
+
+  // Section 5.1: TICK periods last the same time in every set. The periods
+  // of the testbench are whole ps, so each product may be off by half a ps
+  // per cycle of its tick.
+  function void check_tick_lengths();
+    foreach (tset[a])
+    foreach (tset[b])
+    if (a < b && tset[a] != null && tset[b] != null && tset[a].period_ps != 0 && tset[b].period_ps != 0) begin
+      longint la = tick_of(tset[a]) * longint'(tset[a].period_ps);
+      longint lb = tick_of(tset[b]) * longint'(tset[b].period_ps);
+      longint diff = (la > lb) ? la - lb : lb - la;
+      if (2 * diff > tick_of(tset[a]) + tick_of(tset[b]))
+        violation("tick length", $sformatf("TICK of set %0d lasts %0d ps and of set %0d %0d ps (section 5.1)", a, la,
+                                          b, lb));
+    end
+  endfunction
+
+  // Every phase of one tick, for a start with no initialization seen
+  function void phase_unknown();
+    longint w = tick_den / tick_of(tset[active_sp]);
+    phase_next.delete();
+    phase_fired.delete();
+    phase_fired_prev.delete();
+    for (longint j = 1; j <= tick_of(tset[active_sp]); j++) begin
+      phase_next.push_back(tick_sum + j * w);
+      phase_fired.push_back(1'b0);
+      phase_fired_prev.push_back(1'b0);
+    end
+    have_phase = 1'b1;
+  endfunction
+
+  // Add the cycle that ended at this edge
+  function void advance_time(longint t, longint p);
+    int     sp = clock_set(p);
+    longint w;
+    if (sp < 0) begin
+      if (engine_on && ref_check_en)
+        violation("refresh tick", $sformatf("a cycle of %0d ps ending at %0d ps has the period of no timing set", p, t));
+      if (tset[active_sp] == null) return;
+      sp = int'(active_sp);
+    end
+    w = tick_den / tick_of(tset[sp]);
+    if (anchor_pending) begin
+      tick_sum = 0;
+      phase_next.delete();
+      phase_fired.delete();
+      phase_fired_prev.delete();
+      for (int d = anchor_lo; d <= anchor_hi; d++) begin
+        phase_next.push_back(tick_den + longint'(d) * w);
+        phase_fired.push_back(1'b0);
+        phase_fired_prev.push_back(1'b0);
+      end
+      anchor_pending = 1'b0;
+      have_phase     = 1'b1;
+    end
+    tick_sum += w;
+    foreach (phase_next[i]) begin
+      phase_fired_prev[i] = phase_fired[i];
+      phase_fired[i]      = tick_sum >= phase_next[i];
+      if (phase_fired[i]) phase_next[i] += tick_den;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Due hypotheses
+  // --------------------------------------------------------------------------
+  function int unsigned tracker_scale(tracker_t k);
+    if (!mr4_en || k.taken <= mr4_base) return 4;
+    return code_scale(ref_rate, mr4_results[k.taken-1].value);
+  endfunction
+
+  function int tracker_interval(tracker_t k);
+    mdc_timing_set s = tset[active_sp];
+    int unsigned   base = engine_pb ? s.refipb : s.refiab;
+    int            n = int'((base * tracker_scale(k)) / 4);
+    return (n < 1) ? 1 : n;
+  endfunction
+
+  // A code applies to intervals that start at a due whose tick is counted
+  // five or more cycles after the cycle of beat 0 (section 12.1). A tick
+  // counted in the cycle that starts at edge e qualifies when e is four or
+  // more edges after arrive_t, the edge that ends the cycle of beat 0.
+  function void take_codes(ref tracker_t k);
+    while (k.taken < mr4_results.size() && mr4_results[k.taken].index >= 0 &&
+           edge_index >= mr4_results[k.taken].index + MR4_TAKE_EDGES)
+      k.taken++;
+  endfunction
+
+  function void count_tick(ref tracker_t k);
+    k.since++;
+    if (k.since < k.length) return;
+    if (power_state != PS_SELF_REFRESH) k.dues++;
+    k.since = 0;
+    take_codes(k);
+    k.length       = tracker_interval(k);
+    trackers_dirty = 1'b1;
+  endfunction
+
+  // One tracker at the current edge. A tracker made after the edge was
+  // processed catches up on the ticks of this edge and the one before.
+  function void step_tracker(ref tracker_t k, input longint t, input bit late);
+    if (!k.counting) begin
+      if (t < k.start_t) return;
+      k.counting = 1'b1;
+      k.since    = 0;
+      take_codes(k);
+      k.length = tracker_interval(k);
+      if (late && k.start_t <= prev_edge_t && phase_fired_prev[k.phase]) count_tick(k);
+    end
+    if (phase_fired[k.phase]) count_tick(k);
+  endfunction
+
+  function void add_tracker(tracker_t k);
+    step_tracker(k, last_edge_t, 1'b1);
+    trackers.push_back(k);
+    trackers_dirty = 1'b1;
+  endfunction
+
+  // Hypotheses that agree from here on are merged.
+  function void merge_trackers();
+    bit       seen[string];
+    tracker_t kept[$];
+    if (!trackers_dirty) return;
+    foreach (trackers[i]) begin
+      tracker_t k = trackers[i];
+      string key = $sformatf("%0d %0d %0d %0d %0d %0d %0d %0d", k.phase, k.counting, k.counting ? 0 : k.start_t,
+                             k.since, k.length, k.dues, k.dues_lag, k.taken);
+      if (seen.exists(key)) continue;
+      seen[key] = 1'b1;
+      kept.push_back(k);
+    end
+    trackers = kept;
+    trackers_dirty = 1'b0;
+    if (trackers.size() > hypotheses_max) hypotheses_max = trackers.size();
+    if (trackers.size() > tracker_limit) $fatal(1, "%s: %0d refresh due hypotheses", name, trackers.size());
+  endfunction
+
+  // The engine starts in one of the cycles lo to hi after edge t.
+  function void start_trackers(longint t, int lo, int hi, bit pb);
+    engine_on  = 1'b1;
+    engine_pb  = pb;
+    ref_due    = 0;
+    ref_issued = 0;
+    trackers.delete();
+    foreach (phase_next[ph])
+    for (int x = lo; x <= hi; x++) begin
+      tracker_t k;
+      k.phase    = ph;
+      k.start_t  = t + longint'(x) * cur_period;
+      k.counting = 1'b0;
+      k.since    = 0;
+      k.length   = 0;
+      k.dues     = 0;
+      k.dues_lag = 0;
+      k.taken    = mr4_base;
+      add_tracker(k);
+    end
+    merge_trackers();
+  endfunction
+
+  // At SRX the debt restarts at 0. The interval either restarts in one of
+  // the cycles around the SRX or runs on, so both are kept.
+  function void srx_trackers(longint t);
+    tracker_t old[$] = trackers;
+    ref_issued = 0;
+    trackers.delete();
+    foreach (old[i]) begin
+      tracker_t k = old[i];
+      k.dues     = 0;
+      k.dues_lag = 0;
+      trackers.push_back(k);
+      for (int x = -1; x <= 1; x++) begin
+        k.counting = 1'b0;
+        k.start_t  = t + longint'(x) * cur_period;
+        add_tracker(k);
+      end
+    end
+    trackers_dirty = 1'b1;
+    merge_trackers();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Port monitor events
+  // --------------------------------------------------------------------------
+  // Each event is taken at the edge of its time, after the cycle that ended
+  // there, whichever process runs first at that edge.
+  function void post(int kind, int lo = 0, int hi = 0, bit pb = 1'b0);
+    event_t e;
+    port_monitor = 1'b1;
+    e.t    = $time;
+    e.kind = kind;
+    e.lo   = lo;
+    e.hi   = hi;
+    e.pb   = pb;
+    if (last_edge_t == e.t) apply_event(e);
+    else events.push_back(e);
+  endfunction
+
+  function void apply_event(event_t e);
+    case (e.kind)
+      EV_ANCHOR: begin
+        anchor_pending = 1'b1;
+        anchor_lo      = e.lo;
+        anchor_hi      = e.hi;
+        engine_on      = 1'b0;
+        trackers.delete();
+      end
+      EV_START: begin
+        // The phases of an anchor at this edge are made with the next cycle.
+        if (anchor_pending) begin
+          deferred.push_back(e);
+          return;
+        end
+        if (!have_phase) phase_unknown();
+        start_trackers(e.t, e.lo, e.hi, e.pb);
+        check_tick_lengths();
+        if (trace_dues)
+          $display("%s: refresh engine starts %0d to %0d cycles after %0d ps, %0d due hypotheses", name, e.lo, e.hi,
+                   e.t, trackers.size());
+      end
+      EV_STOP: begin
+        engine_on = 1'b0;
+        trackers.delete();
+      end
+      default: begin
+        engine_on  = 1'b0;
+        have_phase = 1'b0;
+        trackers.delete();
+        phase_next.delete();
+        phase_fired.delete();
+        phase_fired_prev.delete();
+        mr4_base = mr4_results.size();
+      end
+    endcase
+  endfunction
+
+  // The load of the active copy by initialization, lo to hi cycles before
+  // the tick sum starts from a whole number
+  function void tick_anchor(int lo, int hi);
+    post(EV_ANCHOR, lo, hi);
+  endfunction
+
+  function void engine_started(int lo, int hi, bit pb);
+    post(EV_START, lo, hi, pb);
+  endfunction
+
+  function void engine_stopped();
+    post(EV_STOP);
+  endfunction
+
+  function void block_reset();
+    post(EV_RESET);
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Refresh deadlines
   // --------------------------------------------------------------------------
   // Multiplier E of the refresh-rate code the controller last read, 4 until
@@ -581,13 +942,10 @@ class mdc_dev_model;
     return (e == 0) ? 1 : e;
   endfunction
 
-  // The set's own period is used where known. The active set changes at the
-  // PHY acknowledge, some cycles before the clock does, and the product of
-  // the new TICK and the old period would misplace deadlines in between.
+  // Tick length of the active set
   function longint tick_ps();
     mdc_timing_set s = tset[active_sp];
-    int unsigned   cycles = (s.tick == 0) ? 1 : s.tick;
-    return longint'(cycles) * ((s.period_ps != 0) ? longint'(s.period_ps) : cur_period);
+    return tick_of(s) * ((s.period_ps != 0) ? longint'(s.period_ps) : cur_period);
   endfunction
 
   // One refresh interval of the current mode, in ps
@@ -606,24 +964,13 @@ class mdc_dev_model;
     return (e == 0) ? 1 : e;
   endfunction
 
-  // Longest gap a bank may see without refresh
+  // Longest gap a bank may see without refresh. Bank ages are measured in
+  // time with one tick of tolerance, and the longer of the old and new
+  // intervals while a new code settles (section 12.6).
   function longint bank_limit_ps();
     longint refi = interval_ps() * (ref_pb_mode ? 8 : 1);
     if (refi < prev_bank_refi) refi = prev_bank_refi;
     return refi * (longint'(ref_postpone) + 1) + tick_ps();
-  endfunction
-
-  function void restart_refresh(longint t);
-    foreach (last_ref_t[b]) begin
-      last_ref_t[b]  = t;
-      ref_overdue[b] = 1'b0;
-    end
-    ref_due        = 0;
-    ref_issued     = 0;
-    debt_reported  = 0;
-    apply_results(tick_t(t));
-    next_due_t     = tick_t(t) + interval_ps();
-    prev_bank_refi = 0;
   endfunction
 
   function void refreshed(int bank, longint t);
@@ -631,28 +978,33 @@ class mdc_dev_model;
     ref_overdue[bank] = 1'b0;
   endfunction
 
-  // Dues up to one tick ahead of time t, which the block may count already
-  // (section 12.1)
-  function longint due_early(longint t);
-    longint due = ref_due;
-    longint step = interval_ps();
-    for (longint at = next_due_t; at <= tick_t(t) + tick_ps() && step > 0; at += step) due++;
-    return due;
+  // A refresh never takes the debt below -PULLIN (section 12.2). The check
+  // fails only when the debt of every hypothesis, with the dues counted up
+  // to this command's cycle, is below the limit.
+  function void check_pullin(longint t, string where);
+    longint most;
+    if (!ref_check_en || ref_pullin < 0 || !engine_on || trackers.size() == 0) return;
+    most = trackers[0].dues_lag - ref_issued;
+    foreach (trackers[i]) if (trackers[i].dues_lag - ref_issued > most) most = trackers[i].dues_lag - ref_issued;
+    pullins_checked++;
+    if (most < -longint'(ref_pullin))
+      violation("refresh pull-in", $sformatf(
+                "%s takes the debt to %0d in every hypothesis, pull-in limit %0d", where, most, ref_pullin));
   endfunction
 
-  // A refresh never takes the debt below -PULLIN (section 12.2). The debt is
-  // counted with every due the block may already have counted. While an MR4
-  // result settles the model may place a due one interval late, so one more
-  // refresh is allowed then.
-  function void check_pullin(longint t, string where);
-    longint debt;
-    longint slack;
-    if (!ref_check_en || ref_pullin < 0) return;
-    debt  = due_early(t) - ref_issued;
-    slack = (prev_bank_refi != 0) ? 1 : 0;
-    foreach (mr4_value_q[i]) if (mr4_en && code_scale(ref_rate, mr4_value_q[i]) != rate_scale()) slack = 1;
-    if (debt < -longint'(ref_pullin) - slack)
-      violation("refresh pull-in", $sformatf("%s takes the debt to %0d, pull-in limit %0d", where, debt, ref_pullin));
+  // The debt never exceeds POSTPONE (section 12.2). A due is compared with
+  // the commands up to the cycle in which it is counted.
+  function void check_debt();
+    longint least;
+    if (!ref_check_en || !engine_on || power_state == PS_SELF_REFRESH || trackers.size() == 0) return;
+    least = trackers[0].dues_lag - ref_issued;
+    foreach (trackers[i]) if (trackers[i].dues_lag - ref_issued < least) least = trackers[i].dues_lag - ref_issued;
+    dues_checked++;
+    if (least > longint'(ref_postpone) && least > debt_reported) begin
+      debt_reported = least;
+      violation("refresh debt", $sformatf("%0d refreshes due and not issued in every hypothesis, postpone limit %0d",
+                                          least, ref_postpone));
+    end
   endfunction
 
   // A refresh of banks that have reached their deadline may take the debt
@@ -663,33 +1015,50 @@ class mdc_dev_model;
     return t - last_ref_t[bank] > bank_limit_ps() - round - tick_ps();
   endfunction
 
-  // Called every cycle. Refreshes fall due one tick late, which is the
-  // tolerance the check allows. Dues are placed on the controller's refresh
-  // clock, and bank ages in time.
+  // The fewest dues of any hypothesis, and the earliest time at which that
+  // count can rise, for the tests that wait on the debt
+  function void update_due_view(longint t);
+    longint least = -1;
+    longint soonest = t + (longint'(1) << 50);
+    foreach (trackers[i]) if (least < 0 || trackers[i].dues < least) least = trackers[i].dues;
+    foreach (trackers[i])
+    if (trackers[i].dues == least && trackers[i].counting) begin
+      longint left = longint'(trackers[i].length - trackers[i].since - 1) * tick_den + phase_next[trackers[i].phase] -
+                     tick_sum;
+      longint at = t + (left / tick_den) * tick_ps() + ((left % tick_den) * tick_ps()) / tick_den;
+      if (at < soonest) soonest = at;
+    end
+    if (least < 0) least = 0;
+    if (trace_dues && least != ref_due)
+      $display("%s: due %0d at %0d ps, %0d issued, %0d hypotheses", name, least, t, ref_issued, trackers.size());
+    ref_due    = least;
+    next_due_t = soonest;
+  endfunction
+
+  // Called at every rising edge, with the length of the cycle that ended
   function void tick(longint t, longint p);
     longint limit;
-    longint debt;
-    cur_period = p;
-    if (tick_held && tick_held_period != 0) tick_offset += tick_held_period - p;
-    if (!ref_check_en || power_state == PS_SELF_REFRESH) begin
-      apply_results(tick_t(t));
-      return;
-    end
+    cur_period  = p;
+    edge_index++;
+    prev_edge_t = last_edge_t;
+    last_edge_t = t;
 
-    while (tick_t(t) >= next_due_t + tick_ps()) begin
-      ref_due++;
-      if (trace_dues)
-        $display("%s: due %0d at %0d ps, %0d issued, code %0d", name, ref_due, next_due_t, ref_issued, mr4_seen[2:0]);
-      next_due_t += interval_from(next_due_t);
-      if (prev_bank_refi != 0 && t > rate_change_t + 2 * prev_bank_refi * (longint'(ref_postpone) + 1))
-        prev_bank_refi = 0;
+    check_debt();
+    foreach (trackers[i]) trackers[i].dues_lag = trackers[i].dues;
+    advance_time(t, p);
+    index_results(t);
+    apply_results(t);
+    foreach (trackers[i]) begin
+      tracker_t k = trackers[i];
+      step_tracker(k, t, 1'b0);
+      trackers[i] = k;
     end
-    debt = ref_due - ref_issued;
-    if (debt > longint'(ref_postpone) && debt > debt_reported) begin
-      debt_reported = debt;
-      violation("refresh debt", $sformatf("%0d refreshes due and not issued, postpone limit %0d", debt, ref_postpone));
-    end
+    while (deferred.size() > 0) apply_event(deferred.pop_front());
+    while (events.size() > 0 && events[0].t <= t) apply_event(events.pop_front());
+    merge_trackers();
+    update_due_view(t);
 
+    if (!ref_check_en || power_state == PS_SELF_REFRESH) return;
     limit = bank_limit_ps();
     foreach (last_ref_t[b])
     if (!ref_overdue[b] && t > last_ref_t[b] + limit) begin
@@ -705,11 +1074,21 @@ class mdc_dev_model;
     mr4_value[2:0] = code;
   endfunction
 
-  // An MR4 result is handed over by the PHY with the time its data reaches
-  // the controller.
+  // An MR4 result is handed over by the PHY with the time of the edge that
+  // ends the cycle of its beat 0.
   function void mr4_result(bit [7:0] value, longint arrive_t);
-    mr4_value_q.push_back(value);
-    mr4_arrive_q.push_back(tick_t(arrive_t));
+    mr4_result_t r;
+    r.arrive_t = arrive_t;
+    r.index    = -1;
+    r.value    = value;
+    mr4_results.push_back(r);
+  endfunction
+
+  function void index_results(longint t);
+    while (mr4_indexed < mr4_results.size() && mr4_results[mr4_indexed].arrive_t <= t) begin
+      mr4_results[mr4_indexed].index = edge_index;
+      mr4_indexed++;
+    end
   endfunction
 
   // A result changes the multiplier. The longer of the old and new bank
@@ -724,33 +1103,15 @@ class mdc_dev_model;
     end
   endfunction
 
-  // Take up every result whose beat 0 came five cycles or more before time t
-  // (section 12.1)
+  // The code for the bank deadlines and the tests, taken at the same point
+  // as the dues take it
   function void apply_results(longint t);
-    while (mr4_arrive_q.size() > 0 && mr4_arrive_q[0] + mr4_take_cycles * cur_period <= t) begin
-      void'(mr4_arrive_q.pop_front());
-      new_rate(mr4_value_q.pop_front(), t);
+    while (mr4_applied < mr4_indexed && edge_index >= mr4_results[mr4_applied].index + MR4_TAKE_EDGES) begin
+      new_rate(mr4_results[mr4_applied].value, t);
+      mr4_applied++;
     end
-  endfunction
-
-  // Length of the interval that starts at the nominal due due_t. The block
-  // can count a due up to one tick before its nominal time, so a due within
-  // one tick after the point at which a new code takes effect may start
-  // either interval, and the longer one is taken. Two cycles more on each
-  // side cover the placement of the due within its cycle and a check that
-  // starts a cycle away from the block's own start.
-  function longint interval_from(longint due_t);
-    longint margin = 2 * cur_period;
-    longint stale;
-    longint fresh;
-    apply_results(due_t - tick_ps() - margin);
-    stale = interval_ps();
-    if (mr4_arrive_q.size() == 0 || mr4_arrive_q[0] + mr4_take_cycles * cur_period > due_t + margin) return stale;
-    fresh = scaled_interval_ps((mr4_en) ? code_scale(ref_rate, mr4_value_q[0]) : 4);
-    if (fresh != stale)
-      $display("%s: refresh due at %0d ps falls within a tick of a new MR4 code, interval %0d ps", name, due_t,
-               (fresh > stale) ? fresh : stale);
-    return (fresh > stale) ? fresh : stale;
+    if (prev_bank_refi != 0 && t > rate_change_t + 2 * prev_bank_refi * (longint'(ref_postpone) + 1))
+      prev_bank_refi = 0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -853,7 +1214,7 @@ class mdc_dev_model;
         bit near = 1'b0;
         foreach (last_ref_t[b]) near |= near_deadline(b, t);
         foreach (last_ref_t[b]) refreshed(b, t);
-        ref_issued += ref_pb_mode ? 8 : 1;
+        ref_issued += (engine_on ? engine_pb : ref_pb_mode) ? 8 : 1;
         if (!(deadline_pullin && near)) check_pullin(t, where);
       end
       MDC_OP_REFPB: begin
@@ -870,7 +1231,11 @@ class mdc_dev_model;
       MDC_OP_SRE: power_state = PS_SELF_REFRESH;
       MDC_OP_SRX: begin
         power_state = PS_ACTIVE;
-        if (ref_check_en) restart_refresh(t);
+        if (ref_check_en) begin
+          foreach (last_ref_t[b]) refreshed(b, t);
+          debt_reported = 0;
+        end
+        if (engine_on) srx_trackers(t);
       end
       default: ;
     endcase

@@ -847,6 +847,7 @@
   `include "mdc_tests_review.svh"
   `include "mdc_tests_soak2.svh"
   `include "mdc_tests_sign.svh"
+  `include "mdc_tests_idle.svh"
 
   // ==========================================================================
   // Dispatch

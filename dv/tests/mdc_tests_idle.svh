@@ -65,6 +65,30 @@
     end
   end
 
+  // The deadline check of the device models starts in the first cycle with
+  // CTRL.REF_EN at 1 (section 12.6), which is the cycle after the APB access
+  // phase that writes it
+  bit     vt_id_ref_arm;
+  bit     vt_id_ref_pb;
+  int     vt_id_ref_postpone;
+  int     vt_id_ref_pullin;
+
+  always @(posedge clk) begin
+    if (vt_id_ref_arm && rst_n && apb_psel && apb_penable && apb_pready && apb_pwrite &&
+        apb_paddr[11:2] == REG_CTRL[11:2] && apb_pwdata[CTRL_REF_EN]) begin
+      vt_id_ref_arm = 1'b0;
+      for (int ch = 0; ch < 2; ch++)
+        vt_dev(ch).start_refresh_check($time, vt_id_ref_pb, vt_id_ref_postpone, vt_id_ref_pullin);
+    end
+  end
+
+  function automatic void vt_id_arm_refresh_check(bit per_bank, int postpone, int pullin);
+    vt_id_ref_pb       = per_bank;
+    vt_id_ref_postpone = postpone;
+    vt_id_ref_pullin   = pullin;
+    vt_id_ref_arm      = 1'b1;
+  endfunction
+
   function automatic int vt_id_count(int ch, bit [4:0] op);
     return vt_id_ops[ch][op];
   endfunction
@@ -243,6 +267,7 @@
     vt_id_bring_up(sp);
     vt_reg_wr(REG_REF_RATE, VT_ID_RATE_FLAT);
     vt_cfg.ctrl |= vt_id_bit(CTRL_REF_EN);
+    vt_id_arm_refresh_check(1'b0, int'(vt_cfg.ref0[3:0]), int'(vt_cfg.ref0[7:4]));
     vt_mt_start(on, {16'(sr_idle), 16'd64}, VT_MT_PWR1_FREE, cal0, VT_MT_CAL_RESET, ref1);
     for (int ch = 0; ch < 2; ch++) vt_dev(ch).ref_rate = VT_ID_RATE_FLAT;
 
@@ -529,7 +554,8 @@
     int            mixed_row;
     int            gap;
     int            windows = 0;
-    vt_cfg.ctrl = vt_id_bit(CTRL_REF_EN);
+    longint        enabled_at;
+    vt_cfg.ctrl = '0;
     vt_cfg.ref0 = 32'h0000_2012;
     s = vt_ts[0];
     s.tick = 1;
@@ -540,11 +566,16 @@
     gap = vt_id_gap(s, row, int'(vt_cfg.ref0[3:0]));
     vt_id_pr_bound = gap + vt_read_latency() + VT_ID_PR_FIXED;
     vt_bring_up();
-    vt_reg_wr(REG_MAINT_WIN, 32'h0002_0101);
-    for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, 1'b0, 2, 1);
+    vt_reg_wr(REG_MAINT_WIN, 32'h0002_0103);
+    vt_reg_wr(REG_IRQ_ENABLE, vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0) | vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0 + 1));
     vt_id_reset_monitor();
     vt_id_on = 1'b1;
-    vt_cycles(40);
+    vt_cfg.ctrl = vt_id_bit(CTRL_REF_EN);
+    vt_id_arm_refresh_check(1'b0, 2, 1);
+    vt_reg_wr(REG_CTRL, vt_cfg.ctrl | vt_id_bit(CTRL_SKIP_INIT));
+    enabled_at = vt_cycle;
+    vt_cycles(VT_ID_PU_LATE);
+    vt_id_pu_rise(enabled_at, "REF_EN at the read row");
     $display("NOTE %s: read row %0d cycles (C %0d, F %0d), row for reads and writes %0d (R %0d), G %0d at the read row, read bound %0d plus window cycles",
              vt_name, row, vt_id_close_out(s), vt_id_first_column(s), mixed_row, vt_id_row_cycle(s), gap,
              vt_id_pr_bound);
@@ -678,7 +709,7 @@
     s.refiab = deadline_row;
     vt_ts[0] = s;
     vt_bring_up();
-    vt_reg_wr(REG_MAINT_WIN, 32'h0002_0101);
+    vt_reg_wr(REG_MAINT_WIN, 32'h0002_0103);
     vt_reg_wr(REG_IRQ_ENABLE, vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0) | vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0 + 1));
     vt_id_reset_monitor();
     vt_id_on = 1'b1;
@@ -687,7 +718,7 @@
 
     // Refresh on at the deadline row
     vt_cfg.ctrl = vt_id_bit(CTRL_REF_EN);
-    for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, 1'b0, 2, 1);
+    vt_id_arm_refresh_check(1'b0, 2, 1);
     vt_id_irq_rise = -1;
     vt_reg_wr(REG_CTRL, vt_cfg.ctrl | vt_id_bit(CTRL_SKIP_INIT));
     enabled_at = vt_cycle;
@@ -783,7 +814,7 @@
     vt_id_reset_monitor();
     vt_id_on = 1'b1;
     vt_cfg.ctrl = vt_id_bit(CTRL_REF_PB) | vt_id_bit(CTRL_REF_EN);
-    for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, 1'b1, 1, 2);
+    vt_id_arm_refresh_check(1'b1, 1, 2);
     vt_reg_wr(REG_CTRL, vt_cfg.ctrl | vt_id_bit(CTRL_SKIP_INIT));
     vt_cycles(VT_ID_PU_LATE);
     vt_id_expect_status(2'b00, 2'b00, "REF_EN with the batch at the per-bank row");
@@ -895,6 +926,7 @@
       vt_id_pb_since[ch]     = vt_cycle;
     end
     vt_cfg.ctrl = vt_id_bit(CTRL_REF_PB) | vt_id_bit(CTRL_REF_EN);
+    vt_id_arm_refresh_check(1'b1, int'(vt_cfg.ref0[3:0]), int'(vt_cfg.ref0[7:4]));
     vt_mt_start('0, {16'd4096, 16'd64}, VT_MT_PWR1_FREE, VT_MT_CAL_RESET, VT_MT_CAL_RESET, VT_MT_REF1_RESET);
     vt_id_pb_on = 1'b1;
     $display("NOTE %s: per-bank interval %0d cycles (tpbR2pbR %0d, tRPpb %0d, tRFCpb %0d), bank limit %0d cycles",

@@ -753,6 +753,14 @@ that check it.
      - Progress row and the bound G between RD commands
      - ref_tight_progress (passing)
      - The review_t11 programming with the interval at exactly the progress row (228 cycles at the top set point). In each of three rounds, four update windows on the two channels in turn build up the debt under reads on both channels, and a stretch of 2 G without windows follows. While a channel holds a read and no update window is requested or open on either channel, every span without an RD on it is checked against G (14,127 cycles). Each stretch must keep a read queued outside the windows for longer than G on both channels, so that the bound is exercised, and the reads left at the end must complete within 8 G + 256 cycles. On seed 1 the longest spans without RD were 927 and 954 cycles in the plain build and 922 and 952 in the coverage build, and every stretch held reads outside the windows for at least 28,328 cycles. Writes, per-bank mode and the other windows are not covered.
+   * - 12.8
+     - Progress condition and STATUS.PROG_UNMET
+     - ref_prog_row, ref_prog_unmet and ref_prog_pb (failing)
+     - All-bank, one-cycle ticks, POSTPONE 2, PULLIN 1 and UPD_WIN 2, with update windows on the two channels in turn. At the read row (228 cycles at the top set point) each channel holds one single-chunk read at a time, and every read must complete within G (14,127 cycles) plus the cycles in which an update window of either channel was requested or open, plus RDLY + RWIN + 3 and 64 cycles for the front end and read return. At the row for reads and writes (314 cycles), under reads and writes on both channels, every span without a column command on a channel with work queued outside the windows is checked against G at that interval (2,798 cycles). STATUS.PROG_UNMET must read 1 on both channels below the row for reads and writes (189, 227 and 228 cycles) and 0 at it, within 30 cycles of REF_EN or of the swap of the active set for a copy with the new interval, IRQ_STATUS.PROG_UNMET_CHc must be set on each rise only, and STATUS.REF_UNMET must read 0 throughout. Below the read row only the deadlines are checked under the windows, and the reads left queued must complete after the swap to the read row. In per-bank mode at the shortest interval of the deadline row, SCHED0 is written with the batch K at the largest value of the per-bank row for reads and writes (19), one above it, and with BATCH_MAX at 0, and PROG_UNMET must follow within 30 cycles. No bound in cycles is checked in per-bank mode, because the section gives none. The swaps use MAINT_WIN.SWITCH_WIN 3, because the switch blackout is longer than one interval at these rows. On this source the three tests fail only on STATUS.PROG_UNMET and its event, which are not built here. On seed 1 every deadline held through the update windows and the four swaps, the longest read at the read row took 1,031 cycles outside windows against 14,207, and the longest span without a column command at the row for reads and writes was 580 cycles against 2,798.
+   * - 12.2, 12.3
+     - Age deadline of a pair behind a refresh at its deadline (per-bank)
+     - refpb_age_wait (failing)
+     - Per-bank refresh at the shortest interval of the per-bank deadline row (62 cycles at the top set point), POSTPONE 1 and open pages, with idle stretches and reads to every pair, heaviest on pair 0. A REFPB that goes out with the debt at 0 or below while reads have been outstanding for more than 64 cycles counts as forced by age, and the test requires at least one such REFPB right after a REFPB of another pair that went out with the debt at POSTPONE. The device models check every deadline. On this source it fails on seeds 1 and 2 and in the coverage build: a pair pulled in when REF_EN was set (cycle 870) is left to the end of the next round because it always has queued work, the seven other pairs go out at their debt deadline, the last of them 54 cycles (tpbR2pbR) before the pair's limit of 992 cycles plus one tick, and the device model stops the run at cycle 1,864 with bank 0 unrefreshed for 994 cycles.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
@@ -785,6 +793,10 @@ that check it.
      - Power-down and self-refresh
      - unit-power (passing), unit-sched (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), review_urgency_race (passing), sr_urgent_display_sp1 to sr_urgent_display_sp3 (passing)
      - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An entry command picked before a rise of the urgency level that forbids the entry does not reach the slot (PDE, SRE and PREA in unit-power, PDE and SRE in unit-sched, SRE at the top level). An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1 at the top set point. At set points 1 to 3 the exit command and the charged latency of both rows of the bound are checked with the AR handshake swept across the entry command.
+   * - 15.2
+     - Self-refresh entry bound
+     - sr_idle_sp3 and sr_idle_sp0 (failing)
+     - Refresh on with power-down and self-refresh enabled, PD_IDLE 64 and open pages. Each of five rounds sends a burst on every port, reads back the earlier rounds' writes and leaves both channels silent. SRE must follow the last ACT, RD, WR or MWR of its channel after at least SR_IDLE and at most SR_IDLE + W cycles, in every round in which the device-model debt was at most 0 where the idle time can reach SR_IDLE (at least four of five rounds per channel). At set point 3 SR_IDLE is 700 against a refresh interval of 390 cycles, with ZQ calibration and MR4 polling every 80 ticks and REF_RATE at 4 in every entry (W = 324 cycles), and at set point 0 SR_IDLE is 8,000 against 2,340 cycles (W = 740 cycles). Each channel must see a REFAB in the silence before SRE in at least one round, and at set point 3 a ZQS and an MRR as well. The device models check every deadline through entry, self-refresh and exit. On this source neither channel enters self-refresh in any round at either set point, because each refresh, ZQ calibration and MR4 read restarts the idle time. The idle time of section 15 as now specified is not built here.
    * - 16
      - ZQ calibration and periodic retraining
      - unit-calib (passing), cal_zq and cal_train_update (passing), cal_zq_ref_owed (passing)
@@ -954,6 +966,12 @@ wr_cap_zero           TXQ_CFG.WR_CAP of 0 sets no write cap                     
 review_t11            Wait of the later REFAB of a split all-bank pair             passing
 ref_pullin_reprogram  REF0.PULLIN lowered below the present pull-in debt           passing
 ref_tight_progress    Read progress with the interval at the progress row          passing
+sr_idle_sp3           Self-refresh entry bound at set point 3, ZQ and MR4 on       failing
+sr_idle_sp0           Self-refresh entry bound at set point 0, SR_IDLE 8,000       failing
+ref_prog_row          Read and column-command gaps at the two all-bank rows        failing
+ref_prog_unmet        STATUS.PROG_UNMET between the deadline and progress rows     failing
+ref_prog_pb           STATUS.PROG_UNMET on both sides of the per-bank row          failing
+refpb_age_wait        Age-forced REFPB behind a refresh at its deadline            failing
 ===================== ============================================================ ========
 
 The top-level dispatcher fails a test that returns without its finish step,

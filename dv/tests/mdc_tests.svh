@@ -848,6 +848,7 @@
   `include "mdc_tests_soak2.svh"
   `include "mdc_tests_sign.svh"
   `include "mdc_tests_tick.svh"
+  `include "mdc_tests_idle.svh"
 
   // ==========================================================================
   // Dispatch

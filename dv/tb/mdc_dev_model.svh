@@ -150,7 +150,6 @@ class mdc_dev_model;
       if (!have_phase) phase_unknown();
       start_trackers(t, 0, 0, pb_mode);
     end
-    check_tick_lengths();
     $display("%s: refresh deadline check on, %s refresh, postpone %0d, pull-in %0d, limit %0d ps, %0d due hypotheses",
              name, pb_mode ? "per-bank" : "all-bank", postpone, pullin, bank_limit_ps(), trackers.size());
   endfunction
@@ -679,11 +678,11 @@ class mdc_dev_model;
 
   // Section 5.1: TICK periods last the same time in every set. The periods
   // of the testbench are whole ps, so each product may be off by half a ps
-  // per cycle of its tick.
-  function void check_tick_lengths();
-    foreach (tset[a])
-    foreach (tset[b])
-    if (a < b && tset[a] != null && tset[b] != null && tset[a].period_ps != 0 && tset[b].period_ps != 0) begin
+  // per cycle of its tick. Only the two sets of a clock change that meets a
+  // running refresh check are compared, because a test may leave sets it
+  // never switches to unmatched.
+  function void check_tick_lengths(int a, int b);
+    if (a != b && tset[a] != null && tset[b] != null && tset[a].period_ps != 0 && tset[b].period_ps != 0) begin
       longint la = tick_of(tset[a]) * longint'(tset[a].period_ps);
       longint lb = tick_of(tset[b]) * longint'(tset[b].period_ps);
       longint diff = (la > lb) ? la - lb : lb - la;
@@ -708,6 +707,8 @@ class mdc_dev_model;
   endfunction
 
   // Add the cycle that ended at this edge
+  int clock_sp_q = -1;
+
   function void advance_time(longint t, longint p);
     int     sp = clock_set(p);
     longint w;
@@ -717,6 +718,8 @@ class mdc_dev_model;
       if (tset[active_sp] == null) return;
       sp = int'(active_sp);
     end
+    if (sp != clock_sp_q && clock_sp_q >= 0 && engine_on && ref_check_en) check_tick_lengths(clock_sp_q, sp);
+    clock_sp_q = sp;
     w = tick_den / tick_of(tset[sp]);
     if (anchor_pending) begin
       tick_sum = 0;
@@ -891,7 +894,6 @@ class mdc_dev_model;
         end
         if (!have_phase) phase_unknown();
         start_trackers(e.t, e.lo, e.hi, e.pb);
-        check_tick_lengths();
         if (trace_dues)
           $display("%s: refresh engine starts %0d to %0d cycles after %0d ps, %0d due hypotheses", name, e.lo, e.hi,
                    e.t, trackers.size());

@@ -217,7 +217,7 @@
             VT_PH_MR16:  found = mrw_seen == 1;
             VT_PH_TABLE: found = mrw_seen == 3;
             VT_PH_PHY:   found = phy_freq_req[0] && !phy_freq_ack[0];
-            VT_PH_CLKM:  found = clkm_req && !clkm_ack && u_clkm.current_ps == u_clkm.period_ps[target];
+            VT_PH_CLKM:  found = clkm_req && clkm_ack && u_clkm.current_ps == u_clkm.period_ps[target];
             VT_PH_TFC:   found = ack_seen && !clkm_ack;
             default:     found = phy_train_start[0];
           endcase
@@ -345,7 +345,7 @@
   function automatic string vt_hs_step_name(int kind, int step);
     string names_sw[] = '{"PHY frequency request up, acknowledge pending", "PHY frequency acknowledge up",
                           "PHY frequency request down, acknowledge still up", "clock request up, old period",
-                          "clock request up, new period running", "clock acknowledge up",
+                          "clock request up, acknowledge at the next edge", "clock acknowledge up",
                           "clock request down, acknowledge still up"};
     string names_upd[] = '{"update request up, not acknowledged", "update window open",
                            "update request down, acknowledge still up"};
@@ -366,7 +366,7 @@
         1:       return phy_freq_req[0] && phy_freq_ack[0];
         2:       return !phy_freq_req[0] && phy_freq_ack[0];
         3:       return clkm_req && !clkm_ack && u_clkm.busy && u_clkm.next_ps != u_clkm.period_ps[target];
-        4:       return clkm_req && !clkm_ack && u_clkm.current_ps == u_clkm.period_ps[target];
+        4:       return clkm_req && !clkm_ack && u_clkm.busy && u_clkm.count == 1;
         5:       return clkm_req && clkm_ack;
         default: return !clkm_req && clkm_ack;
       endcase

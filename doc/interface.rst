@@ -887,6 +887,8 @@ Bits   Field        Access Reset Meaning
 15:14  TRAIN_BUSY   RO     0     Retraining in progress, per channel
 17:16  REF_UNMET    RO     0     Refresh programming outside the condition of
                                  section 12.8, per channel
+19:18  PROG_UNMET   RO     0     Refresh programming outside the progress
+                                 condition of section 12.8, per channel
 ====== ============ ====== ===== ==============================================
 
 PSTATE is 0 for active, 1 for power-down (from the PDE cycle to the PDX
@@ -934,6 +936,8 @@ Bit    Name             Set when
 9      TRAIN_DONE       A retraining handshake of either channel finished
 10     REF_UNMET_CH0    STATUS.REF_UNMET of channel 0 rises
 11     REF_UNMET_CH1    STATUS.REF_UNMET of channel 1 rises
+12     PROG_UNMET_CH0   STATUS.PROG_UNMET of channel 0 rises
+13     PROG_UNMET_CH1   STATUS.PROG_UNMET of channel 1 rises
 ====== ================ ====================================================
 
 **CNT_CTRL (0x01C).** Writing 1 to CLEAR sets every event counter of every
@@ -2091,64 +2095,164 @@ The engine evaluates the condition once every 14 cycles, so STATUS.REF_UNMET
 follows a change of the programmed values or of the active set within 30
 cycles. A deadline check may be relaxed only while STATUS.REF_UNMET is 1.
 
-The rows above guarantee deadlines and say nothing of traffic. At the
-all-bank row a refresh can leave too little time after its tRFCab for a row
-access, and queued reads can then wait without bound while every deadline is
-met. In all-bank mode queued reads are guaranteed to progress when the
-interval also meets the progress row below, in the same programmed values. C
-is the longest close-out, from the last traffic command before a forced
-refresh to the first cycle in which its REFAB meets the rules of section
-5.3. S is the longest spacing of two REFAB commands of one channel while its
-debt stays positive.
+The rows above guarantee deadlines and say nothing of traffic. Close to them
+a forced refresh can close a row before its column command, and queued reads
+can then wait without bound while every deadline is met. The progress
+condition below adds that guarantee. Its rows use the terms below, in the
+same programmed values, with BATCH_MIN and BATCH_MAX taken from SCHED0 and a
+CA occupancy field of 0 counted as 1.
 
 ::
 
-    C = max(max(tRAS, tRTP, tWTP) + tRPab, tRDA_ACT, tWRA_ACT)
-    S = tRFCab + C + 8
-    L >= S + tRCD
+    X     = max(tCCD_L, tWTR_L, tRTW, RWIN + 1, CACOL)
+    tRCD' = max(tRCD, CAACT, 2)
+    C     = max(max(tRAS, tRTP, tWTP) + tRPab, tRDA_ACT, tWRA_ACT)
+    S     = tRFCab + C + 8
+    F     = max(max(tRFCab, tFAW, tRC) + tRCD', X)
+    R     = max(tRAS + tRPpb, tRRD, tFAW)
+    T     = max(tpbR2pbR, 1)
+    D     = max(tpbR2act, tRRD, tFAW)
+    E     = 2 * CAPRE + CAREF
+    K     = max(BATCH_MIN, BATCH_MAX)
 
-The constant 8 covers the three cycles from a due to the deadline
-presentation (section 12.2), the registered join of section 12.7 and the
-request and slot registers. The row follows from these rules:
+X is the longest spacing of two column commands, and tRCD' the shortest
+spacing of an ACT and a column command to its row. C is the longest
+close-out, from the last traffic command before a forced REFAB to the first
+cycle in which that REFAB meets the rules of section 5.3. S is the longest
+spacing of two REFAB commands of one channel while its debt stays positive,
+and F the longest time from a REFAB to the column command of the first row
+opened after it. R is the longest time from an ACT until another row can be
+opened. T is the shortest spacing of two REFPB commands, D the longest wait
+of an ACT after another ACT or after a REFPB of another pair, and E the
+command-bus cycles that one per-bank refresh (two PRE and a REFPB) can take.
+K is the longest batch of section 11.3.
+
+The rows are listed below. The programming is inside the progress condition
+when the row of its mode for reads and writes holds, and the last row holds.
+The rows for reads alone are less strict and give the guarantee while no
+write is queued on the channel.
+
+=========== ================ ================================================================
+Mode        Traffic          Row
+=========== ================ ================================================================
+All-bank    Reads            L >= C + F + 8
+All-bank    Reads and writes L >= C + F + 2 * R + 20
+Per-bank    Reads            T >= D + E and 7 * T >= max(tRFCpb, tRC) + D + tRCD' + X + 2 * E
+Per-bank    Reads and writes T >= D + E and
+                             7 * T >= max(tRFCpb, tRC) + D + tRCD' + (K + 1) * X + 2 * E
+Both        Any              TXQ_CFG.STARVE, BATCH_MIN and BATCH_MAX are not 0
+=========== ================ ================================================================
+
+The controller reports the progress condition beside the deadline condition:
+
+- STATUS.PROG_UNMET of the channel is 1 while CTRL.REF_EN is 1 and the
+  programming is outside the progress condition, and 0 otherwise.
+- IRQ_STATUS.PROG_UNMET_CHc is set when STATUS.PROG_UNMET of channel c rises.
+
+The engine evaluates the progress condition together with the deadline
+condition, once every 14 cycles, so STATUS.PROG_UNMET follows a change of the
+programmed values, of the active set, of TXQ_CFG.STARVE or of SCHED0 within
+30 cycles. The two flags are independent, and both can be 1. The all-bank
+rows imply the all-bank deadline row, because C >= tRPab and F >= tRFCab. The
+per-bank rows do not depend on L, because in per-bank mode a refresh closes
+only its own pair, and the row bounds how closely the refreshes of one pair
+can follow each other.
+
+At the top set point of the testbench (tRFCab 168, tRFCpb 84, tRPab 13,
+tRPpb 11, tRAS 26, tRC 37, tRCD 11, tRRD 3, tFAW 12, tRTP 5, tWTP 28,
+tRDA_ACT 16, tWRA_ACT 39, tWTR_L 13, tRTW 9, tCCD_L 4, RWIN 3, tpbR2pbR 54,
+tpbR2act 5, CAACT 2, every other CA occupancy 1) the terms are X = 13,
+C = 41, S = 217, F = 179, R = 37, T = 54, D = 12 and E = 3. The all-bank rows
+then give L >= 228 cycles for reads and L >= 314 cycles for reads and writes,
+against 189 cycles for the deadline row. The per-bank rows hold for reads,
+and for reads and writes they hold while K is at most 19. The reset value of
+SCHED0 (K = 32) is therefore outside the progress condition in per-bank mode
+there, and STATUS.PROG_UNMET is 1 with it.
+
+**All-bank mode.** The all-bank rows follow from these rules:
 
 - After a REFAB every bank is closed. While the debt is positive at the end
   of tRFCab, the engine requests the next REFAB, which ranks above every ACT
   (section 11.2), and the hold of a paired REFAB (section 12.7) keeps ACTs
   out. Such REFAB commands are at most S apart, and S is shorter than L, so
   the debt reaches 0 after at most N of them (below).
-- The first ACT therefore goes out at the end of tRFCab of a REFAB that left
-  the debt at 0 or below. Its RD follows tRCD later unless a refresh of
-  either channel is forced first, which can happen only from the next due on.
-  A row opened in that case is closed unused, and the next REFAB goes out at
-  most C + 8 cycles after the force. The following due then comes more than
-  tRCD after the end of its tRFCab, so the next ACT is followed by its RD.
+- The first ACT therefore goes out after a REFAB that left the debt at 0 or
+  below, and the column command of its row follows within F of that REFAB,
+  unless a refresh of either channel is forced first. That can happen only
+  from the next due on. A row opened in that case is closed unused, and the
+  next REFAB goes out at most C + 8 cycles after its due. The following due
+  then comes at least F after that REFAB, so the column command goes out.
 
-While reads and no writes are queued on a channel, in all-bank mode inside
-the progress row, a channel issues an RD at least once in every G cycles. G
-holds while neither channel is inside or preparing a switch, update or
-retraining window, ZQ calibration and MR4 polling are off, no power state is
-entered and no out-of-step recovery runs. Each of these adds its own window
-to the wait.
+The constant 8 covers the three cycles from a due to the deadline
+presentation (section 12.2), the registered join of section 12.7 and the
+request and slot registers.
+
+While reads and no writes are queued on a channel, inside the all-bank row
+for reads, the channel issues an RD at least once in every G cycles. With
+TXQ_CFG.STARVE not 0 the oldest read past its starvation limit takes the
+first ACT after such a REFAB (section 11.2), so every queued read is served
+in turn. G holds while neither channel is inside or preparing a switch,
+update or retraining window, ZQ calibration and MR4 polling are off, no
+power state is entered and no out-of-step recovery runs. Each of these adds
+its own window to the wait.
 
 ::
 
     N = ceil((POSTPONE + 1) * L / (L - S))
     G = N * S + 2 * L
 
-At the top set point of the testbench (tRFCab 168, tRPab 13, tRAS 26, tRCD
-11, tRTP 5, tWTP 28, tRDA_ACT 16, tWRA_ACT 39) the row gives C = 41, S = 217
-and L >= 228 cycles, and with POSTPONE 2 at L = 228, N = 63 and G = 14,127
-cycles. The deadline row alone allows 189 cycles there.
+At the top set point with POSTPONE 2 and L = 228, N = 63 and G = 14,127
+cycles.
 
-Outside the progress row, with the deadline rows met, every deadline is still
-met, but a queued read can wait without bound, because each opened row can be
-closed by a forced refresh before its RD. STATUS.REF_UNMET reports only the
-deadline rows. Near the all-bank row the headroom before a window (section
-12.4) is also slow to pay, because each REFAB gains only about L - tRFCab
-cycles on the dues, and traffic stays stopped while it is paid (section
-4.7). The progress row is given for all-bank mode only. In per-bank mode a
-refresh closes only its own pair, and progress at the per-bank row has not
-been worked out.
+With writes queued as well, C and X already cover the spacings after a write,
+but the batch direction can turn (section 11.3) between the first ACT after a
+REFAB and the column command of its row. That command then waits, and the
+column command of the next row comes at most R + 6 cycles later, where the 6
+cycles are the command-bus occupancy of a PRE and an ACT. While BATCH_MIN is
+at least 1 and no display read is urgent, the direction turns at most twice in
+that span. A turn restarts the batch length, so after the first turn only a
+write that passes its starvation limit turns the direction again, to writes,
+and a write batch does not end while no column command goes out and no display
+read is urgent. The row for reads and writes allows two turns, and inside it
+the channel issues a column command at least once in every G cycles under the
+same conditions as above. It is a sufficient row and not an exact one. It does
+not cover turns made for urgent display reads or a read past its starvation
+limit that waits for a write past its own (section 11.3), which
+STATUS.PROG_UNMET cannot see.
+
+**Per-bank mode.** Only a refresh of its own pair closes the row of the oldest
+entry past its starvation limit before its column command (section 11.5), and
+each round refreshes every pair once (section 12.3). Counted from one REFPB of
+a pair to the next, a span holds eight or more REFPB commands unless the pair
+moved to an earlier place in the round, which can happen at most seven times
+in a row. Among eight such spans at least one therefore holds eight REFPB
+commands and lasts at least 7 * T until the REFPB before the last one, and the
+refresh of the pair that ends it is requested only after that REFPB. In such a
+span the entry's ACT goes out within max(tRFCpb, tRC) + D + E of the first
+REFPB, because T >= D + E leaves room for it between two REFPB commands of
+other pairs. Its column command follows within tRCD' + E and the wait for the
+other column commands that go out while it is not yet legal. For reads alone
+that is one spacing X. With writes queued the current batch can go on while a
+read waits for tWTR_L, for at most K further column commands, which is (K + 1)
+* X.
+
+The per-bank rows rely on the starvation order of section 11.1. With
+TXQ_CFG.STARVE not 0, the oldest entry past its starvation limit issues its
+column command before the ninth REFPB of its pair that follows the cycle in
+which it became that entry, under the same conditions as G above. If that
+entry is a read and a write has passed its starvation limit, the same holds
+for the oldest such write instead (section 11.3), as long as it is the head of
+its bank. The rows are sufficient and not exact. They use only the shortest
+spacing of REFPB commands, and they hold at every refresh interval, whereas
+the refreshes of one pair are in practice about 8 * L apart. A bound on the
+wait in cycles is not given for per-bank mode.
+
+Outside the progress condition, with the deadline rows met, every deadline
+is still met, but a queued read can wait without bound, because each opened
+row can be closed by a forced refresh before its column command. Near the
+all-bank deadline row the headroom before a window (section 12.4) is also
+slow to pay, because each REFAB gains only about L - tRFCab cycles on the
+dues, and traffic stays stopped while it is paid (section 4.7).
 
 13. Frequency change
 ====================

@@ -33,6 +33,7 @@ rtl/mdc_sched.v
 rtl/mdc_phy_if.v
 rtl/mdc_refresh.v
 rtl/mdc_refresh_deadline.v
+rtl/mdc_refresh_progress.v
 rtl/mdc_power.v
 rtl/mdc_calib.v
 rtl/mdc_chan.v

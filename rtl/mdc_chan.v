@@ -127,7 +127,9 @@ module mdc_chan (
     output wire       st_train_busy,
     output wire       ev_train_done,
     output wire       st_ref_unmet,
-    output wire       ev_ref_unmet
+    output wire       ev_ref_unmet,
+    output wire       st_prog_unmet,
+    output wire       ev_prog_unmet
 );
 
   `include "mdc_defs.vh"
@@ -585,6 +587,26 @@ module mdc_chan (
       .tset_trppb     (tset_active[TS_TRPPB_LSB+:TS_TRPPB_W]),
       .tset_tpbr2pbr  (tset_active[TS_TPBR2PBR_LSB+:TS_TPBR2PBR_W]),
       .init_done      (init_done),
+      .cfg_txq        (cfg_txq),
+      .cfg_sched0     (cfg_sched0),
+      .tset_trcd      (tset_active[TS_TRCD_LSB+:TS_TRCD_W]),
+      .tset_tras      (tset_active[TS_TRAS_LSB+:TS_TRAS_W]),
+      .tset_trc       (tset_active[TS_TRC_LSB+:TS_TRC_W]),
+      .tset_trrd      (tset_active[TS_TRRD_LSB+:TS_TRRD_W]),
+      .tset_tfaw      (tset_active[TS_TFAW_LSB+:TS_TFAW_W]),
+      .tset_tccdl     (tset_active[TS_TCCDL_LSB+:TS_TCCDL_W]),
+      .tset_trtw      (tset_active[TS_TRTW_LSB+:TS_TRTW_W]),
+      .tset_twtrl     (tset_active[TS_TWTRL_LSB+:TS_TWTRL_W]),
+      .tset_trtp      (tset_active[TS_TRTP_LSB+:TS_TRTP_W]),
+      .tset_twtp      (tset_active[TS_TWTP_LSB+:TS_TWTP_W]),
+      .tset_trdaact   (tset_active[TS_TRDAACT_LSB+:TS_TRDAACT_W]),
+      .tset_twraact   (tset_active[TS_TWRAACT_LSB+:TS_TWRAACT_W]),
+      .tset_tpbr2act  (tset_active[TS_TPBR2ACT_LSB+:TS_TPBR2ACT_W]),
+      .tset_rwin      (tset_active[TS_RWIN_LSB+:TS_RWIN_W]),
+      .tset_caact     (tset_active[TS_CAACT_LSB+:TS_CAACT_W]),
+      .tset_cacol     (tset_active[TS_CACOL_LSB+:TS_CACOL_W]),
+      .tset_capre     (tset_active[TS_CAPRE_LSB+:TS_CAPRE_W]),
+      .tset_caref     (tset_active[TS_CAREF_LSB+:TS_CAREF_W]),
       .chan_idle      (chan_quiet),
       .port_chunk_pend(port_chunk_pend),
       .txq_bank_work  (ref_bank_work_q),
@@ -625,7 +647,9 @@ module mdc_chan (
       .st_temp_code   (st_temp_code),
       .ev_temp_high   (ev_temp_high),
       .st_ref_unmet   (st_ref_unmet),
-      .ev_ref_unmet   (ev_ref_unmet)
+      .ev_ref_unmet   (ev_ref_unmet),
+      .st_prog_unmet  (st_prog_unmet),
+      .ev_prog_unmet  (ev_prog_unmet)
   );
 
   // ==========================================================================

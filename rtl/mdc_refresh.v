@@ -26,6 +26,30 @@ module mdc_refresh (
     input wire        init_done,
 
     // ------------------------------------------------------------------------
+    // Progress condition
+    // ------------------------------------------------------------------------
+    input wire [31:0] cfg_txq,
+    input wire [31:0] cfg_sched0,
+    input wire [ 7:0] tset_trcd,
+    input wire [ 7:0] tset_tras,
+    input wire [ 7:0] tset_trc,
+    input wire [ 7:0] tset_trrd,
+    input wire [ 7:0] tset_tfaw,
+    input wire [ 7:0] tset_tccdl,
+    input wire [ 7:0] tset_trtw,
+    input wire [ 7:0] tset_twtrl,
+    input wire [ 7:0] tset_trtp,
+    input wire [ 7:0] tset_twtp,
+    input wire [ 7:0] tset_trdaact,
+    input wire [ 7:0] tset_twraact,
+    input wire [ 7:0] tset_tpbr2act,
+    input wire [ 3:0] tset_rwin,
+    input wire [ 1:0] tset_caact,
+    input wire [ 1:0] tset_cacol,
+    input wire [ 1:0] tset_capre,
+    input wire [ 1:0] tset_caref,
+
+    // ------------------------------------------------------------------------
     // Channel state
     // ------------------------------------------------------------------------
     input wire        chan_idle,
@@ -88,7 +112,9 @@ module mdc_refresh (
     output wire [2:0] st_temp_code,
     output reg        ev_temp_high,
     output reg        st_ref_unmet,
-    output reg        ev_ref_unmet
+    output reg        ev_ref_unmet,
+    output reg        st_prog_unmet,
+    output reg        ev_prog_unmet
 );
 
   `include "mdc_defs.vh"
@@ -841,8 +867,51 @@ module mdc_refresh (
   reg [11:0] ref_chk_mult_q;
   reg [12:0] ref_chk_need_q;
   reg ref_chk_win_q;
+  reg ref_chk_pb_q;
   wire unmet_now = cfg_ref_en &&
       (ref_chk_win_q || (ref_chk_len_q < {{(LEN_W - 13) {1'b0}}, ref_chk_need_q}));
+
+  // Progress rows, from the snapshot taken with the deadline terms
+  wire [13:0] prog_ab_need;
+  wire prog_pb_ok;
+  wire prog_sched_ok;
+
+  mdc_refresh_progress u_progress (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (ref_chk_step_q == {STEP_W{1'b0}}),
+      .cfg_txq      (cfg_txq),
+      .cfg_sched0   (cfg_sched0),
+      .tset_trfcab  (tset_trfcab),
+      .tset_trfcpb  (tset_trfcpb),
+      .tset_trcd    (tset_trcd),
+      .tset_tras    (tset_tras),
+      .tset_trc     (tset_trc),
+      .tset_trppb   (tset_trppb),
+      .tset_trpab   (tset_trpab),
+      .tset_trrd    (tset_trrd),
+      .tset_tfaw    (tset_tfaw),
+      .tset_tccdl   (tset_tccdl),
+      .tset_trtw    (tset_trtw),
+      .tset_twtrl   (tset_twtrl),
+      .tset_trtp    (tset_trtp),
+      .tset_twtp    (tset_twtp),
+      .tset_trdaact (tset_trdaact),
+      .tset_twraact (tset_twraact),
+      .tset_tpbr2pbr(tset_tpbr2pbr),
+      .tset_tpbr2act(tset_tpbr2act),
+      .tset_rwin    (tset_rwin),
+      .tset_caact   (tset_caact),
+      .tset_cacol   (tset_cacol),
+      .tset_capre   (tset_capre),
+      .tset_caref   (tset_caref),
+      .prog_ab_need (prog_ab_need),
+      .prog_pb_ok   (prog_pb_ok),
+      .prog_sched_ok(prog_sched_ok)
+  );
+
+  wire prog_now = cfg_ref_en && (!prog_sched_ok || (ref_chk_pb_q ? !prog_pb_ok :
+      (ref_chk_len_q < {{(LEN_W - 14) {1'b0}}, prog_ab_need})));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -852,10 +921,14 @@ module mdc_refresh (
       ref_chk_mult_q <= 12'd0;
       ref_chk_need_q <= 13'd0;
       ref_chk_win_q  <= 1'b0;
+      ref_chk_pb_q   <= 1'b0;
       st_ref_unmet   <= 1'b0;
       ev_ref_unmet   <= 1'b0;
+      st_prog_unmet  <= 1'b0;
+      ev_prog_unmet  <= 1'b0;
     end else begin
-      ev_ref_unmet <= 1'b0;
+      ev_ref_unmet  <= 1'b0;
+      ev_prog_unmet <= 1'b0;
       if (ref_chk_step_q == {STEP_W{1'b0}}) begin
         ref_chk_step_q <= ref_chk_step_q + 1'b1;
         ref_chk_len_q  <= {LEN_W{1'b0}};
@@ -863,6 +936,7 @@ module mdc_refresh (
         ref_chk_mult_q <= tick_len;
         ref_chk_need_q <= cfg_ref_pb ? pb_need : ab_need;
         ref_chk_win_q  <= win_over;
+        ref_chk_pb_q   <= cfg_ref_pb;
       end else if (ref_chk_step_q != STEP_LAST + 1'b1) begin
         ref_chk_step_q <= ref_chk_step_q + 1'b1;
         if (ref_chk_mult_q[0]) ref_chk_len_q <= ref_chk_len_q + ref_chk_cand_q;
@@ -872,6 +946,8 @@ module mdc_refresh (
         ref_chk_step_q <= {STEP_W{1'b0}};
         st_ref_unmet   <= unmet_now;
         ev_ref_unmet   <= unmet_now && !st_ref_unmet;
+        st_prog_unmet  <= prog_now;
+        ev_prog_unmet  <= prog_now && !st_prog_unmet;
       end
     end
   end

@@ -58,10 +58,12 @@ module mdc_regs #(
     st_oos,
     st_train_busy,
     st_ref_unmet,
+    st_prog_unmet,
     st_temp_code,
     ev_oos,
     ev_temp_high,
     ev_ref_unmet,
+    ev_prog_unmet,
     ev_train_done,
     ev_decerr,
     ev_slverr,
@@ -155,10 +157,12 @@ module mdc_regs #(
   input wire [NUM_CH-1:0] st_oos;
   input wire [NUM_CH-1:0] st_train_busy;
   input wire [NUM_CH-1:0] st_ref_unmet;
+  input wire [NUM_CH-1:0] st_prog_unmet;
   input wire [NUM_CH*TEMP_W-1:0] st_temp_code;
   input wire [NUM_CH-1:0] ev_oos;
   input wire [NUM_CH-1:0] ev_temp_high;
   input wire [NUM_CH-1:0] ev_ref_unmet;
+  input wire [NUM_CH-1:0] ev_prog_unmet;
   input wire [NUM_CH-1:0] ev_train_done;
   input wire ev_decerr;
   input wire ev_slverr;
@@ -518,6 +522,7 @@ module mdc_regs #(
       regs_irq_event[IRQ_OOS_CH0+irq_ch]  = ev_oos[irq_ch];
       regs_irq_event[IRQ_TEMP_CH0+irq_ch] = ev_temp_high[irq_ch];
       regs_irq_event[IRQ_REF_UNMET_CH0+irq_ch] = ev_ref_unmet[irq_ch];
+      regs_irq_event[IRQ_PROG_UNMET_CH0+irq_ch] = ev_prog_unmet[irq_ch];
     end
   end
 
@@ -567,7 +572,9 @@ module mdc_regs #(
   // --------------------------------------------------------------------------
   // Read data is taken in the setup phase and held through the access phase.
   wire [WORD_W-1:0] regs_status = {
-    {(WORD_W - STATUS_REF_UNMET_LSB - NUM_CH) {1'b0}},
+    {(WORD_W - STATUS_PROG_UNMET_LSB - NUM_CH) {1'b0}},
+    st_prog_unmet,
+    {(STATUS_PROG_UNMET_LSB - STATUS_REF_UNMET_LSB - NUM_CH) {1'b0}},
     st_ref_unmet,
     {(STATUS_REF_UNMET_LSB - STATUS_TRAIN_BUSY_LSB - NUM_CH) {1'b0}},
     st_train_busy,

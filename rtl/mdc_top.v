@@ -270,11 +270,13 @@ module mdc_top #(
   wire [NUM_CH-1:0]         st_oos;
   wire [NUM_CH-1:0]         st_train_busy;
   wire [NUM_CH-1:0]         st_ref_unmet;
+  wire [NUM_CH-1:0]         st_prog_unmet;
   wire [NUM_CH*3-1:0]       st_temp_code;
   wire [NUM_CH-1:0]         ev_oos;
   wire [NUM_CH-1:0]         ev_temp_high;
   wire [NUM_CH-1:0]         ev_train_done;
   wire [NUM_CH-1:0]         ev_ref_unmet;
+  wire [NUM_CH-1:0]         ev_prog_unmet;
   wire [3:0]                port_ev_decerr;
   wire [3:0]                port_ev_slverr;
   wire [NUM_CH-1:0]         fe_chunk_pend [0:3];
@@ -467,11 +469,13 @@ module mdc_top #(
       .st_oos            (st_oos),
       .st_train_busy     (st_train_busy),
       .st_ref_unmet      (st_ref_unmet),
+      .st_prog_unmet     (st_prog_unmet),
       .st_temp_code      (st_temp_code),
       .ev_oos            (ev_oos),
       .ev_temp_high      (ev_temp_high),
       .ev_train_done     (ev_train_done),
       .ev_ref_unmet      (ev_ref_unmet),
+      .ev_prog_unmet     (ev_prog_unmet),
       .ev_decerr         (|port_ev_decerr),
       .ev_slverr         (|port_ev_slverr),
       .phy_cmd_valid     (phy_cmd_valid),
@@ -1121,7 +1125,9 @@ module mdc_top #(
           .st_train_busy   (st_train_busy[ch]),
           .ev_train_done   (ev_train_done[ch]),
           .st_ref_unmet    (st_ref_unmet[ch]),
-          .ev_ref_unmet    (ev_ref_unmet[ch])
+          .ev_ref_unmet    (ev_ref_unmet[ch]),
+          .st_prog_unmet   (st_prog_unmet[ch]),
+          .ev_prog_unmet   (ev_prog_unmet[ch])
       );
     end
   endgenerate

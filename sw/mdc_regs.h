@@ -125,6 +125,8 @@
 #define MDC_STATUS_TRAIN_BUSY_MASK   MDC_FIELD_MASK(14u, 2u)
 #define MDC_STATUS_REF_UNMET_SHIFT   16u
 #define MDC_STATUS_REF_UNMET_MASK    MDC_FIELD_MASK(16u, 2u)
+#define MDC_STATUS_PROG_UNMET_SHIFT  18u
+#define MDC_STATUS_PROG_UNMET_MASK   MDC_FIELD_MASK(18u, 2u)
 
 /* Power state of channel ch, two bits each */
 #define MDC_STATUS_PSTATE_CH(status, ch) \
@@ -160,7 +162,9 @@
 #define MDC_IRQ_TRAIN_DONE     (1u << 9)
 #define MDC_IRQ_REF_UNMET_CH0  (1u << 10)
 #define MDC_IRQ_REF_UNMET_CH1  (1u << 11)
-#define MDC_IRQ_ALL            0x3FFu
+#define MDC_IRQ_PROG_UNMET_CH0 (1u << 12)
+#define MDC_IRQ_PROG_UNMET_CH1 (1u << 13)
+#define MDC_IRQ_ALL            0x3FFFu
 
 /* ----------------------------------------------------------------------------
  * CNT_CTRL

@@ -47,7 +47,11 @@ module mdc_refresh_chk (
     input logic        ref_age_pay_q,
     input logic        chan_idle,
     input logic        port_chunk_pend,
-    input logic        st_ref_unmet
+    input logic        st_ref_unmet,
+    input logic        ev_ref_unmet,
+    input logic        st_prog_unmet,
+    input logic        ev_prog_unmet,
+    input logic        cfg_ref_en
 );
 
   `include "mdc_defs.vh"
@@ -223,6 +227,22 @@ module mdc_refresh_chk (
     else if (debt <= $signed(force_level_s)) unmet_tail_q <= 1'b0;
   end
 
+  // Programming flags: an event marks each rise, and a flag rises only with
+  // the engine enabled
+  a_unmet_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_ref_unmet == (st_ref_unmet && !$past(st_ref_unmet)))
+  else $error("REF_UNMET event %0d against status %0d", ev_ref_unmet, st_ref_unmet);
+
+  a_prog_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_prog_unmet == (st_prog_unmet && !$past(st_prog_unmet)))
+  else $error("PROG_UNMET event %0d against status %0d", ev_prog_unmet, st_prog_unmet);
+
+  a_prog_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(st_prog_unmet) |-> $past(cfg_ref_en))
+  else $error("PROG_UNMET rose with the refresh engine disabled");
+
   a_debt_postpone :
   assert property (@(posedge clk) disable iff (!rst_n || st_ref_unmet || unmet_tail_q)
       debt <= $signed(force_level_s))
@@ -332,5 +352,9 @@ bind mdc_refresh mdc_refresh_chk u_refresh_chk (
     .ref_age_pay_q (ref_age_pay_q),
     .chan_idle     (chan_idle),
     .port_chunk_pend(port_chunk_pend),
-    .st_ref_unmet  (st_ref_unmet)
+    .st_ref_unmet  (st_ref_unmet),
+    .ev_ref_unmet  (ev_ref_unmet),
+    .st_prog_unmet (st_prog_unmet),
+    .ev_prog_unmet (ev_prog_unmet),
+    .cfg_ref_en    (cfg_ref_en)
 );

@@ -85,6 +85,7 @@ localparam STATUS_PSTATE_LSB      = 8;
 localparam STATUS_OOS_LSB         = 12;
 localparam STATUS_TRAIN_BUSY_LSB  = 14;
 localparam STATUS_REF_UNMET_LSB   = 16;
+localparam STATUS_PROG_UNMET_LSB  = 18;
 
 // ----------------------------------------------------------------------------
 // FSP_SWITCH and COMMIT
@@ -96,7 +97,7 @@ localparam COMMIT_SET_LSB         = 0;
 // ----------------------------------------------------------------------------
 // Interrupt bits
 // ----------------------------------------------------------------------------
-localparam IRQ_W                  = 12;
+localparam IRQ_W                  = 14;
 localparam IRQ_SWITCH_DONE        = 0;
 localparam IRQ_SWITCH_REFUSED     = 1;
 localparam IRQ_INIT_DONE          = 2;
@@ -109,6 +110,8 @@ localparam IRQ_SLVERR             = 8;
 localparam IRQ_TRAIN_DONE         = 9;
 localparam IRQ_REF_UNMET_CH0      = 10;
 localparam IRQ_REF_UNMET_CH1      = 11;
+localparam IRQ_PROG_UNMET_CH0     = 12;
+localparam IRQ_PROG_UNMET_CH1     = 13;
 
 // ----------------------------------------------------------------------------
 // Address map

@@ -81,6 +81,28 @@ module tb_refresh;
   logic [ 7:0] tset_trpab;
   logic [ 7:0] tset_trppb;
   logic [ 7:0] tset_tpbr2pbr;
+  logic [31:0] cfg_txq;
+  logic [31:0] cfg_sched0;
+  logic [ 7:0] tset_trcd;
+  logic [ 7:0] tset_tras;
+  logic [ 7:0] tset_trc;
+  logic [ 7:0] tset_trrd;
+  logic [ 7:0] tset_tfaw;
+  logic [ 7:0] tset_tccdl;
+  logic [ 7:0] tset_trtw;
+  logic [ 7:0] tset_twtrl;
+  logic [ 7:0] tset_trtp;
+  logic [ 7:0] tset_twtp;
+  logic [ 7:0] tset_trdaact;
+  logic [ 7:0] tset_twraact;
+  logic [ 7:0] tset_tpbr2act;
+  logic [ 3:0] tset_rwin;
+  logic [ 1:0] tset_caact;
+  logic [ 1:0] tset_cacol;
+  logic [ 1:0] tset_capre;
+  logic [ 1:0] tset_caref;
+  wire         st_prog_unmet;
+  wire         ev_prog_unmet;
 
   // Refresh tick as the top level makes it: TICK cycles from reset, and a
   // shorter period ends the running tick at once
@@ -119,6 +141,26 @@ module tb_refresh;
       .tset_trppb     (tset_trppb),
       .tset_tpbr2pbr  (tset_tpbr2pbr),
       .init_done      (init_done),
+      .cfg_txq        (cfg_txq),
+      .cfg_sched0     (cfg_sched0),
+      .tset_trcd      (tset_trcd),
+      .tset_tras      (tset_tras),
+      .tset_trc       (tset_trc),
+      .tset_trrd      (tset_trrd),
+      .tset_tfaw      (tset_tfaw),
+      .tset_tccdl     (tset_tccdl),
+      .tset_trtw      (tset_trtw),
+      .tset_twtrl     (tset_twtrl),
+      .tset_trtp      (tset_trtp),
+      .tset_twtp      (tset_twtp),
+      .tset_trdaact   (tset_trdaact),
+      .tset_twraact   (tset_twraact),
+      .tset_tpbr2act  (tset_tpbr2act),
+      .tset_rwin      (tset_rwin),
+      .tset_caact     (tset_caact),
+      .tset_cacol     (tset_cacol),
+      .tset_capre     (tset_capre),
+      .tset_caref     (tset_caref),
       .chan_idle      (chan_idle),
       .port_chunk_pend(port_chunk_pend),
       .txq_bank_work  (txq_bank_work),
@@ -159,7 +201,9 @@ module tb_refresh;
       .st_temp_code   (st_temp_code),
       .ev_temp_high   (ev_temp_high),
       .st_ref_unmet   (st_ref_unmet),
-      .ev_ref_unmet   (ev_ref_unmet)
+      .ev_ref_unmet   (ev_ref_unmet),
+      .st_prog_unmet  (st_prog_unmet),
+      .ev_prog_unmet  (ev_prog_unmet)
   );
 
   // ==========================================================================
@@ -777,13 +821,11 @@ module tb_refresh;
   int unmet_stable;
   logic [255:0] unmet_inputs_prev;
 
-  function automatic bit unmet_expected();
+  // Shortest interval in cycles at the smallest multiplier the engine can use
+  function automatic longint short_interval();
     int tick;
     int mult;
     int ticks;
-    longint len;
-    int need;
-    int span;
     int e;
     tick = (tset_tick == 0) ? 1 : int'(tset_tick);
     mult = 4;
@@ -796,7 +838,14 @@ module tb_refresh;
     end
     ticks = ((cfg_ctrl[CTRL_REF_PB] ? int'(tset_refipb) : int'(tset_refiab)) * mult) / 4;
     if (ticks == 0) ticks = 1;
-    len = longint'(ticks) * longint'(tick);
+    return longint'(ticks) * longint'(tick);
+  endfunction
+
+  function automatic bit unmet_expected();
+    longint len;
+    int need;
+    int span;
+    len = short_interval();
     if (cfg_ctrl[CTRL_REF_PB]) begin
       need = ((tset_tpbr2pbr > tset_trppb) ? int'(tset_tpbr2pbr) : int'(tset_trppb)) + 8;
       if ((int'(tset_trfcpb) + 7) / 8 > need) need = (int'(tset_trfcpb) + 7) / 8;
@@ -830,6 +879,209 @@ module tb_refresh;
       end
     end
   end
+
+  // ==========================================================================
+  // Progress condition
+  // ==========================================================================
+  // The rows of the progress condition, written from the specification with
+  // its term names. STATUS.PROG_UNMET may trail a change by 32 cycles.
+
+  int n_prog_rise;
+  int n_prog_high;
+  int n_prog_low;
+  int n_prog_edge[2][2];
+  int n_prog_hole[2];
+  int prog_stable;
+  logic [511:0] prog_inputs_prev;
+
+  function automatic int imax(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int ca_count(logic [1:0] field);
+    return (field == 2'd0) ? 1 : int'(field);
+  endfunction
+
+  typedef struct {
+    int x;
+    int rcd;
+    int c;
+    int f;
+    int r;
+    int t;
+    int d;
+    int e;
+    int k;
+    bit sched;
+  } prog_terms_t;
+
+  function automatic prog_terms_t prog_terms();
+    prog_terms_t p;
+    int bmin;
+    int bmax;
+    bmin = int'(cfg_sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W]);
+    bmax = int'(cfg_sched0[SCHED_BATCH_MAX_LSB+:SCHED_CNT_W]);
+    p.x = imax(imax(int'(tset_tccdl), int'(tset_twtrl)), imax(imax(int'(tset_trtw), int'(tset_rwin) + 1),
+                                                             ca_count(tset_cacol)));
+    p.rcd = imax(int'(tset_trcd), imax(ca_count(tset_caact), 2));
+    p.c = imax(imax(imax(int'(tset_tras), int'(tset_trtp)), int'(tset_twtp)) + int'(tset_trpab),
+               imax(int'(tset_trdaact), int'(tset_twraact)));
+    p.f = imax(imax(imax(int'(tset_trfcab), int'(tset_tfaw)), int'(tset_trc)) + p.rcd, p.x);
+    p.r = imax(int'(tset_tras) + int'(tset_trppb), imax(int'(tset_trrd), int'(tset_tfaw)));
+    p.t = imax(int'(tset_tpbr2pbr), 1);
+    p.d = imax(imax(int'(tset_tpbr2act), int'(tset_trrd)), int'(tset_tfaw));
+    p.e = 2 * ca_count(tset_capre) + ca_count(tset_caref);
+    p.k = imax(bmin, bmax);
+    p.sched = (cfg_txq[TXQ_STARVE_LSB+:TXQ_STARVE_W] != 0) && (bmin != 0) && (bmax != 0);
+    return p;
+  endfunction
+
+  // All-bank row for reads and writes, in cycles of L
+  function automatic longint prog_ab_row(prog_terms_t p);
+    return longint'(p.c + p.f + 2 * p.r + 20);
+  endfunction
+
+  // Per-bank row for reads and writes, as need against 7 * T
+  function automatic int prog_pb_need(prog_terms_t p);
+    return imax(int'(tset_trfcpb), int'(tset_trc)) + p.d + p.rcd + (p.k + 1) * p.x + 2 * p.e;
+  endfunction
+
+  function automatic bit prog_expected();
+    prog_terms_t p;
+    bit rows_met;
+    p = prog_terms();
+    if (cfg_ctrl[CTRL_REF_PB]) rows_met = (p.t >= p.d + p.e) && (7 * p.t >= prog_pb_need(p));
+    else rows_met = short_interval() >= prog_ab_row(p);
+    return cfg_ctrl[CTRL_REF_EN] && !(rows_met && p.sched);
+  endfunction
+
+  always @(posedge clk) begin
+    logic [511:0] now_inputs;
+    now_inputs = 512'({cfg_ctrl, cfg_ref1, cfg_ref_rate, tset_tick, tset_refiab, tset_refipb, tset_trfcab,
+                      tset_trfcpb, tset_trpab, tset_trppb, tset_tpbr2pbr, cfg_txq, cfg_sched0, tset_trcd,
+                      tset_tras, tset_trc, tset_trrd, tset_tfaw, tset_tccdl, tset_trtw, tset_twtrl,
+                      tset_trtp, tset_twtp, tset_trdaact, tset_twraact, tset_tpbr2act, tset_rwin,
+                      tset_caact, tset_cacol, tset_capre, tset_caref});
+    if (!rst_n || now_inputs != prog_inputs_prev) prog_stable = 0;
+    else if (prog_stable < UNMET_SETTLE) prog_stable++;
+    prog_inputs_prev = now_inputs;
+    if (rst_n) begin
+      if (ev_prog_unmet !== (st_prog_unmet && !$past(st_prog_unmet)))
+        fail($sformatf("PROG_UNMET event %0d with status %0d after %0d", ev_prog_unmet, st_prog_unmet,
+                       $past(st_prog_unmet)));
+      if (ev_prog_unmet) n_prog_rise++;
+      if (prog_stable == UNMET_SETTLE) begin
+        if (st_prog_unmet !== prog_expected())
+          fail($sformatf("PROG_UNMET %0d, expected %0d", st_prog_unmet, prog_expected()));
+        if (st_prog_unmet) n_prog_high++;
+        else if (cfg_ctrl[CTRL_REF_EN]) n_prog_low++;
+      end
+    end
+  end
+
+  // Spacings drawn over the whole range that matters, with the scheduler
+  // fields now and then at 0
+  task automatic draw_progress_terms();
+    tset_trcd    = 8'($urandom_range(30));
+    tset_tras    = 8'($urandom_range(60));
+    tset_trc     = 8'($urandom_range(100));
+    tset_trrd    = 8'($urandom_range(12));
+    tset_tfaw    = 8'($urandom_range(48));
+    tset_tccdl   = 8'($urandom_range(8));
+    tset_trtw    = 8'($urandom_range(24));
+    tset_twtrl   = 8'($urandom_range(30));
+    tset_trtp    = 8'($urandom_range(12));
+    tset_twtp    = 8'($urandom_range(48));
+    tset_trdaact = 8'($urandom_range(60));
+    tset_twraact = 8'($urandom_range(80));
+    tset_tpbr2act = 8'($urandom_range(12));
+    tset_rwin    = 4'($urandom_range(7));
+    tset_caact   = 2'($urandom);
+    tset_cacol   = 2'($urandom);
+    tset_capre   = 2'($urandom);
+    tset_caref   = 2'($urandom);
+    if ($urandom_range(99) < 8) tset_twtrl = 8'($urandom_range(255, 200));
+    cfg_txq = 32'h0800_2004;
+    cfg_txq[TXQ_STARVE_LSB+:TXQ_STARVE_W] = ($urandom_range(9) == 0) ? 16'd0 : 16'($urandom_range(4096, 1));
+    cfg_sched0 = 32'h200C_1020;
+    cfg_sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W] = ($urandom_range(9) == 0) ? 6'd0 : 6'($urandom_range(63, 1));
+    cfg_sched0[SCHED_BATCH_MAX_LSB+:SCHED_CNT_W] = ($urandom_range(9) == 0) ? 6'd0 : 6'($urandom_range(63, 1));
+  endtask
+
+  // One programming of the progress condition. Kinds 1 and 2 put it exactly
+  // on its row and one cycle outside, kind 3 on either side of the per-bank
+  // spacing term, and kind 0 leaves it where the draw falls.
+  task automatic draw_progress(bit pb, int kind);
+    prog_terms_t p;
+    int          need;
+    int          tries;
+    draw_progress_terms();
+    if (kind == 0) begin
+      if (pb) begin
+        tset_tpbr2pbr = 8'($urandom_range(150, 2));
+        tset_trfcpb   = 12'($urandom_range(900, 20));
+      end else begin
+        tset_trfcab = 12'($urandom_range(700, 20));
+        tset_trpab  = 8'($urandom_range(40, 2));
+        tset_tick   = 12'($urandom_range(4, 1));
+        tset_refiab = 12'($urandom_range(1200, 100));
+      end
+      return;
+    end
+    cfg_txq[TXQ_STARVE_LSB+:TXQ_STARVE_W] = 16'd2048;
+    if (cfg_sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W] == 6'd0) cfg_sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W] = 6'd12;
+    if (cfg_sched0[SCHED_BATCH_MAX_LSB+:SCHED_CNT_W] == 6'd0) cfg_sched0[SCHED_BATCH_MAX_LSB+:SCHED_CNT_W] = 6'd32;
+    if (!pb) begin
+      // L is REFIAB cycles with one-cycle ticks and MR4 polling off
+      tset_trfcab = 12'($urandom_range(700, 20));
+      tset_trpab  = 8'($urandom_range(40, 2));
+      tset_tick   = 12'd1;
+      p = prog_terms();
+      tset_refiab = 12'(prog_ab_row(p) - ((kind == 2) ? 1 : 0));
+      n_prog_edge[0][kind-1]++;
+      return;
+    end
+    // Per-bank: 7 * T against the need, with tRFCpb taking up the rest
+    tries = 0;
+    do begin
+      if (tries > 0) draw_progress_terms();
+      tset_tccdl   = 8'($urandom_range(6));
+      tset_twtrl   = 8'($urandom_range(16));
+      tset_trtw    = 8'($urandom_range(12));
+      cfg_txq[TXQ_STARVE_LSB+:TXQ_STARVE_W] = 16'd2048;
+      if (cfg_sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W] == 6'd0) cfg_sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W] = 6'd4;
+      if (cfg_sched0[SCHED_BATCH_MAX_LSB+:SCHED_CNT_W] == 6'd0) cfg_sched0[SCHED_BATCH_MAX_LSB+:SCHED_CNT_W] = 6'd8;
+      p = prog_terms();
+      if (kind == 3) begin
+        // Spacing term: T at D + E or one below, with room for the rest
+        cfg_sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W] = 6'd1;
+        cfg_sched0[SCHED_BATCH_MAX_LSB+:SCHED_CNT_W] = 6'd1;
+        tset_trc      = 8'($urandom_range(10));
+        tset_trcd     = 8'($urandom_range(10));
+        tset_tccdl    = 8'($urandom_range(4));
+        tset_twtrl    = 8'($urandom_range(8));
+        tset_trtw     = 8'($urandom_range(8));
+        tset_rwin     = 4'($urandom_range(3));
+        p = prog_terms();
+        tset_tpbr2pbr = 8'(p.d + p.e - $urandom_range(1));
+        tset_trfcpb   = 12'($urandom_range(40, 2));
+      end else begin
+        tset_tpbr2pbr = 8'($urandom_range(255, p.d + p.e));
+        tset_trfcpb   = 12'd0;
+        p = prog_terms();
+        need = prog_pb_need(p) - imax(0, int'(tset_trc));
+        tset_trfcpb = 12'(imax(0, 7 * p.t - need + ((kind == 2) ? 1 : 0)));
+      end
+      p = prog_terms();
+      tries++;
+    end while (tries < 100 && (tset_tpbr2pbr == 8'd0 ||
+               (kind == 3 && 7 * p.t < prog_pb_need(p)) ||
+               (kind != 3 && (int'(tset_trfcpb) <= int'(tset_trc) || int'(tset_trfcpb) > 4095 ||
+                               (7 * p.t >= prog_pb_need(p)) != (kind == 1)))));
+    if (tries == 100) fail("no per-bank programming found at the progress row");
+    if (kind == 3) n_prog_hole[(p.t >= p.d + p.e) ? 0 : 1]++;
+    else n_prog_edge[1][kind-1]++;
+  endtask
 
   // Timing values and window lengths drawn so that either side of the
   // condition is likely
@@ -1330,8 +1582,11 @@ module tb_refresh;
     tset_trppb = 8'd10;
     tset_tpbr2pbr = 8'd20;
     cfg_maint_win = 32'h0001_0101;
+    draw_progress_terms();
     unmet_stable = 0;
     unmet_inputs_prev = '0;
+    prog_stable = 0;
+    prog_inputs_prev = '0;
     init_done = 1'b0;
     chan_idle = 1'b1;
     port_chunk_pend = 1'b0;
@@ -1488,6 +1743,23 @@ module tb_refresh;
     end
     disable_engine();
 
+    // Progress condition in both modes, exactly at its rows and one cycle
+    // outside them, with the engine refreshing throughout
+    for (int pb = 0; pb < 2; pb++) begin
+      configure(pb[0], 4, 4, 8, 1'b0, 16);
+      traffic_kind = TRAFFIC_MIXED;
+      traffic_pct = 50;
+      prep_enable = 1'b0;
+      for (int k = 0; k < 24; k++) begin
+        @(negedge clk);
+        draw_progress(pb[0], pb ? (k % 4) : (k % 3));
+        count = n_refab + n_refpb;
+        run_intervals(6);
+        if (n_refab + n_refpb == count) fail("no refresh issued while PROG_UNMET is tested");
+      end
+      disable_engine();
+    end
+
     // Coverage of the rules exercised
     $display("RESULT refab %0d refpb %0d forced %0d due %0d pullin %0d pre %0d", n_refab, n_refpb,
              n_forced, n_free, n_pullin, n_pre);
@@ -1503,6 +1775,14 @@ module tb_refresh;
     $display("RESULT unmet rise %0d high %0d low %0d", n_unmet_rise, n_unmet_high, n_unmet_low);
     if (n_unmet_rise == 0 || n_unmet_high == 0 || n_unmet_low == 0)
       fail("REF_UNMET was not seen on both sides of the condition");
+    $display("RESULT prog rise %0d high %0d low %0d, all-bank at row %0d below %0d, per-bank at row %0d beyond %0d, spacing met %0d short %0d",
+             n_prog_rise, n_prog_high, n_prog_low, n_prog_edge[0][0], n_prog_edge[0][1], n_prog_edge[1][0],
+             n_prog_edge[1][1], n_prog_hole[0], n_prog_hole[1]);
+    if (n_prog_rise == 0 || n_prog_high == 0 || n_prog_low == 0)
+      fail("PROG_UNMET was not seen on both sides of the condition");
+    if (n_prog_edge[0][0] == 0 || n_prog_edge[0][1] == 0 || n_prog_edge[1][0] == 0 || n_prog_edge[1][1] == 0 ||
+        n_prog_hole[0] == 0 || n_prog_hole[1] == 0)
+      fail("a progress row was not programmed on both of its edges");
     $display("PASS tb_refresh seed %0d", seed);
     $finish;
   end

@@ -62,6 +62,8 @@ module tb_regs;
   logic [  NUM_CH-1:0] ev_temp_high;
   logic [  NUM_CH-1:0] st_ref_unmet;
   logic [  NUM_CH-1:0] ev_ref_unmet;
+  logic [  NUM_CH-1:0] st_prog_unmet;
+  logic [  NUM_CH-1:0] ev_prog_unmet;
   logic [  NUM_CH-1:0] ev_train_done;
   logic                ev_decerr;
   logic                ev_slverr;
@@ -147,6 +149,8 @@ module tb_regs;
       .ev_temp_high     (ev_temp_high),
       .st_ref_unmet     (st_ref_unmet),
       .ev_ref_unmet     (ev_ref_unmet),
+      .st_prog_unmet    (st_prog_unmet),
+      .ev_prog_unmet    (ev_prog_unmet),
       .ev_train_done    (ev_train_done),
       .ev_decerr        (ev_decerr),
       .ev_slverr        (ev_slverr),
@@ -234,7 +238,7 @@ module tb_regs;
       32'h0001_0101
   };
   localparam logic [31:0] QOS_RESET_VALUE = 32'h0200_1040;
-  localparam logic [31:0] IRQ_BITS = 32'h0000_0FFF;
+  localparam logic [31:0] IRQ_BITS = 32'h0000_3FFF;
 
   typedef enum int {
     K_NONE,
@@ -345,6 +349,7 @@ module tb_regs;
     v[12+:NUM_CH] = st_oos;
     v[14+:NUM_CH] = st_train_busy;
     v[16+:NUM_CH] = st_ref_unmet;
+    v[18+:NUM_CH] = st_prog_unmet;
     return v;
   endfunction
 
@@ -684,6 +689,8 @@ module tb_regs;
     ev_temp_high = '0;
     st_ref_unmet = '0;
     ev_ref_unmet = '0;
+    st_prog_unmet = '0;
+    ev_prog_unmet = '0;
     ev_train_done = '0;
     ev_decerr = 1'b0;
     ev_slverr = 1'b0;
@@ -1187,6 +1194,14 @@ module tb_regs;
     for (int c = 0; c < NUM_CH; c++) if (unmet[c]) m_irq_status[IRQ_REF_UNMET_CH0+c] = 1'b1;
   endtask
 
+  task automatic pulse_prog_unmet(input logic [NUM_CH-1:0] unmet);
+    @(negedge clk);
+    ev_prog_unmet = unmet;
+    @(negedge clk);
+    ev_prog_unmet = '0;
+    for (int c = 0; c < NUM_CH; c++) if (unmet[c]) m_irq_status[IRQ_PROG_UNMET_CH0+c] = 1'b1;
+  endtask
+
   task automatic test_interrupts();
     wr(REG_IRQ_STATUS, IRQ_BITS);
     wr(REG_IRQ_ENABLE, 32'h0);
@@ -1214,6 +1229,26 @@ module tb_regs;
     check_irq();
     pulse_ref_unmet(2'b10);
     rd(REG_IRQ_STATUS);
+    check_irq();
+    wr(REG_IRQ_STATUS, 32'h0FFF);
+    rd(REG_IRQ_STATUS);
+    pulse_prog_unmet(2'b10);
+    rd(REG_IRQ_STATUS);
+    wr(REG_IRQ_ENABLE, 32'(1 << IRQ_PROG_UNMET_CH0));
+    check_irq();
+    check1("irq off for the other channel's bit", irq, 1'b0);
+    pulse_prog_unmet(2'b01);
+    rd(REG_IRQ_STATUS);
+    check_irq();
+    check1("irq raised by PROG_UNMET_CH0", irq, 1'b1);
+    wr(REG_IRQ_STATUS, 32'(1 << IRQ_PROG_UNMET_CH0), 4'h1);
+    rd(REG_IRQ_STATUS);
+    check_irq();
+    wr(REG_IRQ_STATUS, 32'(1 << IRQ_PROG_UNMET_CH1), 4'h2);
+    rd(REG_IRQ_STATUS);
+    check_irq();
+    pulse_ref_unmet(2'b11);
+    pulse_prog_unmet(2'b11);
     wr(REG_IRQ_ENABLE, IRQ_BITS);
     check_irq();
     wr(REG_IRQ_STATUS, 32'(1 << IRQ_TRAIN_DONE), 4'h2);
@@ -1506,6 +1541,7 @@ module tb_regs;
     st_oos = 2'($urandom);
     st_train_busy = 2'($urandom);
     st_ref_unmet = 2'($urandom);
+    st_prog_unmet = 2'($urandom);
     st_temp_code = 6'($urandom);
 
     test_reset_values();

@@ -2081,9 +2081,27 @@ down to -PULLIN, and an update or retraining asks for one refresh more than
 its field. The all-bank row also holds for aligned refreshes. A REFAB waits
 for the other channel only while that channel closes its banks or leaves
 power-down, never for tRFCab of a REFAB that the other channel issued alone
-or for its tXSR, because that channel cannot join then (section 12.7). Inside the condition the controller meets every deadline of
-section 12.6 for windows no longer than their programmed lengths. Outside it,
-a deadline can be missed, and the controller does the following:
+or for its tXSR, because that channel cannot join then (section 12.7).
+
+In per-bank mode a refresh at its deadline keeps its pair until its REFPB goes
+out (section 12.3), so a pair that reaches its age deadline in that time waits
+for that REFPB and then for its own. A force by age that left one interval for
+each pair still owed would not cover that wait at the per-bank row. With
+one-cycle ticks at L = tpbR2pbR + 8, a refresh forced through the debt at the same
+due, whose pair had just been opened, goes out up to about tRAS + tRPpb after
+its request, and the waiting pair then misses its deadline by up to about
+tRAS + tRPpb - 5 cycles. While the next due forces a refresh through the debt,
+the engine therefore counts that refresh as owed as well and forces by age one
+interval earlier. The two REFPB commands then have two intervals, each at
+least 8 cycles longer than their spacing, so the constant 8 covers the wait.
+Like every refresh that the per-bank row lets the engine force under traffic,
+this takes the close-out of a pair (max(tRAS, tRTP, tWTP) + tRPpb, or tRDA_ACT
+or tWRA_ACT after an auto-precharge) to be no longer than tpbR2pbR.
+STATUS.REF_UNMET does not check that.
+
+Inside the condition the controller meets every deadline of section 12.6 for
+windows no longer than their programmed lengths. Outside it, a deadline can be
+missed, and the controller does the following:
 
 - STATUS.REF_UNMET of the channel is 1 while CTRL.REF_EN is 1 and the
   programming is outside the condition, and 0 otherwise.

@@ -402,6 +402,7 @@ module mdc_refresh (
       .cfg_ref_pb     (cfg_ref_pb),
       .cfg_postpone   (cfg_postpone),
       .ref_due        (ref_due_q),
+      .ref_force_next (force_cand[1]),
       .grant_refab    (grant_refab),
       .grant_refpb    (grant_refpb),
       .grant_pair     (slot_bank[PAIR_W-1:0]),

@@ -13,6 +13,7 @@ module mdc_refresh_deadline (
     input wire        cfg_ref_pb,
     input wire [ 3:0] cfg_postpone,
     input wire        ref_due,
+    input wire        ref_force_next,
     input wire        grant_refab,
     input wire        grant_refpb,
     input wire [ 2:0] grant_pair,
@@ -161,6 +162,11 @@ module mdc_refresh_deadline (
   wire [SUM_W-1:0] deadline = cfg_ref_pb ? {2'b00, postpone_inc, 3'b000} : {5'd0, postpone_inc};
   wire [SUM_W-1:0] win_add = ref_prep_req ? {2'b00, ref_prep_win} : {SUM_W{1'b0}};
 
+  // In per-bank mode a refresh at its deadline keeps its pair until its
+  // REFPB, so while the next due forces one through the debt, the force by
+  // age counts that refresh as owed ahead of the others.
+  wire [SUM_W-1:0] held_add = {{(SUM_W - 1) {1'b0}}, cfg_ref_pb && ref_force_next};
+
   reg [NUM_PAIRS-1:0] age_due;
   reg [NUM_PAIRS-1:0] age_due_win;
   reg [PAIR_W-1:0] oldest_idx;
@@ -169,7 +175,7 @@ module mdc_refresh_deadline (
     oldest_idx = {PAIR_W{1'b0}};
     for (i = 0; i < NUM_PAIRS; i = i + 1) begin
       age_due[i] = live_s2[i] &&
-          ({1'b0, age_rank_s2[i]} >= {1'b0, deadline} + {{SUM_W{1'b0}}, zero_s2[i]});
+          ({1'b0, age_rank_s2[i]} + {1'b0, held_add} >= {1'b0, deadline} + {{SUM_W{1'b0}}, zero_s2[i]});
       age_due_win[i] = live_s2[i] &&
           ({1'b0, age_rank_s2[i]} + {1'b0, win_add} >= {1'b0, deadline} + {{SUM_W{1'b0}}, zero_s2[i]});
       if (oldest_s2[i]) oldest_idx = oldest_idx | i[PAIR_W-1:0];

@@ -2087,10 +2087,10 @@ In per-bank mode a refresh at its deadline keeps its pair until its REFPB goes
 out (section 12.3), so a pair that reaches its age deadline in that time waits
 for that REFPB and then for its own. A force by age that left one interval for
 each pair still owed would not cover that wait at the per-bank row. With
-one-cycle ticks at L = tpbR2pbR + 8, a refresh forced through the debt at the same
-due, whose pair had just been opened, goes out up to about tRAS + tRPpb after
-its request, and the waiting pair then misses its deadline by up to about
-tRAS + tRPpb - 5 cycles. While the next due forces a refresh through the debt,
+one-cycle ticks at L = tpbR2pbR + 8, a refresh forced through the debt at the
+same due, whose pair had just been opened, goes out up to about tRAS + tRPpb
+after its request, and the waiting pair then misses its deadline by up to
+about tRAS + tRPpb - 5 cycles. While the next due forces a refresh through the debt,
 the engine therefore counts that refresh as owed as well and forces by age one
 interval earlier. The two REFPB commands then have two intervals, each at
 least 8 cycles longer than their spacing, so the constant 8 covers the wait.

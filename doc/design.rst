@@ -121,6 +121,84 @@ register and its readers, the legality masks of the timing engine among
 them. The synthesis figures above were measured without the drop, and
 ``make synth DESIGN=mdc_chan`` has not been run with it.
 
+2.1 Pick loop at 600 MHz
+------------------------
+
+The slot register closes a loop of one cycle through the timing engine's
+slot masks, the legality of every head and requester, the grant and the pick
+multiplexer, back into the slot register and into the head registers. The
+clock, one command per cycle and the first-legal-cycle rule of the Interface
+Specification, section 5.4, are fixed, so the loop cannot be pipelined. It is
+restructured so that the slot register drives little logic and little load,
+and the grant is the last term of every path.
+
+In the last full-size synthesis (section 9.2) every path with negative slack
+starts at the slot register: to the head registers (-550.9 ps), to the slot
+register through the pick (-462.7 ps) and to the registered terms of the
+timing engine (-179.8 ps per bank, -91.7 ps and -51.4 ps channel-wide). The
+netlist keeps the hierarchy, so a slot bit that leaves the scheduler for the
+32 bank timing units, the heads, the queue, the four requesters and the PHY
+interface unit is not buffered until placement, and every unit decodes the
+encoded fields again.
+
+The table below splits the worst paths of ``make synth DESIGN=mdc_sched``
+on this source into the delay of logic cells, of the buffers and inverters
+that synthesis inserted for fanout, and of the flop. Inside the scheduler
+alone the legality outputs of the timing engine are inputs 500 ps into the
+cycle, so the loop closes, and the worst paths start at ``pwr_entry_drop``,
+which is also an input there. The two cell columns give the number of cells
+and their delay.
+
+==================================  ========  ======  ===========  ==============  ======  =======
+Path (start to end)                 Slack     Stages  Logic cells  Buffers and     Flop    Largest
+                                    (ps)              (ps)         inverters (ps)  (ps)    fanout
+==================================  ========  ======  ===========  ==============  ======  =======
+``pwr_entry_drop`` to ``pick_ap``     -222.8      20  15, 699.2    5, 140.5        none         10
+``slot_op[2]`` to ``slot_op[3]``      +636.1      19  11, 508.5    7, 339.6        98.5         12
+==================================  ========  ======  ===========  ==============  ======  =======
+
+Along the slot register's own path, 40% of the 848 ps after the flop is
+buffering. The opcode bit drives 12 loads through an INVx1 (65.6 ps), and six
+buffers (274.0 ps) spread the decoded class and the grant terms over the 16
+heads. On the drop path, five of the 20 stages are buffers and
+inverters. The channel run (``make synth DESIGN=mdc_chan``), which places the
+timing engine inside the loop, had not finished when this section was
+written, so the split of the engine's share is not given here.
+
+The structure below removes the decode and the long nets from the loop and
+takes legality from registers. It is built in three steps, each of which
+keeps every command on the same cycle as before.
+
+1. Decoded slot. Beside the encoded fields that the PHY interface unit
+   drives, the slot register holds the command in one-hot form, taken from
+   the one-hot grants of the pick: the bank (16 bits), the command class
+   (ACT, RD, WR and MWR, PRE, PREA, REFAB, REFPB, MRW and MRR, PDE, PDX, SRE,
+   SRX, ZQS, ZQL, and the auto-precharge forms RDA and WRA), the granted
+   maintenance requester (4 bits) and a traffic column command (1 bit). The
+   bank group and the REFPB pair are ORs of four and two bank bits. Each
+   consumer group (timing engine banks, channel windows, heads and pick,
+   requesters, queue, PHY interface unit) gets its own copy of these flops,
+   so that no slot flop drives more than about 32 loads.
+2. Legality from registers. The legality of each head and requester for the
+   next cycle is a registered term gated by the one-hot slot through a
+   registered conflict set, for example
+   ``legal[b] = base_q[b] & ~|(slot_hot & conflict_q[b])``. The conflict
+   set holds the slot classes and banks that would block the command held
+   by head ``b`` in the next cycle (the long flags of the derived table for
+   that command), so legality is about three gate levels from flops. The
+   bank state after the slot command and the readiness of each maintenance
+   request are formed the same way.
+3. Grant last. Each head's next state and the slot register's next value
+   are formed for both outcomes ahead of the grant, and the grant selects
+   them in the last gate before the flop.
+
+The power-state entry drop (section 2) is moved out of the loop as well. In
+the first step it clears the one-hot fields with one gate per bit, taken from
+the granted requester's own flop. In the final form the power-state manager
+registers the drop, formed a cycle earlier from the next values of its terms,
+so that the gate after the slot register has a flop at both inputs and the
+urgency input of the channel no longer reaches the pick.
+
 3. Timing engine boundary
 =========================
 

@@ -160,10 +160,31 @@ Path (start to end)                 Slack     Stages  Logic cells  Buffers and  
 Along the slot register's own path, 40% of the 848 ps after the flop is
 buffering. The opcode bit drives 12 loads through an INVx1 (65.6 ps), and six
 buffers (274.0 ps) spread the decoded class and the grant terms over the 16
-heads. On the drop path, five of the 20 stages are buffers and
-inverters. The channel run (``make synth DESIGN=mdc_chan``), which places the
-timing engine inside the loop, had not finished when this section was
-written, so the split of the engine's share is not given here.
+heads. On the drop path, five of the 20 stages are buffers and inverters.
+
+The channel (``make synth DESIGN=mdc_chan``, 160,000 cells) places the
+timing engine inside the loop. Its worst paths on the same source are split
+the same way below. The urgency level is an input of the channel, timed 500
+ps into the cycle.
+
+==============================================  ========  ======  ===========  ==============  ======  =======
+Path (start to end)                             Slack     Stages  Logic cells  Buffers and     Flop    Largest
+                                                (ps)              (ps)         inverters (ps)  (ps)    fanout
+==============================================  ========  ======  ===========  ==============  ======  =======
+``urgency_level[1]`` to ``head_hit_h[15]``        -641.8      41  32, 1,366.3  9, 357.7        none         84
+``slot_op[4]`` to ``head_hit_h[15]``              -492.5      33  24, 1,197.9  8, 774.0        102.8       111
+``slot_op[4]`` to ``slot_op[0]``                  -355.4      26  20, 1,163.1  5, 672.1        102.8       111
+``slot_op[4]`` to ``tm_prea_q``                    +11.3      15  9, 621.3     5, 844.1        102.8       111
+==============================================  ========  ======  ===========  ==============  ======  =======
+
+From the slot register, the load of one net costs about 700 ps. The inverted
+``slot_op[4]`` drives 111 pins of the 16 bank timing units and the
+scheduler through a single INVx1 (508.7 ps, 1,070 ps of slew), and the first
+gate inside the bank timing unit takes 200 to 234 ps on that slew. The logic
+itself is 20 to 24 cells, about 1,200 ps, split about equally between the
+timing engine's decode and masks and the pick. On the drop path,
+``slot_valid`` leaves the scheduler through an AND2 with 84 loads
+(155.9 ps).
 
 The structure below removes the decode and the long nets from the loop and
 takes legality from registers. It is built in three steps, each of which

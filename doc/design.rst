@@ -72,10 +72,24 @@ The slot register is broadcast inside the channel as ``slot_*``:
    * - ``slot_mreq``
      - 2
      - Which maintenance requester (``MDC_MREQ_*``)
+   * - ``slot_cmd``
+     - 16
+     - Command class, one-hot (``SC_*`` of ``mdc_timing.vh``), all zero
+       for an empty slot
+   * - ``slot_bank_hot``
+     - 16
+     - Bank, one-hot
 
 The second stage of the scheduler forms the same fields as ``pick_*`` and
 registers them into the slot, so the pick path runs from register to register
-inside the scheduler. The row, column, port and buffer slot of a traffic
+inside the scheduler. The class and bank of every candidate are decoded
+ahead of the grant, and the grant selects them into ``slot_cmd`` and
+``slot_bank_hot`` through the same AND-OR as the encoded fields. The timing
+engine and the scheduler's own bank state read only these one-hot fields, so
+no reader on the pick loop decodes the opcode. The encoded fields remain for
+the PHY interface unit, the other units and the bound checkers, and the
+scheduler checker asserts in every cycle that both forms name the same
+command. The row, column, port and buffer slot of a traffic
 command are the exception. The slot holds the queue index of the command, and
 these four fields are read from that queue entry in the slot cycle, once per
 command and off the pick path. The entry is still in the queue then, because
@@ -116,10 +130,11 @@ interface unit included, sees an empty slot in that cycle, and the manager
 withdraws its request and returns to the active state at the end of it.
 Only registers feed ``pwr_entry_drop`` (the urgency level, the per-level
 latency flags and the manager state), so the port input stays off the pick
-path. The drop adds a 4-to-1 multiplexer and two gates between the slot
-register and its readers, the legality masks of the timing engine among
-them. The synthesis figures above were measured without the drop, and
-``make synth DESIGN=mdc_chan`` has not been run with it.
+path. The drop clears ``slot_valid``, every bit of ``slot_cmd`` and the
+power-state manager's bit of the granted requester. It is taken from the
+granted requester's own flop, so each of these outputs has one gate after
+the slot register, and ``pwr_entry_drop`` itself arrives through a 4-to-1
+multiplexer and two gates from the manager's registers.
 
 2.1 Pick loop at 600 MHz
 ------------------------
@@ -220,10 +235,37 @@ registers the drop, formed a cycle earlier from the next values of its terms,
 so that the gate after the slot register has a flop at both inputs and the
 urgency input of the channel no longer reaches the pick.
 
+The first step is in this source, with one copy of the one-hot fields (the
+copies per consumer group are not yet made). The timing engine, the
+scheduler's bank state and the second stage read only the one-hot fields. The
+table below gives the unit runs made on it. The engine figures before the
+step are those of section 3.2, which were measured on an earlier source.
+
+=======================================  =================================  =================================
+Figure                                   Before the step                    First step
+=======================================  =================================  =================================
+``make synth DESIGN=mdc_timing``, slot   +134.1 ps                          +198.8 ps (``slot_cmd[6]`` to
+field to legality output                                                    ``tm_pre_ok[0]``)
+``make synth DESIGN=mdc_timing``, slot   +188.8 ps                          +296.6 ps (``slot_cmd[10]`` to
+field to an engine register                                                 the MWR term of bank 0)
+``make synth DESIGN=mdc_sched``, worst   -222.8 ps (``pwr_entry_drop``      -336.1 ps (``pwr_entry_drop``
+slack                                    to ``pick_ap``)                    to ``pick_ap``)
+``make synth DESIGN=mdc_sched``, slot    +636.1 ps                          +482.1 ps (``slot_req_q[2]`` to
+register to slot register                                                   ``slot_op[1]``)
+=======================================  =================================  =================================
+
+Inside the scheduler the drop now clears the 16 class bits and a requester
+bit besides ``slot_valid``, so the paths from ``pwr_entry_drop`` are about
+110 ps longer, and the power-state manager's requester flop is the slot flop
+with the worst path to the slot register. The
+registered drop of the final form removes both. ``make synth
+DESIGN=mdc_chan`` has not been run on the first step.
+
 3. Timing engine boundary
 =========================
 
-``mdc_timing`` takes the slot broadcast, the active timing set
+``mdc_timing`` takes the one-hot slot fields (``slot_cmd``,
+``slot_bank_hot``), the active timing set
 (``tset_active``, packed as in ``mdc_tset.vh``), ``cfg_bank16`` and
 ``cfg_refpb_faw``. Its outputs say, in cycle n, whether a command may be in
 the slot register in cycle n+1. They are exact: they account for every
@@ -281,12 +323,13 @@ the slot command of cycle n-1. It says that the command is legal in cycle n+1
 unless the slot of cycle n holds a command that constrains it. Each counter
 gives its share of the term from its own operands (the count is at most 2 and
 the new load is at most 1), so the term never waits for the counter's next
-value. The slot mask decodes ``slot_valid``, ``slot_op``, ``slot_ap`` and the
-bank, group and pair bits of ``slot_bank`` against the long flags of the
-derived table, which say for each spacing whether it exceeds one cycle. The
-path from the slot register to an output therefore holds the opcode and bank
-decode, the AND-OR of the masks and the final AND. It holds no counter,
-comparator or adder.
+value. The slot mask takes the command classes of ``slot_cmd`` and the bank, and
+the group and pair (ORs of four and two bits of ``slot_bank_hot``), against
+the long flags of the derived table, which say for each spacing whether it
+exceeds one cycle. The path from the slot register to an output therefore
+holds the AND-OR of the masks and the final AND. It holds no decode,
+counter, comparator or adder. The encoded slot fields reach the engine for
+its bound checker only, and ``slot_valid`` for ``tm_idle``.
 
 Three outputs differ in form. The four-activate window keeps its registered
 term in two versions, one for an ACT (or a REFPB that counts as one) in the
@@ -309,9 +352,9 @@ cycle. The timing proof lets a swap fall on any cycle and keeps only the swap
 cycle empty.
 
 The engine is split into the modules below. Each bank and the counter
-block decode the slot on their own, so that the slot fields reach the outputs
-through a small decode per bank and not through the fanout of the counter
-loads.
+block take the one-hot slot fields on their own, so that the slot reaches the
+outputs through the masks of one bank and not through the fanout of the
+counter loads.
 
 =========================  ==============================================================
 Module                     Contents
@@ -322,7 +365,7 @@ Module                     Contents
 ``mdc_timing_chan``        Channel, bank-group and bank-pair counters
 ``mdc_timing_faw``         Four-activate window with its two terms
 ``mdc_timing_derive``      Derived table, a load value and a long flag per spacing
-``mdc_timing_slot``        Slot command decode
+``mdc_timing_slot``        Slot classes with the four-activate push
 ``mdc_timing_mask``        Slot masks shared by every command
 ``mdc_timing_cnt``         Spacing down counter with its lookahead flags
 =========================  ==============================================================

@@ -156,6 +156,8 @@ module mdc_chan (
   wire [      6:0] slot_bslot;
   wire             slot_maint;
   wire [      1:0] slot_mreq;
+  wire [     15:0] slot_cmd;
+  wire [     15:0] slot_bank_hot;
 
   // Scheduler pick of this cycle
   wire             pick_valid;
@@ -337,6 +339,8 @@ module mdc_chan (
       .slot_op      (slot_op),
       .slot_bank    (slot_bank),
       .slot_ap      (slot_ap),
+      .slot_cmd     (slot_cmd),
+      .slot_bank_hot(slot_bank_hot),
       .tm_act_ok    (tm_act_ok),
       .tm_rd_ok     (tm_rd_ok),
       .tm_wr_ok     (tm_wr_ok),
@@ -438,6 +442,8 @@ module mdc_chan (
       .slot_bslot     (slot_bslot),
       .slot_maint     (slot_maint),
       .slot_mreq      (slot_mreq),
+      .slot_cmd       (slot_cmd),
+      .slot_bank_hot  (slot_bank_hot),
       .sched_bank_open(sched_bank_open),
       .sched_bank_row (sched_bank_row),
       .sched_dir_write(sched_dir_write),

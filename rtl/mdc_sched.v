@@ -103,6 +103,8 @@ module mdc_sched #(
     output wire [      6:0] slot_bslot,
     output reg              slot_maint,
     output reg  [      1:0] slot_mreq,
+    output wire [     15:0] slot_cmd,
+    output reg  [     15:0] slot_bank_hot,
 
     // ------------------------------------------------------------------------
     // Status
@@ -116,6 +118,7 @@ module mdc_sched #(
   /* verilator lint_off UNUSEDPARAM */
   `include "mdc_defs.vh"
   `include "mdc_regmap.vh"
+  `include "mdc_timing.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // The scheduler keeps no timing state. The bank organization only decides
@@ -124,7 +127,8 @@ module mdc_sched #(
                          cfg_sched1[31:2], tset_swap};
 
   localparam MREQ_ID_W = 2;
-  localparam [MREQ_ID_W-1:0] MREQ_POWER = MDC_MREQ_POWER;
+  localparam NUM_REQ = MDC_NUM_MREQ;
+  localparam MREQ_POWER = MDC_MREQ_POWER;
 
   wire [1:0] cfg_page = cfg_sched1[SCHED_PAGE_LSB+:2];
 
@@ -138,12 +142,9 @@ module mdc_sched #(
   mdc_sched_bank u_bank (
       .clk            (clk),
       .rst_n          (rst_n),
-      .slot_valid     (slot_valid),
-      .slot_op        (slot_op),
-      .slot_bank      (slot_bank),
+      .slot_cmd       (slot_cmd),
+      .slot_bank_hot  (slot_bank_hot),
       .slot_row       (slot_row),
-      .slot_ap        (slot_ap),
-      .slot_maint     (slot_maint),
       .sched_bank_open(sched_bank_open),
       .sched_bank_row (sched_bank_row),
       .sched_lowpower (sched_lowpower)
@@ -303,6 +304,11 @@ module mdc_sched #(
   wire [      7:0] pick_mrop;
   wire [IDX_W-1:0] pick_qidx;
   wire [      1:0] pick_mreq;
+  wire [     15:0] pick_cmd;
+  wire [     15:0] pick_bank_hot;
+  wire             pick_traffic_col;
+  wire [      3:0] slot_req;
+  reg              slot_traffic_col_q;
 
   mdc_sched_s2 #(
       .IDX_W(IDX_W)
@@ -317,12 +323,10 @@ module mdc_sched #(
       .sched_lowpower    (sched_lowpower),
       .sched_bank_open   (sched_bank_open),
       .s1_hitsum_a       (s1_hitsum_a),
-      .slot_valid        (slot_valid),
-      .slot_op           (slot_op),
-      .slot_bank         (slot_bank),
-      .slot_ap           (slot_ap),
-      .slot_maint        (slot_maint),
-      .slot_mreq         (slot_mreq),
+      .slot_cmd          (slot_cmd),
+      .slot_bank_hot     (slot_bank_hot),
+      .slot_req          (slot_req),
+      .slot_traffic_col  (slot_traffic_col_q),
       .head_usable       (head_usable),
       .head_idx          (head_idx),
       .head_op           (head_op),
@@ -371,6 +375,9 @@ module mdc_sched #(
       .pick_qidx         (pick_qidx),
       .pick_maint        (pick_maint),
       .pick_mreq         (pick_mreq),
+      .pick_cmd          (pick_cmd),
+      .pick_bank_hot     (pick_bank_hot),
+      .pick_traffic_col  (pick_traffic_col),
       .s2_grant_head     (s2_grant_head),
       .s2_rowchg         (s2_rowchg)
   );
@@ -382,8 +389,13 @@ module mdc_sched #(
   // The pick path ends here, so it runs from register to register inside the
   // scheduler. The PHY interface unit and every other unit take the slot.
   // The operands load in every cycle, with no enable on the late pick,
-  // because they carry no meaning without slot_valid.
+  // because they carry no meaning without slot_valid. Beside the encoded
+  // fields the register holds the command classes, the bank and the granted
+  // requester in one-hot form, taken from the grants, so that no consumer on
+  // the pick loop decodes the opcode again.
   reg slot_valid_q;
+  reg [SC_SLOT_NUM-1:0] slot_cmd_q;
+  reg [NUM_REQ-1:0] slot_req_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -396,11 +408,19 @@ module mdc_sched #(
       slot_qidx  <= {IDX_W{1'b0}};
       slot_maint <= 1'b0;
       slot_mreq  <= {MREQ_ID_W{1'b0}};
+      slot_cmd_q <= {SC_SLOT_NUM{1'b0}};
+      slot_bank_hot <= {MDC_NUM_BANKS{1'b0}};
+      slot_req_q <= {NUM_REQ{1'b0}};
+      slot_traffic_col_q <= 1'b0;
     end else begin
       slot_valid_q <= pick_valid;
       slot_mra <= pick_mra;
       slot_mrop <= pick_mrop;
       slot_qidx <= pick_qidx;
+      slot_cmd_q <= pick_cmd;
+      slot_bank_hot <= pick_bank_hot;
+      slot_req_q <= mreq_grant;
+      slot_traffic_col_q <= pick_traffic_col;
       if (pick_valid) begin
         slot_op    <= pick_op;
         slot_bank  <= pick_bank;
@@ -416,9 +436,11 @@ module mdc_sched #(
   // Power-state entry dropped in its slot cycle
   // The power manager sees a rise of the urgency level one cycle late, so an
   // entry command that the new level forbids can already be in the slot.
-  wire slot_drop = slot_maint && (slot_mreq == MREQ_POWER) && pwr_entry_drop;
+  wire slot_drop = slot_req_q[MREQ_POWER] && pwr_entry_drop;
 
   assign slot_valid = slot_valid_q && !slot_drop;
+  assign slot_cmd   = slot_cmd_q & ~{SC_SLOT_NUM{slot_drop}};
+  assign slot_req   = slot_req_q & ~({{(NUM_REQ - 1) {1'b0}}, slot_drop} << MREQ_POWER);
 
   // ==========================================================================
   // Queue fields of the slot command

@@ -9,12 +9,9 @@ module mdc_sched_bank (
     // ------------------------------------------------------------------------
     // Slot broadcast
     // ------------------------------------------------------------------------
-    input wire        slot_valid,
-    input wire [ 4:0] slot_op,
-    input wire [ 3:0] slot_bank,
+    input wire [15:0] slot_cmd,
+    input wire [15:0] slot_bank_hot,
     input wire [15:0] slot_row,
-    input wire        slot_ap,
-    input wire        slot_maint,
 
     // ------------------------------------------------------------------------
     // Bank state
@@ -26,19 +23,20 @@ module mdc_sched_bank (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mdc_defs.vh"
+  `include "mdc_timing.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   reg [15:0] bank_row_q[0:15];
 
-  wire slot_is_act = slot_valid && (slot_op == MDC_OP_ACT);
-  wire slot_is_col = slot_valid && !slot_maint &&
-      ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));
-  wire slot_bank_close = slot_valid && ((slot_op == MDC_OP_PRE) || (slot_is_col && slot_ap));
-  wire slot_all_close = slot_valid &&
-      ((slot_op == MDC_OP_PREA) || (slot_op == MDC_OP_REFAB) || (slot_op == MDC_OP_SRE));
-  wire slot_pair_close = slot_valid && (slot_op == MDC_OP_REFPB);
-  wire slot_lp_enter = slot_valid && ((slot_op == MDC_OP_PDE) || (slot_op == MDC_OP_SRE));
-  wire slot_lp_exit = slot_valid && ((slot_op == MDC_OP_PDX) || (slot_op == MDC_OP_SRX));
+  localparam NUM_PAIRS = MDC_NUM_BANKS / 2;
+
+  // Only traffic column commands carry auto-precharge
+  wire slot_is_act = slot_cmd[SC_ACT];
+  wire slot_bank_close = slot_cmd[SC_PRE] || slot_cmd[SC_RDA] || slot_cmd[SC_WRA];
+  wire slot_all_close = slot_cmd[SC_PREA] || slot_cmd[SC_REFAB] || slot_cmd[SC_SRE];
+  wire slot_pair_close = slot_cmd[SC_REFPB];
+  wire slot_lp_enter = slot_cmd[SC_PDE] || slot_cmd[SC_SRE];
+  wire slot_lp_exit = slot_cmd[SC_PDX] || slot_cmd[SC_SRX];
 
   // ==========================================================================
   // Open rows
@@ -47,9 +45,8 @@ module mdc_sched_bank (
   genvar b;
   generate
     for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_bank
-      localparam [3:0] BANK_ID = b;
-      wire same = (slot_bank == BANK_ID);
-      wire pair = (slot_bank[2:0] == BANK_ID[2:0]);
+      wire same = slot_bank_hot[b];
+      wire pair = slot_bank_hot[b%NUM_PAIRS] || slot_bank_hot[b%NUM_PAIRS+NUM_PAIRS];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

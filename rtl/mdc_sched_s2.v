@@ -23,12 +23,10 @@ module mdc_sched_s2 #(
     // ------------------------------------------------------------------------
     input wire [15:0] sched_bank_open,
     input wire [15:0] s1_hitsum_a,
-    input wire        slot_valid,
-    input wire [ 4:0] slot_op,
-    input wire [ 3:0] slot_bank,
-    input wire        slot_ap,
-    input wire        slot_maint,
-    input wire [ 1:0] slot_mreq,
+    input wire [15:0] slot_cmd,
+    input wire [15:0] slot_bank_hot,
+    input wire [ 3:0] slot_req,
+    input wire        slot_traffic_col,
 
     // ------------------------------------------------------------------------
     // Heads
@@ -93,6 +91,9 @@ module mdc_sched_s2 #(
     output reg  [IDX_W-1:0] pick_qidx,
     output wire             pick_maint,
     output reg  [      1:0] pick_mreq,
+    output reg  [     15:0] pick_cmd,
+    output reg  [     15:0] pick_bank_hot,
+    output wire             pick_traffic_col,
 
     // ------------------------------------------------------------------------
     // Feedback to the heads
@@ -103,24 +104,23 @@ module mdc_sched_s2 #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mdc_defs.vh"
+  `include "mdc_timing.vh"
+  `include "mdc_slot_class.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam NUM_REQ = MDC_NUM_MREQ;
   localparam BANKS_PER_GROUP = MDC_NUM_BANKS / MDC_NUM_BGS;
+  localparam NUM_PAIRS = MDC_NUM_BANKS / 2;
 
   // ==========================================================================
   // Bank state after the slot command
   // ==========================================================================
 
-  wire slot_act = slot_valid && (slot_op == MDC_OP_ACT);
-  wire slot_col = slot_valid && !slot_maint &&
-      ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));
-  wire slot_pre = slot_valid && ((slot_op == MDC_OP_PRE) || (slot_col && slot_ap));
-  wire slot_all = slot_valid &&
-      ((slot_op == MDC_OP_PREA) || (slot_op == MDC_OP_REFAB) || (slot_op == MDC_OP_SRE));
-  wire slot_pair = slot_valid && (slot_op == MDC_OP_REFPB);
-  wire slot_lp_enter = slot_valid && ((slot_op == MDC_OP_PDE) || (slot_op == MDC_OP_SRE));
-  wire slot_lp_exit = slot_valid && ((slot_op == MDC_OP_PDX) || (slot_op == MDC_OP_SRX));
+  // Only traffic column commands carry auto-precharge
+  wire slot_pre = slot_cmd[SC_PRE] || slot_cmd[SC_RDA] || slot_cmd[SC_WRA];
+  wire slot_all = slot_cmd[SC_PREA] || slot_cmd[SC_REFAB] || slot_cmd[SC_SRE];
+  wire slot_lp_enter = slot_cmd[SC_PDE] || slot_cmd[SC_SRE];
+  wire slot_lp_exit = slot_cmd[SC_PDX] || slot_cmd[SC_SRX];
   wire lowpower = (sched_lowpower || slot_lp_enter) && !slot_lp_exit;
 
   reg [15:0] slot_act_bank;
@@ -128,9 +128,9 @@ module mdc_sched_s2 #(
   integer n;
   always @(*) begin
     for (n = 0; n < MDC_NUM_BANKS; n = n + 1) begin
-      slot_act_bank[n] = slot_act && (slot_bank == n[3:0]);
-      slot_close_bank[n] = slot_all || (slot_pre && (slot_bank == n[3:0])) ||
-          (slot_pair && (slot_bank[2:0] == n[2:0]));
+      slot_act_bank[n] = slot_cmd[SC_ACT] && slot_bank_hot[n];
+      slot_close_bank[n] = slot_all || (slot_pre && slot_bank_hot[n]) ||
+          (slot_cmd[SC_REFPB] && (slot_bank_hot[n%NUM_PAIRS] || slot_bank_hot[n%NUM_PAIRS+NUM_PAIRS]));
     end
   end
 
@@ -160,7 +160,7 @@ module mdc_sched_s2 #(
   always @(*) begin
     force_banks = 16'd0;
     for (r = 0; r < NUM_REQ; r = r + 1) begin
-      mreq_live[r] = mreq_valid[r] && !(slot_valid && slot_maint && (slot_mreq == r[1:0]));
+      mreq_live[r] = mreq_valid[r] && !slot_req[r];
       if (mreq_valid[r] && mreq_force[r]) force_banks = force_banks | mreq_banks[r*16+:16];
     end
   end
@@ -244,6 +244,7 @@ module mdc_sched_s2 #(
   wire [15:0] head_ready;
   wire [15:0] head_timing;
   wire [15:0] head_is_col;
+  wire [SC_SLOT_NUM-1:0] head_class[0:15];
   wire [15:0] head_cur = dir_write ? head_wr_eff_h : head_rd_eff_h;
 
   genvar b;
@@ -265,6 +266,7 @@ module mdc_sched_s2 #(
       wire pre_ok = !is_pre || head_starve_h[b] || !s1_hitsum_a[b];
 
       assign head_is_col[b] = is_col;
+      assign head_class[b] = slot_class_of(op, head_ap_h[b]);
       assign head_ready[b] = head_usable[b] && in_class && traffic_on && state_ok &&
           mask_ok && col_ok && pre_ok;
       assign head_timing[b] = (is_act && tm_act_ok[b]) || (is_pre && tm_pre_ok[b]) ||
@@ -276,26 +278,25 @@ module mdc_sched_s2 #(
   // Bank groups
   // ==========================================================================
 
-  reg [MDC_BG_W-1:0] s2_col_group_q;
+  // Group of the last column command, one-hot
+  wire [MDC_NUM_BGS-1:0] slot_group;
+  reg  [MDC_NUM_BGS-1:0] s2_col_group_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s2_col_group_q <= {MDC_BG_W{1'b0}};
-    else if (slot_col) s2_col_group_q <= slot_bank[MDC_BANK_W-1-:MDC_BG_W];
+    if (!rst_n) s2_col_group_q <= {{(MDC_NUM_BGS - 1) {1'b0}}, 1'b1};
+    else if (slot_traffic_col) s2_col_group_q <= slot_group;
   end
 
-  wire [MDC_BG_W-1:0] last_col_group = slot_col ? slot_bank[MDC_BANK_W-1-:MDC_BG_W] :
-      s2_col_group_q;
+  wire [MDC_NUM_BGS-1:0] near_group = slot_traffic_col ? slot_group : s2_col_group_q;
 
   // A head counts as column work of its group from the moment its ACT has
   // issued, so a group whose row is still in tRCD is not opened twice.
   wire [15:0] head_col_work = head_usable & head_is_col & head_cur & ~head_depblk_h;
-  wire [MDC_NUM_BGS-1:0] near_group;
   wire [MDC_NUM_BGS-1:0] idle_group;
   genvar g;
   generate
     for (g = 0; g < MDC_NUM_BGS; g = g + 1) begin : g_group
-      localparam [MDC_BG_W-1:0] GROUP_ID = g;
-      assign near_group[g] = (last_col_group == GROUP_ID);
+      assign slot_group[g] = |slot_bank_hot[g*BANKS_PER_GROUP+:BANKS_PER_GROUP];
       assign idle_group[g] = !(|head_col_work[g*BANKS_PER_GROUP+:BANKS_PER_GROUP]);
     end
   endgenerate
@@ -380,33 +381,54 @@ module mdc_sched_s2 #(
   assign pick_maint = |mreq_grant;
   assign pick_valid = (|head_cand) || (|mreq_cand);
 
+  // The one-hot classes and bank of every candidate are formed ahead of the
+  // grants, so the slot register takes them through the same AND-OR as the
+  // encoded fields.
+  reg [SC_SLOT_NUM-1:0] req_class[0:NUM_REQ-1];
+  reg [MDC_NUM_BANKS-1:0] req_bank_onehot[0:NUM_REQ-1];
   integer k;
+  integer j;
   always @(*) begin
-    pick_op   = MDC_OP_NOP;
-    pick_bank = 4'd0;
-    pick_ap   = 1'b0;
-    pick_mra  = 8'd0;
-    pick_mrop = 8'd0;
-    pick_qidx = {IDX_W{1'b0}};
-    pick_mreq = 2'd0;
+    for (k = 0; k < NUM_REQ; k = k + 1) begin
+      req_class[k] = slot_class_of(mreq_op[k*5+:5], 1'b0);
+      for (j = 0; j < MDC_NUM_BANKS; j = j + 1)
+      req_bank_onehot[k][j] = (mreq_bank[k*4+:4] == j[3:0]);
+    end
+  end
+
+  always @(*) begin
+    pick_op       = MDC_OP_NOP;
+    pick_bank     = 4'd0;
+    pick_ap       = 1'b0;
+    pick_mra      = 8'd0;
+    pick_mrop     = 8'd0;
+    pick_qidx     = {IDX_W{1'b0}};
+    pick_mreq     = 2'd0;
+    pick_cmd      = {SC_SLOT_NUM{1'b0}};
+    pick_bank_hot = s2_grant_head;
     for (k = 0; k < MDC_NUM_BANKS; k = k + 1) begin
       if (s2_grant_head[k]) begin
         pick_op   = pick_op | head_op[k*5+:5];
         pick_bank = pick_bank | k[3:0];
         pick_ap   = pick_ap | (head_ap_h[k] & head_is_col[k]);
         pick_qidx = pick_qidx | head_idx[k*IDX_W+:IDX_W];
+        pick_cmd  = pick_cmd | head_class[k];
       end
     end
     for (k = 0; k < NUM_REQ; k = k + 1) begin
       if (mreq_grant[k]) begin
-        pick_op   = pick_op | mreq_op[k*5+:5];
-        pick_bank = pick_bank | mreq_bank[k*4+:4];
-        pick_mra  = pick_mra | mreq_mra[k*8+:8];
-        pick_mrop = pick_mrop | mreq_mrop[k*8+:8];
-        pick_mreq = pick_mreq | k[1:0];
+        pick_op       = pick_op | mreq_op[k*5+:5];
+        pick_bank     = pick_bank | mreq_bank[k*4+:4];
+        pick_mra      = pick_mra | mreq_mra[k*8+:8];
+        pick_mrop     = pick_mrop | mreq_mrop[k*8+:8];
+        pick_mreq     = pick_mreq | k[1:0];
+        pick_cmd      = pick_cmd | req_class[k];
+        pick_bank_hot = pick_bank_hot | req_bank_onehot[k];
       end
     end
   end
+
+  assign pick_traffic_col = |(s2_grant_head & head_is_col);
 
   // ==========================================================================
   // Banks whose row state this pick changes

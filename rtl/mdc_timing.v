@@ -21,10 +21,16 @@ module mdc_timing #(
     input wire             cfg_refpb_faw,
 
     // Slot broadcast
-    input wire       slot_valid,
-    input wire [4:0] slot_op,
-    input wire [3:0] slot_bank,
-    input wire       slot_ap,
+    // The encoded fields are read by the bound checker only. The engine takes
+    // the one-hot classes and bank that the scheduler registers beside them.
+    input wire        slot_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [ 4:0] slot_op,
+    input wire [ 3:0] slot_bank,
+    input wire        slot_ap,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [15:0] slot_cmd,
+    input wire [15:0] slot_bank_hot,
 
     // Legality for the next cycle
     output wire [15:0] tm_act_ok,
@@ -50,7 +56,6 @@ module mdc_timing #(
   `include "mdc_timing.vh"
 
   localparam NUM_PAIRS = MDC_NUM_BANKS / 2;
-  localparam PAIR_W = MDC_BANK_W - 1;
   localparam LOAD_W = TM_NUM_LOADS * CNT_W;
 
   // ==========================================================================
@@ -90,9 +95,7 @@ module mdc_timing #(
   wire base_mask;
 
   mdc_timing_slot u_slot (
-      .slot_valid    (slot_valid),
-      .slot_op       (slot_op),
-      .slot_ap       (slot_ap),
+      .slot_cmd      (slot_cmd),
       .tm_refpb_faw_q(tm_refpb_faw_q),
       .slot_class    (slot_class)
   );
@@ -108,8 +111,6 @@ module mdc_timing #(
       .sr_mask   (sr_mask),
       .base_mask (base_mask)
   );
-
-  wire [PAIR_W-1:0] slot_pair = slot_bank[PAIR_W-1:0];
 
   // ==========================================================================
   // Power-down and self-refresh state
@@ -143,10 +144,8 @@ module mdc_timing #(
       .tm_load       (tm_load),
       .tm_bank16_q   (tm_bank16_q),
       .tm_refpb_faw_q(tm_refpb_faw_q),
-      .slot_valid    (slot_valid),
-      .slot_op       (slot_op),
-      .slot_bank     (slot_bank),
-      .slot_ap       (slot_ap),
+      .slot_cmd      (slot_cmd),
+      .slot_bank_hot (slot_bank_hot),
       .chan_ready    (chan_ready),
       .rd_group_ready(rd_group_ready),
       .wr_group_ready(wr_group_ready),
@@ -204,10 +203,8 @@ module mdc_timing #(
           .tm_sr_q       (tm_sr_q),
           .tm_faw_push_q (tm_faw_push_q),
           .tm_faw_hold_q (tm_faw_hold_q),
-          .slot_valid    (slot_valid),
-          .slot_op       (slot_op),
-          .slot_bank     (slot_bank),
-          .slot_ap       (slot_ap),
+          .slot_cmd      (slot_cmd),
+          .slot_bank_hot (slot_bank_hot),
           .base_ready    (base_ready),
           .rd_group_ready(rd_group_ready[GROUP]),
           .wr_group_ready(wr_group_ready[GROUP]),
@@ -231,8 +228,7 @@ module mdc_timing #(
   genvar pair;
   generate
     for (pair = 0; pair < NUM_PAIRS; pair = pair + 1) begin : g_pair
-      localparam [PAIR_W-1:0] PAIR_ID = pair;
-      wire in_pair = (slot_pair == PAIR_ID);
+      wire in_pair = slot_bank_hot[pair] || slot_bank_hot[pair+NUM_PAIRS];
       wire far_faw = !in_pair && tm_refpb_faw_q;
       reg  tm_refpb_q;
 

@@ -16,10 +16,8 @@ module mdc_timing_bank #(
     tm_sr_q,
     tm_faw_push_q,
     tm_faw_hold_q,
-    slot_valid,
-    slot_op,
-    slot_bank,
-    slot_ap,
+    slot_cmd,
+    slot_bank_hot,
     base_ready,
     rd_group_ready,
     wr_group_ready,
@@ -35,10 +33,11 @@ module mdc_timing_bank #(
   `include "mdc_defs.vh"
   `include "mdc_timing.vh"
 
-  localparam PAIR_W = MDC_BANK_W - 1;
+  localparam NUM_PAIRS = MDC_NUM_BANKS / 2;
+  localparam PAIR_LOW = BANK % NUM_PAIRS;
+  localparam BANKS_PER_GROUP = MDC_NUM_BANKS / MDC_NUM_BGS;
   localparam LOAD_W = TM_NUM_LOADS * CNT_W;
-  localparam [MDC_BANK_W-1:0] BANK_ID = BANK;
-  localparam [MDC_BG_W-1:0] GROUP_ID = BANK_ID[MDC_BANK_W-1:MDC_BANK_W-MDC_BG_W];
+  localparam GROUP_LOW = (BANK / BANKS_PER_GROUP) * BANKS_PER_GROUP;
   localparam [CNT_W-1:0] CNT_ZERO = {CNT_W{1'b0}};
 
   // ==========================================================================
@@ -60,13 +59,9 @@ module mdc_timing_bank #(
   input wire tm_faw_push_q;
   input wire tm_faw_hold_q;
 
-  // Every bank decodes the slot on its own, so that the slot fields reach
-  // the outputs through one small decode per bank and not through the fanout
-  // of the counter loads.
-  input wire slot_valid;
-  input wire [MDC_OP_W-1:0] slot_op;
-  input wire [MDC_BANK_W-1:0] slot_bank;
-  input wire slot_ap;
+  // Slot command classes and bank, one-hot from the slot register
+  input wire [SC_SLOT_NUM-1:0] slot_cmd;
+  input wire [MDC_NUM_BANKS-1:0] slot_bank_hot;
 
   // Channel and bank-group lookahead flags
   input wire base_ready;
@@ -114,9 +109,7 @@ module mdc_timing_bank #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   mdc_timing_slot u_slot (
-      .slot_valid    (slot_valid),
-      .slot_op       (slot_op),
-      .slot_ap       (slot_ap),
+      .slot_cmd      (slot_cmd),
       .tm_refpb_faw_q(tm_refpb_faw_q),
       .slot_class    (slot_class)
   );
@@ -133,9 +126,9 @@ module mdc_timing_bank #(
       .base_mask (base_mask)
   );
 
-  wire same_bank = (slot_bank == BANK_ID);
-  wire same_group = !tm_bank16_q && (slot_bank[MDC_BANK_W-1:MDC_BANK_W-MDC_BG_W] == GROUP_ID);
-  wire in_pair = (slot_bank[PAIR_W-1:0] == BANK_ID[PAIR_W-1:0]);
+  wire same_bank = slot_bank_hot[BANK];
+  wire same_group = !tm_bank16_q && (|slot_bank_hot[GROUP_LOW+:BANKS_PER_GROUP]);
+  wire in_pair = slot_bank_hot[PAIR_LOW] || slot_bank_hot[PAIR_LOW+NUM_PAIRS];
   wire faw_ok = slot_class[SC_PUSH] ? tm_faw_push_q : tm_faw_hold_q;
 
   // ==========================================================================
@@ -160,8 +153,8 @@ module mdc_timing_bank #(
   always @(*) begin
     pre_load = CNT_ZERO;
     if (slot_class[SC_ACT] && same_bank) pre_load = ld_tras;
-    if (slot_class[SC_RD] && same_bank) pre_load = slot_ap ? ld_rda_pre : ld_trtp;
-    if (slot_class[SC_WR] && same_bank) pre_load = slot_ap ? ld_wra_pre : ld_twtp;
+    if (slot_class[SC_RD] && same_bank) pre_load = slot_class[SC_RDA] ? ld_rda_pre : ld_trtp;
+    if (slot_class[SC_WR] && same_bank) pre_load = slot_class[SC_WRA] ? ld_wra_pre : ld_twtp;
     if (slot_class[SC_PRE] || slot_class[SC_PREA]) pre_load = ld_tppd;
   end
 

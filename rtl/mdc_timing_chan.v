@@ -10,10 +10,8 @@ module mdc_timing_chan #(
     tm_load,
     tm_bank16_q,
     tm_refpb_faw_q,
-    slot_valid,
-    slot_op,
-    slot_bank,
-    slot_ap,
+    slot_cmd,
+    slot_bank_hot,
     chan_ready,
     rd_group_ready,
     wr_group_ready,
@@ -25,7 +23,7 @@ module mdc_timing_chan #(
   `include "mdc_timing.vh"
 
   localparam NUM_PAIRS = MDC_NUM_BANKS / 2;
-  localparam PAIR_W = MDC_BANK_W - 1;
+  localparam BANKS_PER_GROUP = MDC_NUM_BANKS / MDC_NUM_BGS;
   localparam LOAD_W = TM_NUM_LOADS * CNT_W;
   localparam NUM_CHAN_CNT = TM_NUM_CHAN;
   localparam [CNT_W-1:0] CNT_ZERO = {CNT_W{1'b0}};
@@ -44,10 +42,8 @@ module mdc_timing_chan #(
   input wire tm_bank16_q;
   input wire tm_refpb_faw_q;
 
-  input wire slot_valid;
-  input wire [MDC_OP_W-1:0] slot_op;
-  input wire [MDC_BANK_W-1:0] slot_bank;
-  input wire slot_ap;
+  input wire [SC_SLOT_NUM-1:0] slot_cmd;
+  input wire [MDC_NUM_BANKS-1:0] slot_bank_hot;
 
   // Lookahead flags, indexed by the TM_CH_* counters
   output wire [NUM_CHAN_CNT-1:0] chan_ready;
@@ -95,24 +91,20 @@ module mdc_timing_chan #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   mdc_timing_slot u_slot (
-      .slot_valid    (slot_valid),
-      .slot_op       (slot_op),
-      .slot_ap       (slot_ap),
+      .slot_cmd      (slot_cmd),
       .tm_refpb_faw_q(tm_refpb_faw_q),
       .slot_class    (slot_class)
   );
-  wire [MDC_BG_W-1:0] slot_group = slot_bank[MDC_BANK_W-1:MDC_BANK_W-MDC_BG_W];
-  wire [PAIR_W-1:0] slot_pair = slot_bank[PAIR_W-1:0];
 
   // ==========================================================================
   // Channel counters
   // ==========================================================================
 
-  reg [CNT_W-1:0] all_load;
+  reg  [CNT_W-1:0] all_load;
   wire [CNT_W-1:0] nonmr_load = slot_class[SC_MR] ? ld_tmrd : CNT_ZERO;
   wire [CNT_W-1:0] mr_load = slot_class[SC_MR] ? ld_tmrw : CNT_ZERO;
-  reg [CNT_W-1:0] refab_load;
-  reg [CNT_W-1:0] sre_load;
+  reg  [CNT_W-1:0] refab_load;
+  reg  [CNT_W-1:0] sre_load;
   wire [CNT_W-1:0] pdx_load = slot_class[SC_PDE] ? ld_tcke : CNT_ZERO;
   wire [CNT_W-1:0] srx_load = slot_class[SC_SRE] ? ld_tsr : CNT_ZERO;
   wire [CNT_W-1:0] zql_load = slot_class[SC_ZQS] ? ld_tzqcal : CNT_ZERO;
@@ -186,8 +178,7 @@ module mdc_timing_chan #(
   genvar group;
   generate
     for (group = 0; group < MDC_NUM_BGS; group = group + 1) begin : g_group
-      localparam [MDC_BG_W-1:0] GROUP_ID = group;
-      wire same_group = !tm_bank16_q && (slot_group == GROUP_ID);
+      wire same_group = !tm_bank16_q && (|slot_bank_hot[group*BANKS_PER_GROUP+:BANKS_PER_GROUP]);
       reg [CNT_W-1:0] rd_load;
       reg [CNT_W-1:0] wr_load;
 
@@ -235,8 +226,7 @@ module mdc_timing_chan #(
   genvar pair;
   generate
     for (pair = 0; pair < NUM_PAIRS; pair = pair + 1) begin : g_pair
-      localparam [PAIR_W-1:0] PAIR_ID = pair;
-      wire in_pair = (slot_pair == PAIR_ID);
+      wire in_pair = slot_bank_hot[pair] || slot_bank_hot[pair+NUM_PAIRS];
       wire far_faw = !in_pair && tm_refpb_faw_q;
       reg [CNT_W-1:0] load;
 

@@ -29,6 +29,8 @@ module mdc_sched_chk #(
     input logic                slot_ap,
     input logic                slot_maint,
     input logic [         1:0] slot_mreq,
+    input logic [        15:0] slot_cmd,
+    input logic [        15:0] slot_bank_hot,
     input logic [       255:0] sched_bank_row,
     input logic [        15:0] s2_grant_head,
     input logic [        15:0] head_usable,
@@ -161,6 +163,43 @@ module mdc_sched_chk #(
   else $error("power-state entry in the slot went out against the entry drop");
 
   // ==========================================================================
+  // One-hot slot fields
+  // ==========================================================================
+
+  // Classes in the order of the timing engine's table: ACT, RD, WR, PRE,
+  // PREA, REFAB, REFPB, MR, PDE, PDX, SRE, SRX, ZQS, ZQL, RDA, WRA
+  wire slot_rd = slot_op == MDC_OP_RD;
+  wire slot_wr = slot_op inside {MDC_OP_WR, MDC_OP_MWR};
+  wire [15:0] slot_cmd_expected = !slot_valid ? 16'd0 : {
+    slot_wr && slot_ap,
+    slot_rd && slot_ap,
+    slot_op == MDC_OP_ZQL,
+    slot_op == MDC_OP_ZQS,
+    slot_op == MDC_OP_SRX,
+    slot_op == MDC_OP_SRE,
+    slot_op == MDC_OP_PDX,
+    slot_op == MDC_OP_PDE,
+    slot_op inside {MDC_OP_MRW, MDC_OP_MRR},
+    slot_op == MDC_OP_REFPB,
+    slot_op == MDC_OP_REFAB,
+    slot_op == MDC_OP_PREA,
+    slot_op == MDC_OP_PRE,
+    slot_wr,
+    slot_rd,
+    slot_op == MDC_OP_ACT
+  };
+
+  a_slot_cmd_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_cmd == slot_cmd_expected)
+  else $error("slot classes %h do not match opcode %0d (valid %0d, ap %0d)", slot_cmd, slot_op,
+              slot_valid, slot_ap);
+
+  a_slot_bank_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid |-> slot_bank_hot == (16'd1 << slot_bank))
+  else $error("slot bank %h does not match bank %0d", slot_bank_hot, slot_bank);
+
+  // ==========================================================================
   // Heads
   // ==========================================================================
 
@@ -232,6 +271,8 @@ bind mdc_sched mdc_sched_chk #(
     .slot_ap        (slot_ap),
     .slot_maint     (slot_maint),
     .slot_mreq      (slot_mreq),
+    .slot_cmd       (slot_cmd),
+    .slot_bank_hot  (slot_bank_hot),
     .sched_bank_row (sched_bank_row),
     .s2_grant_head  (s2_grant_head),
     .head_usable    (head_usable),

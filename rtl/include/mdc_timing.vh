@@ -88,4 +88,7 @@ localparam SC_RDA        = 14;
 localparam SC_WRA        = 15;
 localparam SC_PUSH       = 16;
 localparam SC_NUM        = 17;
+
+// The slot register carries every class below PUSH in one-hot form
+localparam SC_SLOT_NUM   = 16;
 /* verilator lint_on UNUSEDPARAM */

@@ -30,6 +30,8 @@ opt_clean
 ../../../rtl/include/mdc_tset.vh
 ../../../rtl/include/mdc_regmap.vh
 ../../../rtl/include/mdc_sched.vh
+../../../rtl/include/mdc_timing.vh
+../../../rtl/include/mdc_slot_class.vh
 ../../../rtl/mdc_txq.v
 ../../../rtl/mdc_sched_bank.v
 ../../../rtl/mdc_sched_batch.v

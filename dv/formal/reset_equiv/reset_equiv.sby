@@ -36,6 +36,7 @@ select -assert-none t:$adff %co1 w:* %i a:init %d
 ../../../rtl/include/mdc_regmap.vh
 m19: ../../../rtl/include/mdc_sched.vh
 m19: ../../../rtl/include/mdc_timing.vh
+m19: ../../../rtl/include/mdc_slot_class.vh
 m19: ../../../rtl/mdc_chan.v
 m19: ../../../rtl/mdc_txq.v
 m19: ../../../rtl/mdc_sched.v

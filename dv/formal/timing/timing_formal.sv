@@ -20,6 +20,7 @@ module timing_formal #(
 
 `include "mdc_defs.vh"
 `include "mdc_tset.vh"
+`include "mdc_timing.vh"
 
   localparam NUM_FIELDS = 30;
   localparam NUM_CA = 6;
@@ -211,6 +212,10 @@ module timing_formal #(
   wire        tm_idle;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // One-hot slot classes and bank, as the scheduler registers them
+  wire [SC_SLOT_NUM-1:0] slot_cmd;
+  wire [15:0]            slot_bank_hot;
+
   mdc_timing #(
       .CNT_W(CNT_W)
   ) u_timing (
@@ -224,6 +229,8 @@ module timing_formal #(
       .slot_op      (slot_op),
       .slot_bank    (slot_bank),
       .slot_ap      (slot_ap),
+      .slot_cmd     (slot_cmd),
+      .slot_bank_hot(slot_bank_hot),
       .tm_act_ok    (tm_act_ok),
       .tm_rd_ok     (tm_rd_ok),
       .tm_wr_ok     (tm_wr_ok),
@@ -265,6 +272,24 @@ module timing_formal #(
   wire is_rda = is_rd && slot_ap;
   wire is_wra = is_wr && slot_ap;
   wire is_push = is_act || (is_refpb && cfg_refpb_faw);
+
+  assign slot_cmd[SC_ACT]   = is_act;
+  assign slot_cmd[SC_RD]    = is_rd;
+  assign slot_cmd[SC_WR]    = is_wr;
+  assign slot_cmd[SC_PRE]   = is_pre;
+  assign slot_cmd[SC_PREA]  = is_prea;
+  assign slot_cmd[SC_REFAB] = is_refab;
+  assign slot_cmd[SC_REFPB] = is_refpb;
+  assign slot_cmd[SC_MR]    = is_mr;
+  assign slot_cmd[SC_PDE]   = is_pde;
+  assign slot_cmd[SC_PDX]   = is_pdx;
+  assign slot_cmd[SC_SRE]   = is_sre;
+  assign slot_cmd[SC_SRX]   = is_srx;
+  assign slot_cmd[SC_ZQS]   = is_zqs;
+  assign slot_cmd[SC_ZQL]   = is_zql;
+  assign slot_cmd[SC_RDA]   = is_rda;
+  assign slot_cmd[SC_WRA]   = is_wra;
+  assign slot_bank_hot      = 16'd1 << slot_bank;
 
   // Bank relations to the checked bank. A REFPB addresses its bank pair.
   wire same_bank = (slot_bank == check_bank);

@@ -8,6 +8,7 @@ module tb_timing;
 
 `include "mdc_defs.vh"
 `include "mdc_tset.vh"
+`include "mdc_timing.vh"
 
   // ==========================================================================
   // DUT
@@ -23,6 +24,8 @@ module tb_timing;
   logic [4:0]        slot_op;
   logic [3:0]        slot_bank;
   logic              slot_ap;
+  logic [15:0]       slot_cmd;
+  wire  [15:0]       slot_bank_hot = 16'd1 << slot_bank;
   wire  [15:0]       tm_act_ok;
   wire  [15:0]       tm_rd_ok;
   wire  [15:0]       tm_wr_ok;
@@ -52,6 +55,8 @@ module tb_timing;
       .slot_op      (slot_op),
       .slot_bank    (slot_bank),
       .slot_ap      (slot_ap),
+      .slot_cmd     (slot_cmd),
+      .slot_bank_hot(slot_bank_hot),
       .tm_act_ok    (tm_act_ok),
       .tm_rd_ok     (tm_rd_ok),
       .tm_wr_ok     (tm_wr_ok),
@@ -70,6 +75,32 @@ module tb_timing;
       .tm_zql_ok    (tm_zql_ok),
       .tm_idle      (tm_idle)
   );
+
+  // One-hot classes of the slot command, as the scheduler registers them
+  always_comb begin
+    slot_cmd = '0;
+    if (slot_valid) begin
+      case (slot_op)
+        MDC_OP_ACT:   slot_cmd[SC_ACT] = 1'b1;
+        MDC_OP_RD:    {slot_cmd[SC_RD], slot_cmd[SC_RDA]} = {1'b1, slot_ap};
+        MDC_OP_WR,
+        MDC_OP_MWR:   {slot_cmd[SC_WR], slot_cmd[SC_WRA]} = {1'b1, slot_ap};
+        MDC_OP_PRE:   slot_cmd[SC_PRE] = 1'b1;
+        MDC_OP_PREA:  slot_cmd[SC_PREA] = 1'b1;
+        MDC_OP_REFAB: slot_cmd[SC_REFAB] = 1'b1;
+        MDC_OP_REFPB: slot_cmd[SC_REFPB] = 1'b1;
+        MDC_OP_MRW,
+        MDC_OP_MRR:   slot_cmd[SC_MR] = 1'b1;
+        MDC_OP_PDE:   slot_cmd[SC_PDE] = 1'b1;
+        MDC_OP_PDX:   slot_cmd[SC_PDX] = 1'b1;
+        MDC_OP_SRE:   slot_cmd[SC_SRE] = 1'b1;
+        MDC_OP_SRX:   slot_cmd[SC_SRX] = 1'b1;
+        MDC_OP_ZQS:   slot_cmd[SC_ZQS] = 1'b1;
+        MDC_OP_ZQL:   slot_cmd[SC_ZQL] = 1'b1;
+        default:      ;
+      endcase
+    end
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

@@ -72,10 +72,24 @@ The slot register is broadcast inside the channel as ``slot_*``:
    * - ``slot_mreq``
      - 2
      - Which maintenance requester (``MDC_MREQ_*``)
+   * - ``slot_cmd``
+     - 16
+     - Command class, one-hot (``SC_*`` of ``mdc_timing.vh``), all zero
+       for an empty slot
+   * - ``slot_bank_hot``
+     - 16
+     - Bank, one-hot
 
 The second stage of the scheduler forms the same fields as ``pick_*`` and
 registers them into the slot, so the pick path runs from register to register
-inside the scheduler. The row, column, port and buffer slot of a traffic
+inside the scheduler. The class and bank of every candidate are decoded
+ahead of the grant, and the grant selects them into ``slot_cmd`` and
+``slot_bank_hot`` through the same AND-OR as the encoded fields. The timing
+engine and the scheduler's own bank state read only these one-hot fields, so
+no reader on the pick loop decodes the opcode. The encoded fields remain for
+the PHY interface unit, the other units and the bound checkers, and the
+scheduler checker asserts in every cycle that both forms name the same
+command. The row, column, port and buffer slot of a traffic
 command are the exception. The slot holds the queue index of the command, and
 these four fields are read from that queue entry in the slot cycle, once per
 command and off the pick path. The entry is still in the queue then, because
@@ -116,15 +130,142 @@ interface unit included, sees an empty slot in that cycle, and the manager
 withdraws its request and returns to the active state at the end of it.
 Only registers feed ``pwr_entry_drop`` (the urgency level, the per-level
 latency flags and the manager state), so the port input stays off the pick
-path. The drop adds a 4-to-1 multiplexer and two gates between the slot
-register and its readers, the legality masks of the timing engine among
-them. The synthesis figures above were measured without the drop, and
-``make synth DESIGN=mdc_chan`` has not been run with it.
+path. The drop clears ``slot_valid``, every bit of ``slot_cmd`` and the
+power-state manager's bit of the granted requester. It is taken from the
+granted requester's own flop, so each of these outputs has one gate after
+the slot register, and ``pwr_entry_drop`` itself arrives through a 4-to-1
+multiplexer and two gates from the manager's registers.
+
+2.1 Pick loop at 600 MHz
+------------------------
+
+The slot register closes a loop of one cycle through the timing engine's
+slot masks, the legality of every head and requester, the grant and the pick
+multiplexer, back into the slot register and into the head registers. The
+clock, one command per cycle and the first-legal-cycle rule of the Interface
+Specification, section 5.4, are fixed, so the loop cannot be pipelined. It is
+restructured so that the slot register drives little logic and little load,
+and the grant is the last term of every path.
+
+In the last full-size synthesis (section 9.2) every path with negative slack
+starts at the slot register: to the head registers (-550.9 ps), to the slot
+register through the pick (-462.7 ps) and to the registered terms of the
+timing engine (-179.8 ps per bank, -91.7 ps and -51.4 ps channel-wide). The
+netlist keeps the hierarchy, so a slot bit that leaves the scheduler for the
+32 bank timing units, the heads, the queue, the four requesters and the PHY
+interface unit is not buffered until placement, and every unit decodes the
+encoded fields again.
+
+The table below splits the worst paths of ``make synth DESIGN=mdc_sched``
+on this source into the delay of logic cells, of the buffers and inverters
+that synthesis inserted for fanout, and of the flop. Inside the scheduler
+alone the legality outputs of the timing engine are inputs 500 ps into the
+cycle, so the loop closes, and the worst paths start at ``pwr_entry_drop``,
+which is also an input there. The two cell columns give the number of cells
+and their delay.
+
+==================================  ========  ======  ===========  ==============  ======  =======
+Path (start to end)                 Slack     Stages  Logic cells  Buffers and     Flop    Largest
+                                    (ps)              (ps)         inverters (ps)  (ps)    fanout
+==================================  ========  ======  ===========  ==============  ======  =======
+``pwr_entry_drop`` to ``pick_ap``     -222.8      20  15, 699.2    5, 140.5        none         10
+``slot_op[2]`` to ``slot_op[3]``      +636.1      19  11, 508.5    7, 339.6        98.5         12
+==================================  ========  ======  ===========  ==============  ======  =======
+
+Along the slot register's own path, 40% of the 848 ps after the flop is
+buffering. The opcode bit drives 12 loads through an INVx1 (65.6 ps), and six
+buffers (274.0 ps) spread the decoded class and the grant terms over the 16
+heads. On the drop path, five of the 20 stages are buffers and inverters.
+
+The channel (``make synth DESIGN=mdc_chan``, 160,000 cells) places the
+timing engine inside the loop. Its worst paths on the same source are split
+the same way below. The urgency level is an input of the channel, timed 500
+ps into the cycle.
+
+==============================================  ========  ======  ===========  ==============  ======  =======
+Path (start to end)                             Slack     Stages  Logic cells  Buffers and     Flop    Largest
+                                                (ps)              (ps)         inverters (ps)  (ps)    fanout
+==============================================  ========  ======  ===========  ==============  ======  =======
+``urgency_level[1]`` to ``head_hit_h[15]``        -641.8      41  32, 1,366.3  9, 357.7        none         84
+``slot_op[4]`` to ``head_hit_h[15]``              -492.5      33  24, 1,197.9  8, 774.0        102.8       111
+``slot_op[4]`` to ``slot_op[0]``                  -355.4      26  20, 1,163.1  5, 672.1        102.8       111
+``slot_op[4]`` to ``tm_prea_q``                    +11.3      15  9, 621.3     5, 844.1        102.8       111
+==============================================  ========  ======  ===========  ==============  ======  =======
+
+From the slot register, the load of one net costs about 700 ps. The inverted
+``slot_op[4]`` drives 111 pins of the 16 bank timing units and the
+scheduler through a single INVx1 (508.7 ps, 1,070 ps of slew), and the first
+gate inside the bank timing unit takes 200 to 234 ps on that slew. The logic
+itself is 20 to 24 cells, about 1,200 ps, split about equally between the
+timing engine's decode and masks and the pick. On the drop path,
+``slot_valid`` leaves the scheduler through an AND2 with 84 loads
+(155.9 ps).
+
+The structure below removes the decode and the long nets from the loop and
+takes legality from registers. It is built in three steps, each of which
+keeps every command on the same cycle as before.
+
+1. Decoded slot. Beside the encoded fields that the PHY interface unit
+   drives, the slot register holds the command in one-hot form, taken from
+   the one-hot grants of the pick: the bank (16 bits), the command class
+   (ACT, RD, WR and MWR, PRE, PREA, REFAB, REFPB, MRW and MRR, PDE, PDX, SRE,
+   SRX, ZQS, ZQL, and the auto-precharge forms RDA and WRA), the granted
+   maintenance requester (4 bits) and a traffic column command (1 bit). The
+   bank group and the REFPB pair are ORs of four and two bank bits. Each
+   consumer group (timing engine banks, channel windows, heads and pick,
+   requesters, queue, PHY interface unit) gets its own copy of these flops,
+   so that no slot flop drives more than about 32 loads.
+2. Legality from registers. The legality of each head and requester for the
+   next cycle is a registered term gated by the one-hot slot through a
+   registered conflict set, for example
+   ``legal[b] = base_q[b] & ~|(slot_hot & conflict_q[b])``. The conflict
+   set holds the slot classes and banks that would block the command held
+   by head ``b`` in the next cycle (the long flags of the derived table for
+   that command), so legality is about three gate levels from flops. The
+   bank state after the slot command and the readiness of each maintenance
+   request are formed the same way.
+3. Grant last. Each head's next state and the slot register's next value
+   are formed for both outcomes ahead of the grant, and the grant selects
+   them in the last gate before the flop.
+
+The power-state entry drop (section 2) is moved out of the loop as well. In
+the first step it clears the one-hot fields with one gate per bit, taken from
+the granted requester's own flop. In the final form the power-state manager
+registers the drop, formed a cycle earlier from the next values of its terms,
+so that the gate after the slot register has a flop at both inputs and the
+urgency input of the channel no longer reaches the pick.
+
+The first step is in this source, with one copy of the one-hot fields (the
+copies per consumer group are not yet made). The timing engine, the
+scheduler's bank state and the second stage read only the one-hot fields. The
+table below gives the unit runs made on it. The engine figures before the
+step are those of section 3.2, which were measured on an earlier source.
+
+=======================================  =================================  =================================
+Figure                                   Before the step                    First step
+=======================================  =================================  =================================
+``make synth DESIGN=mdc_timing``, slot   +134.1 ps                          +198.8 ps (``slot_cmd[6]`` to
+field to legality output                                                    ``tm_pre_ok[0]``)
+``make synth DESIGN=mdc_timing``, slot   +188.8 ps                          +296.6 ps (``slot_cmd[10]`` to
+field to an engine register                                                 the MWR term of bank 0)
+``make synth DESIGN=mdc_sched``, worst   -222.8 ps (``pwr_entry_drop``      -336.1 ps (``pwr_entry_drop``
+slack                                    to ``pick_ap``)                    to ``pick_ap``)
+``make synth DESIGN=mdc_sched``, slot    +636.1 ps                          +482.1 ps (``slot_req_q[2]`` to
+register to slot register                                                   ``slot_op[1]``)
+=======================================  =================================  =================================
+
+Inside the scheduler the drop now clears the 16 class bits and a requester
+bit besides ``slot_valid``, so the paths from ``pwr_entry_drop`` are about
+110 ps longer, and the power-state manager's requester flop is the slot flop
+with the worst path to the slot register. The
+registered drop of the final form removes both. ``make synth
+DESIGN=mdc_chan`` has not been run on the first step.
 
 3. Timing engine boundary
 =========================
 
-``mdc_timing`` takes the slot broadcast, the active timing set
+``mdc_timing`` takes the one-hot slot fields (``slot_cmd``,
+``slot_bank_hot``), the active timing set
 (``tset_active``, packed as in ``mdc_tset.vh``), ``cfg_bank16`` and
 ``cfg_refpb_faw``. Its outputs say, in cycle n, whether a command may be in
 the slot register in cycle n+1. They are exact: they account for every
@@ -182,12 +323,13 @@ the slot command of cycle n-1. It says that the command is legal in cycle n+1
 unless the slot of cycle n holds a command that constrains it. Each counter
 gives its share of the term from its own operands (the count is at most 2 and
 the new load is at most 1), so the term never waits for the counter's next
-value. The slot mask decodes ``slot_valid``, ``slot_op``, ``slot_ap`` and the
-bank, group and pair bits of ``slot_bank`` against the long flags of the
-derived table, which say for each spacing whether it exceeds one cycle. The
-path from the slot register to an output therefore holds the opcode and bank
-decode, the AND-OR of the masks and the final AND. It holds no counter,
-comparator or adder.
+value. The slot mask takes the command classes of ``slot_cmd`` and the bank, and
+the group and pair (ORs of four and two bits of ``slot_bank_hot``), against
+the long flags of the derived table, which say for each spacing whether it
+exceeds one cycle. The path from the slot register to an output therefore
+holds the AND-OR of the masks and the final AND. It holds no decode,
+counter, comparator or adder. The encoded slot fields reach the engine for
+its bound checker only, and ``slot_valid`` for ``tm_idle``.
 
 Three outputs differ in form. The four-activate window keeps its registered
 term in two versions, one for an ACT (or a REFPB that counts as one) in the
@@ -210,9 +352,9 @@ cycle. The timing proof lets a swap fall on any cycle and keeps only the swap
 cycle empty.
 
 The engine is split into the modules below. Each bank and the counter
-block decode the slot on their own, so that the slot fields reach the outputs
-through a small decode per bank and not through the fanout of the counter
-loads.
+block take the one-hot slot fields on their own, so that the slot reaches the
+outputs through the masks of one bank and not through the fanout of the
+counter loads.
 
 =========================  ==============================================================
 Module                     Contents
@@ -223,7 +365,7 @@ Module                     Contents
 ``mdc_timing_chan``        Channel, bank-group and bank-pair counters
 ``mdc_timing_faw``         Four-activate window with its two terms
 ``mdc_timing_derive``      Derived table, a load value and a long flag per spacing
-``mdc_timing_slot``        Slot command decode
+``mdc_timing_slot``        Slot classes with the four-activate push
 ``mdc_timing_mask``        Slot masks shared by every command
 ``mdc_timing_cnt``         Spacing down counter with its lookahead flags
 =========================  ==============================================================

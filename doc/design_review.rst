@@ -338,3 +338,68 @@ listed in the table below.
      - The charged latency exceeds the compared tSR + tXSR or tCKE + tXP by 4 cycles
      - Self-refresh: max(9 + 4, 10) + 173 = 186 against 182, 4 more. Power-down: max(5 + 4, 10) + 5 = 15 against 10, 5 more.
      - Does not add up for tCKE or tSR below 6 (T13)
+
+5. Review of the pick-loop restructuring plan
+=============================================
+
+The plan for the pick loop at 600 MHz (Design Description, section 2.1) was
+read against the Interface Specification by a reader with no part in it,
+before the RTL of its later steps was written. The reader ran no build or
+simulation and worked each case from the documents and the RTL of the plan's
+starting point. Sections 11 and 12.2 to 12.7 of the specification were not
+read in full, and maintenance requests through the registered conflict set,
+a head whose entry leaves the queue in the cycle its legality is registered,
+reset in mid-operation, the MRW and ZQ commands of a switch and per-bank
+refresh pairs were not worked through. The findings are listed in the table
+below. None of them has a test yet, because the structure they concern is not
+built. Each test named is to be written with the step that builds it.
+
+.. list-table:: Findings on the pick-loop plan
+   :header-rows: 1
+   :widths: 6 40 12 22 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - P1
+     - Four-activate window with tRRD and CAACT at 1 and tFAW at 8. ACTs to banks 0 to 3 are in the slot in cycles 0 to 3 and head 4 holds an ACT. The legality of head 4 was registered in cycle 2 and counts three ACTs, and its conflict set holds only spacings longer than one cycle, so a fifth ACT would go out in cycle 4. The same holds for a REFPB with CTRL.REFPB_FAW set.
+     - Device timing violation
+     - The ACT bit of the conflict set (and REFPB's under REFPB_FAW) is set when the window term for an ACT in the slot is false, and the registered term takes the window for any other slot.
+     - Planned: directed four-ACT burst with a fifth ready at tRRD 1, with and without REFPB_FAW
+   * - P2
+     - A conflict set of single class bits cannot express "this class and this bank group". With bank groups, tWTR_L 3, tWTR_S 1 and CACOL 1, a WR to group 1 in the slot makes an RD to group 0 legal in the next cycle and one to group 1 two cycles later. Either form of the plan's set delays one of them or releases one early. tCCD_L and tCCD_S behave alike.
+     - Lost exactness, or a timing violation with the narrower set
+     - Three class vectors per head (same bank, same group or pair, elsewhere), each gated by the slot's one-hot bank or group before the reduction.
+     - Planned: back-to-back pattern set at tWTR_S 1 and tCCD_S 1, checked against the first-legal-cycle rule
+   * - P3
+     - PDX in the slot in cycle n with tXP at 1 and an ACT ready: the ACT is legal in n+1 (section 5.4). A legality formed only by AND terms cannot make a command legal again in the cycle after an exit, so the ACT would go out in n+2. SRX at tXSR 1 is the same.
+     - Lost exactness
+     - Form the registered base term with the previous cycle's grant, or keep an OR term for the exit classes.
+     - Planned: PDE, PDX and the first command at tXP 1, and SRX at tXSR 1
+   * - P4
+     - A timing-set swap: the derived table takes the new set one cycle after the swap and the conflict set one cycle later still, so with tRRD 1 in the old set and 3 in the new, an ACT in cycle s+1 would let another ACT out in s+2. The sequencer keeps the slot empty for at least 6 cycles after a swap, but the timing proof allows a command in the cycle after the swap.
+     - Timing violation in the proof's setting only
+     - Form the conflict set from the derived table's next value.
+     - Planned: the timing proof across a swap with a command allowed in the cycle after it
+   * - P5
+     - The worst scheduler row of the breakdown (-222.8 ps) ends at a checker-only output, whose slack comes from the output delay of the unit run. The same path into a slot flop has about +245 ps.
+     - Timing budget (misranked)
+     - Checker-only outputs are taken out of the unit run's paths, and the paths are ranked again.
+     - Planned: make synth DESIGN=mdc_sched with those outputs unconstrained
+   * - P6
+     - A slot bit reaches 16 bank timing units per channel, and each reads the write and ACT classes several times, so one copy for the timing-engine group has up to 128 loads before logic sharing, not about 32.
+     - Timing budget
+     - One copy per bank group for the bank timing units, loads counted per copy.
+     - Planned: fanout report of make synth DESIGN=mdc_chan
+   * - P7
+     - The legality term is four or five gate levels from flops, not about three, and five or six in the form of P2.
+     - Timing budget
+     - State the level count of the exact form.
+     - Planned: path report after the change
+   * - P8
+     - The slot already holds a command class and a one-hot bank, but the batch counter and the first stage still decode the opcode, and the worst path runs through that decode. The refresh engine's failing path (-6.7 ps) is missing from the breakdown.
+     - Documentation
+     - The note says that its first step adds only copies and the traffic column bit, and lists the refresh path.
+     - Planned: lint rule that no reader on the loop takes the encoded opcode

@@ -994,15 +994,17 @@ class mdc_dev_model;
                 "%s takes the debt to %0d in every hypothesis, pull-in limit %0d", where, most, ref_pullin));
   endfunction
 
-  // The debt never exceeds POSTPONE (section 12.2). A due is compared with
-  // the commands up to the cycle in which it is counted.
+  // The debt never exceeds POSTPONE, or 1 while POSTPONE is 0 (section
+  // 12.2). A due is compared with the commands up to the cycle in which it
+  // is counted.
   function void check_debt();
     longint least;
+    longint limit = (ref_postpone == 0) ? 1 : longint'(ref_postpone);
     if (!ref_check_en || !engine_on || power_state == PS_SELF_REFRESH || trackers.size() == 0) return;
     least = trackers[0].dues_lag - ref_issued;
     foreach (trackers[i]) if (trackers[i].dues_lag - ref_issued < least) least = trackers[i].dues_lag - ref_issued;
     dues_checked++;
-    if (least > longint'(ref_postpone) && least > debt_reported) begin
+    if (least > limit && least > debt_reported) begin
       debt_reported = least;
       violation("refresh debt", $sformatf("%0d refreshes due and not issued in every hypothesis, postpone limit %0d",
                                           least, ref_postpone));

@@ -2372,10 +2372,34 @@ Traffic commands issue only once INIT_DONE is set.
 ================
 
 The power-state manager of a channel enters power-down and self-refresh after
-idle time. A channel is idle while its queue is empty, its port-side work
-term (section 7.7) is clear, no maintenance request is pending, no data is in
-flight and no handshake is in progress. The idle time counts consecutive idle
-cycles.
+idle time. The idle time of a cycle is the number of consecutive cycles
+before it in which none of the following held:
+
+- the queue of the channel held an entry, or in the cycle before, a chunk
+  was inserted into it or the channel saw its port-side work term set
+  (section 7.7),
+- a traffic command was in the slot, or a traffic command had been in the
+  slot and the PHY interface had had no cycle since then without a command
+  or data in flight,
+- a switch or initialization ran, or a PHY update or retraining handshake of
+  the channel was being prepared or ran (sections 4.7 and 4.8),
+- STATUS.INIT_DONE was 0.
+
+A traffic command is an ACT, RD, WR or MWR, or a PRE that the scheduler
+issues for a queued entry. Every other command is a maintenance command: the
+PRE, PREA, REFAB and REFPB of the refresh engine, the MRR of MR4 polling, ZQS
+and ZQL, and the manager's own PREA, PDE, PDX, SRE and SRX. A maintenance
+command, its request, its device time and its read data never restart the
+idle time. The idle time therefore keeps counting across refreshes, ZQ
+calibrations and MR4 reads that are issued while the channel has no traffic,
+and across an exit from power-down for one of them.
+
+The channel is quiet while no refresh, calibration or sequencer request is
+pending for it and the PHY interface has no command or data in flight other
+than a command of the manager itself. Entry commands are requested only
+while the channel is quiet. The timing rules of section 5.3 then hold the
+PREA, PDE or SRE of an entry until the device time of the last maintenance
+command has passed.
 
 An urgent display read is pending while the display urgency is active
 (section 10.2) and the unsplit display read term of section 7.7 is set. The
@@ -2405,21 +2429,28 @@ no command in that cycle.
 The channel enters power-down when all of the following hold:
 
 - CTRL.PD_EN is 1 and the idle time has reached PWR0.PD_IDLE,
-- no urgent display read is pending,
+- the channel is quiet and no urgent display read is pending,
 - tCKE + tXP is at most 16 * PWR1.LAT_Un, where n is the current
   ``axi2_urgency``, unless LAT_Un is 0xFF.
 
 It enters self-refresh under the same conditions with CTRL.SR_EN, PWR0.SR_IDLE
-and the wake latency tSR + tXSR. To enter self-refresh from power-down, the
-channel first leaves power-down with PDX. Before PDE or SRE the manager
-issues PREA if any bank is open, and before SRE the refresh debt is brought
-to 0 or below.
+and the wake latency tSR + tXSR. Self-refresh is chosen when both entries are
+allowed. Before PDE or SRE the manager issues PREA if any bank is open, and
+before SRE the refresh debt is brought to 0 or below (section 12.4).
+
+When the idle time reaches SR_IDLE while the channel is in power-down, the
+channel leaves power-down with PDX as soon as tCKE allows and then enters
+self-refresh. When it reaches SR_IDLE while a maintenance request is pending
+or a maintenance command is in progress, that command is allowed to finish.
+The entry starts in the first cycle in which the channel is quiet again, and
+its first command waits for the device time of that maintenance command.
 
 No entry command is issued while the refresh engine, the calibration manager
 or the sequencer has a request pending for the channel. A request that
 appears during an entry ends it before its next command, including a refresh
-that falls due after the debt has been brought down for SRE. The entry then
-starts again once the idle time has reached its threshold anew.
+that falls due after the debt has been brought down for SRE. The idle time is
+not restarted by this, so the entry starts again as soon as the channel is
+quiet.
 
 The channel leaves its power state with PDX or SRX, as soon as the timing
 rules allow, when any of the following happens:
@@ -2432,10 +2463,12 @@ rules allow, when any of the following happens:
   channel.
 
 ZQ calibration and periodic retraining that fall due in self-refresh wait for
-the next exit. The idle time restarts after every exit. Note that a refresh
-that falls due in power-down therefore restarts it, so self-refresh is
-reached only while PWR0.SR_IDLE is shorter than the refresh interval of the
-active set point in cycles.
+the next exit. A channel that left power-down for a refresh, a ZQ calibration
+or an all-bank refresh of the other channel keeps its idle time. Once the
+channel is quiet again it enters power-down at once, or self-refresh if the
+idle time has reached SR_IDLE by then. Self-refresh is therefore reached at
+every set point, whatever the refresh interval, after SR_IDLE cycles without
+traffic.
 
 15.1 Wake latency of an urgent display read
 -------------------------------------------
@@ -2467,6 +2500,66 @@ The entry conditions above compare only tSR + tXSR and tCKE + tXP with
 16 * PWR1.LAT_Un, so the charged latency can exceed the compared value by
 max(4, 10 - tSR, 14 - tSR - tXSR) cycles in self-refresh and by
 max(4, 10 - tCKE, 14 - tCKE - tXP) cycles in power-down.
+
+15.2 Entry bounds
+-----------------
+
+The bounds below hold for a channel whose last traffic command is in cycle c,
+under the following conditions from cycle c+1 on:
+
+- no chunk for the channel waits at a port or in its queue,
+- no switch, PHY update, retraining or out-of-step recovery runs,
+- no urgent display read is pending, and the entry is allowed at the current
+  ``axi2_urgency`` by PWR1,
+- the refresh debt is at most 0 in the cycle in which the idle time reaches
+  the threshold of the entry,
+- W is shorter than the refresh interval L of section 12.8 and than
+  CAL0.PERIOD and REF1.MR4_PERIOD ticks, so that each of R, Z and M below
+  arises at most once.
+
+With CTRL.SR_EN at 1, SRE then goes out no later than cycle c + SR_IDLE + W.
+With CTRL.PD_EN at 1 and self-refresh not allowed (CTRL.SR_EN at 0, or tSR +
+tXSR over the limit of PWR1), PDE goes out no later than cycle c + PD_IDLE +
+W_PD. The values are in cycles of the controller clock at the active set.
+
+::
+
+    W    = D + P + 3 * F + Z + M + 16
+    W_PD = D + tRPab + 2 * F + Z + M + 16
+
+    D = max(RDLY + RWIN, WDLY) + 8
+    P = max(tCKE + tXP, tRPab)
+    F = tRPab + tRFCab + C + 8                   all-bank (CTRL.REF_PB at 0)
+    F = tRPpb + max(tRFCpb, tpbR2pbR) + 8        per-bank (CTRL.REF_PB at 1)
+    Z = tZQCAL + tZQLAT + 8                      with CTRL.ZQ_EN at 1, else 0
+    M = max(tMRD, RDLY + RWIN + 8)               with REF1.MR4_EN at 1, else 0
+
+C is the close-out of section 12.8, and F is 0 while CTRL.REF_EN is 0. The
+bound adds the delays listed below, as if they all came together.
+
+============ =================================================================
+Term         Delay covered
+============ =================================================================
+D            Data of the last traffic command in flight, up to the end of
+             the last cycle that restarts the idle time
+P            Either an exit from power-down (a PDE just before the idle time
+             reached SR_IDLE, PDX after tCKE and tXP after it) or the PREA of
+             the entry and tRPab
+3 * F        A refresh in progress when the idle time reaches SR_IDLE, one
+             refresh that falls due, and the headroom refresh that takes the
+             debt to -1 (section 12.4), each with its precharge and, in
+             all-bank mode, the close-out of the other channel (section
+             12.7)
+2 * F        The same without the headroom refresh, for power-down
+Z            One ZQ calibration, from ZQS to the end of tZQLAT after ZQL
+M            One MR4 read and its data
+16           The manager's own steps: the registered entry decision, the
+             headroom handshake, and the request and slot registers
+============ =================================================================
+
+An entry usually takes far less than W after the idle time has reached its
+threshold. From power-down with no refresh owed, SRE follows PDX by tXP and a
+few cycles.
 
 16. Calibration and training
 ============================

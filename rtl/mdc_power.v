@@ -176,11 +176,25 @@ module mdc_power (
   wire wake_any = traffic_now || cal_wake || seq_busy;
   wire wake_pd = wake_any || ref_mreq_valid || cal_mreq_valid;
 
-  // Own command in the slot register, which stands for the grant. The
-  // manager's own commands do not end the idle time, so that the PREA and
-  // PDE of an entry leave the count toward self-refresh running.
+  // Own command in the slot register, which stands for the grant
   wire own_slot = slot_valid && slot_maint && (slot_mreq == MREQ_POWER);
-  wire busy_now = wake_pd || (!pif_idle && !own_slot);
+
+  // Traffic command in the slot, then its data until the PHY interface has
+  // drained. Data of maintenance commands issued meanwhile is counted too.
+  wire traffic_slot = slot_valid && !slot_maint;
+  reg  pwr_flight_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pwr_flight_q <= 1'b0;
+    else pwr_flight_q <= traffic_slot || (pwr_flight_q && !pif_idle);
+  end
+
+  wire traffic_flight = traffic_slot || (pwr_flight_q && !pif_idle);
+
+  // Maintenance commands and requests leave the idle time running, so that
+  // a refresh or ZQ calibration in idle time never holds off self-refresh.
+  wire idle_restart = traffic_now || traffic_flight || cal_wake || seq_busy || !init_done;
+  wire chan_quiet = !ref_mreq_valid && !cal_mreq_valid && (pif_idle || own_slot);
 
   // Entry is abandoned on any of these in the cycle they are seen, so that
   // no PREA, PDE or SRE is granted in that cycle.
@@ -194,15 +208,14 @@ module mdc_power (
   // ==========================================================================
 
   reg [IDLE_W-1:0] pwr_idle_cnt_q;
-  wire grant_exit = own_slot && ((pwr_state_q == ST_PD_EXIT) || (pwr_state_q == ST_SR_EXIT));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pwr_idle_cnt_q <= {IDLE_W{1'b0}};
-    else if (busy_now || grant_exit) pwr_idle_cnt_q <= {IDLE_W{1'b0}};
+    else if (idle_restart) pwr_idle_cnt_q <= {IDLE_W{1'b0}};
     else if (pwr_idle_cnt_q != {IDLE_W{1'b1}}) pwr_idle_cnt_q <= pwr_idle_cnt_q + 1'b1;
   end
 
-  wire idle_ok = !busy_now && !urgent_pend && init_done;
+  wire idle_ok = !idle_restart && chan_quiet && !urgent_pend;
   wire pd_go = cfg_pd_en && idle_ok && (pwr_idle_cnt_q >= cfg_pd_idle) && pd_lat_ok;
   wire sr_go = cfg_sr_en && idle_ok && (pwr_idle_cnt_q >= cfg_sr_idle) && sr_lat_ok;
   wire any_open = |sched_bank_open;

@@ -2378,9 +2378,9 @@ before it in which none of the following held:
 - the queue of the channel held an entry, or in the cycle before, a chunk
   was inserted into it or the channel saw its port-side work term set
   (section 7.7),
-- a traffic command was in the slot, or a traffic command had been in the
-  slot and the PHY interface had had no cycle since then without a command
-  or data in flight,
+- a traffic command was in the slot, or the PHY interface had a command or
+  data in flight in that cycle and in every cycle back to a traffic command
+  in the slot,
 - a switch or initialization ran, or a PHY update or retraining handshake of
   the channel was being prepared or ran (sections 4.7 and 4.8),
 - STATUS.INIT_DONE was 0.

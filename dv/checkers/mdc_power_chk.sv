@@ -23,7 +23,13 @@ module mdc_power_chk (
     input logic [ 4:0] slot_op,
     input logic        slot_maint,
     input logic [ 1:0] slot_mreq,
-    input logic [ 1:0] st_pstate
+    input logic [ 1:0] st_pstate,
+    input logic        init_done,
+    input logic        pif_idle,
+    input logic        cal_mreq_valid,
+    input logic        cal_wake,
+    input logic        seq_busy,
+    input logic [15:0] idle_cnt
 );
 
   `include "mdc_defs.vh"
@@ -122,6 +128,58 @@ module mdc_power_chk (
       slot_valid && (slot_op inside {MDC_OP_PDE, MDC_OP_SRE}) |-> (st_pstate != 2'd0))
   else $error("PSTATE not set in the entry cycle");
 
+  // --------------------------------------------------------------------------
+  // Idle time
+  // --------------------------------------------------------------------------
+  // Reference count from the causes that restart the idle time. Only traffic,
+  // a handshake, a switch or reset state may restart it.
+  logic        ref_ins_q;
+  logic        ref_port_q;
+  logic        ref_flight_q;
+  logic [15:0] ref_idle_q;
+
+  wire         ref_traffic_slot = slot_valid && !slot_maint;
+  wire         ref_flight = ref_traffic_slot || (ref_flight_q && !pif_idle);
+  wire         ref_restart = !txq_empty || ref_ins_q || ref_port_q || ref_flight || cal_wake ||
+      seq_busy || !init_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_ins_q    <= 1'b0;
+      ref_port_q   <= 1'b0;
+      ref_flight_q <= 1'b0;
+      ref_idle_q   <= '0;
+    end else begin
+      ref_ins_q    <= ins_valid;
+      ref_port_q   <= port_chunk_pend;
+      ref_flight_q <= ref_flight;
+      if (ref_restart) ref_idle_q <= '0;
+      else if (ref_idle_q != 16'hFFFF) ref_idle_q <= ref_idle_q + 16'd1;
+    end
+  end
+
+  a_idle_count :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_cnt == ref_idle_q)
+  else $error("idle time %0d, expected %0d", idle_cnt, ref_idle_q);
+
+  a_idle_maint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ref_restart && (ref_mreq_valid || cal_mreq_valid || (slot_valid && slot_maint) || !pif_idle) &&
+      (idle_cnt != 16'hFFFF) |=> idle_cnt == $past(
+      idle_cnt
+  ) + 16'd1)
+  else $error("idle time restarted by a maintenance request or command");
+
+  c_idle_maint_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (idle_cnt != 16'd0) && slot_valid && slot_maint &&
+      (slot_op inside {MDC_OP_REFAB, MDC_OP_REFPB, MDC_OP_PDX}));
+
+  a_entry_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid && entry_op |-> !cal_mreq_valid && !ref_restart)
+  else $error("power-state entry requested while the channel was not quiet");
+
 endmodule
 
 bind mdc_power mdc_power_chk u_power_chk (
@@ -145,5 +203,199 @@ bind mdc_power mdc_power_chk u_power_chk (
     .slot_op        (slot_op),
     .slot_maint     (slot_maint),
     .slot_mreq      (slot_mreq),
-    .st_pstate      (st_pstate)
+    .st_pstate      (st_pstate),
+    .init_done      (init_done),
+    .pif_idle       (pif_idle),
+    .cal_mreq_valid (cal_mreq_valid),
+    .cal_wake       (cal_wake),
+    .seq_busy       (seq_busy),
+    .idle_cnt       (pwr_idle_cnt_q)
+);
+
+// ----------------------------------------------------------------------------
+// Entry bounds, counted from the cycle in which the idle time reaches its
+// threshold. The bound from the last traffic command adds D, which is
+// checked at the start of the count.
+// ----------------------------------------------------------------------------
+module mdc_power_bound_chk (
+    input logic              clk,
+    input logic              rst_n,
+    input logic       [31:0] cfg_ctrl,
+    input logic       [31:0] cfg_ref1,
+    input logic       [31:0] cfg_ref_rate,
+    input logic       [31:0] cfg_pwr0,
+    input logic       [31:0] cfg_cal0,
+    input logic      [511:0] tset_active,
+    input logic              slot_valid,
+    input logic       [ 4:0] slot_op,
+    input logic              slot_maint,
+    input logic       [15:0] idle_cnt,
+    input logic              pd_lat_ok,
+    input logic              sr_lat_ok,
+    input logic              urgent_pend,
+    input logic              idle_restart,
+    input logic              flight_only,
+    input logic signed [7:0] ref_debt
+);
+
+  `include "mdc_defs.vh"
+  `include "mdc_regmap.vh"
+  `include "mdc_tset.vh"
+
+  function automatic int field(int lsb, int width);
+    return int'((tset_active >> lsb) & ((512'd1 << width) - 1));
+  endfunction
+
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Terms of the bound
+  // --------------------------------------------------------------------------
+  int d_term, p_term, f_term, z_term, m_term, w_sr, w_pd, w_full, refi_min, tick;
+
+  always_comb begin
+    int close_out;
+    int emin;
+    int refi;
+    tick = max2(field(TS_TICK_LSB, TS_TICK_W), 1);
+    d_term = max2(field(TS_RDLY_LSB, TS_RDLY_W) + field(TS_RWIN_LSB, TS_RWIN_W),
+                  field(TS_WDLY_LSB, TS_WDLY_W)) + 8;
+    p_term = max2(field(TS_TCKE_LSB, TS_TCKE_W) + field(TS_TXP_LSB, TS_TXP_W),
+                  field(TS_TRPAB_LSB, TS_TRPAB_W));
+    close_out = max2(max2(max2(field(TS_TRAS_LSB, TS_TRAS_W), field(TS_TRTP_LSB, TS_TRTP_W)),
+                          field(TS_TWTP_LSB, TS_TWTP_W)) + field(TS_TRPAB_LSB, TS_TRPAB_W),
+                     max2(field(TS_TRDAACT_LSB, TS_TRDAACT_W), field(TS_TWRAACT_LSB, TS_TWRAACT_W)));
+    if (!cfg_ctrl[CTRL_REF_EN]) f_term = 0;
+    else if (cfg_ctrl[CTRL_REF_PB])
+      f_term = field(TS_TRPPB_LSB, TS_TRPPB_W) +
+          max2(field(TS_TRFCPB_LSB, TS_TRFCPB_W), field(TS_TPBR2PBR_LSB, TS_TPBR2PBR_W)) + 8;
+    else f_term = field(TS_TRPAB_LSB, TS_TRPAB_W) + field(TS_TRFCAB_LSB, TS_TRFCAB_W) + close_out + 8;
+    z_term = cfg_ctrl[CTRL_ZQ_EN] ?
+        field(TS_TZQCAL_LSB, TS_TZQCAL_W) + field(TS_TZQLAT_LSB, TS_TZQLAT_W) + 8 : 0;
+    m_term = cfg_ref1[REF_MR4_EN] ?
+        max2(field(TS_TMRD_LSB, TS_TMRD_W),
+             field(TS_RDLY_LSB, TS_RDLY_W) + field(TS_RWIN_LSB, TS_RWIN_W) + 8) : 0;
+    w_sr = p_term + 3 * f_term + z_term + m_term + 16;
+    w_pd = field(TS_TRPAB_LSB, TS_TRPAB_W) + 2 * f_term + z_term + m_term + 16;
+    w_full = d_term + w_sr;
+
+    // Shortest refresh interval of the programming condition
+    emin = 4;
+    if (cfg_ref1[REF_MR4_EN])
+      for (int c = 0; c < 8; c++) emin = (max2(int'(cfg_ref_rate[4*c+:4]), 1) < emin) ?
+          max2(int'(cfg_ref_rate[4*c+:4]), 1) : emin;
+    refi = cfg_ctrl[CTRL_REF_PB] ? field(TS_REFIPB_LSB, TS_REFIPB_W) :
+        field(TS_REFIAB_LSB, TS_REFIAB_W);
+    refi_min = max2((refi * emin) / 4, 1) * tick;
+  end
+
+  wire in_scope = (!cfg_ctrl[CTRL_REF_EN] || (w_full < refi_min)) &&
+      (!cfg_ctrl[CTRL_ZQ_EN] || (w_full < int'(cfg_cal0[CAL_PERIOD_LSB+:16]) * tick)) &&
+      (!cfg_ref1[REF_MR4_EN] || (w_full < int'(cfg_ref1[REF_MR4_PERIOD_LSB+:16]) * tick));
+
+  wire [15:0] pd_idle = cfg_pwr0[15:0];
+  wire [15:0] sr_idle = cfg_pwr0[31:16];
+  wire sr_allowed = cfg_ctrl[CTRL_SR_EN] && sr_lat_ok;
+  wire pd_only = cfg_ctrl[CTRL_PD_EN] && pd_lat_ok && !sr_allowed;
+
+  // --------------------------------------------------------------------------
+  // Count from the threshold to the entry command
+  // --------------------------------------------------------------------------
+  // Armed at every restart of the idle time, and disarmed for good until the
+  // next restart once a condition of the bound fails.
+  logic   armed_sr_q;
+  logic   armed_pd_q;
+  logic   run_sr_q;
+  logic   run_pd_q;
+  int     wait_q;
+  longint cycle_q;
+  longint traffic_q;
+  logic   flight_cause_q;
+
+  wire traffic_slot = slot_valid && !slot_maint;
+  wire restart = (idle_cnt == 16'd0);
+  wire slot_sre = slot_valid && (slot_op == MDC_OP_SRE);
+  wire slot_pde = slot_valid && (slot_op == MDC_OP_PDE);
+  wire start_sr = armed_sr_q && !run_sr_q && (idle_cnt >= sr_idle) && (ref_debt <= 0);
+  wire start_pd = armed_pd_q && !run_pd_q && (idle_cnt >= pd_idle) && (ref_debt <= 0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_sr_q <= 1'b0;
+      armed_pd_q <= 1'b0;
+      run_sr_q   <= 1'b0;
+      run_pd_q   <= 1'b0;
+      wait_q     <= 0;
+      cycle_q    <= 0;
+      traffic_q  <= 0;
+      flight_cause_q <= 1'b0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      flight_cause_q <= flight_only;
+      if (traffic_slot) traffic_q <= cycle_q;
+      wait_q <= wait_q + 1;
+      if (restart) begin
+        armed_sr_q <= 1'b1;
+        armed_pd_q <= 1'b1;
+        run_sr_q   <= 1'b0;
+        run_pd_q   <= 1'b0;
+      end else begin
+        if (!sr_allowed || urgent_pend || !in_scope || slot_sre ||
+            (!run_sr_q && (idle_cnt >= sr_idle) && (ref_debt > 0)))
+          armed_sr_q <= 1'b0;
+        if (!pd_only || urgent_pend || !in_scope || slot_pde ||
+            (!run_pd_q && (idle_cnt >= pd_idle) && (ref_debt > 0)))
+          armed_pd_q <= 1'b0;
+        if (start_sr || start_pd) wait_q <= 1;
+        if (start_sr) run_sr_q <= 1'b1;
+        if (start_pd) run_pd_q <= 1'b1;
+      end
+    end
+  end
+
+  a_sre_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_sr_q && run_sr_q && sr_allowed && !urgent_pend && in_scope |-> wait_q <= w_sr)
+  else $error("no SRE within %0d cycles of the idle time reaching SR_IDLE", w_sr);
+
+  a_pde_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_pd_q && run_pd_q && pd_only && !urgent_pend && in_scope |-> wait_q <= w_pd)
+  else $error("no PDE within %0d cycles of the idle time reaching PD_IDLE", w_pd);
+
+  // The idle time starts no later than D after the last traffic command,
+  // checked where the data in flight was the last cause of a restart
+  a_idle_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart && !idle_restart && flight_cause_q |-> cycle_q - traffic_q <= longint'(d_term))
+  else $error("idle time started %0d cycles after the last traffic command, D is %0d",
+              cycle_q - traffic_q, d_term);
+
+  c_sre_bound :
+  cover property (@(posedge clk) disable iff (!rst_n) run_sr_q && armed_sr_q && slot_sre);
+
+endmodule
+
+bind mdc_chan mdc_power_bound_chk u_power_bound_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_ctrl    (cfg_ctrl),
+    .cfg_ref1    (cfg_ref1),
+    .cfg_ref_rate(cfg_ref_rate),
+    .cfg_pwr0    (cfg_pwr0),
+    .cfg_cal0    (cfg_cal0),
+    .tset_active (tset_active),
+    .slot_valid  (slot_valid),
+    .slot_op     (slot_op),
+    .slot_maint  (slot_maint),
+    .idle_cnt    (u_power.pwr_idle_cnt_q),
+    .pd_lat_ok   (u_power.pd_lat_ok),
+    .sr_lat_ok   (u_power.sr_lat_ok),
+    .urgent_pend (u_power.urgent_pend),
+    .idle_restart(u_power.idle_restart),
+    .flight_only (u_power.traffic_flight && !u_power.traffic_now && !u_power.cal_wake &&
+                  !u_power.seq_busy && u_power.init_done),
+    .ref_debt    (u_refresh.ref_debt_q)
 );

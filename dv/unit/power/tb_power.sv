@@ -560,8 +560,8 @@ module tb_power;
   assign pd_idle_m = cfg_pwr0[15:0];
   assign sr_idle_m = cfg_pwr0[31:16];
 
-  // Idle as the specification defines it. Commands of the manager itself and
-  // refreshes paid for its self-refresh entry belong to the entry.
+  // Idle as the specification defines it. Only traffic, its data in flight,
+  // a handshake, a switch and reset state restart the idle time.
   wire  model_work = (txq_count != 0) || ins_valid || port_chunk_pend;
 
   // The manager sees the insert strobe, the port-side work term and the
@@ -583,9 +583,30 @@ module tb_power;
   end
   wire model_work_seen = (txq_count != 0) || ins_seen_q || port_seen_q;
   longint entry_grant_cyc;
-  wire model_idle_now = !model_work && (data_busy == 0) &&
-      !(slot_valid && slot_src != SRC_POWER && !(slot_src == SRC_REF && ref_prep_req)) &&
-      !(ref_mreq_valid && !ref_prep_req) && !cal_mreq_valid && !cal_wake && !seq_busy;
+  logic model_flight_q;
+  wire model_flight = (slot_valid && slot_src == SRC_TRAFFIC) || (model_flight_q && !pif_idle);
+  wire model_idle_now = !model_work && !model_flight && !cal_wake && !seq_busy && init_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) model_flight_q <= 1'b0;
+    else model_flight_q <= model_flight;
+  end
+
+  // Last traffic command and the maintenance commands since it
+  longint last_traffic_cyc;
+  int     maint_since;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_traffic_cyc <= 0;
+      maint_since <= 0;
+    end else if (slot_valid && slot_src == SRC_TRAFFIC) begin
+      last_traffic_cyc <= cyc;
+      maint_since <= 0;
+    end else if (slot_valid && (slot_src == SRC_REF || slot_src == SRC_CAL ||
+                                (slot_src == SRC_POWER && slot_op == MDC_OP_PDX))) begin
+      maint_since <= maint_since + 1;
+    end
+  end
   wire wake_cause_pd = model_work || ref_mreq_valid || cal_mreq_valid || cal_wake || seq_busy;
   wire wake_cause_sr = model_work || cal_wake || seq_busy;
 
@@ -821,6 +842,68 @@ module tb_power;
       if (cyc - t0 > 40000) fail("no self-refresh exit");
     end
     wait_active(2000);
+  endtask
+
+  // Refreshes fall due far inside SR_IDLE. Each one takes the channel out of
+  // power-down, and it goes back at once after the REFAB with its idle time
+  // still running. SR_LATE is the entry bound of this testbench, in which a
+  // refresh has no tRFCab: data, a power-down exit, three refreshes with their
+  // grant waits, the headroom handshake and the request registers.
+  localparam int SR_LATE = DATA_CYCLES + 2 + 10 + 6 + 3 * (GRANT_MAX_WAIT + 8) + 6 + 16;
+  localparam int PD_AGAIN = 16;
+
+  task automatic test_refresh_in_pd();
+    int intervals[2] = '{150, 60};
+    $display("TEST refresh_in_pd");
+    foreach (intervals[i]) begin
+      int sre0;
+      int pdx0;
+      int pd_sr0;
+      int refs;
+      longint ref_at;
+      quiet_env();
+      tset_tcke = 8'd4;
+      tset_txp  = 8'd6;
+      ref_on = 1'b1;
+      ref_interval = intervals[i];
+      postpone = 4;
+      cfg_ref0 = 32'(postpone);
+      set_config(1, 1, 30, 700, 32'hFFFF_FFFF);
+      open_a_bank();
+      while (model_flight || txq_count != 0) @(posedge clk);
+      sre0   = n_sre;
+      pdx0   = n_pdx;
+      pd_sr0 = n_pd_sr;
+      refs   = 0;
+      ref_at = -1;
+      while (n_sre == sre0) begin
+        @(posedge clk);
+        if (slot_valid && slot_src == SRC_REF && slot_op == MDC_OP_REFAB) begin
+          refs++;
+          // Power-down follows at once only where the idle time has reached PD_IDLE
+          ref_at = (model_idle >= pd_idle_m) ? cyc : -1;
+        end
+        if (slot_valid && slot_src == SRC_POWER && slot_op == MDC_OP_PDE && ref_at >= 0) begin
+          if (cyc - ref_at > PD_AGAIN)
+            fail($sformatf("PDE %0d cycles after a refresh in idle time, at most %0d expected",
+                           cyc - ref_at, PD_AGAIN));
+          ref_at = -1;
+        end
+        if (cyc - last_traffic_cyc > 700 + SR_LATE)
+          fail($sformatf("no SRE within SR_IDLE + %0d cycles of the last traffic command, interval %0d",
+                         SR_LATE, intervals[i]));
+      end
+      if (cyc - last_traffic_cyc < 700) fail("SRE before SR_IDLE");
+      if (refs < 700 / intervals[i] - 1)
+        fail($sformatf("%0d refreshes before SRE at an interval of %0d", refs, intervals[i]));
+      if ((n_pdx - pdx0) - (n_pd_sr - pd_sr0) < 2)
+        fail("power-down was not left for a refresh before self-refresh");
+      $display("RESULT refresh_in_pd interval %0d: SRE %0d cycles after the last traffic command, %0d refreshes and %0d power-down exits for them before it",
+               intervals[i], cyc - last_traffic_cyc, refs, (n_pdx - pdx0) - (n_pd_sr - pd_sr0));
+      wait_cycles(100);
+      inject_chunk();
+      wait_active(3000);
+    end
   endtask
 
   // No entry while work is queued
@@ -1159,6 +1242,7 @@ module tb_power;
 
     test_pd_order();
     test_sr_via_pd();
+    test_refresh_in_pd();
     test_queued_work();
     test_urgent_at_sre();
     test_wake_latency();

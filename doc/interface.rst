@@ -2378,9 +2378,9 @@ before it in which none of the following held:
 - the queue of the channel held an entry, or in the cycle before, a chunk
   was inserted into it or the channel saw its port-side work term set
   (section 7.7),
-- a traffic command was in the slot, or the PHY interface had a command or
-  data in flight in that cycle and in every cycle back to a traffic command
-  in the slot,
+- a traffic command was in the slot, an RD was in the slot in one of the
+  RDLY + RWIN + 1 cycles before, or a WR or MWR was in the slot in one of the
+  WDLY + 1 cycles before (the data time of sections 4.2 and 4.3),
 - a switch or initialization ran, or a PHY update or retraining handshake of
   the channel was being prepared or ran (sections 4.7 and 4.8),
 - STATUS.INIT_DONE was 0.
@@ -2390,7 +2390,8 @@ issues for a queued entry. Every other command is a maintenance command: the
 PRE, PREA, REFAB and REFPB of the refresh engine, the MRR of MR4 polling, ZQS
 and ZQL, and the manager's own PREA, PDE, PDX, SRE and SRX. A maintenance
 command, its request, its device time and its read data never restart the
-idle time. The idle time therefore keeps counting across refreshes, ZQ
+idle time, and neither does a traffic burst that the PHY interface still
+holds after its data time (it only keeps the channel from being quiet). The idle time therefore keeps counting across refreshes, ZQ
 calibrations and MR4 reads that are issued while the channel has no traffic,
 and across an exit from power-down for one of them.
 
@@ -2527,7 +2528,7 @@ W_PD. The values are in cycles of the controller clock at the active set.
     W    = D + P + 3 * F + Z + M + 16
     W_PD = D + tRPab + 2 * F + Z + M + 16
 
-    D = max(RDLY + RWIN, WDLY) + 8
+    D = max(RDLY + RWIN, WDLY) + 2
     P = max(tCKE + tXP, tRPab)
     F = tRPab + tRFCab + C + 8                   all-bank (CTRL.REF_PB at 0)
     F = tRPpb + max(tRFCpb, tpbR2pbR) + 8        per-bank (CTRL.REF_PB at 1)
@@ -2540,8 +2541,8 @@ bound adds the delays listed below, as if they all came together.
 ============ =================================================================
 Term         Delay covered
 ============ =================================================================
-D            Data of the last traffic command in flight, up to the end of
-             the last cycle that restarts the idle time
+D            Data time of the last traffic command, after which the idle
+             time starts
 P            Either an exit from power-down (a PDE just before the idle time
              reached SR_IDLE, PDX after tCKE and tXP after it) or the PREA of
              the entry and tRPab

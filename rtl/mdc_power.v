@@ -17,6 +17,9 @@ module mdc_power (
     input wire [ 7:0] tset_tcke,
     input wire [ 7:0] tset_tsr,
     input wire [11:0] tset_txsr,
+    input wire [ 5:0] tset_rdly,
+    input wire [ 3:0] tset_rwin,
+    input wire [ 5:0] tset_wdly,
     input wire        init_done,
 
     // ------------------------------------------------------------------------
@@ -76,6 +79,7 @@ module mdc_power (
   localparam SR_LAT_W = 13;
   localparam LIMIT_W = 13;
   localparam NUM_LEVELS = 4;
+  localparam DATA_W = 7;
 
   localparam [STATE_W-1:0] ST_ACTIVE = 4'd0;
   localparam [STATE_W-1:0] ST_PD_PREA = 4'd1;
@@ -179,17 +183,37 @@ module mdc_power (
   // Own command in the slot register, which stands for the grant
   wire own_slot = slot_valid && slot_maint && (slot_mreq == MREQ_POWER);
 
-  // Traffic command in the slot, then its data until the PHY interface has
-  // drained. Data of maintenance commands issued meanwhile is counted too.
-  wire traffic_slot = slot_valid && !slot_maint;
-  reg  pwr_flight_q;
+  // Traffic command in the slot, then the data time of a column command in
+  // programmed values (RDLY + RWIN + 1 after RD, WDLY + 1 after WR), so that
+  // data of maintenance commands never extends it.
+  reg  [DATA_W-1:0] pwr_rd_time_q;
+  reg  [DATA_W-1:0] pwr_wr_time_q;
+  reg  [DATA_W-1:0] pwr_data_cnt_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pwr_flight_q <= 1'b0;
-    else pwr_flight_q <= traffic_slot || (pwr_flight_q && !pif_idle);
+    if (!rst_n) begin
+      pwr_rd_time_q <= {DATA_W{1'b0}};
+      pwr_wr_time_q <= {DATA_W{1'b0}};
+    end else begin
+      pwr_rd_time_q <= {1'b0, tset_rdly} + {3'd0, tset_rwin} + 1'b1;
+      pwr_wr_time_q <= {1'b0, tset_wdly} + 1'b1;
+    end
   end
 
-  wire traffic_flight = traffic_slot || (pwr_flight_q && !pif_idle);
+  wire traffic_slot = slot_valid && !slot_maint;
+  wire slot_rd = traffic_slot && (slot_op == MDC_OP_RD);
+  wire slot_wr = traffic_slot && ((slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));
+  wire [DATA_W-1:0] data_left = (pwr_data_cnt_q != {DATA_W{1'b0}}) ?
+      pwr_data_cnt_q - 1'b1 : {DATA_W{1'b0}};
+  wire [DATA_W-1:0] data_load = slot_rd ? pwr_rd_time_q : pwr_wr_time_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pwr_data_cnt_q <= {DATA_W{1'b0}};
+    else if ((slot_rd || slot_wr) && (data_load > data_left)) pwr_data_cnt_q <= data_load;
+    else pwr_data_cnt_q <= data_left;
+  end
+
+  wire traffic_flight = traffic_slot || (pwr_data_cnt_q != {DATA_W{1'b0}});
 
   // Maintenance commands and requests leave the idle time running, so that
   // a refresh or ZQ calibration in idle time never holds off self-refresh.

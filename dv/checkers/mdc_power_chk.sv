@@ -29,6 +29,9 @@ module mdc_power_chk (
     input logic        cal_mreq_valid,
     input logic        cal_wake,
     input logic        seq_busy,
+    input logic [ 5:0] tset_rdly,
+    input logic [ 3:0] tset_rwin,
+    input logic [ 5:0] tset_wdly,
     input logic [15:0] idle_cnt
 );
 
@@ -135,24 +138,31 @@ module mdc_power_chk (
   // a handshake, a switch or reset state may restart it.
   logic        ref_ins_q;
   logic        ref_port_q;
-  logic        ref_flight_q;
+  int          ref_data_q;
   logic [15:0] ref_idle_q;
 
   wire         ref_traffic_slot = slot_valid && !slot_maint;
-  wire         ref_flight = ref_traffic_slot || (ref_flight_q && !pif_idle);
+  wire         ref_flight = ref_traffic_slot || (ref_data_q > 0);
   wire         ref_restart = !txq_empty || ref_ins_q || ref_port_q || ref_flight || cal_wake ||
       seq_busy || !init_done;
 
+  // Data time after a traffic column command, in programmed values
+  function automatic int data_time();
+    if (ref_traffic_slot && (slot_op == MDC_OP_RD)) return int'(tset_rdly) + int'(tset_rwin) + 1;
+    if (ref_traffic_slot && (slot_op inside {MDC_OP_WR, MDC_OP_MWR})) return int'(tset_wdly) + 1;
+    return 0;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_ins_q    <= 1'b0;
-      ref_port_q   <= 1'b0;
-      ref_flight_q <= 1'b0;
-      ref_idle_q   <= '0;
+      ref_ins_q  <= 1'b0;
+      ref_port_q <= 1'b0;
+      ref_data_q <= 0;
+      ref_idle_q <= '0;
     end else begin
-      ref_ins_q    <= ins_valid;
-      ref_port_q   <= port_chunk_pend;
-      ref_flight_q <= ref_flight;
+      ref_ins_q  <= ins_valid;
+      ref_port_q <= port_chunk_pend;
+      ref_data_q <= (data_time() > ref_data_q - 1) ? data_time() : ((ref_data_q > 0) ? ref_data_q - 1 : 0);
       if (ref_restart) ref_idle_q <= '0;
       else if (ref_idle_q != 16'hFFFF) ref_idle_q <= ref_idle_q + 16'd1;
     end
@@ -209,6 +219,9 @@ bind mdc_power mdc_power_chk u_power_chk (
     .cal_mreq_valid (cal_mreq_valid),
     .cal_wake       (cal_wake),
     .seq_busy       (seq_busy),
+    .tset_rdly      (tset_rdly),
+    .tset_rwin      (tset_rwin),
+    .tset_wdly      (tset_wdly),
     .idle_cnt       (pwr_idle_cnt_q)
 );
 
@@ -261,7 +274,7 @@ module mdc_power_bound_chk (
     int refi;
     tick = max2(field(TS_TICK_LSB, TS_TICK_W), 1);
     d_term = max2(field(TS_RDLY_LSB, TS_RDLY_W) + field(TS_RWIN_LSB, TS_RWIN_W),
-                  field(TS_WDLY_LSB, TS_WDLY_W)) + 8;
+                  field(TS_WDLY_LSB, TS_WDLY_W)) + 2;
     p_term = max2(field(TS_TCKE_LSB, TS_TCKE_W) + field(TS_TXP_LSB, TS_TXP_W),
                   field(TS_TRPAB_LSB, TS_TRPAB_W));
     close_out = max2(max2(max2(field(TS_TRAS_LSB, TS_TRAS_W), field(TS_TRTP_LSB, TS_TRTP_W)),

@@ -62,6 +62,9 @@ module tb_power;
   logic [ 7:0] tset_tcke;
   logic [ 7:0] tset_tsr;
   logic [11:0] tset_txsr;
+  logic [ 5:0] tset_rdly;
+  logic [ 3:0] tset_rwin;
+  logic [ 5:0] tset_wdly;
   logic        init_done;
   logic        txq_empty;
   wire         ins_valid;
@@ -106,6 +109,9 @@ module tb_power;
       .tset_tcke      (tset_tcke),
       .tset_tsr       (tset_tsr),
       .tset_txsr      (tset_txsr),
+      .tset_rdly      (tset_rdly),
+      .tset_rwin      (tset_rwin),
+      .tset_wdly      (tset_wdly),
       .init_done      (init_done),
       .txq_empty      (txq_empty),
       .ins_valid      (ins_valid),
@@ -583,13 +589,17 @@ module tb_power;
   end
   wire model_work_seen = (txq_count != 0) || ins_seen_q || port_seen_q;
   longint entry_grant_cyc;
-  logic model_flight_q;
-  wire model_flight = (slot_valid && slot_src == SRC_TRAFFIC) || (model_flight_q && !pif_idle);
+  // A traffic RD restarts it for RDLY + RWIN + 1 cycles after its slot cycle
+  int model_data_q;
+  wire model_flight = (slot_valid && slot_src == SRC_TRAFFIC) || (model_data_q > 0);
   wire model_idle_now = !model_work && !model_flight && !cal_wake && !seq_busy && init_done;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) model_flight_q <= 1'b0;
-    else model_flight_q <= model_flight;
+    if (!rst_n) model_data_q <= 0;
+    else if (slot_valid && slot_src == SRC_TRAFFIC && slot_op == MDC_OP_RD &&
+             int'(tset_rdly) + int'(tset_rwin) + 1 > model_data_q - 1)
+      model_data_q <= int'(tset_rdly) + int'(tset_rwin) + 1;
+    else if (model_data_q > 0) model_data_q <= model_data_q - 1;
   end
 
   // Last traffic command and the maintenance commands since it
@@ -1232,6 +1242,10 @@ module tb_power;
     tset_tcke = 8'd4;
     tset_tsr = 8'd8;
     tset_txsr = 12'd40;
+    // Read data time of 8 cycles, as DATA_CYCLES
+    tset_rdly = 6'd5;
+    tset_rwin = 4'd2;
+    tset_wdly = 6'd4;
     set_config(0, 0, 64, 4096, 32'hFFFF_FFFF);
     init_done = 1'b0;
     repeat (5) @(posedge clk);

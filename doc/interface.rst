@@ -1845,10 +1845,13 @@ that raise the debt, so a change of refresh rate moves both together.
 
 For pull-in the engine counts its channel as idle while the queue of the
 channel is empty, no chunk waits for the channel (section 15) and the PHY
-interface has no command or data in flight. The engine registers this state
-before it uses it. Refreshes are pulled in ahead of time while the channel
-has been idle for more than REF0.IDLE cycles as seen by the engine and the
-debt is above -REF0.PULLIN. A pull-in stops when traffic arrives. No refresh
+interface has no command or data in flight. A PREA, PDE, PDX, SRE or SRX of
+the power-state manager in the slot does not end this state, and the state
+of the cycle before is kept for that cycle. A channel that leaves power-down
+for a pull-in therefore still has the pull-in requested after its PDX. The
+engine registers this state before it uses it. Refreshes are pulled in ahead
+of time while the channel has been idle for more than REF0.IDLE cycles as
+seen by the engine and the debt is above -REF0.PULLIN. A pull-in stops when traffic arrives. No refresh
 is pulled in on idle time (unforced and with the debt at 0 or below) in a
 slot later than four cycles after the first cycle in which a chunk waits for
 the channel or a request is in its queue. The four cycles are the register

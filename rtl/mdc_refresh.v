@@ -400,6 +400,12 @@ module mdc_refresh (
   // The idle terms arrive late from the queue and the ports, so they are
   // registered here before any policy uses them.
   reg ref_quiet_q;
+
+  // A command of the power-state manager in the slot keeps the idle state of
+  // the cycle before. Otherwise the PDX that a pull-in causes restarts the
+  // idle count and withdraws the pull-in that it was issued for.
+  wire power_slot = slot_valid && slot_maint && (slot_mreq == MDC_MREQ_POWER[1:0]);
+  wire idle_now = chan_idle || (power_slot && ref_quiet_q);
   reg [IDLE_W-1:0] ref_idle_cnt_q;
   reg ref_idle_ok_q;
 
@@ -409,7 +415,7 @@ module mdc_refresh (
       ref_idle_cnt_q <= {IDLE_W{1'b0}};
       ref_idle_ok_q <= 1'b0;
     end else begin
-      ref_quiet_q   <= chan_idle && !port_chunk_pend;
+      ref_quiet_q   <= idle_now && !port_chunk_pend;
       ref_idle_ok_q <= ref_quiet_q && (ref_idle_cnt_q >= cfg_idle);
       if (!ref_quiet_q) ref_idle_cnt_q <= {IDLE_W{1'b0}};
       else if (ref_idle_cnt_q != {IDLE_W{1'b1}}) ref_idle_cnt_q <= ref_idle_cnt_q + 1'b1;

@@ -17,6 +17,9 @@ module mdc_power (
     input wire [ 7:0] tset_tcke,
     input wire [ 7:0] tset_tsr,
     input wire [11:0] tset_txsr,
+    input wire [ 5:0] tset_rdly,
+    input wire [ 3:0] tset_rwin,
+    input wire [ 5:0] tset_wdly,
     input wire        init_done,
 
     // ------------------------------------------------------------------------
@@ -76,6 +79,7 @@ module mdc_power (
   localparam SR_LAT_W = 13;
   localparam LIMIT_W = 13;
   localparam NUM_LEVELS = 4;
+  localparam DATA_W = 7;
 
   localparam [STATE_W-1:0] ST_ACTIVE = 4'd0;
   localparam [STATE_W-1:0] ST_PD_PREA = 4'd1;
@@ -176,11 +180,45 @@ module mdc_power (
   wire wake_any = traffic_now || cal_wake || seq_busy;
   wire wake_pd = wake_any || ref_mreq_valid || cal_mreq_valid;
 
-  // Own command in the slot register, which stands for the grant. The
-  // manager's own commands do not end the idle time, so that the PREA and
-  // PDE of an entry leave the count toward self-refresh running.
+  // Own command in the slot register, which stands for the grant
   wire own_slot = slot_valid && slot_maint && (slot_mreq == MREQ_POWER);
-  wire busy_now = wake_pd || (!pif_idle && !own_slot);
+
+  // Traffic command in the slot, then the data time of a column command in
+  // programmed values (RDLY + RWIN + 1 after RD, WDLY + 1 after WR), so that
+  // data of maintenance commands never extends it.
+  reg  [DATA_W-1:0] pwr_rd_time_q;
+  reg  [DATA_W-1:0] pwr_wr_time_q;
+  reg  [DATA_W-1:0] pwr_data_cnt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_rd_time_q <= {DATA_W{1'b0}};
+      pwr_wr_time_q <= {DATA_W{1'b0}};
+    end else begin
+      pwr_rd_time_q <= {1'b0, tset_rdly} + {3'd0, tset_rwin} + 1'b1;
+      pwr_wr_time_q <= {1'b0, tset_wdly} + 1'b1;
+    end
+  end
+
+  wire traffic_slot = slot_valid && !slot_maint;
+  wire slot_rd = traffic_slot && (slot_op == MDC_OP_RD);
+  wire slot_wr = traffic_slot && ((slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));
+  wire [DATA_W-1:0] data_left = (pwr_data_cnt_q != {DATA_W{1'b0}}) ?
+      pwr_data_cnt_q - 1'b1 : {DATA_W{1'b0}};
+  wire [DATA_W-1:0] data_load = slot_rd ? pwr_rd_time_q : pwr_wr_time_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pwr_data_cnt_q <= {DATA_W{1'b0}};
+    else if ((slot_rd || slot_wr) && (data_load > data_left)) pwr_data_cnt_q <= data_load;
+    else pwr_data_cnt_q <= data_left;
+  end
+
+  wire traffic_flight = traffic_slot || (pwr_data_cnt_q != {DATA_W{1'b0}});
+
+  // Maintenance commands and requests leave the idle time running, so that
+  // a refresh or ZQ calibration in idle time never holds off self-refresh.
+  wire idle_restart = traffic_now || traffic_flight || cal_wake || seq_busy || !init_done;
+  wire chan_quiet = !ref_mreq_valid && !cal_mreq_valid && (pif_idle || own_slot);
 
   // Entry is abandoned on any of these in the cycle they are seen, so that
   // no PREA, PDE or SRE is granted in that cycle.
@@ -194,15 +232,14 @@ module mdc_power (
   // ==========================================================================
 
   reg [IDLE_W-1:0] pwr_idle_cnt_q;
-  wire grant_exit = own_slot && ((pwr_state_q == ST_PD_EXIT) || (pwr_state_q == ST_SR_EXIT));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pwr_idle_cnt_q <= {IDLE_W{1'b0}};
-    else if (busy_now || grant_exit) pwr_idle_cnt_q <= {IDLE_W{1'b0}};
+    else if (idle_restart) pwr_idle_cnt_q <= {IDLE_W{1'b0}};
     else if (pwr_idle_cnt_q != {IDLE_W{1'b1}}) pwr_idle_cnt_q <= pwr_idle_cnt_q + 1'b1;
   end
 
-  wire idle_ok = !busy_now && !urgent_pend && init_done;
+  wire idle_ok = !idle_restart && chan_quiet && !urgent_pend;
   wire pd_go = cfg_pd_en && idle_ok && (pwr_idle_cnt_q >= cfg_pd_idle) && pd_lat_ok;
   wire sr_go = cfg_sr_en && idle_ok && (pwr_idle_cnt_q >= cfg_sr_idle) && sr_lat_ok;
   wire any_open = |sched_bank_open;

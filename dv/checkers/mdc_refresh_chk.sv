@@ -14,6 +14,9 @@ module mdc_refresh_chk (
     input logic        mreq_force,
     input logic [15:0] mreq_banks,
     input logic        slot_own,
+    input logic        slot_valid,
+    input logic        slot_maint,
+    input logic [ 1:0] slot_mreq,
     input logic [ 4:0] slot_op,
     input logic [ 3:0] slot_bank,
     input logic        grant_close,
@@ -266,10 +269,19 @@ module mdc_refresh_chk (
   // --------------------------------------------------------------------------
   // The idle inputs are registered once, so a refresh requested on idle time
   // can still be granted in the cycle after they fall and reach the slot a
-  // cycle later, and never later than that.
+  // cycle later, and never later than that. A command of the power-state
+  // manager in the slot keeps the idle state of the cycle before.
+  logic chk_idle_q;
+  wire  power_slot = slot_valid && slot_maint && (slot_mreq == 2'(MDC_MREQ_POWER));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_idle_q <= 1'b0;
+    else chk_idle_q <= (chan_idle || (power_slot && chk_idle_q)) && !port_chunk_pend;
+  end
+
   a_pull_stop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pull_grant |-> $past(chan_idle && !port_chunk_pend, 3))
+      pull_grant |-> $past(chk_idle_q, 2))
   else $error("refresh pulled in two cycles after traffic for the channel");
 
   c_pull_stop :
@@ -299,6 +311,9 @@ bind mdc_refresh mdc_refresh_chk u_refresh_chk (
     .mreq_force    (mreq_force),
     .mreq_banks    (mreq_banks),
     .slot_own      (slot_own),
+    .slot_valid    (slot_valid),
+    .slot_maint    (slot_maint),
+    .slot_mreq     (slot_mreq),
     .slot_op       (slot_op),
     .slot_bank     (slot_bank),
     .grant_close   (grant_close),

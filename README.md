@@ -262,54 +262,27 @@ remaining pull-in failures are listed under known issues.
 
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
-in `dv/known_failures.txt`. Because of the long soak item, this source is not a
-release: the per-bank soak and the long per-bank soak still stop on the
-device model's pull-in check, and it is not known whether the engine or the
-model is at fault.
+in `dv/known_failures.txt`. This source is not a release: the per-bank half
+of `top-fsp_tick_realtime` stops on a refresh debt over POSTPONE that is not
+traced to the engine or the device model, and the pick loop misses 600 MHz.
 
-- `top-soak` is listed as failing. On seed 1 it stopped in its per-bank
-  half in the coverage build of a `make ci` run of this source with the
-  withdrawn calibration change (below), where a REFPB of channel 0 at cycle
-  94,263 took the device model's debt to -10 against PULLIN 8. It passed in
-  the `make ci` run of this source and on seeds 1 to 3 in the plain build.
-  The runs differ only in their random initial state. This is the device
-  model's pull-in check of the long per-bank soak item below, and it is not
-  traced. The engine's own pull-in assertion did not fire.
-- A change that counted the ZQ calibration and retraining intervals on the
-  shared refresh tick, and formed the tick's next state ahead of its carry
-  select, was withdrawn from this source, because `unit-calib` failed on
-  seed 3 in the coverage build of `make ci` (refresh debt 3 over POSTPONE 2
-  in the random part, after a reset in mid-run) while passing seeds 1 to 3
-  in the plain build. The cause was traced to the unit testbench: its
-  refresh model kept counting debt while its power model held the channel
-  in self-refresh, where the device refreshes itself. With that corrected,
-  `unit-calib` passed seeds 1 to 3 in both builds, but the change was not
-  run through `make ci` again and is not in this source. The two items
-  below stand because of it.
-- The ZQ calibration and retraining intervals are still counted by a
-  prescaler of the calibration manager, which keeps its count of cycles
-  across a swap and only changes its end value, so each switch can move
-  those intervals by up to one tick against time.
-- The tick (Design Description, section 6.7) feeds the error term's carry
-  into its 33-bit phase add in the same cycle. By `make synth DESIGN=mdc_tick`
-  it misses 600 MHz at the slow corner by 243.7 ps.
-- `top-cal_train_update` passes on seed 1, which `make ci` runs, and fails
-  on seed 2 in the plain build. The port-level monitor of section 12.7
-  stops the run at cycle 2,897, where channel 1 issues an idle pull-in REFAB
-  alone with device-model debts of -6 and -7, PULLIN 8. Channel 0 had issued
-  a ZQS and its own REFAB alone at cycles 2,675 and 2,676. The monitor takes
-  its debts from the device model (below), so an engine at its own limit of
-  -8 would make the lone REFAB legal, as in an earlier long-soak failure. It
-  was not traced.
-- The refresh tick cannot follow time inside the clock-manager handshake,
-  because the controller does not see when the clock takes its new period
-  there (Interface Specification, section 12.1). The clock-manager model
-  changes the period 6 cycles before `clkm_ack` is registered high, so each
-  switch moves the tick by 6 cycles times the difference of the two periods,
-  up to 50,000 ps (one tick) between set points 0 and 3. The moves cancel
-  over switches that return to a set point, and the device model places its
-  dues by the same rule, but the device itself counts time. A fixed change
-  point in section 4.6 would remove the error.
+- `top-soak` is listed as failing. With the device model that counts refresh
+  time from the clock (section 12.1) it passed seeds 1 and 2 in the plain
+  build on the RTL before the power-state change, and failed seed 3 only on
+  its every-feature check, because channel 0 never entered self-refresh.
+  The earlier stop on the device model's pull-in check (seed 1, coverage
+  build, REFPB of channel 0 at cycle 94,263) was made with the former device
+  model, which knew the engine's tick phase only to within one tick.
+- `top-fsp_tick_realtime` fails on seeds 1 and 2 in its per-bank half; its
+  all-bank half passes 22 switches through all four set points with the
+  debt at POSTPONE or -PULLIN before most of them. At the first per-bank
+  switch (POSTPONE 4, PULLIN 4, SWITCH_WIN 5) the switch window opens with
+  the device model's debt at 0 where section 12.4 needs -1 or less, and the
+  debt then reaches 5 against POSTPONE 4 (cycle 80,471 on seed 1). The
+  model keeps every due placement that the specification allows, so either
+  the engine counts one due too few or it breaks section 12.4. Not traced.
+  That the test fails with the former change point of the clock-manager
+  model was not shown.
 - A port's regulated share is guaranteed per channel, not at the port
   (Interface Specification, section 10.4), and `top-qos_share` checks it
   per channel. Port 0 (RATE 32) moves 4,851 chunks at its AXI interface on
@@ -346,20 +319,31 @@ model is at fault.
 - A joined refresh that the other channel is ready for is requested forced,
   so the block's check that a pull-in stops under traffic no longer covers
   refreshes joined as a pull-in.
-- Found by reasoning, with no test: in per-bank mode a refresh at its
-  deadline keeps its pair until its REFPB goes out (section 12.3), so a pair
-  that reaches its age deadline meanwhile waits for that refresh first.
-  Whether the constant 8 of the per-bank row of the programming condition
-  (section 12.8) covers that wait at the tightest programming is not worked
-  out.
-- Queued reads are guaranteed to progress only inside the all-bank progress
-  row of section 12.8 (228 cycles at the top set point). Between that row and
-  the deadline row (189 cycles) every deadline is met, but a read can wait
-  without bound: at 189 cycles with update windows on the two channels in
-  turn, the queued reads did not complete within 40,000 cycles after the
-  last window, because a row opened between refreshes is closed by the next
-  forced refresh before its RD. Progress in per-bank mode and with writes
-  queued is not worked out.
+- In per-bank mode a refresh at its deadline keeps its pair until its REFPB
+  goes out (section 12.3), so a pair that reaches its age deadline meanwhile
+  waits. The constant 8 of the per-bank row of section 12.8 does not cover
+  that wait, so the engine now forces a pair by age one interval early while
+  the next due forces a refresh through the debt. `top-refpb_age_wait`
+  builds the case at the tightest per-bank programming (62 cycles at the
+  top set point, POSTPONE 1). On the engine before the early force it
+  stopped on the device model's deadline check at cycle 1,864 (bank 0
+  unrefreshed for 994 cycles). With the early force every deadline holds,
+  but the test fails its own reach check ("no pair was refreshed by age
+  right after a refresh at its deadline"), which was written for the former
+  sequence and not updated, so it is listed as failing. The per-bank row
+  also assumes that the close-out of a pair under traffic is no longer than
+  tpbR2pbR, which STATUS.REF_UNMET does not check (set point 3 of the
+  testbench has 12 cycles against 9).
+- Queued reads are guaranteed to progress only inside the progress condition
+  of section 12.8, which STATUS.PROG_UNMET and its interrupt report. Its
+  per-bank rows and its rows with writes queued are sufficient, not exact.
+  At the top set point the reset SCHED0 (batch length 32) is outside the
+  per-bank row with writes (at most 19), so PROG_UNMET is 1 in per-bank mode
+  there. The rows with writes do not cover direction turns for urgent
+  display reads, or a read past its starvation limit that waits for a write
+  past its own. `top-ref_prog_row`, `top-ref_prog_unmet` and
+  `top-ref_prog_pb` check the flag on both sides of the rows and the read
+  progress bound at the all-bank row.
 - Timing closure at 600 MHz is not reached. `make synth` on the full design
   gives 676,060 cells and a worst slack of -550.9 ps at the slow corner, on
   the source before the last two sets of refresh-engine changes (Design
@@ -369,18 +353,34 @@ model is at fault.
   through the pick, and the timing engine's registered terms (-179.8 ps per
   bank, -91.7 ps and -51.4 ps channel-wide). The power-state entry drop of
   section 15 now gates `slot_valid` with one term from registers, which
-  lengthens every path from the slot register by about one gate; the full
-  design was not synthesized again.
+  lengthens every path from the slot register by about one gate.
+  `make synth DESIGN=mdc_chan` on the source before the one-hot slot fields
+  gives -641.8 ps (from the channel's urgency input through the entry drop
+  to the head registers) and -492.5 ps from the slot register to the head
+  registers, where one inverted opcode bit drives 111 pins (Design
+  Description, section 2.1). The slot register now also holds the command
+  class and bank in one-hot form, read by the timing engine, the bank state
+  and the scheduler's second stage. With them `make synth DESIGN=mdc_sched`
+  gives -336.1 ps on the entry-drop path to a checker-only output (was
+  -222.8 ps) and +482.1 ps from the slot register to itself, and
+  `make synth DESIGN=mdc_timing` +198.8 ps. Neither `make synth DESIGN=mdc_chan`
+  nor the full design was run on it. The rest of the restructuring of
+  section 2.1 (copies per consumer group, legality from registers, grant
+  last) is not built, and the eight findings on its plan (Mamey-DMC Design
+  Review, section 5) have no tests yet.
 - `make pnr` is not complete. Under the present constraints (hold
   uncertainty 20 ps, the port delays' insertion spread taken inside each
-  corner, Design Description, section 9.1) nine runs pass, each with every
+  corner, Design Description, section 9.1) ten runs pass, each with every
   net routed, no DRC violation and `rst_n` timed. The figures are cells,
   setup slack at the slow corner and hold slack at the fast corner. On this
   source: `mdc_addr_map` (`make pnr RUNS=mdc_addr_map`: 2,979 cells,
   381.2 ps and 18.1 ps), `mdc_port_split` (`make pnr RUNS=mdc_port_split`:
   3,881 cells, 354.1 ps and 19.7 ps) and `mdc_refresh`
   (`make pnr RUNS=mdc_refresh`: 6,951 cells, 29.0 ps and 16.2 ps; the
-  estimate before detailed routing was -8.9 ps, so the margin is thin). On
+  estimate before detailed routing was -8.9 ps, so the margin is thin),
+  the last on the refresh engine before its progress status and early age
+  force, and `mdc_tick` (`make pnr RUNS=mdc_tick`: 5,119 cells, 36.1 ps and
+  18.9 ps). On
   the source before the tick and owed-refresh changes: `mdc_power`
   (`make pnr RUNS=mdc_power`: 839 cells, 225.2 ps and 25.9 ps),
   `mdc_port_bresp` (`make pnr RUNS=mdc_port_bresp`: 2,375 cells, 494.9 ps
@@ -397,14 +397,18 @@ model is at fault.
   buffers and reached +109.2 ps of setup slack before detailed routing, whose
   first pass ended with 6,305 violations; it was stopped in the second pass
   after 82 minutes. `mdc_hazard_rd4` stopped once at the hold-repair buffer
-  limit under the former constraints and was not run again. The write
-  buffer, timing engine, queue, scheduler, port front end and register block
-  and the tick were not laid out, and the channel wrapper and top level
-  cannot be laid out on this machine.
-- Gate level (`make gate`) passes on netlists synthesized by
-  `make gate-netlists` from the RTL of commit 72c0e28, which differs from
-  this source only in the withdrawn calibration and tick change (above), for `mdc_timing`, `mdc_refresh`, `mdc_power`,
-  `mdc_calib`, `mdc_phy_if`, `mdc_hazard`, `mdc_qos_arb` and `mdc_tick`.
+  limit under the former constraints and was not run again. A run of the
+  write buffer (`make pnr RUNS=mdc_port_wbuf`) was stopped in global routing
+  after about an hour, when other builds had filled the machine's memory.
+  The write buffer, timing engine, queue, scheduler, port front end and
+  register block have no finished layout, and the channel wrapper and top
+  level cannot be laid out on this machine.
+- Gate level (`make gate`) was not run on this source. It passed on
+  netlists synthesized by `make gate-netlists` from the RTL of commit
+  72c0e28 for `mdc_timing`, `mdc_refresh`, `mdc_power`, `mdc_calib`,
+  `mdc_phy_if`, `mdc_hazard`, `mdc_qos_arb` and `mdc_tick`. The timing
+  engine, refresh engine and power-state manager have new ports in this
+  source, so those netlists no longer fit it.
   The X-start reset check in Icarus keeps 36 control bits known for 64
   cycles, with 932 of 1,066 payload bits unknown, and `smoke` seed 1 passes
   in Verilator with the same netlists in 806 cycles. The tick netlist runs

@@ -212,7 +212,8 @@ Name        Dir   Width  Meaning
 =========== ===== ====== ======================================================
 clkm_req    out   1      Clock change request
 clkm_fsp    out   2      Target set point, stable while clkm_req is high
-clkm_ack    in    1      The clock runs at the period of clkm_fsp
+clkm_ack    in    1      The clock runs at the period of clkm_fsp from the
+                         next cycle (section 4.6)
 =========== ===== ====== ======================================================
 
 3. Clock and reset
@@ -1968,13 +1969,15 @@ Before SRE the engine brings the debt down to 0 or below. The device refreshes
 itself in self-refresh, so no refresh falls due between SRE and SRX, and at
 SRX the debt restarts at 0 with every bank counted as refreshed.
 
-The device model checks the two rules below in time, using the tick length of
-the active set. It places the dues on the tick of section 12.1, clock-manager
-handshakes included, and measures bank ages in time. It allows one tick of
-tolerance, and for the interval in which the multiplier changed it uses the
-longer of the old and new intervals.
+The device model checks the two rules below. It counts refresh time from the
+clock edges and places the dues by section 12.1 from the tick phase of the
+last initialization and the engine's start. Where the ports leave that phase
+or start open, it keeps every placement the specification allows and reports
+a limit only when every placement breaks it. Bank ages are measured in time
+with one tick of tolerance, and the longer of the old and new intervals is
+used while a new code settles.
 
-- The debt never exceeds POSTPONE.
+- The debt never exceeds POSTPONE, or 1 while POSTPONE is 0 (section 12.2).
 - No bank goes longer than (POSTPONE+1) refresh intervals without a refresh.
   The interval is floor(REFIAB * E / 4) ticks in all-bank mode and 8 *
   floor(REFIPB * E / 4) ticks in per-bank mode. Self-refresh counts as

@@ -185,12 +185,15 @@ last was 0 in the runs of cal_zq_ref_owed (seeds 1 to 3), ref_tight_progress,
 ref_temp, soak, refresh_ab, review_t11 and review_join_power (seed 1) on
 this source.
 
-The device model counts refresh dues on a nominal time line that starts with
-the refresh check. A new refresh-rate code sets the interval from the first
-due at least five cycles after beat 0 of its MR4 result, which the PHY model
-hands to the device model with the time of that beat (section 12.1). A due
-that lies within one tick of that point, widened by two cycles on each side,
-takes the longer of the old and new intervals (section 12.6).
+The device model counts refresh time from the clock edges, each cycle adding
+1/TICK of the set whose period it has, and the clock-manager model changes
+the period at its acknowledge (section 4.6). The model keeps one set of dues
+for each tick phase and engine start that the ports leave open (up to 10
+cycles of the reciprocal after initialization, and one cycle on each side)
+and reports a limit only when every set breaks it. A new refresh-rate code
+sets the interval from the first due whose tick is counted five or more
+cycles after beat 0 of its MR4 result, which the PHY model hands to the
+device model with the time of that beat (section 12.1).
 
 The PHY model returns each read burst at an offset k inside its read window
 (section 4.3). In the functional and fault tests k is drawn afresh for every
@@ -760,7 +763,7 @@ that check it.
    * - 12.2, 12.3
      - Age deadline of a pair behind a refresh at its deadline (per-bank)
      - refpb_age_wait (failing)
-     - Per-bank refresh at the shortest interval of the per-bank deadline row (62 cycles at the top set point), POSTPONE 1 and open pages, with idle stretches and reads to every pair, heaviest on pair 0. A REFPB that goes out with the debt at 0 or below while reads have been outstanding for more than 64 cycles counts as forced by age, and the test requires at least one such REFPB right after a REFPB of another pair that went out with the debt at POSTPONE. The device models check every deadline. On this source it fails on seeds 1 and 2 and in the coverage build: a pair pulled in when REF_EN was set (cycle 870) is left to the end of the next round because it always has queued work, the seven other pairs go out at their debt deadline, the last of them 54 cycles (tpbR2pbR) before the pair's limit of 992 cycles plus one tick, and the device model stops the run at cycle 1,864 with bank 0 unrefreshed for 994 cycles.
+     - Per-bank refresh at the shortest interval of the per-bank deadline row (62 cycles at the top set point), POSTPONE 1 and open pages, with idle stretches and reads to every pair, heaviest on pair 0. A REFPB that goes out with the debt at 0 or below while reads have been outstanding for more than 64 cycles counts as forced by age, and the test requires at least one such REFPB right after a REFPB of another pair that went out with the debt at POSTPONE. The device models check every deadline. On the engine before its early age force it failed on seeds 1 and 2 and in the coverage build: a pair pulled in when REF_EN was set (cycle 870) was left to the end of the next round because it always had queued work, the seven other pairs went out at their debt deadline, the last of them 54 cycles (tpbR2pbR) before the pair's limit of 992 cycles plus one tick, and the device model stopped the run at cycle 1,864 with bank 0 unrefreshed for 994 cycles. On this source every deadline holds, and the test fails its reach check (no pair refreshed by age right after a refresh at its deadline), which was not updated to the early force.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)

@@ -270,9 +270,11 @@ traced to the engine or the device model, and the pick loop misses 600 MHz.
   time from the clock (section 12.1) it passed seeds 1 and 2 in the plain
   build on the RTL before the power-state change, and failed seed 3 only on
   its every-feature check, because channel 0 never entered self-refresh.
-  The earlier stop on the device model's pull-in check (seed 1, coverage
-  build, REFPB of channel 0 at cycle 94,263) was made with the former device
-  model, which knew the engine's tick phase only to within one tick.
+  With the power-state change (section 15) seed 1 passes in the plain build;
+  seeds 2 and 3 were not run again. The earlier stop on the device model's
+  pull-in check (seed 1, coverage build, REFPB of channel 0 at cycle
+  94,263) was made with the former device model, which knew the engine's
+  tick phase only to within one tick.
 - `top-fsp_tick_realtime` fails on seeds 1 and 2 in its per-bank half; its
   all-bank half passes 22 switches through all four set points with the
   debt at POSTPONE or -PULLIN before most of them. At the first per-bank
@@ -316,6 +318,16 @@ traced to the engine or the device model, and the pick loop misses 600 MHz.
   debts from the device model. These can hide a split but never fail a
   legal REFAB. The sequencer checker's section 12.7 assertion is the
   internal form and takes the engines' own join flags as its condition.
+- On an intermediate version of the power-state change, where the refresh
+  engine's idle state still ended at the manager's own PDX, `top-pwr_wake_urgent`
+  stopped on an aligned-refresh split (channel 0 REFAB alone at cycle 3,727,
+  both debts 1) in a phase with no power state allowed. It passes with the
+  change as it stands, but the cause of that split was not isolated, so it
+  may still be reachable another way.
+- Found by reasoning, with no test: the service bound U of section 11.6 may
+  undercount one case. Writes spaced just under tWTR_L apart can hold back a
+  starved read for up to (BATCH_MAX + 1) times tWTR_L rather than BATCH_MAX
+  times tCCD_L.
 - A joined refresh that the other channel is ready for is requested forced,
   so the block's check that a pull-in stops under traffic no longer covers
   refreshes joined as a pull-in.
@@ -439,17 +451,15 @@ traced to the engine or the device model, and the pick loop misses 600 MHz.
   point, and `top-sr_urgent_display_sp1` to `_sp3` check both rows at the
   three lower set points. The power-down row is not checked at the top set
   point.
+  In `top-sr_urgent_display` only 1 of its 12 rounds entered self-refresh
+  with the power-state change (worst charge 185 against the bound of 186),
+  so the self-refresh row is thinly exercised there.
 - The refresh-off mix fell by up to 0.33 bytes per cycle on three of its
   four runs with the port front-end changes of section 7.6 (still above
   20.8); the cause is not traced. The refresh-on mix (per-bank refresh)
   fell by up to 0.56 bytes per cycle (23.37 to 22.81 on seed 1 at the start
   of the window) between the source before the last three sets of refresh,
   power and port changes and this one. Which change moved it is not traced.
-- At a low set point self-refresh can be out of reach. A refresh that falls
-  due in power-down ends it and restarts the idle time (section 15), so
-  self-refresh is entered only while SR_IDLE is shorter than the refresh
-  interval in cycles. With SR_IDLE at 700 the testbench's set point 3 wakes
-  for a refresh about every 390 cycles and never enters self-refresh.
 - The wake latency charged to an urgent display read accepted just before a
   power-state entry can exceed the compared tSR+tXSR or tCKE+tXP by
   max(4, 10 - tSR, 14 - tSR - tXSR) or max(4, 10 - tCKE, 14 - tCKE - tXP)

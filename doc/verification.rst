@@ -1084,8 +1084,10 @@ earlier programming it stopped in the all-bank half on the block's pull-in
 assertion. The gap was not seen before either failure, so the seed is kept
 under its own name until they are fixed and the gap can be looked for.
 
-On this source ``make top-soak`` passes on seeds 1 to 3 and
-``make top-soak_refpb_gap`` passes, both in the plain build. The earlier stop
+On this source ``make top-soak`` passes on seeds 1 to 3 in the plain build
+and on seed 1 in the coverage build of ``make ci``, and
+``make top-soak_refpb_gap`` passes. The device model counts refresh time from
+the clock (section 1.3 of this plan describes the model). The earlier stop
 of seed 2 at cycle 103,137, a REFPB of channel 1 that took the device model's
 debt to -10 against PULLIN 8, was traced to the device model. Its refresh
 check started several tens of cycles after the engines, and it took up a new

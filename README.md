@@ -100,16 +100,19 @@ The features below are built and run in the tests of this source.
   recovery. Every PHY and clock-manager handshake input is registered at the
   block boundary.
 - All-bank and per-bank refresh with postponement, pull-in and MR4 polling,
-  with one tick source and the all-bank refreshes of both channels issued in
-  the same cycle.
+  with one tick source that follows time across set-point switches, the
+  all-bank refreshes of both channels issued in the same cycle, and status
+  bits with interrupts for programming that cannot meet every deadline
+  (REF_UNMET) or guarantee progress of queued traffic (PROG_UNMET).
 - Frequency-change sequencer for both channels with held commits, refused
   second requests, a hardware overhead counter (SWITCH_CYC) and device
   initialization from the boot set point. A recovery handshake with each PHY
   brings the devices to a known state from any state a reset can leave them
   in (banks open, power-down, self-refresh, mid-switch, mid-refresh).
-- Power-down and self-refresh on idle, held off by chunks waiting at the
-  ports and by pending urgent display reads, ZQ calibration, retraining and
-  PHY update handshakes.
+- Power-down and self-refresh on idle time that only traffic restarts, so
+  self-refresh is reached at every set point, held off by chunks waiting at
+  the ports and by pending urgent display reads, ZQ calibration, retraining
+  and PHY update handshakes.
 - APB4 register block with four timing sets, each with a shadow and a
   committed copy, status, interrupts and per-channel event counters.
 
@@ -153,8 +156,8 @@ channel and nearly every access needed its own ACT on both channels.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
-| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 21 cycles over 10 back-to-back switches, 17 over all 12 ordered pairs, 11 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
-| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.09% (9,892 of 10,085) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
+| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 17 cycles over 10 back-to-back switches, 13 over all 12 ordered pairs, 11 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
+| Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.26% (9,987 of 10,164) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
 22 cycles over its switches (seeds 1 to 3), and checks on each channel that
@@ -176,9 +179,9 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Hazard tracker: the same for chunks | bounded, no failure to depth 11 at full pool size |
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal; the service bound of the Interface Specification, section 11.6, is also checked by a concurrent assertion in every top-level test (`mdc_progress_chk`) |
 | Reset-value mutants M19, M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m19`, `make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
-| Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on this source |
-| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.5% of lines and 99.4% of branches, no exclusions, 30 of 30 cover properties hit |
-| Mutants (50 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M19, M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 46 killed in the last `make ci`, which prints the counts and fails on any open row |
+| Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on an earlier source with the same models; not run on this source |
+| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.6% of lines and 99.4% of branches, no exclusions, 32 of 32 cover properties hit |
+| Mutants (48 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M19, M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 44 killed in the last `make ci`, which prints the counts and fails on any open row |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 676,060 cells, worst slack -550.9 ps on the source before the last refresh-engine changes, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
 ### Long soak
@@ -186,77 +189,39 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 The long soak runs outside CI as one test per refresh mode, each for 200,000
 cycles and its read-back, with every feature on (Verification Plan, section
 2.6). A run is started by `make top-soak_long_ab SEED=<n>` (all-bank) or
-`make top-soak_long_pb SEED=<n>` (per-bank). The runs were made with
-`+vt_trace` and the simulator arguments of the make target under a limit of
-25 minutes, at most two at a time. For a failing run the cycle is that of
-the first failure, counted by the testbench from the start of the run.
+`make top-soak_long_pb SEED=<n>` (per-bank). The runs below were made on
+this source, in the plain build with the simulator arguments of the make
+target, at most six at a time and under a limit of 25 minutes each. The
+device model counts refresh time from the clock and the clock-manager model
+changes the period at its acknowledge (Interface Specification, section
+4.6). Cycles is the cycle count the test prints at its end.
 
-The first table was run on commit 3cfaf75, whose RTL is that of this
-source, with the device model and soak test of that commit.
+The table below gives every run that finished.
 
-| Seed | Test | Cycles | Result | First failure |
-|---|---|---|---|---|
-| 1 | `top-soak_long_ab` | 203,711 | passing | None |
-| 2 | `top-soak_long_ab` | 204,209 | passing | None |
-| 3 | `top-soak_long_ab` | 203,480 | passing | None |
-| 4 | `top-soak_long_ab` | 204,564 | passing | None |
-| 5 | `top-soak_long_ab` | 204,784 | passing | None |
-| 6 | `top-soak_long_ab` | 204,103 | passing | None |
-| 7 | `top-soak_long_ab` | 204,909 | passing | None |
-| 8 | `top-soak_long_ab` | 203,549 | passing | None |
-| 9 | `top-soak_long_ab` | 203,412 | passing | None |
-| 10 | `top-soak_long_ab` | 203,490 | passing | None |
-| 11 | `top-soak_long_ab` | 10,920 | failing | REFAB of channel 1 alone while channel 0 could join, by the port-level monitor of the Interface Specification, section 12.7 (reported at cycle 11,943) |
-| 12 | `top-soak_long_ab` | 203,400 | passing | None |
-| 1 | `top-soak_long_pb` | 117,762 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 0, code 1 |
-| 2 | `top-soak_long_pb` | 61,751 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 3, code 7 |
-| 3 | `top-soak_long_pb` | 41,505 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 1, code 2 |
-| 4 | `top-soak_long_pb` | 67,411 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 0, code 1 |
-| 5 | `top-soak_long_pb` | 45,269 | failing | Debt 9 against POSTPONE 8 on channel 0 at set point 3, code 5 |
-| 6 | `top-soak_long_pb` | 153,036 | failing | REFPB of channel 1 takes the debt to -10 against PULLIN 8 at set point 1, code 0 |
-| 7 | `top-soak_long_pb` | 204,307 | passing | None |
-| 8 | `top-soak_long_pb` | 203,617 | failing | Channel 0 never issued SRE (the run itself completed without a violation) |
-| 9 | `top-soak_long_pb` | 82,508 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 3, code 7 |
-| 10 | `top-soak_long_pb` | 204,168 | failing | Debt 9 against POSTPONE 8 on channel 1 at set point 1, code 3, in the read-back |
-| 11 | `top-soak_long_pb` | 22,749 | failing | Debt 9 against POSTPONE 8 on channel 0 at set point 3, code 5 |
-| 12 | `top-soak_long_pb` | 90,545 | failing | REFPB of channel 1 takes the debt to -9 against PULLIN 8 at set point 2, code 1 |
+| Seed | Test | Cycles | Result |
+|---|---|---|---|
+| 1 | `top-soak_long_pb` | 204,264 | passing |
+| 2 | `top-soak_long_pb` | 203,756 | passing |
+| 3 | `top-soak_long_pb` | 203,785 | passing |
+| 4 | `top-soak_long_pb` | 203,898 | passing |
+| 5 | `top-soak_long_pb` | 204,177 | passing |
+| 6 | `top-soak_long_pb` | 203,584 | passing |
+| 7 | `top-soak_long_pb` | 203,821 | passing |
+| 8 | `top-soak_long_pb` | 205,309 | passing |
+| 9 | `top-soak_long_pb` | 203,419 | passing |
+| 10 | `top-soak_long_pb` | 203,784 | passing |
+| 1 | `top-soak_long_ab` | 203,581 | passing |
+| 2 | `top-soak_long_ab` | 204,170 | passing |
+| 3 | `top-soak_long_ab` | 203,729 | passing |
+| 4 | `top-soak_long_ab` | 203,897 | passing |
+| 5 | `top-soak_long_ab` | 203,442 | passing |
 
-The code is the refresh-rate code of the device model, and the debts are
-those of the device model. The failures were traced with copies of the
-testbench that also print the engines' dues and debts. On that commit the
-soak started the device models' refresh check about 56 cycles after
-initialization had set REF_EN, while section 12.6 starts it in the first
-cycle with REF_EN and INIT_DONE both 1. The models therefore missed the
-idle pull-in that each engine issued at cycle 857 (REFPB) or 859 (REFAB),
-and the engine's debt stayed one below the model's until the next SRX. The
-engine reached its own POSTPONE when the model counted 9, and in all-bank
-seed 11 the monitor took channel 0 at -7 while its engine stood at -8. The
-late start also placed the model's dues about 93 ns after the engine's, more
-than the one tick that the model allows, and the model took up a new MR4
-code two cycles after beat 0 of its result where the engine takes five, so
-a new code could take effect one interval apart in the two (per-bank seed
-11: a change from code 0 to 5 at cycle 21,203 left the engine three dues
-behind the model). None of these failures was a missed deadline of the
-engine, whose own debt assertions did not fire.
-
-The soak now sets REF_EN with a write of its own and starts the models'
-check with it, the model takes up a new code five cycles after beat 0
-(section 12.1), and commands count toward the soak's every-feature check
-only while the check runs. The second table was run with that device model
-and soak start on the RTL of this source, before the change to the
-every-feature count.
-
-| Seed | Test | Cycles | Result | First failure |
-|---|---|---|---|---|
-| 1 | `top-soak_long_pb` | 171,123 | failing | device model's pull-in check |
-| 2 | `top-soak_long_pb` | 204,224 | passing | None |
-| 3 | `top-soak_long_pb` | 72,586 | failing | device model's pull-in check |
-| 4 | `top-soak_long_pb` | 132,971 | failing | device model's pull-in check |
-| 5 | `top-soak_long_pb` | 132,990 | failing | device model's pull-in check |
-| 6 | `top-soak_long_pb` | 107,490 | failing | device model's pull-in check |
-
-Seeds 7 to 12 and the all-bank half were not run with this model. The
-remaining pull-in failures are listed under known issues.
+Before the clock change point was fixed and the device model counted refresh
+time from the clock, `top-soak_long_pb` stopped on the device model's
+pull-in check on seeds 1, 3, 4, 5 and 6 of six, because the model knew the
+engine's tick phase only to within one tick. Before the power-state change,
+with the new device model, seeds 1 to 7 ran without a refresh or timing
+violation and failed only because a channel never entered self-refresh.
 
 ## Known issues
 
@@ -266,15 +231,6 @@ in `dv/known_failures.txt`. This source is not a release: the per-bank half
 of `top-fsp_tick_realtime` stops on a refresh debt over POSTPONE that is not
 traced to the engine or the device model, and the pick loop misses 600 MHz.
 
-- `top-soak` is listed as failing. With the device model that counts refresh
-  time from the clock (section 12.1) it passed seeds 1 and 2 in the plain
-  build on the RTL before the power-state change, and failed seed 3 only on
-  its every-feature check, because channel 0 never entered self-refresh.
-  With the power-state change (section 15) seed 1 passes in the plain build;
-  seeds 2 and 3 were not run again. The earlier stop on the device model's
-  pull-in check (seed 1, coverage build, REFPB of channel 0 at cycle
-  94,263) was made with the former device model, which knew the engine's
-  tick phase only to within one tick.
 - `top-fsp_tick_realtime` fails on seeds 1 and 2 in its per-bank half; its
   all-bank half passes 22 switches through all four set points with the
   debt at POSTPONE or -PULLIN before most of them. At the first per-bank
@@ -430,13 +386,16 @@ traced to the engine or the device model, and the pick loop misses 600 MHz.
   gate level, because their instances set parameters and no shell checks
   them. The full `mdc_top` netlist does not fit the Icarus compiler in
   7 GB.
-- `make ci` took 26 min 47 s in a clean clone with an empty HOME on this
-  eight-core machine, against an aim of 30 minutes, with nothing else
-  running. It passed: all 194 jobs passed, and no listed known failure
-  failed. Of the 50 mutant rows 46 were killed, 3 proved equivalent and 1
-  waived, and coverage was 94.5% of lines and 99.4% of branches with all
-  30 cover properties hit. Only the README and the Verification Plan
-  changed after the run.
+- `make ci` took 38 min 30 s in a clean clone with an empty HOME on this
+  eight-core machine, against an aim of 30 minutes, with up to six long-soak
+  and integration simulations running beside it. It passed: 176 jobs passed,
+  none failed, and the two listed known failures failed as listed. Of the 48
+  mutant rows 44 were killed, 3 proved equivalent and 1 waived, and coverage
+  was 94.6% of lines and 99.4% of branches with all 32 cover properties hit.
+  Only the README, the Verification Plan, section 12.6 and table 2.5 of the
+  Interface Specification and `dv/known_failures.txt` (where `top-soak` was
+  taken off after it passed in that run and on seeds 2 and 3 in the plain
+  build) changed after the run.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).

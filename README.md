@@ -250,23 +250,6 @@ traced to the engine or the device model, and the pick loop misses 600 MHz.
   the window. Passing the credit dropped at one channel to the other was
   tried on a copy of the design and moved fewer chunks (4,707 and 4,783 on
   seeds 1 and 2), so it was not kept.
-- The long per-bank soak still fails. On the RTL of this source, with the
-  device model taking up a new MR4 code five cycles after beat 0 of its
-  result (section 12.1) and the soak starting the model's check with the
-  write that sets REF_EN, `top-soak_long_pb` passes on seed 2 and
-  stops on the device model's pull-in check on seeds 1, 3, 4, 5 and 6 (table
-  in the long-soak section). In seeds 1, 3 and 4 the failing channel earlier
-  had a due within one tick of a new MR4 code, where the model takes the
-  longer interval, and the model can then count one interval away from the
-  engine. The engine's own pull-in assertion did not fire. The model knows
-  the engine's tick phase only to within one tick, so the fault may be in
-  the model, but that was not shown. Seeds 7 to 12 and the all-bank half
-  were not run on this source. With the REF_EN write moved, each channel
-  entered self-refresh once while the soak set up, before the check; such an
-  entry no longer counts toward the soak's every-feature check. In 8 of 12
-  per-bank runs with that start there was no other SRE on at least one
-  channel, so those seeds will now fail that check as well (the limit of
-  self-refresh at a short refresh interval, below).
 - The port-level monitor of section 12.7 (`mdc_join_mon`, Verification
   Plan, section 1.3) uses no deadline through bank age, because section
   12.2 does not say when a bank forces its refresh. It only counts, without

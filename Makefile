@@ -123,7 +123,7 @@ coverage:
 # Sign-off steps outside the per-landing CI
 # ----------------------------------------------------------------------------
 model:
-	dv/model/run.sh
+	dv/model/run.sh $(BUILD)/model
 
 # A task that has not ended in PASS within the limit fails
 FORMAL_LIMIT ?= 1200
@@ -164,13 +164,17 @@ GATE_UNITS   ?= mdc_timing mdc_refresh mdc_power mdc_calib mdc_phy_if mdc_hazard
 CELL_DIR     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 GATE_DIR      = $(BUILD)/gate
-GATE_SMOKE   ?= smoke
+
+# smoke leaves refresh off, so refresh_pb runs after it on the same build
+GATE_TESTS   ?= smoke refresh_pb
 
 GATE_SMOKE_UNITS ?= $(GATE_UNITS)
 
 # The refresh pair checker is bound in mdc_chan but reads the refresh
-# engine's internal nets, so it leaves with the engine's own checker.
-gate_checkers = $(1) $(if $(filter mdc_refresh,$(1)),mdc_refresh_pair)
+# engine's internal nets, so it leaves with the engine's own checker. The
+# power-state bound checker in the power checker's file reads the refresh
+# debt, so that file leaves with the refresh engine as well.
+gate_checkers = $(1) $(if $(filter mdc_refresh,$(1)),mdc_refresh_pair mdc_power)
 
 # The testbench reads the QoS arbiter's bucket levels by hierarchical name,
 # which a netlist gets back from a probe bound over its flops.
@@ -208,6 +212,7 @@ gate-shells: gate-netlists
 	done
 
 gate-smoke: gate-shells
+	@[ -n "$(strip $(GATE_TESTS))" ] || { echo "FAIL no gate-level test named" ; exit 1 ; }
 	@mkdir -p $(GATE_DIR)/smoke
 	@echo "$(call gate_rtl,$(GATE_SMOKE_UNITS))" | tr ' ' '\n' > $(GATE_DIR)/smoke/tb.f
 	@grep -v -E '^-f rtl/mdc.f|/($(call gate_pattern,$(call gate_checkers,$(GATE_SMOKE_UNITS))))_chk\.sv$$' dv/tb/tb.f \
@@ -217,12 +222,15 @@ gate-smoke: gate-shells
 	$(VERILATOR) --binary $(VFLAGS) -Wno-lint -Wno-style -f $(GATE_DIR)/smoke/tb.f \
 	    --top-module tb_top -Mdir $(GATE_DIR)/smoke -o sim > $(GATE_DIR)/smoke/build.log 2>&1 || \
 	    { tail -30 $(GATE_DIR)/smoke/build.log ; exit 1 ; }
-	@log=$(GATE_DIR)/smoke/$(GATE_SMOKE).log ; \
-	timeout 1800 $(GATE_DIR)/smoke/sim +test=$(GATE_SMOKE) +seed=1 +verilator+rand+reset+2 \
-	    +verilator+seed+1 > $$log 2>&1 ; rc=$$? ; \
-	grep -E '^(PASS|FAIL)' $$log | tail -5 ; \
-	if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log ; then \
-	    tail -20 $$log ; echo "FAIL gate-level $(GATE_SMOKE) with $(GATE_SMOKE_UNITS)" ; exit 1 ; fi
+	@fail="" ; for test in $(GATE_TESTS) ; do \
+	    log=$(GATE_DIR)/smoke/$$test.log ; \
+	    timeout 1800 $(GATE_DIR)/smoke/sim +test=$$test +seed=1 +verilator+rand+reset+2 \
+	        +verilator+seed+1 > $$log 2>&1 ; rc=$$? ; \
+	    grep -E '^(PASS|FAIL)' $$log | tail -5 ; \
+	    if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log ; then \
+	        tail -20 $$log ; echo "FAIL gate-level $$test with $(GATE_SMOKE_UNITS)" ; fail="$$fail $$test" ; fi ; \
+	done ; \
+	[ -z "$$fail" ]
 
 # Icarus runs in SystemVerilog mode because mdc_hazard drives variables from
 # continuous assignments, which Verilog-2005 does not allow, when GATE_UNITS

@@ -1114,40 +1114,53 @@ checks for 64 cycles that every handshake, request and interrupt output is 0
 or 1. Unknown payload bits are counted and printed but do not fail the check.
 
 ``make gate-smoke`` builds the top-level testbench in Verilator with the unit
-netlists in place of the units' RTL and runs the test ``smoke``
-(``GATE_SMOKE`` selects another). The units' bound checkers are left out,
-because they look at internal signals, and so is the refresh pair checker
-with the refresh engine. The QoS share test reads the arbiter's bucket levels,
-which a bound probe (``dv/gate/mdc_qos_arb_probe.sv``) rebuilds from the
-netlist's flops. The tick's instance sets its width, which Icarus refuses on a
-netlist module, so the tick netlist runs inside a shell
-(``dv/gate/mdc_tick_gate.v``) that stops the run unless the parameters match
-the netlist. Verilator evaluates the UDP flops of the PDK's cell models
-like continuous logic, so that data passes two flops on one clock edge.
-A three-flop shift chain shows this in Verilator 5.052 and not in Icarus.
-The smoke test therefore takes its flops from ``dv/gate/mdc_gate_seq.v``,
-which updates them on the clock edge.
+netlists in place of the units' RTL and runs the tests ``smoke`` and
+``refresh_pb`` on seed 1 (``GATE_TESTS`` selects others). ``smoke`` leaves
+refresh off, so ``refresh_pb`` adds per-bank refresh under random traffic on
+all four ports, with the device model checking every refresh deadline. The
+units' bound checkers are left out, because they look at internal signals.
+The refresh pair checker and the power-state checkers leave with the refresh
+engine as well, because they read its internal nets. The QoS share test
+reads the arbiter's bucket levels, which a bound probe
+(``dv/gate/mdc_qos_arb_probe.sv``) rebuilds from the netlist's flops. The
+tick's instance sets its width, which Icarus refuses on a netlist module, so
+the tick netlist runs inside a shell (``dv/gate/mdc_tick_gate.v``) that stops
+the run unless the parameters match the netlist. Verilator evaluates the UDP
+flops of the PDK's cell models like continuous logic, so that data passes two
+flops on one clock edge. A three-flop shift chain shows this in Verilator
+5.052 and not in Icarus. The smoke test therefore takes its flops from
+``dv/gate/mdc_gate_seq.v``, which updates them on the clock edge.
 
 The results are below. The netlists were synthesized from the RTL of commit
-72c0e28 with ``make gate-netlists`` and the default ``GATE_UNITS``. On the
-same gate-level build the tests ``qos_share``, ``refresh_pb``,
-``refresh_ab``, ``fsp_switch``, ``axi_smoke`` and ``cal_zq`` also passed on
-seed 1.
+a329d89 with ``make gate-netlists`` and the default ``GATE_UNITS``, after the
+timing engine, refresh engine and power-state manager had gained their
+present ports. The figures were taken on the shared build machine, and peak
+memory is that of the largest single process of the step.
 
-=======================  ============================  ===============  ==============================
-Check                    Netlists                      Flop models      Result
-=======================  ============================  ===============  ==============================
-``make gate-reset``      all eight units               PDK (Icarus 13)  pass, 36 control bits known
-                                                                        for 64 cycles, 932 of 1,066
-                                                                        payload bits unknown
-``make gate-smoke``      all eight units               own (Verilator)  pass, ``smoke`` seed 1 in
-                                                                        806 cycles
-=======================  ============================  ===============  ==============================
+=========================  ============================  ===============  ==============================  ============  ======
+Step                       Netlists                      Flop models      Result                          Wall time     Peak
+                                                                                                                        memory
+=========================  ============================  ===============  ==============================  ============  ======
+``make gate-netlists``     all eight units               none             eight flattened netlists        7 min 24 s    0.4 GB
+``make gate-reset``        all eight units               PDK (Icarus 13)  pass, 36 control bits known     2 min 56 s    1.9 GB
+                                                                          for 64 cycles, 932 of 1,066
+                                                                          payload bits unknown
+``make gate-smoke``        all eight units               own (Verilator)  pass, ``smoke`` seed 1 in 806   18 min 43 s   4.2 GB
+                                                                          cycles and ``refresh_pb`` seed
+                                                                          1 in 26,805 cycles
+=========================  ============================  ===============  ==============================  ============  ======
 
-The reset check took 6 minutes, and the Verilator build of the smoke test
-with the six netlists of the earlier run 43 minutes, on the shared machine. A unit netlist is
-synthesized with the module's default parameters, so it can stand only for
-instances that set none. ``mdc_fsp_seq`` (``NUM_CH``), ``mdc_addr_map``,
-``mdc_port_split`` and ``mdc_port_bresp`` (per-port widths) were synthesized
-and refused by Icarus for that reason. The queue, scheduler, port front end,
-write buffer, read return and register block were not run at gate level.
+Of the 18 min 43 s of ``make gate-smoke``, the Verilator build took 17 min
+52 s, ``smoke`` 2 s and ``refresh_pb`` 40 s. In ``refresh_pb`` each channel
+issued 96 per-bank refreshes in about 25,950 cycles at an interval of 270
+cycles, and the device models found no timing violation in 4,360 and 4,244
+commands. On the same gate-level build the tests ``refresh_ab``,
+``axi_smoke``, ``fsp_switch``, ``qos_share``, ``cal_zq`` and ``pwr_idle``
+also passed on seed 1.
+
+A unit netlist is synthesized with the module's default parameters, so it
+can stand only for instances that set none. ``mdc_fsp_seq`` (``NUM_CH``),
+``mdc_addr_map``, ``mdc_port_split`` and ``mdc_port_bresp`` (per-port
+widths) were synthesized and refused by Icarus for that reason. The queue,
+scheduler, port front end, write buffer, read return and register block were
+not run at gate level.

@@ -57,6 +57,12 @@ export SKIP_CTS_REPAIR_TIMING = 1
 # a path by a few picoseconds, so hold is over-fixed by 20 ps.
 export HOLD_SLACK_MARGIN    = 20
 
+# The write buffer's register-file macros carry 50 ps of library hold on their
+# data pins, and its clock nets grow in detailed routing by more than 20 ps.
+ifeq ($(DESIGN_NAME),mdc_port_wbuf)
+export HOLD_SLACK_MARGIN    = 40
+endif
+
 # ----------------------------------------------------------------------------
 # Reset timing and sign-off report
 # ----------------------------------------------------------------------------

@@ -58,7 +58,8 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export HOLD_SLACK_MARGIN    = 20
 
 # The write buffer's register-file macros carry 50 ps of library hold on their
-# data pins, and its clock nets grow in detailed routing by more than 20 ps.
+# data pins, whose hold slack moved by more than 20 ps from repair to the
+# final report in its first layout.
 ifeq ($(DESIGN_NAME),mdc_port_wbuf)
 export HOLD_SLACK_MARGIN    = 40
 endif

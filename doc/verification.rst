@@ -1345,8 +1345,10 @@ Tests               154 jobs pass. fsp_all_pairs failed on the split aligned
                     failures (section 2.1)
 Coverage            94.3% of lines and 99.3% of branches, no exclusions,
                     27 of 27 cover properties hit
-Murphi models       Both pass (824,304 and 76,720 states, ``make model``,
-                    run after the CI run)
+Murphi models       Both pass (824,304 and 259,818 states, ``make model``,
+                    run after the CI run on the later pipeline model with
+                    maintenance classes, column group order and the
+                    power-state entry drop)
 =================== ========================================================
 
 5. Features without a test

@@ -32,6 +32,10 @@ module mdc_timing #(
     input wire [15:0] slot_cmd,
     input wire [15:0] slot_bank_hot,
 
+    // Copies of the one-hot fields, one per bank group for its bank units
+    input wire [63:0] slot_cmd_group,
+    input wire [63:0] slot_bank_hot_group,
+
     // Legality for the next cycle
     output wire [15:0] tm_act_ok,
     output wire [15:0] tm_rd_ok,
@@ -203,8 +207,8 @@ module mdc_timing #(
           .tm_sr_q       (tm_sr_q),
           .tm_faw_push_q (tm_faw_push_q),
           .tm_faw_hold_q (tm_faw_hold_q),
-          .slot_cmd      (slot_cmd),
-          .slot_bank_hot (slot_bank_hot),
+          .slot_cmd      (slot_cmd_group[GROUP*SC_SLOT_NUM+:SC_SLOT_NUM]),
+          .slot_bank_hot (slot_bank_hot_group[GROUP*MDC_NUM_BANKS+:MDC_NUM_BANKS]),
           .base_ready    (base_ready),
           .rd_group_ready(rd_group_ready[GROUP]),
           .wr_group_ready(wr_group_ready[GROUP]),

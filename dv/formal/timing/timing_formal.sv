@@ -231,6 +231,8 @@ module timing_formal #(
       .slot_ap      (slot_ap),
       .slot_cmd     (slot_cmd),
       .slot_bank_hot(slot_bank_hot),
+      .slot_cmd_group({4{slot_cmd}}),
+      .slot_bank_hot_group({4{slot_bank_hot}}),
       .tm_act_ok    (tm_act_ok),
       .tm_rd_ok     (tm_rd_ok),
       .tm_wr_ok     (tm_wr_ok),

@@ -160,6 +160,19 @@ module mdc_chan (
   wire [      1:0] slot_mreq;
   wire [     15:0] slot_cmd;
   wire [     15:0] slot_bank_hot;
+  wire [     63:0] slot_cmd_group;
+  wire [     63:0] slot_bank_hot_group;
+  wire             slot_valid_txq;
+  wire [      4:0] slot_op_txq;
+  wire [      3:0] slot_bank_txq;
+  wire             slot_ap_txq;
+  wire             slot_maint_txq;
+  wire             slot_valid_req;
+  wire [      4:0] slot_op_req;
+  wire [      3:0] slot_bank_req;
+  wire             slot_ap_req;
+  wire             slot_maint_req;
+  wire [      1:0] slot_mreq_req;
 
   // Scheduler pick of this cycle
   wire             pick_valid;
@@ -275,13 +288,13 @@ module mdc_chan (
       .txq_acc_rd     (txq_acc_rd),
       .txq_acc_urg    (txq_acc_urg),
       .txq_acc_wr     (txq_acc_wr),
-      .slot_valid     (slot_valid),
-      .slot_op        (slot_op),
-      .slot_bank      (slot_bank),
+      .slot_valid     (slot_valid_txq),
+      .slot_op        (slot_op_txq),
+      .slot_bank      (slot_bank_txq),
       .slot_row       (slot_row),
-      .slot_ap        (slot_ap),
+      .slot_ap        (slot_ap_txq),
       .slot_qidx      (slot_qidx),
-      .slot_maint     (slot_maint),
+      .slot_maint     (slot_maint_txq),
       .sched_bank_open(sched_bank_open),
       .sched_bank_row (sched_bank_row),
       .txq_ready      (txq_ready),
@@ -343,6 +356,8 @@ module mdc_chan (
       .slot_ap      (slot_ap),
       .slot_cmd     (slot_cmd),
       .slot_bank_hot(slot_bank_hot),
+      .slot_cmd_group(slot_cmd_group),
+      .slot_bank_hot_group(slot_bank_hot_group),
       .tm_act_ok    (tm_act_ok),
       .tm_rd_ok     (tm_rd_ok),
       .tm_wr_ok     (tm_wr_ok),
@@ -446,6 +461,19 @@ module mdc_chan (
       .slot_mreq      (slot_mreq),
       .slot_cmd       (slot_cmd),
       .slot_bank_hot  (slot_bank_hot),
+      .slot_cmd_group (slot_cmd_group),
+      .slot_bank_hot_group(slot_bank_hot_group),
+      .slot_valid_txq (slot_valid_txq),
+      .slot_op_txq    (slot_op_txq),
+      .slot_bank_txq  (slot_bank_txq),
+      .slot_ap_txq    (slot_ap_txq),
+      .slot_maint_txq (slot_maint_txq),
+      .slot_valid_req (slot_valid_req),
+      .slot_op_req    (slot_op_req),
+      .slot_bank_req  (slot_bank_req),
+      .slot_ap_req    (slot_ap_req),
+      .slot_maint_req (slot_maint_req),
+      .slot_mreq_req  (slot_mreq_req),
       .sched_bank_open(sched_bank_open),
       .sched_bank_row (sched_bank_row),
       .sched_dir_write(sched_dir_write),
@@ -617,12 +645,12 @@ module mdc_chan (
       .port_chunk_pend(port_chunk_pend),
       .txq_bank_work  (ref_bank_work_q),
       .sched_bank_open(sched_bank_open),
-      .slot_valid     (slot_valid),
-      .slot_op        (slot_op),
-      .slot_bank      (slot_bank),
-      .slot_ap        (slot_ap),
-      .slot_maint     (slot_maint),
-      .slot_mreq      (slot_mreq),
+      .slot_valid     (slot_valid_req),
+      .slot_op        (slot_op_req),
+      .slot_bank      (slot_bank_req),
+      .slot_ap        (slot_ap_req),
+      .slot_maint     (slot_maint_req),
+      .slot_mreq      (slot_mreq_req),
       .ab_ready_q     (ref_ab_ready_q),
       .pwr_active     (pwr_active),
       .tm_refab_ok    (tm_refab_ok),
@@ -678,10 +706,10 @@ module mdc_chan (
       .pif_idle        (pif_idle),
       .tm_idle         (tm_idle),
       .sched_bank_open (sched_bank_open),
-      .slot_valid      (slot_valid),
-      .slot_op         (slot_op),
-      .slot_maint      (slot_maint),
-      .slot_mreq       (slot_mreq),
+      .slot_valid      (slot_valid_req),
+      .slot_op         (slot_op_req),
+      .slot_maint      (slot_maint_req),
+      .slot_mreq       (slot_mreq_req),
       .other_mreq_valid(ref_mreq_want || seq_mreq_valid),
       .pwr_active      (pwr_active),
       .pwr_sr          (pwr_sr),
@@ -737,10 +765,10 @@ module mdc_chan (
       .cal_wake       (cal_wake),
       .seq_busy       (seq_busy),
       .sched_bank_open(sched_bank_open),
-      .slot_valid     (slot_valid),
-      .slot_op        (slot_op),
-      .slot_maint     (slot_maint),
-      .slot_mreq      (slot_mreq),
+      .slot_valid     (slot_valid_req),
+      .slot_op        (slot_op_req),
+      .slot_maint     (slot_maint_req),
+      .slot_mreq      (slot_mreq_req),
       .mreq_valid     (pwr_mreq_valid),
       .mreq_op        (pwr_mreq_op),
       .mreq_bank      (pwr_mreq_bank),

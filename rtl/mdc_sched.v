@@ -104,7 +104,24 @@ module mdc_sched #(
     output reg              slot_maint,
     output reg  [      1:0] slot_mreq,
     output wire [     15:0] slot_cmd,
-    output reg  [     15:0] slot_bank_hot,
+    output wire [     15:0] slot_bank_hot,
+    output wire [   4*16-1:0] slot_cmd_group,
+    output wire [   4*16-1:0] slot_bank_hot_group,
+
+    // ------------------------------------------------------------------------
+    // Command slot copies for the queue and the maintenance requesters
+    // ------------------------------------------------------------------------
+    output wire             slot_valid_txq,
+    output reg  [      4:0] slot_op_txq,
+    output reg  [      3:0] slot_bank_txq,
+    output reg              slot_ap_txq,
+    output reg              slot_maint_txq,
+    output wire             slot_valid_req,
+    output reg  [      4:0] slot_op_req,
+    output reg  [      3:0] slot_bank_req,
+    output reg              slot_ap_req,
+    output reg              slot_maint_req,
+    output reg  [      1:0] slot_mreq_req,
 
     // ------------------------------------------------------------------------
     // Status
@@ -132,6 +149,12 @@ module mdc_sched #(
 
   wire [1:0] cfg_page = cfg_sched1[SCHED_PAGE_LSB+:2];
 
+  // Slot copies read inside the scheduler
+  wire [SC_SLOT_NUM-1:0] slot_cmd_pick;
+  reg [MDC_NUM_BANKS-1:0] slot_bank_pick;
+  reg slot_col_s1;
+  reg [IDX_W-1:0] slot_qidx_s1;
+
   // ==========================================================================
   // Bank table and batch direction
   // ==========================================================================
@@ -142,8 +165,8 @@ module mdc_sched #(
   mdc_sched_bank u_bank (
       .clk            (clk),
       .rst_n          (rst_n),
-      .slot_cmd       (slot_cmd),
-      .slot_bank_hot  (slot_bank_hot),
+      .slot_cmd       (slot_cmd_pick),
+      .slot_bank_hot  (slot_bank_pick),
       .slot_row       (slot_row),
       .sched_bank_open(sched_bank_open),
       .sched_bank_row (sched_bank_row),
@@ -163,9 +186,7 @@ module mdc_sched #(
       .txq_wcount     (txq_wcount),
       .txq_wr_starved (txq_wr_starved),
       .txq_urg_wait   (txq_urg_wait),
-      .slot_valid     (slot_valid),
-      .slot_op        (slot_op),
-      .slot_maint     (slot_maint),
+      .slot_col       (slot_col_s1),
       .sched_dir_write(sched_dir_write),
       .sched_dir_next (sched_dir_next),
       .sched_turn     (sched_turn)
@@ -200,10 +221,8 @@ module mdc_sched #(
       .dir_write     (sched_dir_write),
       .dir_write_next(sched_dir_next),
       .cfg_page      (cfg_page),
-      .slot_valid    (slot_valid),
-      .slot_op       (slot_op),
-      .slot_qidx     (slot_qidx),
-      .slot_maint    (slot_maint),
+      .slot_col      (slot_col_s1),
+      .slot_qidx     (slot_qidx_s1),
       .txq_ready     (txq_ready),
       .txq_write     (txq_write),
       .txq_masked    (txq_masked),
@@ -309,6 +328,11 @@ module mdc_sched #(
   wire             pick_traffic_col;
   wire [      3:0] slot_req;
   reg              slot_traffic_col_q;
+  reg              slot_power_phy_q;
+  reg              slot_valid_txq_q;
+  reg              slot_power_txq_q;
+  reg              slot_valid_req_q;
+  reg              slot_power_req_q;
 
   mdc_sched_s2 #(
       .IDX_W(IDX_W)
@@ -323,8 +347,8 @@ module mdc_sched #(
       .sched_lowpower    (sched_lowpower),
       .sched_bank_open   (sched_bank_open),
       .s1_hitsum_a       (s1_hitsum_a),
-      .slot_cmd          (slot_cmd),
-      .slot_bank_hot     (slot_bank_hot),
+      .slot_cmd          (slot_cmd_pick),
+      .slot_bank_hot     (slot_bank_pick),
       .slot_req          (slot_req),
       .slot_traffic_col  (slot_traffic_col_q),
       .head_usable       (head_usable),
@@ -387,16 +411,21 @@ module mdc_sched #(
   // ==========================================================================
 
   // The pick path ends here, so it runs from register to register inside the
-  // scheduler. The PHY interface unit and every other unit take the slot.
-  // The operands load in every cycle, with no enable on the late pick,
-  // because they carry no meaning without slot_valid. Beside the encoded
-  // fields the register holds the command classes, the bank and the granted
-  // requester in one-hot form, taken from the grants, so that no consumer on
-  // the pick loop decodes the opcode again.
+  // scheduler. The operands load in every cycle, with no enable on the late
+  // pick, because they carry no meaning without slot_valid. Beside the
+  // encoded fields the register holds the command classes, the bank and the
+  // granted requester in one-hot form, taken from the grants, so that no
+  // consumer on the pick loop decodes the opcode again.
+  //
+  // Every consumer group has its own copy, so that no slot flop drives the
+  // whole channel. The copies have equal inputs, and synthesis merges equal
+  // flops unless they are kept.
   reg slot_valid_q;
   reg [SC_SLOT_NUM-1:0] slot_cmd_q;
   reg [NUM_REQ-1:0] slot_req_q;
 
+  // Encoded fields for the PHY interface unit
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= 1'b0;
@@ -408,19 +437,13 @@ module mdc_sched #(
       slot_qidx  <= {IDX_W{1'b0}};
       slot_maint <= 1'b0;
       slot_mreq  <= {MREQ_ID_W{1'b0}};
-      slot_cmd_q <= {SC_SLOT_NUM{1'b0}};
-      slot_bank_hot <= {MDC_NUM_BANKS{1'b0}};
-      slot_req_q <= {NUM_REQ{1'b0}};
-      slot_traffic_col_q <= 1'b0;
+      slot_power_phy_q <= 1'b0;
     end else begin
       slot_valid_q <= pick_valid;
       slot_mra <= pick_mra;
       slot_mrop <= pick_mrop;
       slot_qidx <= pick_qidx;
-      slot_cmd_q <= pick_cmd;
-      slot_bank_hot <= pick_bank_hot;
-      slot_req_q <= mreq_grant;
-      slot_traffic_col_q <= pick_traffic_col;
+      slot_power_phy_q <= mreq_grant[MREQ_POWER];
       if (pick_valid) begin
         slot_op    <= pick_op;
         slot_bank  <= pick_bank;
@@ -433,14 +456,142 @@ module mdc_sched #(
     end
   end
 
+  // Encoded fields for the queue
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_txq_q <= 1'b0;
+      slot_op_txq      <= MDC_OP_NOP;
+      slot_bank_txq    <= {MDC_BANK_W{1'b0}};
+      slot_ap_txq      <= 1'b0;
+      slot_maint_txq   <= 1'b0;
+      slot_power_txq_q <= 1'b0;
+    end else begin
+      slot_valid_txq_q <= pick_valid;
+      slot_power_txq_q <= mreq_grant[MREQ_POWER];
+      if (pick_valid) begin
+        slot_op_txq    <= pick_op;
+        slot_bank_txq  <= pick_bank;
+        slot_ap_txq    <= pick_ap;
+        slot_maint_txq <= pick_maint;
+      end else begin
+        slot_op_txq <= MDC_OP_NOP;
+      end
+    end
+  end
+
+  // Encoded fields for the maintenance requesters
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_req_q <= 1'b0;
+      slot_op_req      <= MDC_OP_NOP;
+      slot_bank_req    <= {MDC_BANK_W{1'b0}};
+      slot_ap_req      <= 1'b0;
+      slot_maint_req   <= 1'b0;
+      slot_mreq_req    <= {MREQ_ID_W{1'b0}};
+      slot_power_req_q <= 1'b0;
+    end else begin
+      slot_valid_req_q <= pick_valid;
+      slot_power_req_q <= mreq_grant[MREQ_POWER];
+      if (pick_valid) begin
+        slot_op_req    <= pick_op;
+        slot_bank_req  <= pick_bank;
+        slot_ap_req    <= pick_ap;
+        slot_maint_req <= pick_maint;
+        slot_mreq_req  <= pick_mreq;
+      end else begin
+        slot_op_req <= MDC_OP_NOP;
+      end
+    end
+  end
+
+  // One-hot fields for the heads, the pick and the bank table
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_cmd_q <= {SC_SLOT_NUM{1'b0}};
+      slot_bank_pick <= {MDC_NUM_BANKS{1'b0}};
+      slot_req_q <= {NUM_REQ{1'b0}};
+      slot_traffic_col_q <= 1'b0;
+    end else begin
+      slot_cmd_q <= pick_cmd;
+      slot_bank_pick <= pick_bank_hot;
+      slot_req_q <= mreq_grant;
+      slot_traffic_col_q <= pick_traffic_col;
+    end
+  end
+
+  // Traffic column command for the first stage and the batch counter
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_col_s1  <= 1'b0;
+      slot_qidx_s1 <= {IDX_W{1'b0}};
+    end else begin
+      slot_col_s1  <= pick_traffic_col;
+      slot_qidx_s1 <= pick_qidx;
+    end
+  end
+
+  // One-hot fields for the channel windows of the timing engine
+  reg [SC_SLOT_NUM-1:0] slot_cmd_chan_q;
+  reg [MDC_NUM_BANKS-1:0] slot_bank_chan_q;
+  reg slot_power_chan_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_cmd_chan_q   <= {SC_SLOT_NUM{1'b0}};
+      slot_bank_chan_q  <= {MDC_NUM_BANKS{1'b0}};
+      slot_power_chan_q <= 1'b0;
+    end else begin
+      slot_cmd_chan_q   <= pick_cmd;
+      slot_bank_chan_q  <= pick_bank_hot;
+      slot_power_chan_q <= mreq_grant[MREQ_POWER];
+    end
+  end
+
+  // One-hot fields for the bank timing units, one copy per bank group
+  reg [SC_SLOT_NUM-1:0] slot_cmd_group_q[0:MDC_NUM_BGS-1];
+  reg [MDC_NUM_BANKS-1:0] slot_bank_group_q[0:MDC_NUM_BGS-1];
+  reg [MDC_NUM_BGS-1:0] slot_power_group_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < MDC_NUM_BGS; g = g + 1) begin : g_group_copy
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_cmd_group_q[g]   <= {SC_SLOT_NUM{1'b0}};
+          slot_bank_group_q[g]  <= {MDC_NUM_BANKS{1'b0}};
+          slot_power_group_q[g] <= 1'b0;
+        end else begin
+          slot_cmd_group_q[g]   <= pick_cmd;
+          slot_bank_group_q[g]  <= pick_bank_hot;
+          slot_power_group_q[g] <= mreq_grant[MREQ_POWER];
+        end
+      end
+
+      assign slot_cmd_group[g*SC_SLOT_NUM+:SC_SLOT_NUM] =
+          slot_cmd_group_q[g] & ~{SC_SLOT_NUM{slot_power_group_q[g] && pwr_entry_drop}};
+      assign slot_bank_hot_group[g*MDC_NUM_BANKS+:MDC_NUM_BANKS] = slot_bank_group_q[g];
+    end
+  endgenerate
+
   // Power-state entry dropped in its slot cycle
   // The power manager sees a rise of the urgency level one cycle late, so an
   // entry command that the new level forbids can already be in the slot.
+  // Every copy takes the drop from its own requester flop.
   wire slot_drop = slot_req_q[MREQ_POWER] && pwr_entry_drop;
 
-  assign slot_valid = slot_valid_q && !slot_drop;
-  assign slot_cmd   = slot_cmd_q & ~{SC_SLOT_NUM{slot_drop}};
-  assign slot_req   = slot_req_q & ~({{(NUM_REQ - 1) {1'b0}}, slot_drop} << MREQ_POWER);
+  assign slot_valid     = slot_valid_q && !(slot_power_phy_q && pwr_entry_drop);
+  assign slot_valid_txq = slot_valid_txq_q && !(slot_power_txq_q && pwr_entry_drop);
+  assign slot_valid_req = slot_valid_req_q && !(slot_power_req_q && pwr_entry_drop);
+  assign slot_cmd_pick  = slot_cmd_q & ~{SC_SLOT_NUM{slot_drop}};
+  assign slot_req       = slot_req_q & ~({{(NUM_REQ - 1) {1'b0}}, slot_drop} << MREQ_POWER);
+  assign slot_cmd       = slot_cmd_chan_q & ~{SC_SLOT_NUM{slot_power_chan_q && pwr_entry_drop}};
+  assign slot_bank_hot  = slot_bank_chan_q;
 
   // ==========================================================================
   // Queue fields of the slot command

@@ -27,9 +27,7 @@ module mdc_sched_batch #(
     // ------------------------------------------------------------------------
     // Slot broadcast
     // ------------------------------------------------------------------------
-    input wire       slot_valid,
-    input wire [4:0] slot_op,
-    input wire       slot_maint,
+    input wire slot_col,
 
     // ------------------------------------------------------------------------
     // Direction
@@ -90,9 +88,6 @@ module mdc_sched_batch #(
 
   assign sched_dir_next = sched_dir_write ^ switch_now;
 
-  wire slot_is_col = slot_valid && !slot_maint &&
-      ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_dir_write <= 1'b0;
@@ -103,7 +98,7 @@ module mdc_sched_batch #(
       if (switch_now) begin
         sched_dir_write <= !sched_dir_write;
         batch_len_q <= {LEN_W{1'b0}};
-      end else if (slot_is_col && (batch_len_q != LEN_MAX)) begin
+      end else if (slot_col && (batch_len_q != LEN_MAX)) begin
         batch_len_q <= batch_len_q + 1'b1;
       end
     end

@@ -19,10 +19,8 @@ module mdc_sched_s1 #(
     // ------------------------------------------------------------------------
     // Slot broadcast
     // ------------------------------------------------------------------------
-    input wire             slot_valid,
-    input wire [      4:0] slot_op,
+    input wire             slot_col,
     input wire [IDX_W-1:0] slot_qidx,
-    input wire             slot_maint,
 
     // ------------------------------------------------------------------------
     // Queue entries
@@ -83,8 +81,6 @@ module mdc_sched_s1 #(
   // Column in the slot register
   // ==========================================================================
 
-  wire slot_is_col = slot_valid && !slot_maint &&
-      ((slot_op == MDC_OP_RD) || (slot_op == MDC_OP_WR) || (slot_op == MDC_OP_MWR));
   wire [DEPTH-1:0] slot_entry;
 
   genvar e;
@@ -92,7 +88,7 @@ module mdc_sched_s1 #(
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_slot
       localparam [31:0] ENTRY_WORD = e;
-      assign slot_entry[e] = slot_is_col && (slot_qidx == ENTRY_WORD[IDX_W-1:0]);
+      assign slot_entry[e] = slot_col && (slot_qidx == ENTRY_WORD[IDX_W-1:0]);
     end
   endgenerate
 

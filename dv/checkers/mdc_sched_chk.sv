@@ -31,6 +31,24 @@ module mdc_sched_chk #(
     input logic [         1:0] slot_mreq,
     input logic [        15:0] slot_cmd,
     input logic [        15:0] slot_bank_hot,
+    input logic [        15:0] slot_cmd_pick,
+    input logic [        15:0] slot_bank_pick,
+    input logic [      4*16-1:0] slot_cmd_group,
+    input logic [      4*16-1:0] slot_bank_hot_group,
+    input logic                slot_col_s1,
+    input logic [   IDX_W-1:0] slot_qidx_s1,
+    input logic [   IDX_W-1:0] slot_qidx,
+    input logic                slot_valid_txq,
+    input logic [         4:0] slot_op_txq,
+    input logic [         3:0] slot_bank_txq,
+    input logic                slot_ap_txq,
+    input logic                slot_maint_txq,
+    input logic                slot_valid_req,
+    input logic [         4:0] slot_op_req,
+    input logic [         3:0] slot_bank_req,
+    input logic                slot_ap_req,
+    input logic                slot_maint_req,
+    input logic [         1:0] slot_mreq_req,
     input logic [       255:0] sched_bank_row,
     input logic [        15:0] s2_grant_head,
     input logic [        15:0] head_usable,
@@ -200,6 +218,37 @@ module mdc_sched_chk #(
   else $error("slot bank %h does not match bank %0d", slot_bank_hot, slot_bank);
 
   // ==========================================================================
+  // Slot copies
+  // ==========================================================================
+
+  a_copy_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_cmd_pick == slot_cmd) && (slot_bank_pick == slot_bank_hot))
+  else $error("pick copy of the slot classes or bank differs");
+
+  a_copy_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_cmd_group == {4{slot_cmd}}) && (slot_bank_hot_group == {4{slot_bank_hot}}))
+  else $error("bank-group copy of the slot classes or bank differs");
+
+  a_copy_first_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_col_s1 == slot_col) && (slot_qidx_s1 == slot_qidx))
+  else $error("first-stage copy of the slot column command differs");
+
+  a_copy_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {slot_valid_txq, slot_op_txq, slot_bank_txq, slot_ap_txq, slot_maint_txq} ==
+      {slot_valid, slot_op, slot_bank, slot_ap, slot_maint})
+  else $error("queue copy of the slot differs");
+
+  a_copy_requesters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {slot_valid_req, slot_op_req, slot_bank_req, slot_ap_req, slot_maint_req, slot_mreq_req} ==
+      {slot_valid, slot_op, slot_bank, slot_ap, slot_maint, slot_mreq})
+  else $error("requester copy of the slot differs");
+
+  // ==========================================================================
   // Heads
   // ==========================================================================
 
@@ -273,6 +322,24 @@ bind mdc_sched mdc_sched_chk #(
     .slot_mreq      (slot_mreq),
     .slot_cmd       (slot_cmd),
     .slot_bank_hot  (slot_bank_hot),
+    .slot_cmd_pick  (slot_cmd_pick),
+    .slot_bank_pick (slot_bank_pick),
+    .slot_cmd_group (slot_cmd_group),
+    .slot_bank_hot_group(slot_bank_hot_group),
+    .slot_col_s1    (slot_col_s1),
+    .slot_qidx_s1   (slot_qidx_s1),
+    .slot_qidx      (slot_qidx),
+    .slot_valid_txq (slot_valid_txq),
+    .slot_op_txq    (slot_op_txq),
+    .slot_bank_txq  (slot_bank_txq),
+    .slot_ap_txq    (slot_ap_txq),
+    .slot_maint_txq (slot_maint_txq),
+    .slot_valid_req (slot_valid_req),
+    .slot_op_req    (slot_op_req),
+    .slot_bank_req  (slot_bank_req),
+    .slot_ap_req    (slot_ap_req),
+    .slot_maint_req (slot_maint_req),
+    .slot_mreq_req  (slot_mreq_req),
     .sched_bank_row (sched_bank_row),
     .s2_grant_head  (s2_grant_head),
     .head_usable    (head_usable),

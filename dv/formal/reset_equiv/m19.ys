@@ -8,15 +8,18 @@
 # Cut
 # slot_qidx is loaded from the pick in every cycle outside reset, so its
 # reset value can be seen only while rst_n is low and in the first cycle
-# after it rises. It is read by nothing but the entry compares of three
-# vectors: the scheduler's field select (slot_entry), stage 1 (slot_entry)
-# and the queue's leave vector (txq_leave). Each compare is gated by
-# slot_valid, which slot_valid_q (reset to 0) holds low in those cycles.
-# The partition is therefore slot_qidx, slot_valid_q and the logic on the
-# paths from them to the three vectors, which are its outputs. The scheduler
+# after it rises. It is read by nothing but the entry compares of two
+# vectors: the scheduler's field select (slot_entry) and the queue's leave
+# vector (txq_leave). Stage 1 has its own copy of the index. Each compare is
+# gated by a valid flop of its slot copy (slot_valid_q for the field select,
+# slot_valid_txq_q for the queue), both reset to 0, which holds it low in
+# those cycles. The partition is therefore slot_qidx, the two valid flops
+# and the logic on the paths from them to the two vectors, which are its
+# outputs. The scheduler
 # and the queue are flattened into the channel so that the paths cross
 # their ports, and the other units are read as black boxes. The inputs of
-# the partition (the pick, slot_op, slot_maint and the power-state drop) are
+# the partition (the pick, the opcode and maintenance flops of both copies
+# and the power-state drop) are
 # free in the proof, which allows more than the channel can drive. The rest
 # of the channel is identical in both designs and sees the partition only
 # through its outputs, so if those agree in every cycle from reset for every
@@ -32,14 +35,14 @@ opt_clean
 
 # Readers of slot_qidx, the 48 entry compares of each vector
 select -set qidx t:$adff w:u_sched.slot_qidx %ci1 %i
-select -set valid t:$adff w:u_sched.slot_valid_q %ci1 %i
+select -set valid t:$adff w:u_sched.slot_valid_q w:u_sched.slot_valid_txq_q %u %ci1 %i
 select -assert-count 1 @qidx
-select -assert-count 1 @valid
-select -assert-count 144 @qidx %co2 w:* %d @qidx %d
+select -assert-count 2 @valid
+select -assert-count 96 @qidx %co2 w:* %d @qidx %d
 
 # Partition
-select -set vectors w:u_sched.slot_entry w:u_sched.u_s1.slot_entry w:u_txq.txq_leave
-select -assert-count 3 @vectors
+select -set vectors w:u_sched.slot_entry w:u_txq.txq_leave
+select -assert-count 2 @vectors
 select -set ahead @qidx @valid %u %co*:-$adff,$dff[D]:-mdc_timing,mdc_phy_if,mdc_refresh,mdc_calib,mdc_power
 select -set behind @vectors %ci*:-$adff,$dff[Q]:-mdc_timing,mdc_phy_if,mdc_refresh,mdc_calib,mdc_power
 select -set paths @ahead @behind %i t:$adff t:$dff %u %d

@@ -411,8 +411,10 @@ module mdc_sched #(
   // ==========================================================================
 
   // The pick path ends here, so it runs from register to register inside the
-  // scheduler. The operands load in every cycle, with no enable on the late
-  // pick, because they carry no meaning without slot_valid. Beside the
+  // scheduler. Every field loads in every cycle, with no enable on the late
+  // pick. Each one is the AND-OR of the grants and the candidates' own
+  // values, so with nothing picked the opcode is NOP and every other field
+  // is zero, and the grant is the last input of the path. Beside the
   // encoded fields the register holds the command classes, the bank and the
   // granted requester in one-hot form, taken from the grants, so that no
   // consumer on the pick loop decodes the opcode again.
@@ -440,19 +442,15 @@ module mdc_sched #(
       slot_power_phy_q <= 1'b0;
     end else begin
       slot_valid_q <= pick_valid;
+      slot_op <= pick_op;
+      slot_bank <= pick_bank;
+      slot_ap <= pick_ap;
       slot_mra <= pick_mra;
       slot_mrop <= pick_mrop;
       slot_qidx <= pick_qidx;
+      slot_maint <= pick_maint;
+      slot_mreq <= pick_mreq;
       slot_power_phy_q <= mreq_grant[MREQ_POWER];
-      if (pick_valid) begin
-        slot_op    <= pick_op;
-        slot_bank  <= pick_bank;
-        slot_ap    <= pick_ap;
-        slot_maint <= pick_maint;
-        slot_mreq  <= pick_mreq;
-      end else begin
-        slot_op <= MDC_OP_NOP;
-      end
     end
   end
 
@@ -468,15 +466,11 @@ module mdc_sched #(
       slot_power_txq_q <= 1'b0;
     end else begin
       slot_valid_txq_q <= pick_valid;
+      slot_op_txq <= pick_op;
+      slot_bank_txq <= pick_bank;
+      slot_ap_txq <= pick_ap;
+      slot_maint_txq <= pick_maint;
       slot_power_txq_q <= mreq_grant[MREQ_POWER];
-      if (pick_valid) begin
-        slot_op_txq    <= pick_op;
-        slot_bank_txq  <= pick_bank;
-        slot_ap_txq    <= pick_ap;
-        slot_maint_txq <= pick_maint;
-      end else begin
-        slot_op_txq <= MDC_OP_NOP;
-      end
     end
   end
 
@@ -493,16 +487,12 @@ module mdc_sched #(
       slot_power_req_q <= 1'b0;
     end else begin
       slot_valid_req_q <= pick_valid;
+      slot_op_req <= pick_op;
+      slot_bank_req <= pick_bank;
+      slot_ap_req <= pick_ap;
+      slot_maint_req <= pick_maint;
+      slot_mreq_req <= pick_mreq;
       slot_power_req_q <= mreq_grant[MREQ_POWER];
-      if (pick_valid) begin
-        slot_op_req    <= pick_op;
-        slot_bank_req  <= pick_bank;
-        slot_ap_req    <= pick_ap;
-        slot_maint_req <= pick_maint;
-        slot_mreq_req  <= pick_mreq;
-      end else begin
-        slot_op_req <= MDC_OP_NOP;
-      end
     end
   end
 

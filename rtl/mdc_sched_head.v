@@ -88,19 +88,31 @@ module mdc_sched_head #(
   generate
     for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_head
       wire picked = s2_grant_head[b];
+      wire closed = s2_rowchg[b];
       // The command is kept as its row-hit and open-bank bits, so that a
       // load from the first stage needs no opcode encoder in front of the flop.
       wire [4:0] col_op = !head_write_h[b] ? MDC_OP_RD : (head_masked_h[b] ? MDC_OP_MWR : MDC_OP_WR);
       wire [4:0] row_op = head_bopen_h[b] ? MDC_OP_PRE : MDC_OP_ACT;
       wire [4:0] op = head_hit_h[b] ? col_op : row_op;
-      wire load = !picked && !s2_rowchg[b] && (head_hold_h[b] == 2'd0);
-      // The fields load whenever the head will not keep its entry. A picked
-      // or closed head is invalid next cycle, so only a picked ACT or PRE,
-      // which moves on with its entry, holds them. That keeps the late row
-      // change term off the enable of every field flop.
-      wire keeps_entry = picked && !head_hit_h[b];
-      wire fields_load = !keeps_entry && (head_hold_h[b] == 2'd0);
+      wire refill = (head_hold_h[b] == 2'd0);
 
+      // Next state if the head is picked
+      wire valid_picked = head_valid_h[b] && !head_hit_h[b];
+      wire hit_picked = head_hit_h[b] || !head_bopen_h[b];
+      wire bopen_picked = head_bopen_h[b] && head_hit_h[b];
+      wire wait_picked = !head_hit_h[b];
+      wire fields_picked = head_hit_h[b] && refill;
+
+      // Next state if it is not picked
+      wire valid_kept = refill ? s1_valid_b[b] : head_valid_h[b];
+      wire hit_kept = refill ? s1_hit_b[b] : head_hit_h[b];
+      wire bopen_kept = refill ? s1_bopen_b[b] : head_bopen_h[b];
+      wire valid_idle = closed ? 1'b0 : valid_kept;
+      wire hit_idle = closed ? head_hit_h[b] : hit_kept;
+      wire bopen_idle = closed ? head_bopen_h[b] : bopen_kept;
+      wire [1:0] hold_idle = refill ? 2'd0 : head_hold_h[b] - 1'b1;
+
+      // The grant and the row change select in the last gate
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           head_valid_h[b] <= 1'b0;
@@ -109,25 +121,19 @@ module mdc_sched_head #(
           head_hit_h[b]   <= 1'b0;
           head_bopen_h[b] <= 1'b0;
         end else begin
-          head_wait_h[b] <= 1'b0;
-          if (s2_rowchg[b]) head_hold_h[b] <= HOLD_CYCLES;
-          else if (head_hold_h[b] != 2'd0) head_hold_h[b] <= head_hold_h[b] - 1'b1;
-
-          if (picked && !head_hit_h[b] && !head_bopen_h[b]) begin
-            head_hit_h[b]  <= 1'b1;
-            head_wait_h[b] <= 1'b1;
-          end else if (picked && !head_hit_h[b]) begin
-            head_bopen_h[b] <= 1'b0;
-            head_wait_h[b]  <= 1'b1;
-          end else if (picked || s2_rowchg[b]) begin
-            head_valid_h[b] <= 1'b0;
-          end else if (load) begin
-            head_valid_h[b] <= s1_valid_b[b];
-            head_hit_h[b]   <= s1_hit_b[b];
-            head_bopen_h[b] <= s1_bopen_b[b];
-          end
+          head_valid_h[b] <= picked ? valid_picked : valid_idle;
+          head_wait_h[b]  <= picked && wait_picked;
+          head_hold_h[b]  <= closed ? HOLD_CYCLES : hold_idle;
+          head_hit_h[b]   <= picked ? hit_picked : hit_idle;
+          head_bopen_h[b] <= picked ? bopen_picked : bopen_idle;
         end
       end
+
+      // The fields load whenever the head will not keep its entry. A picked
+      // or closed head is invalid next cycle, so only a picked ACT or PRE,
+      // which moves on with its entry, holds them. That keeps the late row
+      // change term off the enable of every field flop.
+      wire fields_load = picked ? fields_picked : refill;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -235,11 +235,9 @@ registers the drop, formed a cycle earlier from the next values of its terms,
 so that the gate after the slot register has a flop at both inputs and the
 urgency input of the channel no longer reaches the pick.
 
-The first step is in this source, with one copy of the one-hot fields (the
-copies per consumer group are not yet made). The timing engine, the
-scheduler's bank state and the second stage read only the one-hot fields. The
-table below gives the unit runs made on it. The engine figures before the
-step are those of section 3.2, which were measured on an earlier source.
+The first step was measured with one copy of the one-hot fields. The table
+below gives the unit runs made on it. The engine figures before the step are
+those of section 3.2, which were measured on an earlier source.
 
 =======================================  =================================  =================================
 Figure                                   Before the step                    First step
@@ -254,12 +252,141 @@ slack                                    to ``pick_ap``)                    to `
 register to slot register                                                   ``slot_op[1]``)
 =======================================  =================================  =================================
 
-Inside the scheduler the drop now clears the 16 class bits and a requester
-bit besides ``slot_valid``, so the paths from ``pwr_entry_drop`` are about
-110 ps longer, and the power-state manager's requester flop is the slot flop
-with the worst path to the slot register. The
-registered drop of the final form removes both. ``make synth
-DESIGN=mdc_chan`` has not been run on the first step.
+Inside the scheduler the drop clears the 16 class bits and a requester bit
+besides ``slot_valid``, so the paths from ``pwr_entry_drop`` are about 110 ps
+longer than before the step. The registered drop of the final form removes
+them.
+
+This source holds the first step with its copies per consumer group and the
+grant-last step. Legality from registers is not built, so the pick still
+takes legality from the outputs of the timing engine (section 3).
+
+Slot copies
+~~~~~~~~~~~
+
+The slot register is kept once per consumer group. Every copy loads the same
+pick in every cycle and is a register of its own. Yosys merges flops whose
+inputs are equal, so the process of every copy carries a ``keep`` attribute.
+The netlist of ``make synth DESIGN=mdc_sched`` holds all 274 slot flops (73
+before the copies). The copies are listed below.
+
+==================================================================  ======  ==============================================
+Copy                                                                Flops   Readers
+==================================================================  ======  ==============================================
+Encoded fields (``slot_valid`` to ``slot_mreq``)                    37      PHY interface unit, field select of the queue
+                                                                            entry, ``chan_slot_*``, bound checkers
+``slot_*_txq``                                                      13      Transaction queue, which shares ``slot_qidx``
+``slot_*_req``                                                      15      Refresh engine, calibration manager,
+                                                                            power-state manager
+``slot_cmd_q``, ``slot_bank_pick``, ``slot_req_q``, traffic column  37      Second stage and bank table
+``slot_col_s1``, ``slot_qidx_s1``                                   7       First stage and batch counter
+``slot_cmd``, ``slot_bank_hot``                                     33      Channel windows and bank-pair outputs of the
+                                                                            timing engine
+``slot_cmd_group``, ``slot_bank_hot_group``                         4 x 33  The four bank timing units of one bank group
+                                                                            per copy
+==================================================================  ======  ==============================================
+
+Each copy that the entry drop clears takes the drop from its own flop of the
+power-state manager's grant. The first stage and the batch counter read the
+traffic column flop of their copy and no longer decode the opcode (finding
+P8). The queue and the three maintenance requesters still decode the
+encoded opcode of their copies, because their ports take the encoded fields.
+
+The loads of each copy were counted in the synthesized netlists, flattened,
+as the input pins that a flop reaches directly or through the buffers and
+inverters that synthesis inserted. They are listed below.
+
+============================  ===============================  ================================  ====
+Slot flop                     Readers                          Netlist                           Pins
+============================  ===============================  ================================  ====
+``slot_qidx[2]``              Field select of the queue entry  ``make synth DESIGN=mdc_sched``   262
+``slot_col_s1``               First stage                      ``make synth DESIGN=mdc_sched``   19
+``slot_bank_pick[8]``         Second stage                     ``make synth DESIGN=mdc_sched``   11
+``slot_cmd[6]`` (REFPB)       Channel windows                  ``make synth DESIGN=mdc_timing``  259
+``slot_cmd_group[63]`` (WRA)  Bank timing units of group 3     ``make synth DESIGN=mdc_timing``  192
+============================  ===============================  ================================  ====
+
+The largest fanout of any slot flop is therefore 262 pins, on the queue
+index, and 259 on the pick loop, on the REFPB bit of the channel-window copy.
+In the timing engine the slot fields are input ports of the unit run, so its
+counts are the loads that one copy will drive inside the channel. One copy
+per bank group divides the load of a class bit by four, to at most 192 pins
+and not to the 32 of the plan, because each bank timing unit reads a class
+bit at about 48 pins. Before the copies the slot flop with the most loads in
+the scheduler was also ``slot_qidx[2]``, with 101.
+``make synth DESIGN=mdc_chan`` has not been run on this source.
+
+Grant last
+~~~~~~~~~~
+
+Each head register takes its next value through a last multiplexer selected
+by the head's grant (``s2_grant_head``) and, for a head that is not picked,
+by its row change (``s2_rowchg``). The value for each outcome is formed from
+the head's own registers and the first stage ahead of the grant. Every field
+of the slot register loads in every cycle as the AND-OR of the grants and the
+candidates' values, with no enable. With nothing picked ``slot_op`` is
+therefore NOP and the other encoded fields are zero, which the Interface
+Specification, section 4.1, allows because they carry no meaning then.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The table below gives the unit runs (``make synth DESIGN=mdc_sched``, slow
+corner) on the source before the copies and after each step. Slot flops are
+those of the slot register and its copies, head flops those of
+``mdc_sched_head``. The paths between them are taken from the same netlist
+with ``report_checks`` from the slot flops. The legality outputs of the
+timing engine, ``pwr_entry_drop`` and the queue vectors are inputs 500 ps
+into the cycle, and the ``pick_*`` outputs, read by the checkers only, have
+an output delay of 500 ps (finding P5).
+
+============================  ================================  ================================  ================================
+Figure                        Before the copies                 Slot copies                       Grant last
+============================  ================================  ================================  ================================
+Worst slack                   -336.1 ps (``pwr_entry_drop`` to  -321.5 ps (``pwr_entry_drop`` to  -327.0 ps (``pwr_entry_drop`` to
+                              ``pick_ap``)                      ``pick_ap``)                      ``pick_op[2]``)
+Total negative slack          -20,636.7 ps                      -9,434.6 ps                       -11,091.5 ps
+Worst slack into a slot flop  +119.1 ps (``pwr_entry_drop`` to  +101.3 ps (``pwr_entry_drop`` to  +148.2 ps (``pwr_entry_drop`` to
+                              ``slot_ap``)                      ``slot_ap``)                      ``slot_cmd_chan_q[2]``)
+Worst slack into a head flop  -196.3 ps (``pwr_entry_drop`` to  -121.6 ps (``txq_bank[168]`` to   -131.9 ps (``txq_bank[160]`` to
+                              ``head_before[111]``)             ``head_before[87]``)              ``head_before[58]``)
+Slot flop to slot flop        +474.4 ps (``slot_req_q[2]`` to   +496.7 ps (``slot_req_q[2]`` to   +550.4 ps (``slot_req_q[2]`` to
+                              ``slot_ap``)                      ``slot_ap``)                      ``slot_cmd_chan_q[2]``)
+Slot flop to head flop        +143.9 ps (``slot_qidx[0]`` to    +282.1 ps (``slot_col_s1`` to     +306.2 ps (``slot_col_s1`` to
+                              ``head_before[111]``)             ``head_before[239]``)             ``head_before[58]``)
+Legality input to slot flop   +388.7 ps, 14 cells               +365.5 ps, 17 cells               +401.0 ps, 15 cells
+Legality input to head flop   +259.2 ps, 19 cells               +279.5 ps, 19 cells               +311.0 ps, 20 cells
+Cells                         53,486                            54,289                            53,861
+Slot flops                    73                                274                               274
+============================  ================================  ================================  ================================
+
+Before the copies the worst path into a head flop ran from
+``pwr_entry_drop`` through ``slot_valid`` into the first stage's decode of the
+opcode. The first stage now reads its own traffic column flop, which the drop
+does not touch, and the worst path into a head flop starts at a queue vector.
+The queue drives those vectors from registers, so that path is an artifact
+of the unit run's input delay. The worst path overall still ends at a
+checker-only output.
+
+Against the slot copies, forming the next values ahead of the grant gains
+32 ps from the legality inputs (``tm_*_ok``) to the head flops and 35 ps to
+the slot flops. The cell counts include the buffers and inverters of each
+path, and the worst legality path starts at ``tm_pre_ok`` in every run. The
+paths from ``txq_bank`` reach the head flops through the first stage and the
+pick order, not through the grant, and moved by 10 ps between the two runs.
+
+The legality term itself is not changed by either step. In ``make synth
+DESIGN=mdc_timing`` on this source its worst path (+198.8 ps, from
+``slot_cmd_group[6]`` to ``tm_pre_ok[0]``) is 10 cells: two buffers and 8
+logic levels (AO22, AO221, OR5, OR4, AOI21, INV, OR4, INV) after the slot
+field, against the four or five of the registered form (finding P7).
+
+Legality from registers is not built. Each head would need, from the timing
+engine, the next value of the registered term for the command it will hold
+and the class vectors of its conflict set (same bank, same group or pair,
+elsewhere) taken from the next value of the derived table. The engine's
+ports carry neither, so the present legality path is kept for every head and
+requester, and findings P1 to P4 do not yet apply to this source.
 
 3. Timing engine boundary
 =========================

@@ -244,10 +244,20 @@ module mdc_refresh (
   reg [IVAL_W-1:0] ref_ival_cnt_q;
   reg [IVAL_W-1:0] ref_ival_len_q;
   reg ref_due_q;
+  reg ref_run_q;
   wire [IVAL_W-1:0] ival_cnt_inc = ref_ival_cnt_q + 1'b1;
   wire ival_end = ival_cnt_inc >= ref_ival_len_q;
+  wire ival_first_end = ~|ival_next[IVAL_W-1:1];
 
-  // A new multiplier takes effect when the running interval ends.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_run_q <= 1'b0;
+    else ref_run_q <= ref_run;
+  end
+
+  // A new multiplier takes effect when the running interval ends. The
+  // first running cycle takes its length from the mode and code of that
+  // cycle, because the write that sets REF_EN can change REF_PB as well and
+  // the length loaded while stopped is then the one of the other mode.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_ival_cnt_q <= {IVAL_W{1'b0}};
@@ -257,6 +267,10 @@ module mdc_refresh (
       ref_ival_cnt_q <= {IVAL_W{1'b0}};
       ref_ival_len_q <= ival_next;
       ref_due_q <= 1'b0;
+    end else if (!ref_run_q) begin
+      ref_ival_cnt_q <= {{(IVAL_W - 1) {1'b0}}, ref_tick && !ival_first_end};
+      ref_ival_len_q <= ival_next;
+      ref_due_q <= ref_tick && ival_first_end;
     end else if (ref_tick) begin
       ref_due_q <= ival_end;
       if (ival_end) begin

@@ -54,7 +54,14 @@ module mdc_refresh_chk (
     input logic        ev_ref_unmet,
     input logic        st_prog_unmet,
     input logic        ev_prog_unmet,
-    input logic        cfg_ref_en
+    input logic        cfg_ref_en,
+    input logic        ref_tick,
+    input logic [11:0] tset_refiab,
+    input logic [11:0] tset_refipb,
+    input logic [31:0] cfg_ref_rate,
+    input logic        cfg_mr4_en,
+    input logic [ 2:0] ref_code_q,
+    input logic        ref_code_valid_q
 );
 
   `include "mdc_defs.vh"
@@ -317,6 +324,60 @@ module mdc_refresh_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ref_settle_q <= 3'd3)
   else $error("settle counter out of range");
 
+  // --------------------------------------------------------------------------
+  // First interval after a start
+  // --------------------------------------------------------------------------
+  // The first due after the engine starts, at enable or SRX, comes exactly
+  // one interval after the start, with the mode and multiplier programmed in
+  // the first running cycle (Interface Specification, section 12.1). The
+  // write that sets REF_EN may change REF_PB in the same cycle.
+  logic        first_run_q;
+  logic        first_on_q;
+  int unsigned first_len_q;
+  int unsigned first_ticks_q;
+  int unsigned start_len;
+  int unsigned start_mult;
+  int unsigned start_refi;
+
+  always_comb begin
+    start_refi = cfg_ref_pb ? int'(tset_refipb) : int'(tset_refiab);
+    start_mult = 4;
+    if (cfg_mr4_en && ref_code_valid_q) start_mult = int'(cfg_ref_rate[4*int'(ref_code_q)+:4]);
+    if (start_mult == 0) start_mult = 1;
+    start_len = (start_refi * start_mult) / 4;
+    if (start_len == 0) start_len = 1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_run_q   <= 1'b0;
+      first_on_q    <= 1'b0;
+      first_len_q   <= 0;
+      first_ticks_q <= 0;
+    end else begin
+      first_run_q <= ref_run;
+      if (!ref_run) begin
+        first_on_q <= 1'b0;
+      end else if (!first_run_q) begin
+        first_on_q    <= 1'b1;
+        first_len_q   <= start_len;
+        first_ticks_q <= ref_tick ? 1 : 0;
+      end else if (first_on_q) begin
+        if (ref_tick) first_ticks_q <= first_ticks_q + 1;
+        if (ref_due_q) first_on_q <= 1'b0;
+      end
+    end
+  end
+
+  a_first_interval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_run && first_on_q |-> (ref_due_q ? (first_ticks_q == first_len_q) : (first_ticks_q < first_len_q)))
+  else $error("first due after the start %0s after %0d ticks, interval %0d ticks", ref_due_q ? "came" : "missing",
+              first_ticks_q, first_len_q);
+
+  c_start_mode_change :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(ref_run) && (cfg_ref_pb != $past(cfg_ref_pb)));
+
 endmodule
 
 bind mdc_refresh mdc_refresh_chk u_refresh_chk (
@@ -371,5 +432,12 @@ bind mdc_refresh mdc_refresh_chk u_refresh_chk (
     .ev_ref_unmet  (ev_ref_unmet),
     .st_prog_unmet (st_prog_unmet),
     .ev_prog_unmet (ev_prog_unmet),
-    .cfg_ref_en    (cfg_ref_en)
+    .cfg_ref_en    (cfg_ref_en),
+    .ref_tick      (ref_tick),
+    .tset_refiab   (tset_refiab),
+    .tset_refipb   (tset_refipb),
+    .cfg_ref_rate  (cfg_ref_rate),
+    .cfg_mr4_en    (cfg_mr4_en),
+    .ref_code_q    (ref_code_q),
+    .ref_code_valid_q(ref_code_valid_q)
 );

@@ -1232,8 +1232,10 @@ module tb_refresh;
     mr4_enable = mr4;
     mr4_period = mr4_per;
     temp_code_limit = $urandom_range(7, 3);
+    // In half of the runs the write that sets REF_EN also changes REF_PB, so
+    // the engine must take the length of its first interval from that write.
     cfg_ctrl = 32'd0;
-    cfg_ctrl[CTRL_REF_PB] = pb;
+    cfg_ctrl[CTRL_REF_PB] = pb ^ 1'($urandom_range(1));
     cfg_ref0 = {16'd0, 8'(idle), 4'(pi), 4'(pp)};
     cfg_ref1 = {12'd0, mr4, 3'(temp_code_limit), 16'(mr4_per)};
     // Multipliers of 2 to 8 keep a quarter interval above the engine's own
@@ -1247,6 +1249,7 @@ module tb_refresh;
     refpb_gap   = $urandom_range(10, 3);
     draw_condition();
     @(negedge clk);
+    cfg_ctrl[CTRL_REF_PB] = pb;
     cfg_ctrl[CTRL_REF_EN] = 1'b1;
   endtask
 

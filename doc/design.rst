@@ -802,6 +802,28 @@ Target                           Cells  Setup WC  Hold BC    DRC      Routed
 The layout was run with ``NUM_CORES=2`` beside other jobs on a loaded
 machine, took 2 hours 1 minute and peaked at 2.1 GB.
 
+6.8 Refresh interval counter
+----------------------------
+
+Each refresh engine counts the tick in ``ref_ival_cnt_q`` against the length
+of the running interval in ``ref_ival_len_q``. The tick that ends an interval
+sets ``ref_due_q`` for one cycle, and the debt changes in the cycle after
+that (Interface Specification, sections 12.1 and 12.2). The length of the
+next interval, floor(REFI * E / 4) ticks and at least 1, is registered every
+cycle in ``ref_ival_next_q`` and loaded at each due. A new refresh-rate code,
+or a new REFI after a swap, therefore takes effect when the running interval
+ends.
+
+While the engine is stopped (CTRL.REF_EN or STATUS.INIT_DONE at 0, or in
+self-refresh), the counter is held at 0 and the length follows the
+programmed mode and code. The first running cycle, marked by ``ref_run_q``
+low, loads the length again from the mode and code of that cycle and counts
+a tick of that cycle against it. This is needed because the write that sets
+CTRL.REF_EN can change CTRL.REF_PB in the same cycle, and the length loaded
+while stopped is then the one of the other mode. The checker
+``mdc_refresh_chk`` asserts that the first due after every start, at enable
+or SRX, comes exactly one interval of that length after the start.
+
 7. Hazard tracker to arbiter
 ============================
 

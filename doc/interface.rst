@@ -854,9 +854,11 @@ Offset   Name           Access Reset        Content
 **ID (0x000).** The register reads 0x4D444301 ("MDC" and revision 1).
 
 **CTRL (0x004).** Global control is listed below. The fields BOOT_FSP,
-SKIP_INIT, BANK16 and REF_PB must be set before INIT_START and must not change
-while STATUS.INIT_DONE is 1. The effect of changing them later is not
-specified.
+SKIP_INIT and BANK16 must be set before INIT_START and must not change while
+STATUS.INIT_DONE is 1. The effect of changing them later is not specified.
+REF_PB may change while REF_EN is 0, or in the write that sets REF_EN, and
+the refresh engine then starts in the new mode with a whole interval of that
+mode (section 12.1). A change of REF_PB while REF_EN is 1 is not specified.
 
 ====== ============ ====== ===== ==============================================
 Bits   Field        Access Reset Meaning

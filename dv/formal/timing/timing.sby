@@ -11,6 +11,7 @@ pwr
 pwr4
 sre
 bmc
+swap
 
 [options]
 act:  mode prove
@@ -22,6 +23,8 @@ pwr4: mode prove
 sre:  mode prove
 bmc:  mode bmc
 bmc:  depth 16
+swap: mode cover
+swap: depth 12
 
 [engines]
 act:  abc pdr
@@ -32,6 +35,7 @@ pwr:  abc pdr
 pwr4: abc pdr
 sre:  abc pdr
 bmc:  abc bmc3
+swap: smtbmc yices
 
 [script]
 act:  read_slang -I. -G CNT_W=3 -G GROUP=1 -G SWAP=1 mdc_timing_cnt.v mdc_timing_derive.v mdc_timing_faw.v mdc_timing_slot.v mdc_timing_mask.v mdc_timing_chan.v mdc_timing_bank.v mdc_timing.v timing_formal_since.sv timing_formal.sv formal_reset.sv --top timing_formal
@@ -42,6 +46,7 @@ pwr:  read_slang -I. -G CNT_W=3 -G GROUP=4 -G SWAP=1 mdc_timing_cnt.v mdc_timing
 pwr4: read_slang -I. -G CNT_W=4 -G GROUP=4 -G SWAP=1 mdc_timing_cnt.v mdc_timing_derive.v mdc_timing_faw.v mdc_timing_slot.v mdc_timing_mask.v mdc_timing_chan.v mdc_timing_bank.v mdc_timing.v timing_formal_since.sv timing_formal.sv formal_reset.sv --top timing_formal
 sre:  read_slang -I. -G CNT_W=3 -G GROUP=6 -G SWAP=1 mdc_timing_cnt.v mdc_timing_derive.v mdc_timing_faw.v mdc_timing_slot.v mdc_timing_mask.v mdc_timing_chan.v mdc_timing_bank.v mdc_timing.v timing_formal_since.sv timing_formal.sv formal_reset.sv --top timing_formal
 bmc:  read_slang -I. -G CNT_W=3 -G GROUP=0 -G SWAP=1 mdc_timing_cnt.v mdc_timing_derive.v mdc_timing_faw.v mdc_timing_slot.v mdc_timing_mask.v mdc_timing_chan.v mdc_timing_bank.v mdc_timing.v timing_formal_since.sv timing_formal.sv formal_reset.sv --top timing_formal
+swap: read_slang -I. -G CNT_W=3 -G GROUP=1 -G COVER=1 -G SWAP=1 mdc_timing_cnt.v mdc_timing_derive.v mdc_timing_faw.v mdc_timing_slot.v mdc_timing_mask.v mdc_timing_chan.v mdc_timing_bank.v mdc_timing.v timing_formal_since.sv timing_formal.sv formal_reset.sv --top timing_formal
 prep -top timing_formal
 
 [files]

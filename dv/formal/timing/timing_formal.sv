@@ -7,6 +7,7 @@ module timing_formal #(
     parameter  GROUP    = 0,
     parameter  SWAP     = 1,
     parameter  SWAP_GAP = 0,
+    parameter  COVER    = 0,
     localparam SET_BITS = 30 * CNT_W + 12
 ) (
     input wire                   clk,
@@ -666,6 +667,41 @@ module timing_formal #(
 
     if (CHECK_SRE) begin : g_sre
       a_sre: assert property (@(posedge clk) !check_en || !tm_sre_ok || sre_met);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Commands in the cycle after a swap
+  // ==========================================================================
+
+  // The slot assumption leaves the cycle after a swap free. These points show
+  // that an ACT there is reached and that the legality of the cycle after it,
+  // which the act task proves, is then judged under the new tRRD, both where
+  // the new set holds the next ACT and where it releases it.
+  generate
+    if (COVER != 0) begin : g_cover
+      reg             swap_d_q;
+      reg [CNT_W-1:0] rrd_before_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) swap_d_q <= 1'b0;
+        else swap_d_q <= swap_q;
+      end
+
+      always @(posedge clk) begin
+        if (swap_next) rrd_before_q <= field_rrd;
+      end
+
+      wire after_swap = rst_n && swap_d_q && !swap_q;
+      wire act_after_swap = after_swap && is_act && !same_bank;
+      wire rrd_raised = (rrd_before_q <= DIST_ONE) && (field_rrd >= 3);
+      wire rrd_lowered = (rrd_before_q >= 3) && (field_rrd <= DIST_ONE);
+
+      c_cmd_after_swap: cover property (@(posedge clk) after_swap && slot_valid);
+      c_act_held: cover property (@(posedge clk) act_after_swap && rrd_raised && !tm_act_ok[check_bank]);
+      c_act_released: cover property (@(posedge clk) act_after_swap && rrd_lowered && tm_act_ok[check_bank]);
+      c_col_after_swap: cover property (@(posedge clk) after_swap && (is_rd || is_wr) &&
+                                        (tm_rd_ok[check_bank] || tm_wr_ok[check_bank]));
     end
   endgenerate
 

@@ -849,6 +849,7 @@
   `include "mdc_tests_sign.svh"
   `include "mdc_tests_tick.svh"
   `include "mdc_tests_idle.svh"
+  `include "mdc_tests_loop.svh"
 
   // ==========================================================================
   // Dispatch

@@ -351,8 +351,9 @@ read in full, and maintenance requests through the registered conflict set,
 a head whose entry leaves the queue in the cycle its legality is registered,
 reset in mid-operation, the MRW and ZQ commands of a switch and per-bank
 refresh pairs were not worked through. The findings are listed in the table
-below. None of them has a test yet, because the structure they concern is not
-built. Each test named is to be written with the step that builds it.
+below. P1, P3 and P4 have tests, which run on the present loop and are to be
+run again on the restructured one. P2 has no top-level test (see its row),
+and P5 to P8 have none yet, because the structure they concern is not built.
 
 .. list-table:: Findings on the pick-loop plan
    :header-rows: 1
@@ -367,22 +368,22 @@ built. Each test named is to be written with the step that builds it.
      - Four-activate window with tRRD and CAACT at 1 and tFAW at 8. ACTs to banks 0 to 3 are in the slot in cycles 0 to 3 and head 4 holds an ACT. The legality of head 4 was registered in cycle 2 and counts three ACTs, and its conflict set holds only spacings longer than one cycle, so a fifth ACT would go out in cycle 4. The same holds for a REFPB with CTRL.REFPB_FAW set.
      - Device timing violation
      - The ACT bit of the conflict set (and REFPB's under REFPB_FAW) is set when the window term for an ACT in the slot is false, and the registered term takes the window for any other slot.
-     - Planned: directed four-ACT burst with a fifth ready at tRRD 1, with and without REFPB_FAW
+     - loop_faw (fifth ACT on the end of tFAW after four in a row), loop_faw_refpb_on and loop_faw_refpb_off (REFPB in the window with REFPB_FAW set and clear). Passing on seeds 1 and 2 on this source.
    * - P2
      - A conflict set of single class bits cannot express "this class and this bank group". With bank groups, tWTR_L 3, tWTR_S 1 and CACOL 1, a WR to group 1 in the slot makes an RD to group 0 legal in the next cycle and one to group 1 two cycles later. Either form of the plan's set delays one of them or releases one early. tCCD_L and tCCD_S behave alike.
      - Lost exactness, or a timing violation with the narrower set
      - Three class vectors per head (same bank, same group or pair, elsewhere), each gated by the slot's one-hot bank or group before the reduction.
-     - Planned: back-to-back pattern set at tWTR_S 1 and tCCD_S 1, checked against the first-legal-cycle rule
+     - None at the top level. A test with a write batch to one group and reads waiting in another group and in the same group, at tWTR_S 1 and tWTR_L 3, was run on this source. The batch turned to reads two cycles after its last WR, whether it ended because no write was left or at BATCH_MAX, so the first RD went out three cycles after the WR, a delay that sections 5.4 and 11.1 of the Interface Specification allow. No RD was therefore intended in the cycle after a WR, the case was not built and the test was not kept. Starved writes and urgent display reads were not tried. The tCCD form cannot run at the top level, because two RD or two WR one cycle apart overlap their two-cycle bursts (sections 4.2 and 4.3). Both forms are left to the unit testbench of the timing engine and the scheduler.
    * - P3
      - PDX in the slot in cycle n with tXP at 1 and an ACT ready: the ACT is legal in n+1 (section 5.4). A legality formed only by AND terms cannot make a command legal again in the cycle after an exit, so the ACT would go out in n+2. SRX at tXSR 1 is the same.
      - Lost exactness
      - Form the registered base term with the previous cycle's grant, or keep an OR term for the exit classes.
-     - Planned: PDE, PDX and the first command at tXP 1, and SRX at tXSR 1
+     - loop_pd_exit and loop_sr_exit (PDX on tCKE and SRX on tSR with reads queued, first ACT at tXP or tXSR 1). Failing on this source on seeds 1 and 2: the ACT goes out two cycles after the exit, one cycle after its first legal cycle, so the present loop already loses this cycle.
    * - P4
      - A timing-set swap: the derived table takes the new set one cycle after the swap and the conflict set one cycle later still, so with tRRD 1 in the old set and 3 in the new, an ACT in cycle s+1 would let another ACT out in s+2. The sequencer keeps the slot empty for at least 6 cycles after a swap, but the timing proof allows a command in the cycle after the swap.
      - Timing violation in the proof's setting only
      - Form the conflict set from the derived table's next value.
-     - Planned: the timing proof across a swap with a command allowed in the cycle after it
+     - Timing proof, task act: the harness already leaves the cycle after a swap free, and task swap reaches an ACT there with tRRD raised from 1 to 3 and lowered from 3 to 1. Proved and reached on this source.
    * - P5
      - The worst scheduler row of the breakdown (-222.8 ps) ends at a checker-only output, whose slack comes from the output delay of the unit run. The same path into a slot flop has about +245 ps.
      - Timing budget (misranked)

@@ -279,7 +279,7 @@ during each wait.
      - Setting
    * - timing
      - Whenever the timing engine allows a command, that command meets every rule of section 5.3 against every earlier command, including commands issued under the set that was active before a swap.
-     - 3-bit counters (4-bit in task pwr4). The set may change at every swap point. Unbounded tasks per output group (act, pre, col, ref, pwr, pwr4, sre) and one BMC task of every output to depth 16.
+     - 3-bit counters (4-bit in task pwr4). The set may change at every swap point. Unbounded tasks per output group (act, pre, col, ref, pwr, pwr4, sre), one BMC task of every output to depth 16, and a cover task (swap) that reaches an ACT in the cycle after a swap.
    * - fsp_seq
      - No command is in the slot of a channel while its ``phy_freq_req`` or ``phy_freq_ack``, or ``clkm_req`` or ``clkm_ack``, is high.
      - Abstract slots with small tRPab and tFC. Unbounded tasks with NUM_CH 2 and 3, and BMC to depth 40.
@@ -975,7 +975,24 @@ ref_prog_row          Read and column-command gaps at the two all-bank rows     
 ref_prog_unmet        STATUS.PROG_UNMET between the deadline and progress rows     failing
 ref_prog_pb           STATUS.PROG_UNMET on both sides of the per-bank row          failing
 refpb_age_wait        Age-forced REFPB behind a refresh at its deadline            failing
+loop_faw              Fifth ACT on the end of tFAW after four in a row (P1)        passing
+loop_faw_refpb_on     REFPB counted in the four-activate window (P1)               passing
+loop_faw_refpb_off    REFPB outside the four-activate window (P1)                  passing
+loop_pd_exit          PDX on tCKE, first ACT at tXP 1 (P3)                         failing
+loop_sr_exit          SRX on tSR, first ACT at tXSR 1 (P3)                         failing
 ===================== ============================================================ ========
+
+The loop tests cover findings P1 and P3 of the review of the pick-loop plan
+(Mamey-DMC Design Review, section 5). Each loads its spacings into set point 1
+and switches to it, and queues its commands behind a hold (a ZQ latch or a
+power state), so that every checked command is in the queue
+at least six cycles before its first legal cycle. Each checked command must
+go out on its first legal cycle as the device model computes it (section 5.4
+of the Interface Specification), and on the cycle that the test works out
+from the programmed spacings. A checked command that was not queued in time
+fails the test, because the case was then not built. The per-bank cases
+count how many ACTs a REFPB in the window held (REFPB_FAW set) or did not
+hold (REFPB_FAW clear), and fail if there is none.
 
 The top-level dispatcher fails a test that returns without its finish step,
 ``vt_finish``, which checks the reference model, the AXI agents, the PHY

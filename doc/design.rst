@@ -120,21 +120,24 @@ and ``pick_maint`` leave the scheduler for the bound checkers only
 (section 6.1).
 
 One command can be taken out of the slot register after its pick. The
-power-state manager receives ``axi2_urgency`` through a register of the top
-level, so it sees a rise in cycle u only in cycle u+1. A PREA, PDE or SRE of
+power-state manager of each channel takes ``axi2_urgency`` through a register
+of its own, so it sees a rise in cycle u only in cycle u+1. A PREA, PDE or SRE of
 an entry that was picked in cycle u is in the slot register by then. The
 manager raises ``pwr_entry_drop`` while it is in an entry step whose wake
 latency the current level forbids, and the scheduler then clears
 ``slot_valid`` for a power-manager command in the slot. Every unit, the PHY
 interface unit included, sees an empty slot in that cycle, and the manager
 withdraws its request and returns to the active state at the end of it.
-Only registers feed ``pwr_entry_drop`` (the urgency level, the per-level
-latency flags and the manager state), so the port input stays off the pick
-path. The drop clears ``slot_valid``, every bit of ``slot_cmd`` and the
-power-state manager's bit of the granted requester. It is taken from the
-granted requester's own flop, so each of these outputs has one gate after
-the slot register, and ``pwr_entry_drop`` itself arrives through a 4-to-1
-multiplexer and two gates from the manager's registers.
+The register holds the per-level latency flag selected by the port's level,
+so the urgency reaches neither the manager's request nor the drop in its own
+cycle. ``pwr_entry_drop`` is a flop as well. It is loaded with the drop
+expression applied to the next state of the manager and to the port's level,
+so in every cycle it holds exactly the value of that expression on the
+current state and the registered level. The drop clears ``slot_valid``, every
+bit of ``slot_cmd`` and the power-state manager's bit of the granted
+requester. It is taken from the granted requester's own flop, so each of
+these outputs has one gate after the slot register, with a flop at both of
+its inputs.
 
 2.1 Pick loop at 600 MHz
 ------------------------
@@ -228,12 +231,12 @@ keeps every command on the same cycle as before.
    are formed for both outcomes ahead of the grant, and the grant selects
    them in the last gate before the flop.
 
-The power-state entry drop (section 2) is moved out of the loop as well. In
-the first step it clears the one-hot fields with one gate per bit, taken from
-the granted requester's own flop. In the final form the power-state manager
-registers the drop, formed a cycle earlier from the next values of its terms,
-so that the gate after the slot register has a flop at both inputs and the
-urgency input of the channel no longer reaches the pick.
+The power-state entry drop (section 2) is moved out of the loop as well. It
+clears the one-hot fields with one gate per bit, taken from the granted
+requester's own flop, and the power-state manager registers the drop, formed
+a cycle earlier from the next values of its terms. The gate after the slot
+register therefore has a flop at both inputs, and the urgency input of the
+channel reaches only flops of the manager.
 
 The first step is in this source, with one copy of the one-hot fields (the
 copies per consumer group are not yet made). The timing engine, the

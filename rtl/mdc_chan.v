@@ -26,6 +26,7 @@ module mdc_chan (
     input wire         tset_swap,
     input wire         init_done,
     input wire         urgent_active,
+    // Display urgency straight from the port, registered in the power manager
     input wire [  1:0] urgency_level,
     input wire         disp_rd_pend,
     input wire         port_chunk_pend,

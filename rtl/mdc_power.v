@@ -119,8 +119,6 @@ module mdc_power (
 
   reg [PD_LAT_W-1:0] pwr_pd_lat_q;
   reg [SR_LAT_W-1:0] pwr_sr_lat_q;
-  reg [NUM_LEVELS-1:0] pwr_pd_lat_ok_q;
-  reg [NUM_LEVELS-1:0] pwr_sr_lat_ok_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,24 +131,38 @@ module mdc_power (
   end
 
   // The allowed latency is in units of 16 cycles.
+  reg [NUM_LEVELS-1:0] level_pd_ok;
+  reg [NUM_LEVELS-1:0] level_sr_ok;
   integer lv;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pwr_pd_lat_ok_q <= {NUM_LEVELS{1'b0}};
-      pwr_sr_lat_ok_q <= {NUM_LEVELS{1'b0}};
-    end else begin
-      for (lv = 0; lv < NUM_LEVELS; lv = lv + 1) begin
-        pwr_pd_lat_ok_q[lv] <= (cfg_pwr1[lv*PWR_LAT_ENTRY_W+:PWR_LAT_ENTRY_W] == LAT_NO_LIMIT) ||
-            ({{(LIMIT_W - PD_LAT_W) {1'b0}}, pwr_pd_lat_q} <=
-             {1'b0, cfg_pwr1[lv*PWR_LAT_ENTRY_W+:PWR_LAT_ENTRY_W], 4'd0});
-        pwr_sr_lat_ok_q[lv] <= (cfg_pwr1[lv*PWR_LAT_ENTRY_W+:PWR_LAT_ENTRY_W] == LAT_NO_LIMIT) ||
-            (pwr_sr_lat_q <= {1'b0, cfg_pwr1[lv*PWR_LAT_ENTRY_W+:PWR_LAT_ENTRY_W], 4'd0});
-      end
+
+  always @(*) begin
+    for (lv = 0; lv < NUM_LEVELS; lv = lv + 1) begin
+      level_pd_ok[lv] = (cfg_pwr1[lv*PWR_LAT_ENTRY_W+:PWR_LAT_ENTRY_W] == LAT_NO_LIMIT) ||
+          ({{(LIMIT_W - PD_LAT_W) {1'b0}}, pwr_pd_lat_q} <=
+           {1'b0, cfg_pwr1[lv*PWR_LAT_ENTRY_W+:PWR_LAT_ENTRY_W], 4'd0});
+      level_sr_ok[lv] = (cfg_pwr1[lv*PWR_LAT_ENTRY_W+:PWR_LAT_ENTRY_W] == LAT_NO_LIMIT) ||
+          (pwr_sr_lat_q <= {1'b0, cfg_pwr1[lv*PWR_LAT_ENTRY_W+:PWR_LAT_ENTRY_W], 4'd0});
     end
   end
 
-  wire pd_lat_ok = pwr_pd_lat_ok_q[urgency_level];
-  wire sr_lat_ok = pwr_sr_lat_ok_q[urgency_level];
+  // The urgency level arrives straight from the port and is registered
+  // here, after the level select, so that it reaches neither the request nor
+  // the entry drop in its own cycle.
+  reg pwr_pd_ok_q;
+  reg pwr_sr_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_pd_ok_q <= 1'b0;
+      pwr_sr_ok_q <= 1'b0;
+    end else begin
+      pwr_pd_ok_q <= level_pd_ok[urgency_level];
+      pwr_sr_ok_q <= level_sr_ok[urgency_level];
+    end
+  end
+
+  wire pd_lat_ok = pwr_pd_ok_q;
+  wire sr_lat_ok = pwr_sr_ok_q;
 
   // ==========================================================================
   // Activity and wake causes
@@ -371,13 +383,33 @@ module mdc_power (
   // ==========================================================================
   // Entry drop in the slot
   // ==========================================================================
-  // The urgency level comes through a register, so an entry command picked
-  // in the cycle of a rise is already in the slot when the rise is seen. The
-  // scheduler drops it on this term, which only registers feed.
-  wire pd_entry_state = (pwr_state_q == ST_PD_PREA) || (pwr_state_q == ST_PD_ENTER);
-  wire sr_entry_state = (pwr_state_q == ST_SR_PREA) || (pwr_state_q == ST_SR_ENTER);
+  // The manager sees a rise of the urgency level one cycle after the port,
+  // so an entry command picked in the cycle of the rise is already in the
+  // slot when the rise is seen. The scheduler drops it on this term. It is
+  // registered from the next state and the port's level, so that it holds
+  // exactly the value of the same expression on the current terms and the
+  // gate after the slot register has a flop at both inputs.
+  function entry_forbidden;
+    input [STATE_W-1:0] state;
+    input pd_ok;
+    input sr_ok;
+    begin
+      entry_forbidden = (((state == ST_PD_PREA) || (state == ST_PD_ENTER)) && !pd_ok) ||
+          (((state == ST_SR_PREA) || (state == ST_SR_ENTER)) && !sr_ok);
+    end
+  endfunction
 
-  assign entry_drop = (pd_entry_state && !pd_lat_ok) || (sr_entry_state && !sr_lat_ok);
+  reg pwr_entry_drop_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pwr_entry_drop_q <= 1'b0;
+    else
+      pwr_entry_drop_q <= entry_forbidden(
+          state_d, level_pd_ok[urgency_level], level_sr_ok[urgency_level]
+      );
+  end
+
+  assign entry_drop = pwr_entry_drop_q;
 
   // ==========================================================================
   // Refresh headroom

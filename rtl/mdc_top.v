@@ -288,12 +288,7 @@ module mdc_top #(
   reg  [NUM_CH-1:0]         port_chunk_pend;
   reg                       port_disp_rd_pend;
   reg                       urgent_active;
-  reg  [1:0]                urgency_level_q;
   wire [NUM_CH-1:0]         seq_train_done;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) urgency_level_q <= 2'd0;
-    else urgency_level_q <= axi2_urgency;
-  end
 
   // ==========================================================================
   // Port-to-channel buses, one vector per port, channel c in slice c
@@ -1048,7 +1043,7 @@ module mdc_top #(
           .tset_swap       (tset_swap),
           .init_done       (chan_init_done),
           .urgent_active   (urgent_active),
-          .urgency_level   (urgency_level_q),
+          .urgency_level   (axi2_urgency),
           .disp_rd_pend    (port_disp_rd_pend),
           .port_chunk_pend (port_chunk_pend[ch]),
           .ref_tick        (ref_tick_q),

@@ -9,6 +9,8 @@ module mdc_power_chk (
     input logic        mreq_valid,
     input logic [ 4:0] mreq_op,
     input logic        entry_drop,
+    input logic        pd_lat_ok,
+    input logic        sr_lat_ok,
     input logic [15:0] sched_bank_open,
     input logic        txq_empty,
     input logic        ins_valid,
@@ -81,6 +83,14 @@ module mdc_power_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n) entry_drop |=> (pwr_state_q == 4'd0))
   else $error("power manager stayed in its entry after a drop");
+
+  // The registered drop equals the drop formed from the current state and
+  // level, so no entry command at a forbidden level escapes it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_drop == (((pwr_state_q inside {4'd1, 4'd2}) && !pd_lat_ok) ||
+                     ((pwr_state_q inside {4'd6, 4'd7}) && !sr_lat_ok)))
+  else $error("entry drop %0b in power state %0d against the current level", entry_drop,
+              pwr_state_q);
 
   // --------------------------------------------------------------------------
   // Entry conditions
@@ -199,6 +209,8 @@ bind mdc_power mdc_power_chk u_power_chk (
     .mreq_valid     (mreq_valid),
     .mreq_op        (mreq_op),
     .entry_drop     (entry_drop),
+    .pd_lat_ok      (pd_lat_ok),
+    .sr_lat_ok      (sr_lat_ok),
     .sched_bank_open(sched_bank_open),
     .txq_empty      (txq_empty),
     .ins_valid      (ins_valid),

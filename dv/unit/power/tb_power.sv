@@ -72,7 +72,8 @@ module tb_power;
   logic        pif_idle;
   wire         urgent_active;
   wire         disp_rd_pend;
-  wire  [ 1:0] urgency_level;
+  wire  [ 1:0] urgency_port;
+  logic [ 1:0] urgency_level;
   wire         ref_mreq_valid;
   logic        cal_mreq_valid;
   logic        cal_wake;
@@ -119,7 +120,7 @@ module tb_power;
       .pif_idle       (pif_idle),
       .urgent_active  (urgent_active),
       .disp_rd_pend   (disp_rd_pend),
-      .urgency_level  (urgency_level),
+      .urgency_level  (urgency_port),
       .ref_mreq_valid (ref_mreq_valid),
       .cal_mreq_valid (cal_mreq_valid),
       .cal_wake       (cal_wake),
@@ -530,7 +531,19 @@ module tb_power;
   assign ins_valid = traffic_ins_q || race_ins;
   assign port_chunk_pend = port_pend_model || race_pend;
   assign ref_mreq_valid = ref_req_model || race_ref;
-  assign urgency_level = (race_urg == 1) ? 2'd3 : (race_urg == 2) ? 2'd2 : urg_level_q;
+  // The manager registers the port's level, as the top level does for
+  // urgent_active, so a race level is put on the port one cycle ahead: in the
+  // cycle before the race cycle, or in the grant cycle of the slot race.
+  wire race_pending = (race_req != race_ack);
+  assign urgency_port = (race_pending && race_kind == RACE_URGENT) ? 2'd3 :
+      (race_pending && race_kind == RACE_LATENCY) ? 2'd2 : race_slot_q ? 2'd2 :
+      (race_urg == 1) ? 2'd3 : (race_urg == 2) ? 2'd2 : urg_level_q;
+
+  // Level as the manager sees it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) urgency_level <= 2'd0;
+    else urgency_level <= urgency_port;
+  end
   assign disp_rd_pend = (race_urg == 1) || urg_pend_q;
 
   assign urgent_active = (urgency_level >= 2'd2);

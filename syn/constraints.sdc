@@ -35,6 +35,16 @@ set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
 # ----------------------------------------------------------------------------
+# Scheduler outputs read by the bound checkers only
+# ----------------------------------------------------------------------------
+# The pick and grant outputs of mdc_sched have no reader in the channel, where
+# they are left open and removed. In a run of the scheduler alone their output
+# delay would rank paths that no flop captures, so they are cut there.
+if {[current_design] == "mdc_sched"} {
+  set_false_path -to [get_ports {mreq_grant* pick_valid pick_op* pick_bank* pick_ap pick_maint}]
+}
+
+# ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
 # rst_n is driven by a reset synchronizer flop on clk outside the block. It is

@@ -26,7 +26,7 @@ EQUIV_TASKS  := $(shell grep -o -E 'make formal-[A-Za-z0-9_]+' dv/mutants/equiva
 export TMPDIR := /tmp
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: ci lint test elab model formal coverage synth pnr pnr-report mutants mutants-ci clean top-build
+.PHONY: ci lint test elab model formal coverage synth pnr pnr-place pnr-report mutants mutants-ci clean top-build
 
 # ----------------------------------------------------------------------------
 # CI entry
@@ -147,6 +147,9 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))
+
+pnr-place:
+	$(MAKE) -C syn pnr-place BUILD=$(abspath $(BUILD))
 
 pnr-report:
 	@$(MAKE) -s -C syn pnr-report BUILD=$(abspath $(BUILD))

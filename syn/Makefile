@@ -13,14 +13,15 @@ WORK      := $(abspath $(BUILD_DIR))/syn
 ORFS       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/config.mk \
              WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
 
-# Layout runs, one per line of pnr_runs.txt unless RUNS names some
-RUNS      ?= $(shell awk '!/^\#/ && NF {print $$1}' $(REPO)/syn/pnr_runs.txt)
+# Layout runs, one per line of pnr_runs.txt unless RUNS names some. A run
+# marked place-only is left out of the full flow and taken by pnr-place.
+RUNS      ?= $(shell awk '!/^\#/ && NF && $$NF != "place-only" {print $$1}' $(REPO)/syn/pnr_runs.txt)
 
 # ABC hangs on a long temporary path
 export TMPDIR := /tmp
 export MDC_SYN_WORK := $(WORK)
 
-.PHONY: synth pnr pnr-report check-flow gate-netlists
+.PHONY: synth pnr pnr-place pnr-report check-flow gate-netlists
 
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
@@ -56,6 +57,25 @@ pnr: check-flow
 	python3 $(REPO)/syn/pnr_report.py $(WORK) $(RUNS) ; report=$$? ; \
 	[ -z "$$fail" ] || echo "flow stopped in:$$fail" ; \
 	[ -z "$$fail" ] && [ $$report -eq 0 ]
+
+# Placement timing only: each run stops after global and detailed placement
+# and one timing repair on placement parasitics. place_timing.tcl writes the
+# worst paths before and after the repair to place_timing.rpt.
+pnr-place: check-flow
+	@for run in $(RUNS) ; do \
+	    set -- $$(awk -v r=$$run '$$1 == r {$$1 = "" ; print}' $(REPO)/syn/pnr_runs.txt) ; \
+	    [ $$# -ge 1 ] || { echo "no run $$run in pnr_runs.txt" ; exit 1 ; } ; \
+	    module=$$1 ; shift ; params="$$(echo $$* | sed 's/place-only//' | tr '=' ' ')" ; \
+	    echo "pnr-place $$run: $$module $$*" ; \
+	    mkdir -p $(WORK)/logs ; \
+	    $(ORFS) DESIGN_NAME=$$module DESIGN_NICKNAME=$$run \
+	        VERILOG_TOP_PARAMS="$$params" \
+	        PRE_REPAIR_TIMING_POST_PLACE_TCL=$(REPO)/syn/place_timing.tcl \
+	        POST_REPAIR_TIMING_POST_PLACE_TCL=$(REPO)/syn/place_timing.tcl \
+	        place_repair_timing > $(WORK)/logs/place_$$run.log 2>&1 || \
+	        { tail -20 $(WORK)/logs/place_$$run.log ; echo "flow stopped in: $$run" ; exit 1 ; } ; \
+	    grep -E '^(STAGE|wns|tns)' $(WORK)/reports/asap7/$$run/base/place_timing.rpt ; \
+	done
 
 # Table of the runs as they stand, without running the flow
 pnr-report:

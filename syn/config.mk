@@ -48,6 +48,12 @@ ifeq ($(DESIGN_NAME),mdc_fsp_seq)
 export CORE_UTILIZATION     = 12
 endif
 
+# The loop wrapper for placement timing lives under syn/, outside the design's
+# file list.
+ifeq ($(DESIGN_NAME),mdc_pick_loop)
+export VERILOG_FILES       += $(REPO)/syn/mdc_pick_loop.v
+endif
+
 # The port delays are referred to the register clocks only after clock-tree
 # synthesis (reset_timing.tcl), so timing is first repaired after global
 # routing, where those delays are in force.

@@ -257,12 +257,40 @@ slack                                    to ``pick_ap``)                    to `
 register to slot register                                                   ``slot_op[1]``)
 =======================================  =================================  =================================
 
-Inside the scheduler the drop now clears the 16 class bits and a requester
-bit besides ``slot_valid``, so the paths from ``pwr_entry_drop`` are about
-110 ps longer, and the power-state manager's requester flop is the slot flop
-with the worst path to the slot register. The
-registered drop of the final form removes both. ``make synth
-DESIGN=mdc_chan`` has not been run on the first step.
+Inside the scheduler the drop clears the 16 class bits and a requester bit
+besides ``slot_valid``. In the first step this made the paths from
+``pwr_entry_drop`` about 110 ps longer, and the power-state manager's
+requester flop the slot flop with the worst path to the slot register.
+
+The registered drop is in this source as well. ``make synth
+DESIGN=mdc_chan`` on it gives 157,795 cells and a worst slack of -205.4 ps
+(was -641.8 ps on the source before the first step, which had no channel
+run). The urgency input now reaches only three flops of the power-state
+manager, with +822.0 ps of slack, and every path with negative slack starts
+at the slot register or at the drop flop. The table below splits the worst
+paths as above.
+
+==============================================  ========  ======  ===========  ==============  ======  =======
+Path (start to end)                             Slack     Stages  Logic cells  Buffers and     Flop    Largest
+                                                (ps)              (ps)         inverters (ps)  (ps)    fanout
+==============================================  ========  ======  ===========  ==============  ======  =======
+``pwr_entry_drop`` to ``head_bopen_h[12]``        -205.4      33  25, 1,409.8  8, 307.0        72.0         92
+``slot_req_q[2]`` to ``head_bopen_h[12]``         -200.9      32  25, 1,412.9  7, 284.2        87.1         92
+``pwr_entry_drop`` to ``slot_op[1]``              -105.6      29  23, 1,356.4  6, 259.9        72.0         92
+``slot_req_q[2]`` to ``slot_op[1]``               -101.0      28  23, 1,359.5  5, 237.1        87.1         92
+``slot_cmd_q[1]`` to ``head_bopen_h[12]``          -58.0      29  24, 1,360.8  5, 199.3        81.4         92
+``slot_req_q[2]`` to ``tm_mwr_q`` (bank 0)        +160.9      20  15, 1,113.0  5, 222.4        87.1         92
+==============================================  ========  ======  ===========  ==============  ======  =======
+
+Both inputs of the drop gate are flops now, but the gate sits in every class
+bit. The RD bit (``slot_cmd[1]``) leaves the scheduler through that gate, a
+NOR2x1 with 92 loads (349.0 ps at 717 ps of slew), and the drop reaches it
+through an inverter, the AND with the requester flop and a buffer, about
+135 ps after the flop. No slot flop drives more than 27 loads itself
+(``slot_bank_hot[4]`` through an INVx1), and no opcode bit more than 20.
+Only the entry classes (PREA, PDE and SRE) can be dropped, so a gate on
+those three bits alone would take the drop off the RD and ACT bits, which
+carry most of the load.
 
 3. Timing engine boundary
 =========================
@@ -901,10 +929,15 @@ Corners                        WC (slow, setup and hold) and BC (fast, setup
 ``rst_n``                      cut up to clock-tree synthesis, then maximum
                                180 ps plus the insertion spread and minimum
                                35 ps, after the earliest register clock
+Scheduler checker outputs      cut in the run of ``mdc_sched`` alone
+                               (``mreq_grant`` and the ``pick_*`` fields)
 =============================  ==============================================
 
 Every data input of a unit is driven, and every output captured, by a flop
-on the same clock tree as the unit's own registers. Up to clock-tree
+on the same clock tree as the unit's own registers. The exception is the
+grant and pick outputs of the scheduler (section 2), which only the bound
+checkers read. The channel leaves them open, so in a run of the scheduler
+alone they are cut, to keep paths that no flop captures out of the ranking. Up to clock-tree
 synthesis the port delays are taken from the ideal clock edge. After it,
 ``syn/reset_timing.tcl`` reads the unit's earliest and latest register clock
 at each corner and refers every port delay to the clock pin of the register

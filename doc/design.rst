@@ -1044,6 +1044,22 @@ violations, routed nets, wall time and peak memory.
 ``make pnr RUNS="<run> ..."`` lays out a subset, and ``make pnr-report``
 prints the table of the runs as they stand without running the flow.
 
+``make pnr-place RUNS=<run>`` stops a run after placement. It takes the run
+through floorplan, global and detailed placement and one timing repair on
+placement parasitics, and ``syn/place_timing.tcl`` writes the worst and total
+negative slack and the five worst paths before and after that repair to
+``place_timing.rpt`` in the run's report folder. The port delays still refer
+to the ideal clock there.
+
+The run ``mdc_pick_loop`` is marked place-only in ``syn/pnr_runs.txt``, so
+``make pnr`` leaves it out. Its module (``syn/mdc_pick_loop.v``, outside
+``rtl/mdc.f``) holds a scheduler at full depth and the timing engine, with
+the slot and legality nets between them as in the channel and every other
+port registered, so that the pick loop of section 2.1 is timed after
+placement. From the channel synthesis it should come to about 87,000 cells
+(54,700 in the scheduler, 25,200 in the engine and about 6,450 port flops)
+and 6,450 data ports. It has not been run.
+
 The design is far over 40,000 cells, so it is laid out unit by unit, and a
 unit instantiated inside a run's module is laid out with it. Every module of
 ``rtl/mdc.f`` is in some run except the glue logic of ``mdc_chan`` and

@@ -47,7 +47,7 @@ pnr: check-flow
 	@fail="" ; for run in $(RUNS) ; do \
 	    set -- $$(awk -v r=$$run '$$1 == r {$$1 = "" ; print}' $(REPO)/syn/pnr_runs.txt) ; \
 	    [ $$# -ge 1 ] || { echo "no run $$run in pnr_runs.txt" ; exit 1 ; } ; \
-	    module=$$1 ; shift ; params="$$(echo $$* | tr '=' ' ')" ; \
+	    module=$$1 ; shift ; params="$$(echo $$* | sed 's/place-only//' | tr '=' ' ')" ; \
 	    echo "pnr $$run: $$module $$*" ; \
 	    mkdir -p $(WORK)/logs ; \
 	    $(ORFS) DESIGN_NAME=$$module DESIGN_NICKNAME=$$run \

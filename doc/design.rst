@@ -292,6 +292,23 @@ Only the entry classes (PREA, PDE and SRE) can be dropped, so a gate on
 those three bits alone would take the drop off the RD and ACT bits, which
 carry most of the load.
 
+The unit runs on the same source are given below.
+
+=======================================  ==========  ==============================================
+Run                                      Worst (ps)  Path and split
+=======================================  ==========  ==============================================
+``make synth DESIGN=mdc_timing``         +198.8      ``slot_cmd[6]`` to ``tm_pre_ok[0]``, 10 stages
+                                                     (6 logic cells, 308.2 ps, and 4 buffers and
+                                                     inverters, 109.7 ps), 88 loads on the input
+``make synth DESIGN=mdc_power``          +348.8      ``cal_wake`` to ``mreq_valid``, 8 logic cells,
+                                                     267.9 ps
+=======================================  ==========  ==============================================
+
+In the power-state manager's own run ``entry_drop`` leaves the unit straight
+from its flop (+1,027.6 ps to the port), ``urgency_level`` ends at the
+manager's flops only, and the worst path into the drop flop has +632.4 ps
+(from ``cfg_pwr0``).
+
 3. Timing engine boundary
 =========================
 

@@ -292,6 +292,21 @@ Only the entry classes (PREA, PDE and SRE) can be dropped, so a gate on
 those three bits alone would take the drop off the RD and ACT bits, which
 carry most of the load.
 
+With the checker-only outputs cut (section 9.1), ``make synth
+DESIGN=mdc_sched`` on this source ranks its paths as in the table below. The
+drop input keeps the generic input delay of 500 ps there, whereas in the
+channel it comes from a flop.
+
+==============================================  ========  ======  ===========  ==============  ======  =======
+Path (start to end)                             Slack     Stages  Logic cells  Buffers and     Flop    Largest
+                                                (ps)              (ps)         inverters (ps)  (ps)    fanout
+==============================================  ========  ======  ===========  ==============  ======  =======
+``pwr_entry_drop`` to ``head_before[111]``        -196.3      32  19, 756.9    13, 521.4       none         10
+``pwr_entry_drop`` to ``slot_ap``                 +119.1      21  15, 721.9    6, 263.5        none         14
+``slot_qidx[0]`` to ``head_before[111]``          +143.9      32  17, 691.6    15, 643.4       103.2        12
+``slot_req_q[2]`` to ``slot_ap``                  +474.4      22  15, 732.5    7, 300.1        97.5         14
+==============================================  ========  ======  ===========  ==============  ======  =======
+
 The unit runs on the same source are given below.
 
 =======================================  ==========  ==============================================

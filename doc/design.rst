@@ -264,8 +264,8 @@ requester flop the slot flop with the worst path to the slot register.
 
 The registered drop is in this source as well. ``make synth
 DESIGN=mdc_chan`` on it gives 157,795 cells and a worst slack of -205.4 ps
-(was -641.8 ps on the source before the first step, which had no channel
-run). The urgency input now reaches only three flops of the power-state
+(-641.8 ps on the source before the first step, and the first step alone
+was not run in the channel). The urgency input now reaches only three flops of the power-state
 manager, with +822.0 ps of slack, and every path with negative slack starts
 at the slot register or at the drop flop. The table below splits the worst
 paths as above.

@@ -120,21 +120,24 @@ and ``pick_maint`` leave the scheduler for the bound checkers only
 (section 6.1).
 
 One command can be taken out of the slot register after its pick. The
-power-state manager receives ``axi2_urgency`` through a register of the top
-level, so it sees a rise in cycle u only in cycle u+1. A PREA, PDE or SRE of
+power-state manager of each channel takes ``axi2_urgency`` through a register
+of its own, so it sees a rise in cycle u only in cycle u+1. A PREA, PDE or SRE of
 an entry that was picked in cycle u is in the slot register by then. The
 manager raises ``pwr_entry_drop`` while it is in an entry step whose wake
 latency the current level forbids, and the scheduler then clears
 ``slot_valid`` for a power-manager command in the slot. Every unit, the PHY
 interface unit included, sees an empty slot in that cycle, and the manager
 withdraws its request and returns to the active state at the end of it.
-Only registers feed ``pwr_entry_drop`` (the urgency level, the per-level
-latency flags and the manager state), so the port input stays off the pick
-path. The drop clears ``slot_valid``, every bit of ``slot_cmd`` and the
-power-state manager's bit of the granted requester. It is taken from the
-granted requester's own flop, so each of these outputs has one gate after
-the slot register, and ``pwr_entry_drop`` itself arrives through a 4-to-1
-multiplexer and two gates from the manager's registers.
+The register holds the per-level latency flag selected by the port's level,
+so the urgency reaches neither the manager's request nor the drop in its own
+cycle. ``pwr_entry_drop`` is a flop as well. It is loaded with the drop
+expression applied to the next state of the manager and to the port's level,
+so in every cycle it holds exactly the value of that expression on the
+current state and the registered level. The drop clears ``slot_valid``, every
+bit of ``slot_cmd`` and the power-state manager's bit of the granted
+requester. It is taken from the granted requester's own flop, so each of
+these outputs has one gate after the slot register, with a flop at both of
+its inputs.
 
 2.1 Pick loop at 600 MHz
 ------------------------
@@ -228,12 +231,12 @@ keeps every command on the same cycle as before.
    are formed for both outcomes ahead of the grant, and the grant selects
    them in the last gate before the flop.
 
-The power-state entry drop (section 2) is moved out of the loop as well. In
-the first step it clears the one-hot fields with one gate per bit, taken from
-the granted requester's own flop. In the final form the power-state manager
-registers the drop, formed a cycle earlier from the next values of its terms,
-so that the gate after the slot register has a flop at both inputs and the
-urgency input of the channel no longer reaches the pick.
+The power-state entry drop (section 2) is moved out of the loop as well. It
+clears the one-hot fields with one gate per bit, taken from the granted
+requester's own flop, and the power-state manager registers the drop, formed
+a cycle earlier from the next values of its terms. The gate after the slot
+register therefore has a flop at both inputs, and the urgency input of the
+channel reaches only flops of the manager.
 
 The first step was measured with one copy of the one-hot fields. The table
 below gives the unit runs made on it. The engine figures before the step are
@@ -387,6 +390,72 @@ and the class vectors of its conflict set (same bank, same group or pair,
 elsewhere) taken from the next value of the derived table. The engine's
 ports carry neither, so the present legality path is kept for every head and
 requester, and findings P1 to P4 do not yet apply to this source.
+
+Registered drop
+~~~~~~~~~~~~~~~
+
+The registered drop was measured on the first step with one copy of the
+one-hot fields, before the copies and grant last. ``make synth
+DESIGN=mdc_chan`` on that source gives 157,795 cells and a worst slack of
+-205.4 ps (-641.8 ps on the source before the first step, and the first step
+alone was not run in the channel). The urgency input now reaches only three flops of the power-state
+manager, with +822.0 ps of slack, and every path with negative slack starts
+at the slot register or at the drop flop. The table below splits the worst
+paths as above.
+
+==============================================  ========  ======  ===========  ==============  ======  =======
+Path (start to end)                             Slack     Stages  Logic cells  Buffers and     Flop    Largest
+                                                (ps)              (ps)         inverters (ps)  (ps)    fanout
+==============================================  ========  ======  ===========  ==============  ======  =======
+``pwr_entry_drop`` to ``head_bopen_h[12]``        -205.4      33  25, 1,409.8  8, 307.0        72.0         92
+``slot_req_q[2]`` to ``head_bopen_h[12]``         -200.9      32  25, 1,412.9  7, 284.2        87.1         92
+``pwr_entry_drop`` to ``slot_op[1]``              -105.6      29  23, 1,356.4  6, 259.9        72.0         92
+``slot_req_q[2]`` to ``slot_op[1]``               -101.0      28  23, 1,359.5  5, 237.1        87.1         92
+``slot_cmd_q[1]`` to ``head_bopen_h[12]``          -58.0      29  24, 1,360.8  5, 199.3        81.4         92
+``slot_req_q[2]`` to ``tm_mwr_q`` (bank 0)        +160.9      20  15, 1,113.0  5, 222.4        87.1         92
+==============================================  ========  ======  ===========  ==============  ======  =======
+
+Both inputs of the drop gate are flops now, but the gate sits in every class
+bit. The RD bit (``slot_cmd[1]``) leaves the scheduler through that gate, a
+NOR2x1 with 92 loads (349.0 ps at 717 ps of slew), and the drop reaches it
+through an inverter, the AND with the requester flop and a buffer, about
+135 ps after the flop. No slot flop drives more than 27 loads itself
+(``slot_bank_hot[4]`` through an INVx1), and no opcode bit more than 20.
+Only the entry classes (PREA, PDE and SRE) can be dropped, so a gate on
+those three bits alone would take the drop off the RD and ACT bits, which
+carry most of the load.
+
+With the checker-only outputs cut (section 9.1), ``make synth
+DESIGN=mdc_sched`` on that source ranks its paths as in the table below. The
+drop input keeps the generic input delay of 500 ps there, whereas in the
+channel it comes from a flop.
+
+==============================================  ========  ======  ===========  ==============  ======  =======
+Path (start to end)                             Slack     Stages  Logic cells  Buffers and     Flop    Largest
+                                                (ps)              (ps)         inverters (ps)  (ps)    fanout
+==============================================  ========  ======  ===========  ==============  ======  =======
+``pwr_entry_drop`` to ``head_before[111]``        -196.3      32  19, 756.9    13, 521.4       none         10
+``pwr_entry_drop`` to ``slot_ap``                 +119.1      21  15, 721.9    6, 263.5        none         14
+``slot_qidx[0]`` to ``head_before[111]``          +143.9      32  17, 691.6    15, 643.4       103.2        12
+``slot_req_q[2]`` to ``slot_ap``                  +474.4      22  15, 732.5    7, 300.1        97.5         14
+==============================================  ========  ======  ===========  ==============  ======  =======
+
+The unit runs on that source are given below.
+
+=======================================  ==========  ==============================================
+Run                                      Worst (ps)  Path and split
+=======================================  ==========  ==============================================
+``make synth DESIGN=mdc_timing``         +198.8      ``slot_cmd[6]`` to ``tm_pre_ok[0]``, 10 stages
+                                                     (6 logic cells, 308.2 ps, and 4 buffers and
+                                                     inverters, 109.7 ps), 88 loads on the input
+``make synth DESIGN=mdc_power``          +348.8      ``cal_wake`` to ``mreq_valid``, 8 logic cells,
+                                                     267.9 ps
+=======================================  ==========  ==============================================
+
+In the power-state manager's own run ``entry_drop`` leaves the unit straight
+from its flop (+1,027.6 ps to the port), ``urgency_level`` ends at the
+manager's flops only, and the worst path into the drop flop has +632.4 ps
+(from ``cfg_pwr0``).
 
 3. Timing engine boundary
 =========================
@@ -1047,10 +1116,15 @@ Corners                        WC (slow, setup and hold) and BC (fast, setup
 ``rst_n``                      cut up to clock-tree synthesis, then maximum
                                180 ps plus the insertion spread and minimum
                                35 ps, after the earliest register clock
+Scheduler checker outputs      cut in the run of ``mdc_sched`` alone
+                               (``mreq_grant`` and the ``pick_*`` fields)
 =============================  ==============================================
 
 Every data input of a unit is driven, and every output captured, by a flop
-on the same clock tree as the unit's own registers. Up to clock-tree
+on the same clock tree as the unit's own registers. The exception is the
+grant and pick outputs of the scheduler (section 2), which only the bound
+checkers read. The channel leaves them open, so in a run of the scheduler
+alone they are cut, to keep paths that no flop captures out of the ranking. Up to clock-tree
 synthesis the port delays are taken from the ideal clock edge. After it,
 ``syn/reset_timing.tcl`` reads the unit's earliest and latest register clock
 at each corner and refers every port delay to the clock pin of the register
@@ -1156,6 +1230,22 @@ cells, area, worst and total negative slack at both corners, router
 violations, routed nets, wall time and peak memory.
 ``make pnr RUNS="<run> ..."`` lays out a subset, and ``make pnr-report``
 prints the table of the runs as they stand without running the flow.
+
+``make pnr-place RUNS=<run>`` stops a run after placement. It takes the run
+through floorplan, global and detailed placement and one timing repair on
+placement parasitics, and ``syn/place_timing.tcl`` writes the worst and total
+negative slack and the five worst paths before and after that repair to
+``place_timing.rpt`` in the run's report folder. The port delays still refer
+to the ideal clock there.
+
+The run ``mdc_pick_loop`` is marked place-only in ``syn/pnr_runs.txt``, so
+``make pnr`` leaves it out. Its module (``syn/mdc_pick_loop.v``, outside
+``rtl/mdc.f``) holds a scheduler at full depth and the timing engine, with
+the slot and legality nets between them as in the channel and every other
+port registered, so that the pick loop of section 2.1 is timed after
+placement. From the channel synthesis it should come to about 87,000 cells
+(54,700 in the scheduler, 25,200 in the engine and about 6,450 port flops)
+and 6,450 data ports. It has not been run.
 
 The design is far over 40,000 cells, so it is laid out unit by unit, and a
 unit instantiated inside a run's module is laid out with it. Every module of

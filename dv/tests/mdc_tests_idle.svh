@@ -835,24 +835,43 @@
   // Per-bank refresh at the shortest interval the per-bank row of section
   // 12.8 accepts, with POSTPONE 1 and open pages. Idle stretches pull
   // refreshes in, and reads to every pair, heaviest on pair 0, keep every
-  // pair busy in between, so that the round order shifts and pairs reach
-  // their age deadline (section 12.2). A REFPB that goes out under traffic
-  // with the debt at 0 or below is forced by age. The case counted is such a
-  // REFPB right after a REFPB of another pair that was at its deadline
-  // through the debt, which kept its pair until it went out (section 12.3).
-  // The device models check every deadline.
+  // pair busy in between, so that the round order shifts and pairs come close
+  // to their age limit of section 12.6. The device models check every
+  // deadline.
+  //
+  // The case of section 12.8 is a pair with at most two intervals left to
+  // its limit while the refresh of another pair is at its deadline through
+  // the debt. That refresh keeps its pair until its REFPB (section 12.3), so
+  // the aged pair waits behind it and both REFPB commands must fit in those
+  // two intervals. The test requires this case at least once. A pair inside
+  // its last two intervals is counted once, by how it was served:
+  //
+  //   early   forced by age under traffic with the debt at POSTPONE-1, so
+  //           before the due that would force a refresh through the debt
+  //   taken   by a refresh at its deadline through the debt, with no other
+  //           pair's refresh at its deadline ahead of it
+  //   after   behind the REFPB of another pair at its deadline through the
+  //           debt, and refreshed later (the case)
   localparam int VT_ID_PB_PHASES = 24;
+  localparam int VT_ID_PB_NOTES = 6;
+
+  typedef enum int {
+    VT_ID_PB_EARLY,
+    VT_ID_PB_TAKEN,
+    VT_ID_PB_AFTER
+  } vt_id_pb_way_e;
 
   bit     vt_id_pb_on;
-  longint vt_id_pb_last [2][8];
-  int     vt_id_pb_prev_debt [2];
-  int     vt_id_pb_prev_pair [2];
-  int     vt_id_pb_aged [2];
-  int     vt_id_pb_cases [2];
-  int     vt_id_pb_refpb [2];
-  longint vt_id_pb_oldest [2];
-
-  longint vt_id_pb_since [2];
+  int     vt_id_pb_interval;
+  int     vt_id_pb_limit;
+  longint vt_id_pb_last     [2][8];
+  bit     vt_id_pb_behind   [2][8];
+  longint vt_id_pb_since    [2];
+  int     vt_id_pb_refpb    [2];
+  int     vt_id_pb_deadline [2];
+  int     vt_id_pb_served   [2][3];
+  longint vt_id_pb_margin   [2];
+  longint vt_id_pb_oldest   [2];
 
   // A channel counts as under traffic once reads for it have been
   // outstanding for VT_ID_PB_SETTLE cycles, well past the last slot in which
@@ -863,26 +882,51 @@
     return !get_agent(2 * ch).idle() || !get_agent(2 * ch + 1).idle();
   endfunction
 
+  function automatic longint vt_id_pb_left(int ch, int pair);
+    return vt_id_pb_last[ch][pair] + longint'(vt_id_pb_limit) - vt_cycle;
+  endfunction
+
+  function automatic void vt_id_pb_count(int ch, int pair, vt_id_pb_way_e way, int debt);
+    string ways[3] = '{"early, before the due that forces through the debt", "taken by the refresh at its deadline",
+                       "after the REFPB of another pair at its deadline"};
+    longint left = vt_id_pb_left(ch, pair);
+    if (vt_id_pb_served[ch][way] < VT_ID_PB_NOTES)
+      $display("NOTE %s channel %0d: pair %0d refreshed %0s at cycle %0d, debt %0d, %0d cycles before its limit", vt_name,
+               ch, pair, ways[way], vt_cycle, debt, left);
+    vt_id_pb_served[ch][way]++;
+    if (left < vt_id_pb_margin[ch]) vt_id_pb_margin[ch] = left;
+  endfunction
+
   always @(negedge clk) begin
     if (vt_id_pb_on && rst_n)
       for (int ch = 0; ch < 2; ch++) begin
         if (!vt_id_pb_busy(ch)) vt_id_pb_since[ch] = vt_cycle;
         if (phy_cmd_valid[ch] && phy_cmd_op[5*ch+:5] == MDC_OP_REFPB) begin
-          automatic int  pair = int'(phy_cmd_bank[4*ch+:3]);
-          automatic int  debt = vt_mt_debt(ch);
-          if (vt_cycle - vt_id_pb_last[ch][pair] > vt_id_pb_oldest[ch]) vt_id_pb_oldest[ch] = vt_cycle - vt_id_pb_last[ch][pair];
+          automatic int     pair = int'(phy_cmd_bank[4*ch+:3]);
+          automatic int     debt = vt_mt_debt(ch);
+          automatic int     postpone = int'(vt_cfg.ref0[3:0]);
+          automatic bit     settled = vt_cycle - vt_id_pb_since[ch] > longint'(VT_ID_PB_SETTLE);
+          automatic bit     tight = vt_id_pb_left(ch, pair) <= 2 * vt_id_pb_interval;
+          automatic longint age = vt_cycle - vt_id_pb_last[ch][pair];
+          if (vt_trace)
+            $display("TRACE channel %0d cycle %0d REFPB pair %0d debt %0d settled %0b left %0d", ch, vt_cycle, pair, debt,
+                     settled, vt_id_pb_left(ch, pair));
+          if (age > vt_id_pb_oldest[ch]) vt_id_pb_oldest[ch] = age;
           vt_id_pb_refpb[ch]++;
-          if (debt <= 0 && vt_cycle - vt_id_pb_since[ch] > VT_ID_PB_SETTLE) begin
-            vt_id_pb_aged[ch]++;
-            if (vt_id_pb_prev_debt[ch] >= int'(vt_cfg.ref0[3:0]) && vt_id_pb_prev_pair[ch] != pair) begin
-              vt_id_pb_cases[ch]++;
-              $display("NOTE %s channel %0d: REFPB of pair %0d by age at cycle %0d, %0d cycles after its last, right after pair %0d at its deadline",
-                       vt_name, ch, pair, vt_cycle, vt_cycle - vt_id_pb_last[ch][pair], vt_id_pb_prev_pair[ch]);
-            end
+
+          if (vt_id_pb_behind[ch][pair]) vt_id_pb_count(ch, pair, VT_ID_PB_AFTER, debt);
+          else if (tight && debt >= postpone) vt_id_pb_count(ch, pair, VT_ID_PB_TAKEN, debt);
+          else if (tight && settled && debt == postpone - 1) vt_id_pb_count(ch, pair, VT_ID_PB_EARLY, debt);
+
+          // Pairs left inside their last two intervals by a refresh at its
+          // deadline through the debt
+          if (debt >= postpone) begin
+            vt_id_pb_deadline[ch]++;
+            for (int other = 0; other < 8; other++)
+              if (other != pair && vt_id_pb_left(ch, other) <= 2 * vt_id_pb_interval) vt_id_pb_behind[ch][other] = 1'b1;
           end
-          vt_id_pb_prev_debt[ch] = debt;
-          vt_id_pb_prev_pair[ch] = pair;
-          vt_id_pb_last[ch][pair] = vt_cycle;
+          vt_id_pb_behind[ch][pair] = 1'b0;
+          vt_id_pb_last[ch][pair]   = vt_cycle;
         end
       end
   end
@@ -903,6 +947,8 @@
     mdc_timing_set s = vt_ts[0];
     int            interval;
     int            limit;
+    int            reached = 0;
+    int            behind = 0;
     bit     [31:0] status;
     vt_cfg.ctrl = vt_id_bit(CTRL_REF_PB);
     vt_cfg.ref0 = {16'd0, 8'd32, 4'd2, 4'd1};
@@ -912,18 +958,20 @@
     s.refipb = interval;
     vt_ts[0] = s;
     limit = 8 * interval * (int'(vt_cfg.ref0[3:0]) + 1);
+    vt_id_pb_interval = interval;
+    vt_id_pb_limit    = limit;
     vt_bring_up();
     vt_id_reset_monitor();
     vt_id_on = 1'b1;
     for (int ch = 0; ch < 2; ch++) begin
-      vt_id_pb_last[ch]      = '{default: vt_cycle};
-      vt_id_pb_prev_debt[ch] = 0;
-      vt_id_pb_prev_pair[ch] = -1;
-      vt_id_pb_aged[ch]      = 0;
-      vt_id_pb_cases[ch]     = 0;
-      vt_id_pb_refpb[ch]     = 0;
-      vt_id_pb_oldest[ch]    = 0;
-      vt_id_pb_since[ch]     = vt_cycle;
+      vt_id_pb_last[ch]     = '{default: vt_cycle};
+      vt_id_pb_behind[ch]   = '{default: 1'b0};
+      vt_id_pb_served[ch]   = '{default: 0};
+      vt_id_pb_deadline[ch] = 0;
+      vt_id_pb_refpb[ch]    = 0;
+      vt_id_pb_oldest[ch]   = 0;
+      vt_id_pb_margin[ch]   = longint'(limit);
+      vt_id_pb_since[ch]    = vt_cycle;
     end
     vt_cfg.ctrl = vt_id_bit(CTRL_REF_PB) | vt_id_bit(CTRL_REF_EN);
     vt_id_arm_refresh_check(1'b1, int'(vt_cfg.ref0[3:0]), int'(vt_cfg.ref0[7:4]));
@@ -947,12 +995,22 @@
       end
       vt_wait_idle(100000, "reads of the phase");
     end
+
+    // A pair left behind has at most two intervals to go
+    vt_cycles(2 * interval + 8);
     vt_id_pb_on = 1'b0;
-    for (int ch = 0; ch < 2; ch++)
-      $display("RESULT %s channel %0d: %0d REFPB, %0d by age under traffic, %0d right after a refresh at its deadline, longest pair age %0d cycles against %0d",
-               vt_name, ch, vt_id_pb_refpb[ch], vt_id_pb_aged[ch], vt_id_pb_cases[ch], vt_id_pb_oldest[ch], limit);
-    if (vt_id_pb_cases[0] + vt_id_pb_cases[1] == 0)
-      vt_fail("no pair was refreshed by age right after a refresh at its deadline, so the case was not reached");
+    for (int ch = 0; ch < 2; ch++) begin
+      reached += vt_id_pb_served[ch][VT_ID_PB_AFTER];
+      for (int pair = 0; pair < 8; pair++) if (vt_id_pb_behind[ch][pair]) behind++;
+      $display("RESULT %s channel %0d: %0d REFPB, %0d at the deadline through the debt, pairs within two intervals of their limit served %0d early, %0d taken, %0d after, least margin %0d cycles, longest pair age %0d cycles against %0d",
+               vt_name, ch, vt_id_pb_refpb[ch], vt_id_pb_deadline[ch], vt_id_pb_served[ch][VT_ID_PB_EARLY],
+               vt_id_pb_served[ch][VT_ID_PB_TAKEN], vt_id_pb_served[ch][VT_ID_PB_AFTER], vt_id_pb_margin[ch],
+               vt_id_pb_oldest[ch], limit);
+    end
+    if (behind != 0)
+      vt_fail($sformatf("%0d pairs left behind a refresh at its deadline were never refreshed afterwards", behind));
+    if (reached == 0)
+      vt_fail("no pair within two intervals of its limit waited behind another pair's refresh at its deadline through the debt, so the case was not reached");
     vt_id_on = 1'b0;
     vt_finish();
   endtask

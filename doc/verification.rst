@@ -762,8 +762,8 @@ that check it.
      - All-bank, one-cycle ticks, POSTPONE 2, PULLIN 1 and UPD_WIN 2, with update windows on the two channels in turn. At the read row (228 cycles at the top set point) each channel holds one single-chunk read at a time, and every read must complete within G (14,127 cycles) plus the cycles in which an update window of either channel was requested or open, plus RDLY + RWIN + 3 and 64 cycles for the front end and read return. At the row for reads and writes (314 cycles), under reads and writes on both channels, every span without a column command on a channel with work queued outside the windows is checked against G at that interval (2,798 cycles). STATUS.PROG_UNMET must read 1 on both channels below the row for reads and writes (189, 227 and 228 cycles) and 0 at it, within 30 cycles of REF_EN or of the swap of the active set for a copy with the new interval, IRQ_STATUS.PROG_UNMET_CHc must be set on each rise only, and STATUS.REF_UNMET must read 0 throughout. Below the read row only the deadlines are checked under the windows, and the reads left queued must complete after the swap to the read row. In per-bank mode at the shortest interval of the deadline row, SCHED0 is written with the batch K at the largest value of the per-bank row for reads and writes (19), one above it, and with BATCH_MAX at 0, and PROG_UNMET must follow within 30 cycles. No bound in cycles is checked in per-bank mode, because the section gives none. The swaps use MAINT_WIN.SWITCH_WIN 3, because the switch blackout is longer than one interval at these rows. On this source the three tests fail only on STATUS.PROG_UNMET and its event, which are not built here. On seed 1 every deadline held through the update windows and the four swaps, the longest read at the read row took 1,031 cycles outside windows against 14,207, and the longest span without a column command at the row for reads and writes was 580 cycles against 2,798.
    * - 12.2, 12.3
      - Age deadline of a pair behind a refresh at its deadline (per-bank)
-     - refpb_age_wait (failing)
-     - Per-bank refresh at the shortest interval of the per-bank deadline row (62 cycles at the top set point), POSTPONE 1 and open pages, with idle stretches and reads to every pair, heaviest on pair 0. A REFPB that goes out with the debt at 0 or below while reads have been outstanding for more than 64 cycles counts as forced by age, and the test requires at least one such REFPB right after a REFPB of another pair that went out with the debt at POSTPONE. The device models check every deadline. On the engine before its early age force it failed on seeds 1 and 2 and in the coverage build: a pair pulled in when REF_EN was set (cycle 870) was left to the end of the next round because it always had queued work, the seven other pairs went out at their debt deadline, the last of them 54 cycles (tpbR2pbR) before the pair's limit of 992 cycles plus one tick, and the device model stopped the run at cycle 1,864 with bank 0 unrefreshed for 994 cycles. On this source every deadline holds, and the test fails its reach check (no pair refreshed by age right after a refresh at its deadline), which was not updated to the early force.
+     - refpb_age_wait (passing)
+     - Per-bank refresh at the shortest interval of the per-bank deadline row (62 cycles at the top set point), POSTPONE 1 and open pages, with idle stretches and reads to every pair, heaviest on pair 0. The device models check every deadline. A pair with at most two intervals (124 cycles) left to its limit of 992 cycles is counted once, by how it was served. It waited behind another pair (after) when that much or less was left at the REFPB of another pair at its deadline through the debt. Otherwise it went out with that much or less left, either by a refresh at its deadline through the debt (taken) or forced by age under traffic with the debt at POSTPONE-1 (early). The test requires at least one pair served after, which is the wait of section 12.8, and that every pair left behind is refreshed later. On seed 1, in the plain and the coverage build alike, the two channels had 2 and 3 pairs served after, 14 and 14 taken and none early, the least margin to the limit was 53 cycles, and the longest pair age was 939 cycles. In the first such case pair 0, last refreshed by the pull-in when REF_EN was set (cycle 870), had 109 cycles left when pair 7 went out at its deadline (cycle 1,753), and it took the next refresh at its deadline 55 cycles before its limit. On a copy with the engine before its early age force, the device model stops the run at cycle 1,864 on seeds 1 and 2 with bank 0 unrefreshed for 994 cycles.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
@@ -974,7 +974,7 @@ sr_idle_sp0           Self-refresh entry bound at set point 0, SR_IDLE 8,000    
 ref_prog_row          Read and column-command gaps at the two all-bank rows        failing
 ref_prog_unmet        STATUS.PROG_UNMET between the deadline and progress rows     failing
 ref_prog_pb           STATUS.PROG_UNMET on both sides of the per-bank row          failing
-refpb_age_wait        Age-forced REFPB behind a refresh at its deadline            failing
+refpb_age_wait        Age-forced REFPB behind a refresh at its deadline            passing
 ===================== ============================================================ ========
 
 The top-level dispatcher fails a test that returns without its finish step,

@@ -1023,6 +1023,9 @@ the tree itself.
    * - First legal cycle in review_refpb_pre
      - The device model of channel 0 takes tpbR2pbR one cycle shorter than programmed
      - FAIL on seed 1 at each of the 46 REFPB commands of channel 0 bound by tpbR2pbR, one cycle after the first legal cycle of the shortened rule. The check of the PRE after a REFPB fails without a test bug on this source.
+   * - Reach check of refpb_age_wait
+     - A pair left behind the REFPB of another pair at its deadline is never marked as waiting
+     - FAIL on seed 1: no pair waited behind another pair's refresh at its deadline, with the same 660 REFPB on each channel and the pairs of the case counted as taken instead (16 and 17)
 
 2.6 Long soak
 -------------

@@ -52,3 +52,17 @@ report_wns
 report_tns
 report_checks -path_delay max -group_path_count 5 -format full \
     -fields {fanout cap slew}
+
+# ----------------------------------------------------------------------------
+# Worst paths from a flop to a flop
+# ----------------------------------------------------------------------------
+# A unit run times its inputs 500 ps into the cycle, which hides the paths
+# that start and end inside the unit behind those of quasi-static inputs.
+set reg_ends [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
+    -to [all_registers -data_pins] -group_path_count 1]
+foreach path_end $reg_ends {
+  puts [format "REG2REG %s %s %.1f" [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]] [get_property $path_end slack]]
+}
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+    -group_path_count 3 -format full -fields {fanout cap slew}

@@ -317,7 +317,6 @@ per bank group divides the load of a class bit by four, to at most 192 pins
 and not to the 32 of the plan, because each bank timing unit reads a class
 bit at about 48 pins. Before the copies the slot flop with the most loads in
 the scheduler was also ``slot_qidx[2]``, with 101.
-``make synth DESIGN=mdc_chan`` has not been run on this source.
 
 Grant last
 ~~~~~~~~~~
@@ -390,6 +389,34 @@ and the class vectors of its conflict set (same bank, same group or pair,
 elsewhere) taken from the next value of the derived table. The engine's
 ports carry neither, so the present legality path is kept for every head and
 requester, and findings P1 to P4 do not yet apply to this source.
+
+Channel run
+~~~~~~~~~~~
+
+On this source, with the copies, grant last and the registered drop, the
+entry drop clears only the classes that it can hit (PREA, PDE and SRE), so
+the gate is off the RD and ACT bits. ``make synth DESIGN=mdc_chan`` then
+gives 157,139 cells. Its worst paths start at inputs of the channel that the
+unit run times 500 ps into the cycle and that the register block and the
+sequencer drive from flops: ``seq_ref_prep`` to the refresh engine
+(-210.6 ps), ``cfg_ctrl[6]`` to the head registers (-171.6 ps) and
+``init_done``, ``cfg_sched0`` and ``cfg_ref_rate``. The worst paths from a
+flop to a flop inside the channel, which the run reports separately, are
+listed below.
+
+==================================================  ==================================  ========
+Start                                               End                                 Slack
+==================================================  ==================================  ========
+``u_calib/ref_prep_req``                            ``u_refresh/ref_prep_done_q``       +120.8 ps
+``u_calib/ref_prep_req``                            ``u_refresh/ref_above_pullin_q``    +135.7 ps
+``u_power/pwr_state_q[3]``                          ``u_sched/u_head/head_bopen_h[14]`` +136.8 ps
+==================================================  ==================================  ========
+
+Every path of the pick loop inside the channel, from the slot register
+through the timing engine, the legality and the pick back to the slot and
+head registers, therefore meets 600 MHz at the slow corner before placement.
+The input paths are not timed against their real sources here, and the full
+design (``make synth``) was not run on this source.
 
 Registered drop
 ~~~~~~~~~~~~~~~

@@ -351,9 +351,10 @@ read in full, and maintenance requests through the registered conflict set,
 a head whose entry leaves the queue in the cycle its legality is registered,
 reset in mid-operation, the MRW and ZQ commands of a switch and per-bank
 refresh pairs were not worked through. The findings are listed in the table
-below. P1, P3 and P4 have tests, which run on the present loop and are to be
-run again on the restructured one. P2 has no top-level test (see its row),
-and P5 to P8 have none yet, because the structure they concern is not built.
+below. P1, P3 and P4 have tests, which pass on this source. P2 has no top-level
+test (see its row). P5 to P8 are answered by the synthesis runs named in
+their rows, and legality from registers, which P1 to P4 and P7 concern, is
+not built.
 
 .. list-table:: Findings on the pick-loop plan
    :header-rows: 1
@@ -378,7 +379,7 @@ and P5 to P8 have none yet, because the structure they concern is not built.
      - PDX in the slot in cycle n with tXP at 1 and an ACT ready: the ACT is legal in n+1 (section 5.4). A legality formed only by AND terms cannot make a command legal again in the cycle after an exit, so the ACT would go out in n+2. SRX at tXSR 1 is the same.
      - Lost exactness
      - Form the registered base term with the previous cycle's grant, or keep an OR term for the exit classes.
-     - loop_pd_exit and loop_sr_exit (PDX on tCKE and SRX on tSR with reads queued, first ACT at tXP or tXSR 1). Failing on this source on seeds 1 and 2: the ACT goes out two cycles after the exit, one cycle after its first legal cycle, so the present loop already loses this cycle.
+     - loop_pd_exit and loop_sr_exit (PDX on tCKE and SRX on tSR with reads queued, first ACT at tXP or tXSR 1). They failed on the loop before this change, with the ACT two cycles after the exit, because the power-state manager held traffic through the exit's own slot cycle. The hold now ends in that cycle, and both pass on seeds 1 and 2.
    * - P4
      - A timing-set swap: the derived table takes the new set one cycle after the swap and the conflict set one cycle later still, so with tRRD 1 in the old set and 3 in the new, an ACT in cycle s+1 would let another ACT out in s+2. The sequencer keeps the slot empty for at least 6 cycles after a swap, but the timing proof allows a command in the cycle after the swap.
      - Timing violation in the proof's setting only
@@ -388,19 +389,19 @@ and P5 to P8 have none yet, because the structure they concern is not built.
      - The worst scheduler row of the breakdown (-222.8 ps) ends at a checker-only output, whose slack comes from the output delay of the unit run. The same path into a slot flop has about +245 ps.
      - Timing budget (misranked)
      - Checker-only outputs are taken out of the unit run's paths, and the paths are ranked again.
-     - Planned: make synth DESIGN=mdc_sched with those outputs unconstrained
+     - Built: the checker-only outputs have a false path in the scheduler's unit run. make synth DESIGN=mdc_sched then ranks the drop input to the head registers first (-196.3 ps at the input delay of the unit run), and the slot register to itself at +474.4 ps (Design Description, section 2.1).
    * - P6
      - A slot bit reaches 16 bank timing units per channel, and each reads the write and ACT classes several times, so one copy for the timing-engine group has up to 128 loads before logic sharing, not about 32.
      - Timing budget
      - One copy per bank group for the bank timing units, loads counted per copy.
-     - Planned: fanout report of make synth DESIGN=mdc_chan
+     - Built as one copy per bank group. Counted in make synth DESIGN=mdc_timing, one copy drives up to 192 pins, because each bank timing unit reads a class bit at about 48 pins, and in make synth DESIGN=mdc_chan no slot flop drives more than 27 loads itself. The loop meets 600 MHz from flop to flop in that run (+120.8 ps worst).
    * - P7
      - The legality term is four or five gate levels from flops, not about three, and five or six in the form of P2.
      - Timing budget
      - State the level count of the exact form.
-     - Planned: path report after the change
+     - Legality from registers is not built. The present legality term is two buffers and eight logic levels after the slot field in make synth DESIGN=mdc_timing (+198.8 ps).
    * - P8
      - The slot already holds a command class and a one-hot bank, but the batch counter and the first stage still decode the opcode, and the worst path runs through that decode. The refresh engine's failing path (-6.7 ps) is missing from the breakdown.
      - Documentation
      - The note says that its first step adds only copies and the traffic column bit, and lists the refresh path.
-     - Planned: lint rule that no reader on the loop takes the encoded opcode
+     - The first stage and the batch counter read their own traffic-column flop. The queue and the maintenance requesters still decode the encoded opcode of their copies, and no lint rule was written.

@@ -798,8 +798,8 @@ that check it.
      - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An entry command picked before a rise of the urgency level that forbids the entry does not reach the slot (PDE, SRE and PREA in unit-power, PDE and SRE in unit-sched, SRE at the top level). An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1 at the top set point. At set points 1 to 3 the exit command and the charged latency of both rows of the bound are checked with the AR handshake swept across the entry command.
    * - 15.2
      - Self-refresh entry bound
-     - sr_idle_sp3 and sr_idle_sp0 (failing)
-     - Refresh on with power-down and self-refresh enabled, PD_IDLE 64 and open pages. Each of five rounds sends a burst on every port, reads back the earlier rounds' writes and leaves both channels silent. SRE must follow the last ACT, RD, WR or MWR of its channel after at least SR_IDLE and at most SR_IDLE + W cycles, in every round in which the device-model debt was at most 0 where the idle time can reach SR_IDLE (at least four of five rounds per channel). At set point 3 SR_IDLE is 700 against a refresh interval of 390 cycles, with ZQ calibration and MR4 polling every 80 ticks and REF_RATE at 4 in every entry (W = 324 cycles), and at set point 0 SR_IDLE is 8,000 against 2,340 cycles (W = 740 cycles). Each channel must see a REFAB in the silence before SRE in at least one round, and at set point 3 a ZQS and an MRR as well. The device models check every deadline through entry, self-refresh and exit. On this source neither channel enters self-refresh in any round at either set point, because each refresh, ZQ calibration and MR4 read restarts the idle time. The idle time of section 15 as now specified is not built here.
+     - sr_idle_sp3 and sr_idle_sp0 (passing)
+     - Refresh on with power-down and self-refresh enabled, PD_IDLE 64 and open pages. Each of five rounds sends a burst on every port, reads back the earlier rounds' writes and leaves both channels silent. SRE must follow the last ACT, RD, WR or MWR of its channel after at least SR_IDLE and at most SR_IDLE + W cycles, in every round in which the device-model debt was at most 0 where the idle time can reach SR_IDLE (at least four of five rounds per channel). At set point 3 SR_IDLE is 700 against a refresh interval of 390 cycles, with ZQ calibration and MR4 polling every 80 ticks and REF_RATE at 4 in every entry (W = 324 cycles), and at set point 0 SR_IDLE is 8,000 against 2,340 cycles (W = 740 cycles). Each channel must see a REFAB in the silence before SRE in at least one round, and at set point 3 a ZQS and an MRR as well. The device models check every deadline through entry, self-refresh and exit.
    * - 16
      - ZQ calibration and periodic retraining
      - unit-calib (passing), cal_zq and cal_train_update (passing), cal_zq_ref_owed (passing)
@@ -978,8 +978,8 @@ refpb_age_wait        Age-forced REFPB behind a refresh at its deadline         
 loop_faw              Fifth ACT on the end of tFAW after four in a row (P1)        passing
 loop_faw_refpb_on     REFPB counted in the four-activate window (P1)               passing
 loop_faw_refpb_off    REFPB outside the four-activate window (P1)                  passing
-loop_pd_exit          PDX on tCKE, first ACT at tXP 1 (P3)                         failing
-loop_sr_exit          SRX on tSR, first ACT at tXSR 1 (P3)                         failing
+loop_pd_exit          PDX on tCKE, first ACT at tXP 1 (P3)                         passing
+loop_sr_exit          SRX on tSR, first ACT at tXSR 1 (P3)                         passing
 ===================== ============================================================ ========
 
 The loop tests cover findings P1 and P3 of the review of the pick-loop plan

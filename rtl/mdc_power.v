@@ -448,7 +448,9 @@ module mdc_power (
 
   assign st_pstate  = slot_pde ? PSTATE_PD : (slot_sre ? PSTATE_SR : pwr_pstate_q);
 
-  assign pwr_hold   = (pwr_state_q != ST_ACTIVE);
+  // Traffic may be picked in the exit's own slot cycle, so that its first
+  // command can follow the exit by tXP or tXSR of one cycle.
+  assign pwr_hold   = (pwr_state_q != ST_ACTIVE) && !(req_exit && own_slot);
   assign pwr_active = (pwr_state_q == ST_ACTIVE);
   assign pwr_sr     = (pwr_state_q == ST_SR) || (pwr_state_q == ST_SR_EXIT);
 

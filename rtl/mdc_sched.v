@@ -146,6 +146,8 @@ module mdc_sched #(
   localparam MREQ_ID_W = 2;
   localparam NUM_REQ = MDC_NUM_MREQ;
   localparam MREQ_POWER = MDC_MREQ_POWER;
+  localparam [SC_SLOT_NUM-1:0] SLOT_ENTRY_CLASSES =
+      (1 << SC_PREA) | (1 << SC_PDE) | (1 << SC_SRE);
 
   wire [1:0] cfg_page = cfg_sched1[SCHED_PAGE_LSB+:2];
 
@@ -564,7 +566,7 @@ module mdc_sched #(
       end
 
       assign slot_cmd_group[g*SC_SLOT_NUM+:SC_SLOT_NUM] =
-          slot_cmd_group_q[g] & ~{SC_SLOT_NUM{slot_power_group_q[g] && pwr_entry_drop}};
+          slot_cmd_group_q[g] & ~({SC_SLOT_NUM{slot_power_group_q[g] && pwr_entry_drop}} & SLOT_ENTRY_CLASSES);
       assign slot_bank_hot_group[g*MDC_NUM_BANKS+:MDC_NUM_BANKS] = slot_bank_group_q[g];
     end
   endgenerate
@@ -572,15 +574,16 @@ module mdc_sched #(
   // Power-state entry dropped in its slot cycle
   // The power manager sees a rise of the urgency level one cycle late, so an
   // entry command that the new level forbids can already be in the slot.
-  // Every copy takes the drop from its own requester flop.
+  // Every copy takes the drop from its own requester flop. Only the entry
+  // classes can be dropped, so the gate stays off the heavily loaded bits.
   wire slot_drop = slot_req_q[MREQ_POWER] && pwr_entry_drop;
 
   assign slot_valid     = slot_valid_q && !(slot_power_phy_q && pwr_entry_drop);
   assign slot_valid_txq = slot_valid_txq_q && !(slot_power_txq_q && pwr_entry_drop);
   assign slot_valid_req = slot_valid_req_q && !(slot_power_req_q && pwr_entry_drop);
-  assign slot_cmd_pick  = slot_cmd_q & ~{SC_SLOT_NUM{slot_drop}};
+  assign slot_cmd_pick  = slot_cmd_q & ~({SC_SLOT_NUM{slot_drop}} & SLOT_ENTRY_CLASSES);
   assign slot_req       = slot_req_q & ~({{(NUM_REQ - 1) {1'b0}}, slot_drop} << MREQ_POWER);
-  assign slot_cmd       = slot_cmd_chan_q & ~{SC_SLOT_NUM{slot_power_chan_q && pwr_entry_drop}};
+  assign slot_cmd       = slot_cmd_chan_q & ~({SC_SLOT_NUM{slot_power_chan_q && pwr_entry_drop}} & SLOT_ENTRY_CLASSES);
   assign slot_bank_hot  = slot_bank_chan_q;
 
   // ==========================================================================

@@ -87,9 +87,9 @@
   // ==========================================================================
   // Switches with refresh at its limits, dues in real time
   // ==========================================================================
-  // Many switches between set points 0 and 3 and through 1 and 2, with the
-  // debt held at POSTPONE by deep traffic before most switches and pulled in
-  // to -PULLIN on idle before the others. MR4 polling runs with a new code
+  // Many switches between set points 0 and 3 and through 1 and 2, each to a
+  // new set point, with the debt held at POSTPONE by deep traffic before most
+  // switches and pulled in to -PULLIN on idle before the others. MR4 polling runs with a new code
   // before every switch, so dues keep meeting code changes. The device
   // models check every due, the postponement and pull-in limits and the
   // bank deadlines in real time, from the clock that the clock-manager
@@ -156,6 +156,60 @@
       vt_fail($sformatf("STATUS.REF_UNMET %b with the test's refresh programming", status[STATUS_REF_UNMET_LSB+:2]));
   endtask
 
+  // Per-bank traffic keeps one open row in every bank of both channels, each
+  // port on its own columns of that row. Every pair then has queued work on
+  // an open bank, so an owed REFPB waits for its deadline (sections 12.2 and
+  // 12.3) instead of going out on an idle or closed pair.
+  localparam bit [15:0] VT_TK_ROW = 16'h0031;
+
+  task automatic vt_tk_bank_traffic(int p);
+    mdc_addr_map map = get_ref().map;
+    int          len = 32 / PORT_BYTES[p] - 1;
+    while (vt_fw_traffic_on) begin
+      if (get_agent(p).outstanding() < vt_fw_depth) begin
+        int        ch = int'($urandom_range(1));
+        bit [3:0]  bank = 4'($urandom_range(15));
+        bit [5:0]  col = 6'(16 * p + int'($urandom_range(15)));
+        bit [31:0] addr = 32'(map.encode(ch, bank, VT_TK_ROW, col));
+        bit [5:0]  id = 6'($urandom_range(7));
+        if (pct_hit(vt_fw_wr_pct)) void'(get_agent(p).write(id, addr, len));
+        else void'(get_agent(p).read(id, addr, len));
+      end
+      vt_cycles(3);
+    end
+  endtask
+
+  task automatic vt_tk_traffic_start(bit pb);
+    if (!pb) begin
+      vt_fw_traffic_start();
+      return;
+    end
+    if (vt_fw_traffic_on) return;
+    vt_fw_traffic_on = 1'b1;
+    fork
+      vt_tk_bank_traffic(0);
+      vt_tk_bank_traffic(1);
+      vt_tk_bank_traffic(2);
+      vt_tk_bank_traffic(3);
+    join_none
+  endtask
+
+  // Clock-manager wait of a switch under traffic, 31 to 40 cycles to
+  // clkm_ack. The clock must take its new period only from the acknowledge
+  // (section 4.6). The wait is split so that a clock manager which changed
+  // the period lock_delay cycles before its acknowledge would do so early on
+  // every switch to a slower clock and late on every switch to a faster one.
+  // The tick would then fall further behind time with each round trip, and
+  // the debt at POSTPONE would show it.
+  function automatic void vt_tk_clkm_wait(int target);
+    bit slower = u_clkm.period_ps[target] > u_clkm.period_ps[vt_fw_active];
+    int short_wait = int'($urandom_range(4, 1));
+    int long_wait = int'($urandom_range(u_clkm.max_delay - 4, u_clkm.max_delay - 10));
+    u_clkm.random_delays = 1'b0;
+    u_clkm.switch_delay  = slower ? short_wait : long_wait;
+    u_clkm.lock_delay    = slower ? long_wait : short_wait;
+  endfunction
+
   // Debt as the device model counts it, the fewest dues of its hypotheses
   function automatic int vt_tk_debt(int ch);
     return int'(vt_dev(ch).ref_due - vt_dev(ch).ref_issued);
@@ -168,9 +222,13 @@
       bit reached = 1'b0;
       int half = pb ? 1 : 0;
       for (int c = 0; c < 2; c++) vt_dev(c).set_temperature(3'($urandom_range(7)));
+      if (targets[k] == vt_fw_active)
+        vt_fail($sformatf("switch %0d of the %s half keeps set point %0d", k, pb ? "per-bank" : "all-bank",
+                          targets[k]));
 
       // Every fourth switch starts from an idle channel pulled in to the limit.
       if (k % 4 == 3) begin
+        u_clkm.random_delays = 1'b1;
         vt_fw_traffic_stop();
         vt_wait_idle(200000, "traffic before an idle switch");
         vt_tk_idles[half]++;
@@ -182,7 +240,8 @@
         $display("NOTE switch to %0d from idle at cycle %0d, debts %0d and %0d, pull-in limit %0s", targets[k],
                  vt_cycle, vt_tk_debt(0), vt_tk_debt(1), reached ? "reached" : "not reached");
       end else begin
-        vt_fw_traffic_start();
+        vt_tk_clkm_wait(targets[k]);
+        vt_tk_traffic_start(pb);
         vt_tk_waits[half]++;
         vt_fw_wait_debt(ch, 4 * vt_fw_debt_limit(postpone), reached, 1, 1'b1);
         if (reached) vt_tk_postponed[half]++;
@@ -198,6 +257,7 @@
 
   task automatic vt_test_fsp_tick_realtime();
     int      targets[] = '{3, 0, 3, 1, 2, 3, 0, 2, 1, 0, 3, 0, 1, 3, 2, 0, 3, 2, 1, 3, 0, 3};
+    int      targets_pb[] = '{0, 3, 0, 1, 2, 3, 0, 2, 1, 0, 3, 0, 1, 3, 2, 0, 3, 2, 1, 3, 0, 3};
     longint  dues = 0;
     longint  pullins = 0;
     int      hypotheses = 0;
@@ -215,7 +275,7 @@
     vt_fw_ctrl = vt_fw_ctrl & ~vt_fw_bit(CTRL_REF_EN);
     vt_reg_wr(REG_CTRL, vt_fw_ctrl);
     vt_cycles(100);
-    vt_tk_half(1'b1, 4, 4, targets);
+    vt_tk_half(1'b1, 4, 4, targets_pb);
 
     // Read back what the traffic wrote
     for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, vt_fw_base + 32'(p) * 32'h0010_0000, 4096);

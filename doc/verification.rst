@@ -720,6 +720,10 @@ that check it.
      - Intervals, multiplier and deadlines
      - unit-refresh (passing), refresh_ab and refresh_pb (passing)
      - Debt never above POSTPONE and no bank past (POSTPONE+1) intervals, with one tick of tolerance and TICK changed mid-run.
+   * - 4.6, 12.1, 12.4
+     - Refresh tick against real time across switches
+     - fsp_tick_realtime (passing, seeds 1 and 2)
+     - The device model checks every due in real time over 22 all-bank and 22 per-bank switches, each to a new set point, with the debt at POSTPONE before at least three quarters of the switches under traffic and at -PULLIN before the idle ones. In the per-bank half every bank keeps an open row with queued work. The clock-manager wait is split by switch direction, so that a period taken before ``clkm_ack`` would leave the tick behind time.
    * - 12.2
      - Postponement and pull-in
      - unit-refresh (passing), ref_temp (passing), every top-level test with refresh on

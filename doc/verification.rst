@@ -723,7 +723,7 @@ that check it.
    * - 4.6, 12.1, 12.4
      - Refresh tick against real time across switches
      - fsp_tick_realtime (passing, seeds 1 and 2)
-     - The device model checks every due in real time over 22 all-bank and 22 per-bank switches, each to a new set point, with the debt at POSTPONE before at least three quarters of the switches under traffic and at -PULLIN before the idle ones. In the per-bank half every bank keeps an open row with queued work. The clock-manager wait is split by switch direction, so that a period taken before ``clkm_ack`` would leave the tick behind time.
+     - The device model checks every due in real time over 22 all-bank and 22 per-bank switches, each to a new set point, with the debt at POSTPONE before at least three quarters of the switches under traffic and at -PULLIN before the idle ones. In the per-bank half every bank keeps an open row with queued work. The clock-manager wait is split by switch direction, so that a period taken before ``clkm_ack`` would leave the tick behind time. With a clock-manager model that took the period up to 36 cycles before its acknowledge, seeds 1 and 2 stopped in the all-bank half on the aligned-refresh check (cycles 8,402 and 64,184).
    * - 12.2
      - Postponement and pull-in
      - unit-refresh (passing), ref_temp (passing), every top-level test with refresh on

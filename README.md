@@ -74,8 +74,9 @@ setup (Design Description, section 9.1).
 `make gate` runs the X-start reset check on `mdc_top` in Icarus with eight
 units replaced by their synthesized netlists (`mdc_timing`, `mdc_refresh`,
 `mdc_power`, `mdc_calib`, `mdc_phy_if`, `mdc_hazard`, `mdc_qos_arb` and
-`mdc_tick`, each flattened by `make gate-netlists`), and the top-level test
-`smoke` in Verilator with the same netlists, on flop models of its own
+`mdc_tick`, each flattened by `make gate-netlists`), and the top-level tests
+`smoke` and `refresh_pb` in Verilator with the same netlists, on flop models
+of its own
 (Design Description, section 9.4). The full `mdc_top` netlist is
 used in neither.
 
@@ -179,10 +180,11 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Hazard tracker: the same for chunks | bounded, no failure to depth 11 at full pool size |
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal; the service bound of the Interface Specification, section 11.6, is also checked by a concurrent assertion in every top-level test (`mdc_progress_chk`) |
 | Reset-value mutants M19, M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m19`, `make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
-| Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 76,720 states), run on an earlier source with the same models; not run on this source |
+| Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 259,818 states); the pipeline model departs from the scheduler at the points listed in `dv/model/README.rst` |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.6% of lines and 99.4% of branches, no exclusions, 32 of 32 cover properties hit |
 | Mutants (48 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M19, M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 44 killed in the last `make ci`, which prints the counts and fails on any open row |
-| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | 676,060 cells, worst slack -550.9 ps on the source before the last refresh-engine changes, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
+| Channel synthesis, ASAP7 slow corner, 600 MHz (`make synth DESIGN=mdc_chan`) | 157,139 cells, worst flop-to-flop slack +120.8 ps (pick loop +136.8 ps); -210.6 ps from inputs timed 500 ps into the cycle (see known issues) |
+| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | not run on this source; 676,060 cells and -550.9 ps on an earlier source, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
 ### Long soak
 
@@ -227,20 +229,10 @@ violation and failed only because a channel never entered self-refresh.
 
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
-in `dv/known_failures.txt`. This source is not a release: the per-bank half
-of `top-fsp_tick_realtime` stops on a refresh debt over POSTPONE that is not
-traced to the engine or the device model, and the pick loop misses 600 MHz.
+in `dv/known_failures.txt`. This source is not a release: timing closure of the whole block at
+600 MHz is not shown, and layouts and the gate-level check of some units are
+missing.
 
-- `top-fsp_tick_realtime` fails on seeds 1 and 2 in its per-bank half; its
-  all-bank half passes 22 switches through all four set points with the
-  debt at POSTPONE or -PULLIN before most of them. At the first per-bank
-  switch (POSTPONE 4, PULLIN 4, SWITCH_WIN 5) the switch window opens with
-  the device model's debt at 0 where section 12.4 needs -1 or less, and the
-  debt then reaches 5 against POSTPONE 4 (cycle 80,471 on seed 1). The
-  model keeps every due placement that the specification allows, so either
-  the engine counts one due too few or it breaks section 12.4. Not traced.
-  That the test fails with the former change point of the clock-manager
-  model was not shown.
 - A port's regulated share is guaranteed per channel, not at the port
   (Interface Specification, section 10.4), and `top-qos_share` checks it
   per channel. Port 0 (RATE 32) moves 4,851 chunks at its AXI interface on
@@ -267,24 +259,22 @@ traced to the engine or the device model, and the pick loop misses 600 MHz.
   undercount one case. Writes spaced just under tWTR_L apart can hold back a
   starved read for up to (BATCH_MAX + 1) times tWTR_L rather than BATCH_MAX
   times tCCD_L.
+- The scheduler pipeline model of `make model` explores only the
+  oldest-entry head choice. The row-hit-first choice, the starvation and
+  urgency classes, the row-hit rule of a traffic PRE and the bank-group rule
+  of the ACT and PRE class are left out, and it reads queue state two cycles
+  old (`dv/model/README.rst`, section 3.5, with a run at three cycles).
 - A joined refresh that the other channel is ready for is requested forced,
   so the block's check that a pull-in stops under traffic no longer covers
   refreshes joined as a pull-in.
-- In per-bank mode a refresh at its deadline keeps its pair until its REFPB
-  goes out (section 12.3), so a pair that reaches its age deadline meanwhile
-  waits. The constant 8 of the per-bank row of section 12.8 does not cover
-  that wait, so the engine now forces a pair by age one interval early while
-  the next due forces a refresh through the debt. `top-refpb_age_wait`
-  builds the case at the tightest per-bank programming (62 cycles at the
-  top set point, POSTPONE 1). On the engine before the early force it
-  stopped on the device model's deadline check at cycle 1,864 (bank 0
-  unrefreshed for 994 cycles). With the early force every deadline holds,
-  but the test fails its own reach check ("no pair was refreshed by age
-  right after a refresh at its deadline"), which was written for the former
-  sequence and not updated, so it is listed as failing. The per-bank row
-  also assumes that the close-out of a pair under traffic is no longer than
-  tpbR2pbR, which STATUS.REF_UNMET does not check (set point 3 of the
-  testbench has 12 cycles against 9).
+- The per-bank row of section 12.8 assumes that the close-out of a pair
+  under traffic is no longer than tpbR2pbR, which STATUS.REF_UNMET does not
+  check (set point 3 of the testbench has 12 cycles against 9).
+  `top-refpb_age_wait` builds the wait of a pair behind another pair's
+  refresh at its deadline at the tightest per-bank programming and passes.
+  On seed 1, five pairs waited and each went out at least 53 cycles before
+  its limit. On the engine before the early age force it stops at cycle
+  1,864 with bank 0 unrefreshed for 994 cycles.
 - Queued reads are guaranteed to progress only inside the progress condition
   of section 12.8, which STATUS.PROG_UNMET and its interrupt report. Its
   per-bank rows and its rows with writes queued are sufficient, not exact.
@@ -295,30 +285,22 @@ traced to the engine or the device model, and the pick loop misses 600 MHz.
   past its own. `top-ref_prog_row`, `top-ref_prog_unmet` and
   `top-ref_prog_pb` check the flag on both sides of the rows and the read
   progress bound at the all-bank row.
-- Timing closure at 600 MHz is not reached. `make synth` on the full design
-  gives 676,060 cells and a worst slack of -550.9 ps at the slow corner, on
-  the source before the last two sets of refresh-engine changes (Design
-  Description, section 9.2); the earlier runs gave -885.9 ps, -1,144.9 ps
-  and -1,563.2 ps. Every remaining miss starts at the command slot register:
-  the scheduler heads (-550.9 ps) and the slot register itself (-462.7 ps)
-  through the pick, and the timing engine's registered terms (-179.8 ps per
-  bank, -91.7 ps and -51.4 ps channel-wide). The power-state entry drop of
-  section 15 now gates `slot_valid` with one term from registers, which
-  lengthens every path from the slot register by about one gate.
-  `make synth DESIGN=mdc_chan` on the source before the one-hot slot fields
-  gives -641.8 ps (from the channel's urgency input through the entry drop
-  to the head registers) and -492.5 ps from the slot register to the head
-  registers, where one inverted opcode bit drives 111 pins (Design
-  Description, section 2.1). The slot register now also holds the command
-  class and bank in one-hot form, read by the timing engine, the bank state
-  and the scheduler's second stage. With them `make synth DESIGN=mdc_sched`
-  gives -336.1 ps on the entry-drop path to a checker-only output (was
-  -222.8 ps) and +482.1 ps from the slot register to itself, and
-  `make synth DESIGN=mdc_timing` +198.8 ps. Neither `make synth DESIGN=mdc_chan`
-  nor the full design was run on it. The rest of the restructuring of
-  section 2.1 (copies per consumer group, legality from registers, grant
-  last) is not built, and the eight findings on its plan (Mamey-DMC Design
-  Review, section 5) have no tests yet.
+- Timing closure at 600 MHz is not shown for the whole block. Inside the
+  channel every path from a flop to a flop meets it before placement:
+  `make synth DESIGN=mdc_chan` on this source gives 157,139 cells and a
+  worst flop-to-flop slack of +120.8 ps at the slow corner (+136.8 ps on the
+  pick loop, Design Description, section 2.1), after the slot register was
+  copied per consumer group, the heads and slot register took the grant
+  last, and the power-state entry drop became a flop. The same run still
+  reports -210.6 ps from channel inputs that it times 500 ps into the cycle
+  (`seq_ref_prep`, `cfg_ctrl`, `init_done`, `cfg_sched0`), which the
+  register block and the sequencer drive from flops, and those paths are
+  timed against their real sources only in the full design. `make synth` on
+  the full design was not run on this source; its last run, on an earlier
+  source, gave 676,060 cells and -550.9 ps (earlier -885.9 ps, -1,144.9 ps
+  and -1,563.2 ps). Legality from registers, the plan's step that the
+  channel figure did not need, is not built, and one bank-group copy of a
+  slot class bit still drives up to 192 pins in the timing engine.
 - `make pnr` is not complete. Under the present constraints (hold
   uncertainty 20 ps, the port delays' insertion spread taken inside each
   corner, Design Description, section 9.1) ten runs pass, each with every
@@ -354,21 +336,21 @@ traced to the engine or the device model, and the pick loop misses 600 MHz.
   The write buffer, timing engine, queue, scheduler, port front end and
   register block have no finished layout, and the channel wrapper and top
   level cannot be laid out on this machine.
-- Gate level (`make gate`) was not run on this source. It passed on
-  netlists synthesized by `make gate-netlists` from the RTL of commit
-  72c0e28 for `mdc_timing`, `mdc_refresh`, `mdc_power`, `mdc_calib`,
-  `mdc_phy_if`, `mdc_hazard`, `mdc_qos_arb` and `mdc_tick`. The timing
-  engine, refresh engine and power-state manager have new ports in this
-  source, so those netlists no longer fit it.
-  The X-start reset check in Icarus keeps 36 control bits known for 64
-  cycles, with 932 of 1,066 payload bits unknown, and `smoke` seed 1 passes
-  in Verilator with the same netlists in 806 cycles. The tick netlist runs
-  in a shell that checks its parameters, and a bound probe rebuilds the QoS
-  bucket levels from the netlist's flops. `smoke` leaves refresh off. The
-  queue, scheduler, port front end and register block are not checked at
-  gate level, because their instances set parameters and no shell checks
-  them. The full `mdc_top` netlist does not fit the Icarus compiler in
-  7 GB.
+- Gate level (`make gate`) passed on netlists synthesized by
+  `make gate-netlists` from the RTL of commit a329d89 for `mdc_timing`,
+  `mdc_refresh`, `mdc_power`, `mdc_calib`, `mdc_phy_if`, `mdc_hazard`,
+  `mdc_qos_arb` and `mdc_tick`. The X-start reset check in Icarus keeps 36
+  control bits known for 64 cycles, with 932 of 1,066 payload bits unknown.
+  In Verilator with the same netlists `smoke` seed 1 passes in 806 cycles,
+  and `refresh_pb` seed 1, with per-bank refresh on, in 26,805 cycles. The
+  timing engine, power-state manager and refresh engine have changed since
+  (slot copies, registered entry drop, refresh start), so their netlists
+  were not rerun on this source. The tick netlist runs in a shell that
+  checks its parameters, and a bound probe rebuilds the QoS bucket levels
+  from the netlist's flops. The queue, scheduler, port front end and
+  register block are not checked at gate level, because their instances set
+  parameters and no shell checks them. The full `mdc_top` netlist does not
+  fit the Icarus compiler in 7 GB.
 - `make ci` took 38 min 30 s in a clean clone with an empty HOME on this
   eight-core machine, against an aim of 30 minutes, with up to six long-soak
   and integration simulations running beside it. It passed: 176 jobs passed,

@@ -1416,6 +1416,11 @@ Step                       Netlists                      Flop models      Result
                                                                           1 in 26,805 cycles
 =========================  ============================  ===============  ==============================  ============  ======
 
+``make gate-netlists`` and ``make gate`` were run again on netlists of
+commit 7975e32, whose RTL this source holds (slot copies, the registered
+entry drop and the refresh start), with the same results in every row. That
+run was not timed.
+
 Of the 18 min 43 s of ``make gate-smoke``, the Verilator build took 17 min
 52 s, ``smoke`` 2 s and ``refresh_pb`` 40 s. In ``refresh_pb`` each channel
 issued 96 per-bank refreshes in about 25,950 cycles at an interval of 270

@@ -330,22 +330,21 @@ missing.
   buffers and reached +109.2 ps of setup slack before detailed routing, whose
   first pass ended with 6,305 violations; it was stopped in the second pass
   after 82 minutes. `mdc_hazard_rd4` stopped once at the hold-repair buffer
-  limit under the former constraints and was not run again. A run of the
-  write buffer (`make pnr RUNS=mdc_port_wbuf`) was stopped in global routing
-  after about an hour, when other builds had filled the machine's memory.
+  limit under the former constraints and was not run again. The write buffer
+  (`make pnr RUNS=mdc_port_wbuf`, 9,590 cells) routed with no DRC violation
+  and 17.6 ps of setup slack, but missed hold at the fast corner by 3.6 ps,
+  on a data pin of a register-file macro whose library hold is 50 ps (an
+  earlier run was stopped when other builds filled the machine's memory).
   The write buffer, timing engine, queue, scheduler, port front end and
   register block have no finished layout, and the channel wrapper and top
   level cannot be laid out on this machine.
 - Gate level (`make gate`) passed on netlists synthesized by
-  `make gate-netlists` from the RTL of commit a329d89 for `mdc_timing`,
+  `make gate-netlists` from the RTL of this source (commit 7975e32) for `mdc_timing`,
   `mdc_refresh`, `mdc_power`, `mdc_calib`, `mdc_phy_if`, `mdc_hazard`,
   `mdc_qos_arb` and `mdc_tick`. The X-start reset check in Icarus keeps 36
   control bits known for 64 cycles, with 932 of 1,066 payload bits unknown.
   In Verilator with the same netlists `smoke` seed 1 passes in 806 cycles,
-  and `refresh_pb` seed 1, with per-bank refresh on, in 26,805 cycles. The
-  timing engine, power-state manager and refresh engine have changed since
-  (slot copies, registered entry drop, refresh start), so their netlists
-  were not rerun on this source. The tick netlist runs in a shell that
+  and `refresh_pb` seed 1, with per-bank refresh on, in 26,805 cycles. The tick netlist runs in a shell that
   checks its parameters, and a bound probe rebuilds the QoS bucket levels
   from the netlist's flops. The queue, scheduler, port front end and
   register block are not checked at gate level, because their instances set

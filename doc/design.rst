@@ -418,6 +418,20 @@ head registers, therefore meets 600 MHz at the slow corner before placement.
 The input paths are not timed against their real sources here, and the full
 design (``make synth``) was not run on this source.
 
+Placement
+~~~~~~~~~
+
+``make pnr-place RUNS=mdc_pick_loop`` places the scheduler at depth 48 with
+the timing engine (``syn/mdc_pick_loop.v``, every port registered), 110,024
+cells after placement. After global and detailed placement, before the
+flow's timing repair, the worst slack at the slow corner is -458.9 ps, with
+-213,110 ps of total negative slack over 696 endpoints. The worst paths
+start at the first stage's per-bank choice (``s1_best_a``) and end at the
+pick order of the heads (``head_before``), 35 stages and 2,041 ps, of which
+placement buffers make up about a third. They do not pass through the slot
+register. The timing repair was still running when this source was taken,
+so its figure is not given.
+
 Registered drop
 ~~~~~~~~~~~~~~~
 

@@ -323,7 +323,9 @@ Rows M15, M24, M32, M37, M38 and M59 left the table with their lines. Row
 M19, the reset value of the slot register's queue index, left when the
 register moved from the PHY interface unit into the scheduler, but its logic
 moved with it. It was added back at the end of the table on the scheduler's
-line that resets ``slot_qidx``. Rows M12, M22, M29 and M39 were moved by hand
+line that resets ``slot_qidx``. Its reset value reaches no output, as its
+proof shows, but the scheduler checker compares every copy of the slot
+register with the main one and kills it. Rows M12, M22, M29 and M39 were moved by hand
 to the statements that took over their jobs, with the same faults.
 
 The counts of the table are given below.
@@ -331,11 +333,11 @@ The counts of the table are given below.
 ==================== ======= ===============================================
 Result               Rows    Rows by id
 ==================== ======= ===============================================
-Must be killed       46      Every row not listed below
-Proved equivalent    3       M19, M33, M60 (section 1.5)
+Must be killed       45      Every row not listed below
+Proved equivalent    2       M33, M60 (section 1.5)
 Waived               1       M06
 Known survivors      0
-Total                50
+Total                48
 ==================== ======= ===============================================
 
 After the mutant jobs, ``make ci`` and ``make mutants`` print these counts

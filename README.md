@@ -181,8 +181,8 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal; the service bound of the Interface Specification, section 11.6, is also checked by a concurrent assertion in every top-level test (`mdc_progress_chk`) |
 | Reset-value mutants M19, M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m19`, `make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 259,818 states); the pipeline model departs from the scheduler at the points listed in `dv/model/README.rst` |
-| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.6% of lines and 99.4% of branches, no exclusions, 32 of 32 cover properties hit |
-| Mutants (48 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M19, M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 44 killed in the last `make ci`, which prints the counts and fails on any open row |
+| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.7% of lines and 99.4% of branches, no exclusions, 33 of 33 cover properties hit |
+| Mutants (48 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 45 killed in the last `make ci`, which prints the counts and fails on any open row. M19 changes a reset value that reaches no output (its proof still holds) and is now killed by the scheduler checker's comparison of the slot copies |
 | Channel synthesis, ASAP7 slow corner, 600 MHz (`make synth DESIGN=mdc_chan`) | 157,139 cells, worst flop-to-flop slack +120.8 ps (pick loop +136.8 ps); -210.6 ps from inputs timed 500 ps into the cycle (see known issues) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | not run on this source; 676,060 cells and -550.9 ps on an earlier source, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
@@ -301,6 +301,11 @@ missing.
   and -1,563.2 ps). Legality from registers, the plan's step that the
   channel figure did not need, is not built, and one bank-group copy of a
   slot class bit still drives up to 192 pins in the timing engine.
+  After placement (`make pnr-place RUNS=mdc_pick_loop`, the scheduler at
+  depth 48 with the timing engine, 110,024 cells) and before timing repair,
+  the worst slack is -458.9 ps over 696 failing endpoints, on paths from the
+  first stage's per-bank choice to the heads' pick order, not through the
+  slot register. The figure after timing repair was not reached in time.
 - `make pnr` is not complete. Under the present constraints (hold
   uncertainty 20 ps, the port delays' insertion spread taken inside each
   corner, Design Description, section 9.1) ten runs pass, each with every
@@ -350,16 +355,13 @@ missing.
   register block are not checked at gate level, because their instances set
   parameters and no shell checks them. The full `mdc_top` netlist does not
   fit the Icarus compiler in 7 GB.
-- `make ci` took 38 min 30 s in a clean clone with an empty HOME on this
-  eight-core machine, against an aim of 30 minutes, with up to six long-soak
-  and integration simulations running beside it. It passed: 176 jobs passed,
-  none failed, and the two listed known failures failed as listed. Of the 48
-  mutant rows 44 were killed, 3 proved equivalent and 1 waived, and coverage
-  was 94.6% of lines and 99.4% of branches with all 32 cover properties hit.
-  Only the README, the Verification Plan, section 12.6 and table 2.5 of the
-  Interface Specification and `dv/known_failures.txt` (where `top-soak` was
-  taken off after it passed in that run and on seeds 2 and 3 in the plain
-  build) changed after the run.
+- `make ci` took 42 min 1 s in a clean clone with an empty HOME on this
+  eight-core machine, against an aim of 30 minutes, with a layout, a
+  placement run and a gate-level build running beside it. It passed: 184
+  jobs passed, none failed, and no test is listed as a known failure. Of
+  the 48 mutant rows 45 were killed, 2 proved equivalent and 1 waived, and
+  coverage was 94.7% of lines and 99.4% of branches with all 33 cover
+  properties hit. Only the README and the documents changed after the run.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).

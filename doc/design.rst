@@ -1362,10 +1362,17 @@ is a later run on the changed arbiter of section 4, with ``NUM_CORES=2``. It
 took 1 h 0 min and peaked at 2.6 GB, with 55.4 ps of hold slack at WC and
 389.5 ps of setup slack at BC.
 
-The other runs of ``syn/pnr_runs.txt`` (``mdc_refresh``, ``mdc_port_wbuf``,
-``mdc_hazard_rd4``, ``mdc_timing``, ``mdc_txq_d16``, ``mdc_sched_d8``,
-``mdc_rd_return``, ``mdc_port_fe`` and ``mdc_regs``) were not run on this
-source, and ``mdc_power`` has changed since its row was made.
+On this source ``mdc_hazard_rd4`` (``make pnr RUNS=mdc_hazard_rd4``, 25,366
+cells) passes with 49.3 ps of setup slack at WC and 17.8 ps of hold slack at
+BC, every net routed and no DRC violation, in 2 h 22 min at 8.6 GB.
+``mdc_port_wbuf`` (9,590 cells) routed with no DRC violation and 17.6 ps of
+setup slack at WC, and missed hold at BC by 3.6 ps on a data pin of a
+register-file macro, whose library hold is 50 ps. Its layout is repeated
+with 40 ps of hold margin (``syn/config.mk``). The other runs of
+``syn/pnr_runs.txt`` (``mdc_refresh``, ``mdc_timing``, ``mdc_txq_d16``,
+``mdc_sched_d8``, ``mdc_rd_return``, ``mdc_port_fe`` and ``mdc_regs``) were
+not run on this source, and ``mdc_power`` has changed since its row was
+made.
 
 Before that change ``mdc_qos_arb`` failed setup by 188.7 ps on its
 combinational path from the queue's accept inputs (``txq_acc_rd``,

@@ -308,7 +308,7 @@ missing.
   slot register. The figure after timing repair was not reached in time.
 - `make pnr` is not complete. Under the present constraints (hold
   uncertainty 20 ps, the port delays' insertion spread taken inside each
-  corner, Design Description, section 9.1) ten runs pass, each with every
+  corner, Design Description, section 9.1) eleven runs pass, each with every
   net routed, no DRC violation and `rst_n` timed. The figures are cells,
   setup slack at the slow corner and hold slack at the fast corner. On this
   source: `mdc_addr_map` (`make pnr RUNS=mdc_addr_map`: 2,979 cells,
@@ -335,7 +335,9 @@ missing.
   buffers and reached +109.2 ps of setup slack before detailed routing, whose
   first pass ended with 6,305 violations; it was stopped in the second pass
   after 82 minutes. `mdc_hazard_rd4` stopped once at the hold-repair buffer
-  limit under the former constraints and was not run again. The write buffer
+  limit under the former constraints, and on this source passes
+  (`make pnr RUNS=mdc_hazard_rd4`: 25,366 cells, 49.3 ps and 17.8 ps, 2 h 22
+  min, 8.6 GB at the peak). The write buffer
   (`make pnr RUNS=mdc_port_wbuf`, 9,590 cells) routed with no DRC violation
   and 17.6 ps of setup slack, but missed hold at the fast corner by 3.6 ps,
   on a data pin of a register-file macro whose library hold is 50 ps (an

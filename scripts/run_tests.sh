@@ -8,7 +8,9 @@
 # cores as it runs compile jobs, any other target one. The top-level model
 # builds first, alongside the other targets, and each seed of a top-level
 # test runs as its own job once the model is ready. Mutants whose test is a
-# top-level test build their own model and start after it. Targets named in
+# top-level test build their own model without coverage, so they gain nothing
+# from the top-level build and start beside it, two compile jobs each, as
+# the longest jobs of the run. Targets named in
 # dv/known_failures.txt still run; their failure is reported as a known
 # issue and does not fail the run.
 
@@ -17,6 +19,7 @@ cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 cores=${CORES:-$(nproc)}
 top_jobs=${TOP_JOBS:-$(( cores > 4 ? cores / 2 : cores ))}
+mutant_jobs=$(( cores > 4 ? 2 : 1 ))
 mkdir -p "$build/logs"
 known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}')
 
@@ -54,7 +57,7 @@ for target in "$@"; do
             top_tests+=("$target") ;;
         mutant-*)
             if [[ "$(mutant_test "${target#mutant-}")" == top-* ]]; then
-                top_mutants+=("$target $top_jobs $target")
+                top_mutants+=("$target $mutant_jobs $target")
             else
                 queue+=("$target 1 $target")
             fi ;;
@@ -67,7 +70,7 @@ rm -f "$build/logs/top-build.rc"
 
 top_state=none
 if [ ${#top_tests[@]} -gt 0 ] || [ ${#top_mutants[@]} -gt 0 ] || printf '%s\n' "$@" | grep -q -x top-build; then
-    queue=("top-build $top_jobs top-build" "${queue[@]}")
+    queue=("top-build $top_jobs top-build" ${top_mutants[@]+"${top_mutants[@]}"} "${queue[@]}")
     top_state=building
 fi
 
@@ -85,8 +88,7 @@ reap() {
     unset "weight_of[$pid]" "label_of[$pid]"
 }
 
-# Top-level tests go ahead of the remaining queue, one job per seed, then
-# the top-level mutants, whose builds find the compiler cache filled
+# Top-level tests go ahead of the remaining queue, one job per seed
 top_ready() {
     local rc target seed runs=()
     read -r rc _ < "$build/logs/top-build.rc"
@@ -100,7 +102,7 @@ top_ready() {
             fi
         done
     done
-    queue=(${runs[@]+"${runs[@]}"} ${top_mutants[@]+"${top_mutants[@]}"} ${queue[@]+"${queue[@]}"})
+    queue=(${runs[@]+"${runs[@]}"} ${queue[@]+"${queue[@]}"})
     top_state=done
 }
 

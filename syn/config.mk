@@ -63,13 +63,6 @@ export SKIP_CTS_REPAIR_TIMING = 1
 # a path by a few picoseconds, so hold is over-fixed by 20 ps.
 export HOLD_SLACK_MARGIN    = 20
 
-# The write buffer's register-file macros carry 50 ps of library hold on their
-# data pins, whose hold slack moved by more than 20 ps from repair to the
-# final report in its first layout.
-ifeq ($(DESIGN_NAME),mdc_port_wbuf)
-export HOLD_SLACK_MARGIN    = 40
-endif
-
 # ----------------------------------------------------------------------------
 # Reset timing and sign-off report
 # ----------------------------------------------------------------------------

@@ -2071,8 +2071,16 @@ shortest refresh interval in cycles.
 REFI is REFIAB with CTRL.REF_PB at 0 and REFIPB with REF_PB at 1. Emin is the
 smallest multiplier the engine can use, which is 4 while REF1.MR4_EN is 0,
 and otherwise the smallest of 4 and the eight REF_RATE entries, with an
-entry of 0 counted as 1. The programming is inside the condition when the
-rows below hold for the current mode.
+entry of 0 counted as 1. Cpb is the close-out of a pair, the longest time
+from the last traffic command to a pair until a REFPB of that pair meets the
+rules of section 5.3.
+
+::
+
+    Cpb = max(max(tRAS, tRTP, tWTP) + tRPpb, tRDA_ACT, tWRA_ACT)
+
+The programming is inside the condition when the rows below hold for the
+current mode.
 
 The table below gives the rows. The constant 8 covers the engine's own
 spacing between a refresh and its next request and the precharge step of a
@@ -2082,7 +2090,7 @@ refresh under traffic, and in per-bank mode the eight bank pairs of a round.
 Mode        Row
 =========== ====================================================================
 All-bank    L >= tRFCab + tRPab + 8
-Per-bank    L >= max(tpbR2pbR, tRPpb) + 8 and 8 * L >= tRFCpb
+Per-bank    L >= max(tpbR2pbR, Cpb) + 8 and 8 * L >= tRFCpb
 Both        MAINT_WIN.SWITCH_WIN <= POSTPONE + PULLIN
 Both        MAINT_WIN.TRAIN_WIN + 1 <= POSTPONE + PULLIN
 Both        MAINT_WIN.UPD_WIN + 1 <= POSTPONE + PULLIN
@@ -2095,21 +2103,30 @@ for the other channel only while that channel closes its banks or leaves
 power-down, never for tRFCab of a REFAB that the other channel issued alone
 or for its tXSR, because that channel cannot join then (section 12.7).
 
-In per-bank mode a refresh at its deadline keeps its pair until its REFPB goes
-out (section 12.3), so a pair that reaches its age deadline in that time waits
-for that REFPB and then for its own. A force by age that left one interval for
-each pair still owed would not cover that wait at the per-bank row. With
-one-cycle ticks at L = tpbR2pbR + 8, a refresh forced through the debt at the
-same due, whose pair had just been opened, goes out up to about tRAS + tRPpb
-after its request, and the waiting pair then misses its deadline by up to
-about tRAS + tRPpb - 5 cycles. While the next due forces a refresh through the debt,
-the engine therefore counts that refresh as owed as well and forces by age one
-interval earlier. The two REFPB commands then have two intervals, each at
-least 8 cycles longer than their spacing, so the constant 8 covers the wait.
-Like every refresh that the per-bank row lets the engine force under traffic,
-this takes the close-out of a pair (max(tRAS, tRTP, tWTP) + tRPpb, or tRDA_ACT
-or tWRA_ACT after an auto-precharge) to be no longer than tpbR2pbR.
-STATUS.REF_UNMET does not check that.
+In per-bank mode a refresh forced under traffic masks the column commands
+and ACTs of its pair from its request on, so its REFPB waits for the
+close-out of the last command granted to that pair before the mask, and for
+tpbR2pbR after the REFPB before it. Both waits are already running when the
+request is presented and overlap, so forced REFPB commands follow each other
+within max(tpbR2pbR, Cpb) and the engine's own cycles, which the constant 8
+covers. Because tRPpb is part of Cpb, the row also covers the precharge
+step of a refresh whose pair has no traffic.
+
+A refresh at its deadline keeps its pair until its REFPB goes out (section
+12.3), so a pair that reaches its age deadline in that time waits for that
+REFPB and then for its own. A force by age that left one interval for each
+pair still owed would not cover that wait at the per-bank row. With one-cycle
+ticks at L = max(tpbR2pbR, Cpb) + 8, a refresh forced through the debt at the
+same due, whose pair had just been opened, goes out up to about Cpb after its
+request, and the waiting pair then misses its deadline by up to about Cpb - 5
+cycles. While the next due forces a refresh through the debt, the engine
+therefore counts that refresh as owed as well and forces by age one interval
+earlier. The two REFPB commands then have two intervals. Each waits at most
+max(tpbR2pbR, Cpb) and the engine's own cycles, the first after its request
+and the second after the first, because the mask of the second pair starts
+only with its own request. Each interval is at least 8 cycles longer than
+that wait, so the constant 8 covers both refreshes, as it does a single
+forced refresh.
 
 Inside the condition the controller meets every deadline of section 12.6 for
 windows no longer than their programmed lengths. Outside it, a deadline can be
@@ -2186,7 +2203,9 @@ programmed values, of the active set, of TXQ_CFG.STARVE or of SCHED0 within
 rows imply the all-bank deadline row, because C >= tRPab and F >= tRFCab. The
 per-bank rows do not depend on L, because in per-bank mode a refresh closes
 only its own pair, and the row bounds how closely the refreshes of one pair
-can follow each other.
+can follow each other. They do not depend on Cpb either, because a close-out
+only delays a REFPB, and the rows take T as the shortest spacing of REFPB
+commands.
 
 At the top set point of the testbench (tRFCab 168, tRFCpb 84, tRPab 13,
 tRPpb 11, tRAS 26, tRC 37, tRCD 11, tRRD 3, tFAW 12, tRTP 5, tWTP 28,

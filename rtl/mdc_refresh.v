@@ -874,6 +874,14 @@ module mdc_refresh (
       {3'd0, pb_rfc};
   wire [12:0] ab_need = {1'b0, tset_trfcab} + {5'd0, tset_trpab} + 13'd8;
 
+  // Close-out of a pair under traffic, folded into the need one cycle later
+  wire [7:0] pb_close_last = (tset_tras > tset_trtp) ?
+      ((tset_tras > tset_twtp) ? tset_tras : tset_twtp) :
+      ((tset_trtp > tset_twtp) ? tset_trtp : tset_twtp);
+  wire [7:0] pb_close_ap = (tset_trdaact > tset_twraact) ? tset_trdaact : tset_twraact;
+  wire [8:0] pb_close_pre = {1'b0, pb_close_last} + {1'b0, tset_trppb};
+  wire [8:0] pb_close = (pb_close_pre > {1'b0, pb_close_ap}) ? pb_close_pre : {1'b0, pb_close_ap};
+
   // Every window must fit between the two limits of the debt
   wire [4:0] debt_span = {1'b0, cfg_postpone} + {1'b0, cfg_pullin};
   wire [8:0] win_switch = {1'b0, cfg_maint_win[WIN_SWITCH_LSB+:8]};
@@ -887,8 +895,10 @@ module mdc_refresh (
   reg [LEN_W-1:0] ref_chk_cand_q;
   reg [11:0] ref_chk_mult_q;
   reg [12:0] ref_chk_need_q;
+  reg [8:0] ref_chk_close_q;
   reg ref_chk_win_q;
   reg ref_chk_pb_q;
+  wire [12:0] close_need = {4'd0, ref_chk_close_q} + 13'd8;
   wire unmet_now = cfg_ref_en &&
       (ref_chk_win_q || (ref_chk_len_q < {{(LEN_W - 13) {1'b0}}, ref_chk_need_q}));
 
@@ -936,33 +946,36 @@ module mdc_refresh (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_chk_step_q <= {STEP_W{1'b0}};
-      ref_chk_len_q  <= {LEN_W{1'b0}};
-      ref_chk_cand_q <= {LEN_W{1'b0}};
-      ref_chk_mult_q <= 12'd0;
-      ref_chk_need_q <= 13'd0;
-      ref_chk_win_q  <= 1'b0;
-      ref_chk_pb_q   <= 1'b0;
-      st_ref_unmet   <= 1'b0;
-      ev_ref_unmet   <= 1'b0;
-      st_prog_unmet  <= 1'b0;
-      ev_prog_unmet  <= 1'b0;
+      ref_chk_step_q  <= {STEP_W{1'b0}};
+      ref_chk_len_q   <= {LEN_W{1'b0}};
+      ref_chk_cand_q  <= {LEN_W{1'b0}};
+      ref_chk_mult_q  <= 12'd0;
+      ref_chk_need_q  <= 13'd0;
+      ref_chk_close_q <= 9'd0;
+      ref_chk_win_q   <= 1'b0;
+      ref_chk_pb_q    <= 1'b0;
+      st_ref_unmet    <= 1'b0;
+      ev_ref_unmet    <= 1'b0;
+      st_prog_unmet   <= 1'b0;
+      ev_prog_unmet   <= 1'b0;
     end else begin
       ev_ref_unmet  <= 1'b0;
       ev_prog_unmet <= 1'b0;
       if (ref_chk_step_q == {STEP_W{1'b0}}) begin
-        ref_chk_step_q <= ref_chk_step_q + 1'b1;
-        ref_chk_len_q  <= {LEN_W{1'b0}};
-        ref_chk_cand_q <= {{(LEN_W - IVAL_W) {1'b0}}, short_ticks};
-        ref_chk_mult_q <= tick_len;
-        ref_chk_need_q <= cfg_ref_pb ? pb_need : ab_need;
-        ref_chk_win_q  <= win_over;
-        ref_chk_pb_q   <= cfg_ref_pb;
+        ref_chk_step_q  <= ref_chk_step_q + 1'b1;
+        ref_chk_len_q   <= {LEN_W{1'b0}};
+        ref_chk_cand_q  <= {{(LEN_W - IVAL_W) {1'b0}}, short_ticks};
+        ref_chk_mult_q  <= tick_len;
+        ref_chk_need_q  <= cfg_ref_pb ? pb_need : ab_need;
+        ref_chk_close_q <= cfg_ref_pb ? pb_close : 9'd0;
+        ref_chk_win_q   <= win_over;
+        ref_chk_pb_q    <= cfg_ref_pb;
       end else if (ref_chk_step_q != STEP_LAST + 1'b1) begin
         ref_chk_step_q <= ref_chk_step_q + 1'b1;
         if (ref_chk_mult_q[0]) ref_chk_len_q <= ref_chk_len_q + ref_chk_cand_q;
         ref_chk_cand_q <= {ref_chk_cand_q[LEN_W-2:0], 1'b0};
         ref_chk_mult_q <= {1'b0, ref_chk_mult_q[11:1]};
+        if (close_need > ref_chk_need_q) ref_chk_need_q <= close_need;
       end else begin
         ref_chk_step_q <= {STEP_W{1'b0}};
         st_ref_unmet   <= unmet_now;

@@ -86,9 +86,11 @@ module mdc_refresh_deadline (
   reg [AGE_W-1:0] age_s1[0:NUM_PAIRS-1];
   reg [NUM_PAIRS-1:0] live_s1;
 
+  // Every stage is emptied while the engine is stopped, so an engine
+  // restarted a cycle later is not forced by the ages it had before.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) live_s1 <= {NUM_PAIRS{1'b0}};
-    else live_s1 <= pair_live;
+    else live_s1 <= ref_run ? pair_live : {NUM_PAIRS{1'b0}};
   end
 
   genvar q;
@@ -134,7 +136,7 @@ module mdc_refresh_deadline (
       live_s2   <= {NUM_PAIRS{1'b0}};
       oldest_s2 <= {NUM_PAIRS{1'b0}};
     end else begin
-      live_s2   <= live_s1;
+      live_s2   <= ref_run ? live_s1 : {NUM_PAIRS{1'b0}};
       oldest_s2 <= oldest_comb;
     end
   end
@@ -188,8 +190,8 @@ module mdc_refresh_deadline (
       ref_age_pay_q <= 1'b0;
       ref_oldest_q <= {PAIR_W{1'b0}};
     end else begin
-      ref_age_force_q <= |age_due;
-      ref_age_pay_q <= |(age_due_win & ~zero_s2);
+      ref_age_force_q <= ref_run && (|age_due);
+      ref_age_pay_q <= ref_run && (|(age_due_win & ~zero_s2));
       ref_oldest_q <= oldest_idx;
     end
   end

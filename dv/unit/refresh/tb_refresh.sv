@@ -819,7 +819,7 @@ module tb_refresh;
   int n_unmet_low;
   int n_unmet_high;
   int unmet_stable;
-  logic [255:0] unmet_inputs_prev;
+  logic [511:0] unmet_inputs_prev;
 
   // Shortest interval in cycles at the smallest multiplier the engine can use
   function automatic longint short_interval();
@@ -841,6 +841,19 @@ module tb_refresh;
     return longint'(ticks) * longint'(tick);
   endfunction
 
+  // Close-out of a pair under traffic, Cpb of the per-bank row
+  function automatic int pb_close_out();
+    int last;
+    int close;
+    last = int'(tset_tras);
+    if (int'(tset_trtp) > last) last = int'(tset_trtp);
+    if (int'(tset_twtp) > last) last = int'(tset_twtp);
+    close = last + int'(tset_trppb);
+    if (int'(tset_trdaact) > close) close = int'(tset_trdaact);
+    if (int'(tset_twraact) > close) close = int'(tset_twraact);
+    return close;
+  endfunction
+
   function automatic bit unmet_expected();
     longint len;
     int need;
@@ -848,6 +861,7 @@ module tb_refresh;
     len = short_interval();
     if (cfg_ctrl[CTRL_REF_PB]) begin
       need = ((tset_tpbr2pbr > tset_trppb) ? int'(tset_tpbr2pbr) : int'(tset_trppb)) + 8;
+      if (pb_close_out() + 8 > need) need = pb_close_out() + 8;
       if ((int'(tset_trfcpb) + 7) / 8 > need) need = (int'(tset_trfcpb) + 7) / 8;
     end else begin
       need = int'(tset_trfcab) + int'(tset_trpab) + 8;
@@ -860,9 +874,10 @@ module tb_refresh;
   endfunction
 
   always @(posedge clk) begin
-    logic [255:0] now_inputs;
-    now_inputs = 256'({cfg_ctrl, cfg_ref0, cfg_ref1, cfg_ref_rate, cfg_maint_win, tset_tick, tset_refiab,
-                  tset_refipb, tset_trfcab, tset_trfcpb, tset_trpab, tset_trppb, tset_tpbr2pbr});
+    logic [511:0] now_inputs;
+    now_inputs = 512'({cfg_ctrl, cfg_ref0, cfg_ref1, cfg_ref_rate, cfg_maint_win, tset_tick, tset_refiab,
+                  tset_refipb, tset_trfcab, tset_trfcpb, tset_trpab, tset_trppb, tset_tpbr2pbr, tset_tras,
+                  tset_trtp, tset_twtp, tset_trdaact, tset_twraact});
     if (!rst_n || now_inputs != unmet_inputs_prev) unmet_stable = 0;
     else if (unmet_stable < UNMET_SETTLE) unmet_stable++;
     unmet_inputs_prev = now_inputs;
@@ -879,6 +894,78 @@ module tb_refresh;
       end
     end
   end
+
+  // Close-out boundary of the per-bank row. The close-out is placed exactly
+  // on the shortest interval less 8 or one cycle above, with tpbR2pbR, tRPpb
+  // and tRFCpb well inside, so that only the close-out decides. The lead
+  // term is tRAS, tRTP or tWTP (each plus tRPpb), tRDA_ACT or tWRA_ACT.
+  int n_close_edge[2];
+  int n_close_lead[5];
+
+  task automatic close_out_case(int lead, bit outside);
+    int len;
+    int close;
+    int rp;
+    int last;
+    @(negedge clk);
+    len   = int'(short_interval());
+    close = len - 8 + (outside ? 1 : 0);
+    if (close < 42 || close > 255) fail($sformatf("interval %0d leaves no close-out to test", len));
+    rp = $urandom_range(40, 2);
+    last = (lead <= 2) ? close - rp : $urandom_range(close - rp);
+    tset_trppb   = 8'(rp);
+    tset_tras    = 8'((lead == 0) ? last : $urandom_range(last));
+    tset_trtp    = 8'((lead == 1) ? last : $urandom_range(last));
+    tset_twtp    = 8'((lead == 2) ? last : $urandom_range(last));
+    tset_trdaact = 8'((lead == 3) ? close : $urandom_range(close));
+    tset_twraact = 8'((lead == 4) ? close : $urandom_range(close));
+    tset_tpbr2pbr = 8'($urandom_range(close - 1, 2));
+    tset_trfcpb   = 12'($urandom_range(400, 20));
+    cfg_maint_win = 32'h0001_0101;
+    if (pb_close_out() != close) fail($sformatf("close-out drawn as %0d, %0d intended", pb_close_out(), close));
+    if (unmet_expected() != outside)
+      fail($sformatf("condition model gives %0d with the close-out %0d at interval %0d", unmet_expected(), close, len));
+    wait_cycles(UNMET_SETTLE + 8);
+    if (st_ref_unmet !== outside)
+      fail($sformatf("REF_UNMET %0d with close-out %0d, tpbR2pbR %0d and interval %0d (lead term %0d)", st_ref_unmet,
+                     close, tset_tpbr2pbr, len, lead));
+    n_close_edge[outside]++;
+    n_close_lead[lead]++;
+  endtask
+
+  // A stop clears every age and the debt. The engine is stopped for one
+  // cycle at an age force under POSTPONE 0 and restarted with POSTPONE 2,
+  // where nothing can be forced until the first due, so no forced request
+  // may follow the restart. The stop falls in a cycle without a request or a
+  // command in the slot, so that no refresh step is cut.
+  int n_restart;
+
+  task automatic restart_at_age_force();
+    int waited;
+    waited = 0;
+    @(negedge clk);
+    while (!(u_dut.ref_age_force_q && !mreq_valid && !slot_valid) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == 20000) return;
+    cfg_ctrl[CTRL_REF_EN] = 1'b0;
+    @(negedge clk);
+    postpone = 2;
+    cfg_ref0[REF_POSTPONE_LSB+:4] = 4'd2;
+    cfg_ctrl[CTRL_REF_EN] = 1'b1;
+    repeat (8) begin
+      @(negedge clk);
+      if (mreq_valid && mreq_force) fail("forced refresh request right after a restart");
+    end
+    n_restart++;
+    while (mreq_valid || slot_valid) @(negedge clk);
+    cfg_ctrl[CTRL_REF_EN] = 1'b0;
+    repeat (4) @(negedge clk);
+    postpone = 0;
+    cfg_ref0[REF_POSTPONE_LSB+:4] = 4'd0;
+    cfg_ctrl[CTRL_REF_EN] = 1'b1;
+  endtask
 
   // ==========================================================================
   // Progress condition
@@ -1223,7 +1310,7 @@ module tb_refresh;
     wait_cycles(10);
   endtask
 
-  task automatic configure(bit pb, int pp, int pi, int idle, bit mr4, int mr4_per);
+  task automatic configure(bit pb, int pp, int pi, int idle, bit mr4, int mr4_per, int refipb = 0);
     @(negedge clk);
     per_bank = pb;
     postpone = longint'(pp);
@@ -1243,7 +1330,7 @@ module tb_refresh;
     cfg_ref_rate = 32'd0;
     for (int c = 0; c < 8; c++) cfg_ref_rate[4*c+:4] = 4'($urandom_range(8, 2));
     tset_tick   = 12'($urandom_range(12, 6));
-    tset_refipb = 12'($urandom_range(24, 16));
+    tset_refipb = (refipb != 0) ? 12'(refipb) : 12'($urandom_range(24, 16));
     tset_refiab = 12'(8 * tset_refipb);
     refab_gap   = $urandom_range(40, 10);
     refpb_gap   = $urandom_range(10, 3);
@@ -1733,6 +1820,11 @@ module tb_refresh;
         tset_tpbr2pbr = 8'd4;
         tset_trppb    = 8'd4;
         tset_trfcpb   = 12'd40;
+        tset_tras     = 8'd4;
+        tset_trtp     = 8'd2;
+        tset_twtp     = 8'd6;
+        tset_trdaact  = 8'd8;
+        tset_twraact  = 8'd10;
         cfg_maint_win = 32'h0001_0101;
       end else begin
         draw_condition();
@@ -1744,6 +1836,27 @@ module tb_refresh;
       run_intervals(24);
       if (n_refpb == count) fail("no refresh issued while REF_UNMET is tested");
     end
+    disable_engine();
+
+    // Restarts one cycle after a stop at an age force
+    configure(1'b1, 0, 2, 16, 1'b0, 16);
+    traffic_kind = TRAFFIC_BUSY;
+    traffic_pct  = 90;
+    prep_enable  = 1'b0;
+    for (int k = 0; k < 8; k++) restart_at_age_force();
+    disable_engine();
+
+    // Close-out of the per-bank row on both sides of the shortest interval,
+    // which is REFIPB ticks with MR4 polling off and short enough for every
+    // close-out term to reach it
+    configure(1'b1, 4, 4, 8, 1'b0, 16, $urandom_range(20, 9));
+    traffic_kind = TRAFFIC_MIXED;
+    traffic_pct = 50;
+    prep_enable = 1'b0;
+    for (int k = 0; k < 40; k++) close_out_case(k % 5, k[0]);
+    count = n_refpb;
+    run_intervals(4);
+    if (n_refpb == count) fail("no refresh issued while the close-out is tested");
     disable_engine();
 
     // Progress condition in both modes, exactly at its rows and one cycle
@@ -1778,6 +1891,14 @@ module tb_refresh;
     $display("RESULT unmet rise %0d high %0d low %0d", n_unmet_rise, n_unmet_high, n_unmet_low);
     if (n_unmet_rise == 0 || n_unmet_high == 0 || n_unmet_low == 0)
       fail("REF_UNMET was not seen on both sides of the condition");
+    $display("RESULT restarts at an age force %0d", n_restart);
+    if (n_restart == 0) fail("the engine was never restarted at an age force");
+    $display("RESULT close-out at the row %0d, one cycle past it %0d, led by tRAS %0d tRTP %0d tWTP %0d tRDA_ACT %0d tWRA_ACT %0d",
+             n_close_edge[0], n_close_edge[1], n_close_lead[0], n_close_lead[1], n_close_lead[2], n_close_lead[3],
+             n_close_lead[4]);
+    if (n_close_edge[0] == 0 || n_close_edge[1] == 0 || n_close_lead[0] == 0 || n_close_lead[1] == 0 ||
+        n_close_lead[2] == 0 || n_close_lead[3] == 0 || n_close_lead[4] == 0)
+      fail("the close-out term was not put on both sides of the per-bank row by each of its terms");
     $display("RESULT prog rise %0d high %0d low %0d, all-bank at row %0d below %0d, per-bank at row %0d beyond %0d, spacing met %0d short %0d",
              n_prog_rise, n_prog_high, n_prog_low, n_prog_edge[0][0], n_prog_edge[0][1], n_prog_edge[1][0],
              n_prog_edge[1][1], n_prog_hole[0], n_prog_hole[1]);

@@ -794,7 +794,9 @@
     int            limit;
     int            batch_min = int'(vt_cfg.sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W]);
     s.tick = 1;
-    interval = vt_id_max(int'(s.tpbr2pbr), int'(s.trppb)) + 8;
+    interval = vt_id_max(vt_id_max(int'(s.tpbr2pbr), int'(s.trppb)),
+                         vt_id_max(vt_id_max(vt_id_max(int'(s.tras), int'(s.trtp)), int'(s.twtp)) + int'(s.trppb),
+                                   vt_id_max(int'(s.trdaact), int'(s.twraact)))) + 8;
     if (8 * interval < int'(s.trfcpb)) interval = (int'(s.trfcpb) + 7) / 8;
     s.refipb = interval;
     vt_ts[0] = s;
@@ -953,7 +955,9 @@
     vt_cfg.ctrl = vt_id_bit(CTRL_REF_PB);
     vt_cfg.ref0 = {16'd0, 8'd32, 4'd2, 4'd1};
     s.tick = 1;
-    interval = int'((s.tpbr2pbr > s.trppb) ? s.tpbr2pbr : s.trppb) + 8;
+    interval = vt_id_max(vt_id_max(int'(s.tpbr2pbr), int'(s.trppb)),
+                         vt_id_max(vt_id_max(vt_id_max(int'(s.tras), int'(s.trtp)), int'(s.twtp)) + int'(s.trppb),
+                                   vt_id_max(int'(s.trdaact), int'(s.twraact)))) + 8;
     if (8 * interval < int'(s.trfcpb)) interval = (int'(s.trfcpb) + 7) / 8;
     s.refipb = interval;
     vt_ts[0] = s;

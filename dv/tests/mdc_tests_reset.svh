@@ -653,6 +653,9 @@
   function automatic mdc_timing_set vt_soak_variant(int sp);
     mdc_timing_set s = mdc_timing_set::lpddr5_like(u_clkm.period_ps[sp], sp);
     bit [7:0]      addrs[] = '{8'd1, 8'd2, 8'd3, 8'd10, 8'd11, 8'd12, 8'd13, 8'd17, 8'd18, 8'd22};
+    longint        scale = 15;
+    longint        close;
+    longint        need;
     s.trcd  += $urandom_range(2);
     s.tras  += $urandom_range(3);
     s.trppb += $urandom_range(2);
@@ -666,6 +669,17 @@
     s.trc     = s.tras + s.trppb;
     s.trdaact = s.trtp + s.trppb;
     s.twraact = s.twtp + s.trppb;
+    // The longer close-out of a pair can need a longer per-bank interval at
+    // the soak's largest rate (section 12.8)
+    for (int code = 0; code < 8; code++) begin
+      longint e = longint'(VT_SOAK_REF_RATE[4*code+:4]);
+      if (e == 0) e = 1;
+      if (e < scale) scale = e;
+    end
+    close = vt_soak_max(vt_soak_max(vt_soak_max(s.tras, s.trtp), s.twtp) + s.trppb, vt_soak_max(s.trdaact, s.twraact));
+    need  = vt_soak_max(vt_soak_max(s.tpbr2pbr, s.trppb), close) + 8;
+    need  = vt_soak_max(need, (s.trfcpb + 7) / 8);
+    while ((longint'(s.refipb) * scale / 4) * longint'((s.tick == 0) ? 1 : s.tick) < need) s.refipb++;
     // Distinct addresses, so that every entry can be checked in the device
     for (int i = addrs.size() - 1; i > 0; i--) begin
       int       j = int'($urandom_range(i));

@@ -2557,7 +2557,8 @@ section 15.1.
 Every other cause below holds off an entry command from the cycle in which it
 appears. A cause that appears in cycle u keeps every entry command off the
 command slot from cycle u+1 on, which includes a command picked in cycle u.
-This holds for a change of ``axi2_urgency`` too. An entry command that was
+This holds for a change of ``axi2_urgency`` too, and for a write of PWR1,
+which appears in the cycle after its access phase. An entry command that was
 picked before such a change is withdrawn from the slot, so the slot carries
 no command in that cycle.
 
@@ -2565,13 +2566,18 @@ The channel enters power-down when all of the following hold:
 
 - CTRL.PD_EN is 1 and the idle time has reached PWR0.PD_IDLE,
 - the channel is quiet and no urgent display read is pending,
-- tCKE + tXP is at most 16 * PWR1.LAT_Un, where n is the current
-  ``axi2_urgency``, unless LAT_Un is 0xFF.
+- the wake latency of power-down (section 15.1) is at most
+  16 * PWR1.LAT_Un, where n is the current ``axi2_urgency``, unless LAT_Un
+  is 0xFF.
 
 It enters self-refresh under the same conditions with CTRL.SR_EN, PWR0.SR_IDLE
-and the wake latency tSR + tXSR. Self-refresh is chosen when both entries are
-allowed. Before PDE or SRE the manager issues PREA if any bank is open, and
-before SRE the refresh debt is brought to 0 or below (section 12.4).
+and the wake latency of self-refresh. Self-refresh is chosen when both
+entries are allowed. Before PDE or SRE the manager issues PREA if any bank is
+open, and before SRE the refresh debt is brought to 0 or below (section 12.4).
+
+The wake latencies are taken from the active timing set. A switch or
+initialization keeps the idle time at 0 until it ends, and the latencies of
+the new set are in force from then on.
 
 When the idle time reaches SR_IDLE while the channel is in power-down, the
 channel leaves power-down with PDX as soon as tCKE allows and then enters
@@ -2621,20 +2627,18 @@ earliest, so by section 5.4 the first command of the read itself goes out in
 cycle h+14 at the earliest, which sets the floor of 14 in the table.
 
 ========================= ======================= ===============================
-State                     Exit command no later   Latency charged, at most
+State                     Exit command no later   Wake latency (charged, at most)
 ========================= ======================= ===============================
 Self-refresh              h + max(tSR+4, 10)      max(max(tSR+4, 10) + tXSR, 14)
 Power-down                h + max(tCKE+4, 10)     max(max(tCKE+4, 10) + tXP, 14)
 ========================= ======================= ===============================
 
 The charged latency is counted from cycle h to the first command of the
-channel after the exit command. Above the floor, it is tSR + tXSR + 4 for tSR
-of 6 or more and tCKE + tXP + 4 for tCKE of 6 or more. The floor applies only
-where tXSR or tXP is below 4 (for example tCKE and tXP of 3, a bound of 14).
-The entry conditions above compare only tSR + tXSR and tCKE + tXP with
-16 * PWR1.LAT_Un, so the charged latency can exceed the compared value by
-max(4, 10 - tSR, 14 - tSR - tXSR) cycles in self-refresh and by
-max(4, 10 - tCKE, 14 - tCKE - tXP) cycles in power-down.
+channel after the exit command. The last column is the wake latency of the
+state, which the entry conditions of section 15 compare with
+16 * PWR1.LAT_Un. A read that meets the conditions above is therefore never
+charged more than the limit of the urgency level under which the entry
+command was sent.
 
 15.2 Entry bounds
 -----------------
@@ -2653,9 +2657,10 @@ under the following conditions from cycle c+1 on:
   arises at most once.
 
 With CTRL.SR_EN at 1, SRE then goes out no later than cycle c + SR_IDLE + W.
-With CTRL.PD_EN at 1 and self-refresh not allowed (CTRL.SR_EN at 0, or tSR +
-tXSR over the limit of PWR1), PDE goes out no later than cycle c + PD_IDLE +
-W_PD. The values are in cycles of the controller clock at the active set.
+With CTRL.PD_EN at 1 and self-refresh not allowed (CTRL.SR_EN at 0, or the
+wake latency of self-refresh over the limit of PWR1), PDE goes out no later
+than cycle c + PD_IDLE + W_PD. The values are in cycles of the controller
+clock at the active set.
 
 ::
 

@@ -75,7 +75,8 @@ module mdc_power (
 
   localparam IDLE_W = 16;
   localparam STATE_W = 4;
-  localparam PD_LAT_W = 9;
+  localparam EXIT_W = 9;
+  localparam PD_LAT_W = 10;
   localparam SR_LAT_W = 13;
   localparam LIMIT_W = 13;
   localparam NUM_LEVELS = 4;
@@ -98,6 +99,13 @@ module mdc_power (
 
   localparam [7:0] LAT_NO_LIMIT = 8'hFF;
 
+  // Wake latency terms
+  localparam [7:0] ENTER_SHORT = 8'd6;
+  localparam [EXIT_W-1:0] EXIT_LEAD = 9'd4;
+  localparam [EXIT_W-1:0] EXIT_MIN = 9'd10;
+  localparam [PD_LAT_W-1:0] PD_CHARGE_MIN = 10'd14;
+  localparam [SR_LAT_W-1:0] SR_CHARGE_MIN = 13'd14;
+
   localparam [1:0] MREQ_POWER = MDC_MREQ_POWER;
 
   // ==========================================================================
@@ -117,16 +125,35 @@ module mdc_power (
   // Wake latency against the allowed latency per urgency level
   // ==========================================================================
 
-  reg [PD_LAT_W-1:0] pwr_pd_lat_q;
-  reg [SR_LAT_W-1:0] pwr_sr_lat_q;
+  // The charged wake latency is max(max(tCKE + 4, 10) + tXP, 14) in
+  // power-down, and the same with tSR and tXSR in self-refresh. It takes two
+  // register stages, so that the compare adds no path from the timing set.
+  reg [EXIT_W-1:0] pwr_pd_exit_q;
+  reg [EXIT_W-1:0] pwr_sr_exit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_pd_exit_q <= {EXIT_W{1'b0}};
+      pwr_sr_exit_q <= {EXIT_W{1'b0}};
+    end else begin
+      pwr_pd_exit_q <= (tset_tcke < ENTER_SHORT) ? EXIT_MIN : {1'b0, tset_tcke} + EXIT_LEAD;
+      pwr_sr_exit_q <= (tset_tsr < ENTER_SHORT) ? EXIT_MIN : {1'b0, tset_tsr} + EXIT_LEAD;
+    end
+  end
+
+  wire [PD_LAT_W-1:0] pd_charge = {1'b0, pwr_pd_exit_q} + {2'd0, tset_txp};
+  wire [SR_LAT_W-1:0] sr_charge = {4'd0, pwr_sr_exit_q} + {1'b0, tset_txsr};
+
+  reg  [PD_LAT_W-1:0] pwr_pd_lat_q;
+  reg  [SR_LAT_W-1:0] pwr_sr_lat_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwr_pd_lat_q <= {PD_LAT_W{1'b0}};
       pwr_sr_lat_q <= {SR_LAT_W{1'b0}};
     end else begin
-      pwr_pd_lat_q <= {1'b0, tset_tcke} + {1'b0, tset_txp};
-      pwr_sr_lat_q <= {5'd0, tset_tsr} + {1'b0, tset_txsr};
+      pwr_pd_lat_q <= (pd_charge < PD_CHARGE_MIN) ? PD_CHARGE_MIN : pd_charge;
+      pwr_sr_lat_q <= (sr_charge < SR_CHARGE_MIN) ? SR_CHARGE_MIN : sr_charge;
     end
   end
 

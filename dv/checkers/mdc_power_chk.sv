@@ -34,6 +34,14 @@ module mdc_power_chk (
     input logic [ 5:0] tset_rdly,
     input logic [ 3:0] tset_rwin,
     input logic [ 5:0] tset_wdly,
+    input logic [ 7:0] tset_txp,
+    input logic [ 7:0] tset_tcke,
+    input logic [ 7:0] tset_tsr,
+    input logic [11:0] tset_txsr,
+    input logic [31:0] cfg_pwr1,
+    input logic [ 1:0] urgency_level,
+    input logic [ 9:0] pd_lat_q,
+    input logic [12:0] sr_lat_q,
     input logic [15:0] idle_cnt
 );
 
@@ -118,6 +126,48 @@ module mdc_power_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       own_slot && (slot_op inside {MDC_OP_PDE, MDC_OP_SRE}) |-> $past(sched_bank_open) == 16'd0)
   else $error("power-state entry granted with a bank open");
+
+  // --------------------------------------------------------------------------
+  // Wake latency against PWR1
+  // --------------------------------------------------------------------------
+  function automatic int wake_charge(int enter, int exit_wait);
+    int exit_by = (enter + 4 > 10) ? enter + 4 : 10;
+    return (exit_by + exit_wait > 14) ? exit_by + exit_wait : 14;
+  endfunction
+
+  wire [7:0] lat_level = cfg_pwr1[8*urgency_level+:8];
+  int        pd_wake;
+  int        sr_wake;
+  bit        pd_allowed;
+  bit        sr_allowed;
+
+  always_comb begin
+    pd_wake    = wake_charge(int'(tset_tcke), int'(tset_txp));
+    sr_wake    = wake_charge(int'(tset_tsr), int'(tset_txsr));
+    pd_allowed = (lat_level == 8'hFF) || (pd_wake <= 16 * int'(lat_level));
+    sr_allowed = (lat_level == 8'hFF) || (sr_wake <= 16 * int'(lat_level));
+  end
+
+  // A change of the level or of PWR1 in cycle u holds off entry commands
+  // from cycle u+1, so the command in the slot answers to the cycle before.
+  a_pde_wake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_slot && (slot_op == MDC_OP_PDE) |-> $past(pd_allowed))
+  else $error("PDE with wake latency %0d over LAT_U%0d of 0x%02h", $past(pd_wake), $past(urgency_level),
+              $past(lat_level));
+
+  a_sre_wake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_slot && (slot_op == MDC_OP_SRE) |-> $past(sr_allowed))
+  else $error("SRE with wake latency %0d over LAT_U%0d of 0x%02h", $past(sr_wake), $past(urgency_level),
+              $past(lat_level));
+
+  // The registered latencies follow the active set before the next entry
+  a_wake_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mreq_valid && entry_op |-> (int'(pd_lat_q) == pd_wake) && (int'(sr_lat_q) == sr_wake))
+  else $error("wake latencies %0d and %0d registered, %0d and %0d in the active set", pd_lat_q, sr_lat_q,
+              pd_wake, sr_wake);
 
   // --------------------------------------------------------------------------
   // State invariants
@@ -234,6 +284,14 @@ bind mdc_power mdc_power_chk u_power_chk (
     .tset_rdly      (tset_rdly),
     .tset_rwin      (tset_rwin),
     .tset_wdly      (tset_wdly),
+    .tset_txp       (tset_txp),
+    .tset_tcke      (tset_tcke),
+    .tset_tsr       (tset_tsr),
+    .tset_txsr      (tset_txsr),
+    .cfg_pwr1       (cfg_pwr1),
+    .urgency_level  (urgency_level),
+    .pd_lat_q       (pwr_pd_lat_q),
+    .sr_lat_q       (pwr_sr_lat_q),
     .idle_cnt       (pwr_idle_cnt_q)
 );
 

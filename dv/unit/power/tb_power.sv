@@ -572,6 +572,23 @@ module tb_power;
     return (allowed == 8'hFF) || (wake <= 16 * allowed);
   endfunction
 
+  // Wake latency charged to an urgent display read: the exit command comes
+  // by max(tENTER + 4, 10) after the AR handshake, the first command tWAIT
+  // after it, and never before 14 cycles.
+  function automatic int wake_charge(int enter, int exit_wait);
+    int exit_by;
+    exit_by = (enter + 4 > 10) ? enter + 4 : 10;
+    return (exit_by + exit_wait > 14) ? exit_by + exit_wait : 14;
+  endfunction
+
+  function automatic int pd_wake();
+    return wake_charge(int'(tset_tcke), int'(tset_txp));
+  endfunction
+
+  function automatic int sr_wake();
+    return wake_charge(int'(tset_tsr), int'(tset_txsr));
+  endfunction
+
   wire pd_enable_m = cfg_ctrl[CTRL_PD_EN];
   wire sr_enable_m = cfg_ctrl[CTRL_SR_EN];
   int  pd_idle_m;
@@ -633,6 +650,20 @@ module tb_power;
   wire wake_cause_pd = model_work || ref_mreq_valid || cal_mreq_valid || cal_wake || seq_busy;
   wire wake_cause_sr = model_work || cal_wake || seq_busy;
 
+  // An exit cause seen from the entry command's slot cycle on. The race
+  // driver can raise the port-side term for a few cycles without a chunk
+  // behind it, so the exit may come after the cause has gone.
+  logic lp_cause_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lp_cause_q <= 1'b0;
+    else if (slot_lp_exit) lp_cause_q <= 1'b0;
+    else if (slot_lp_enter) lp_cause_q <= (slot_op == MDC_OP_PDE) ? wake_cause_pd : wake_cause_sr;
+    else if ((model_pstate == 1 && wake_cause_pd) || (model_pstate == 2 && wake_cause_sr))
+      lp_cause_q <= 1'b1;
+  end
+  wire exit_cause_pd = wake_cause_pd || lp_cause_q;
+  wire exit_cause_sr = wake_cause_sr || lp_cause_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_idle <= 0;
@@ -670,37 +701,31 @@ module tb_power;
           if (!pd_enable_m) fail("PDE with CTRL.PD_EN clear");
           if (model_idle < pd_idle_m)
             fail($sformatf("PDE after %0d idle cycles, PD_IDLE %0d", model_idle, pd_idle_m));
-          if (!lat_ok(tset_tcke + tset_txp, urgency_level))
-            fail($sformatf(
-                 "PDE with wake latency %0d over the limit of level %0d",
-                 tset_tcke + tset_txp,
-                 urgency_level
-                 ));
+          if (!lat_ok(pd_wake(), urgency_level))
+            fail($sformatf("PDE with wake latency %0d over the limit of level %0d", pd_wake(),
+                           urgency_level));
           n_pde <= n_pde + 1;
         end
         if (mreq_op == MDC_OP_SRE) begin
           if (!sr_enable_m) fail("SRE with CTRL.SR_EN clear");
           if (model_idle < sr_idle_m)
             fail($sformatf("SRE after %0d idle cycles, SR_IDLE %0d", model_idle, sr_idle_m));
-          if (!lat_ok(tset_tsr + tset_txsr, urgency_level))
-            fail($sformatf(
-                 "SRE with wake latency %0d over the limit of level %0d",
-                 tset_tsr + tset_txsr,
-                 urgency_level
-                 ));
+          if (!lat_ok(sr_wake(), urgency_level))
+            fail($sformatf("SRE with wake latency %0d over the limit of level %0d", sr_wake(),
+                           urgency_level));
           if (ref_debt > 0) fail($sformatf("SRE with refresh debt %0d", ref_debt));
           n_sre <= n_sre + 1;
         end
         if (mreq_op == MDC_OP_PDX) begin
           if (model_pstate != 1) fail("PDX outside power-down");
-          if (!wake_cause_pd && !(sr_enable_m && model_idle >= sr_idle_m))
+          if (!exit_cause_pd && !(sr_enable_m && model_idle >= sr_idle_m))
             fail("PDX with neither a wake cause nor a self-refresh entry due");
           n_pdx <= n_pdx + 1;
-          if (!wake_cause_pd) n_pd_sr <= n_pd_sr + 1;
+          if (!exit_cause_pd) n_pd_sr <= n_pd_sr + 1;
         end
         if (mreq_op == MDC_OP_SRX) begin
           if (model_pstate != 2) fail("SRX outside self-refresh");
-          if (!wake_cause_sr) fail("SRX without a wake cause");
+          if (!exit_cause_sr) fail("SRX without a wake cause");
           n_srx <= n_srx + 1;
         end
       end
@@ -753,9 +778,7 @@ module tb_power;
   wire slot_entry = slot_pick_q && (slot_src == SRC_POWER) &&
       (slot_op == MDC_OP_PREA || slot_op == MDC_OP_PDE || slot_op == MDC_OP_SRE);
   wire slot_entry_sr = (slot_op == MDC_OP_SRE) || ((slot_op == MDC_OP_PREA) && ref_prep_req);
-  wire drop_expect = slot_entry && !lat_ok(
-      slot_entry_sr ? (tset_tsr + tset_txsr) : (tset_tcke + tset_txp), urgency_level
-  );
+  wire drop_expect = slot_entry && !lat_ok(slot_entry_sr ? sr_wake() : pd_wake(), urgency_level);
   int n_drop;
 
   always @(posedge clk or negedge rst_n) begin
@@ -1001,7 +1024,7 @@ module tb_power;
     wait_active(3000);
   endtask
 
-  // Wake latencies of 22 cycles for power-down and 320 for self-refresh
+  // Wake latencies of 26 cycles for power-down and 324 for self-refresh
   task automatic set_wake_times();
     tset_tcke = 8'd10;
     tset_txp  = 8'd12;
@@ -1032,20 +1055,100 @@ module tb_power;
     urg_level_cmd = 2'd0;
     wait_cycles(1000);
     if (n_sre == sre0) fail("self-refresh not entered at a level without a limit");
-    // One cycle over the limit of 2 units of 16, then exactly at it
     inject_chunk();
     wait_active(2000);
-    urg_level_cmd = 2'd1;
-    cfg_pwr1 = {8'd0, 8'd0, 8'd2, 8'h01};
-    tset_txp = 8'd23;
-    pde0 = n_pde;
-    wait_cycles(600);
-    if (n_pde != pde0) fail("power-down entered with wake latency 33 over 32");
-    tset_txp = 8'd22;
-    wait_cycles(600);
-    if (n_pde == pde0) fail("power-down not entered with wake latency 32 at the limit of 32");
-    inject_chunk();
-    wait_active(2000);
+  endtask
+
+  // Wake latency one cycle over the limit of PWR1, then exactly at it
+  typedef struct {
+    bit self_refresh;
+    int enter_over;
+    int wait_over;
+    int lat_over;
+    int enter_at;
+    int wait_at;
+    int lat_at;
+  } wake_case_t;
+
+  // Each state in the tENTER + 4 term, in the term of 10, across the step
+  // between them (tENTER of 6 and 7), and on the floor of 14. The floor lies
+  // between 0 and 16, so it is checked from LAT 0 to LAT 1.
+  localparam int WAKE_CASES = 8;
+  function automatic wake_case_t wake_case(int i);
+    case (i)
+      0:       return '{1'b0, 10, 19, 2, 10, 18, 2};
+      1:       return '{1'b0, 3, 23, 2, 3, 22, 2};
+      2:       return '{1'b0, 7, 6, 1, 6, 6, 1};
+      3:       return '{1'b0, 2, 2, 0, 2, 2, 1};
+      4:       return '{1'b1, 20, 297, 20, 20, 296, 20};
+      5:       return '{1'b1, 3, 55, 4, 3, 54, 4};
+      6:       return '{1'b1, 7, 22, 2, 6, 22, 2};
+      default: return '{1'b1, 2, 2, 0, 2, 2, 1};
+    endcase
+  endfunction
+
+  task automatic set_wake_case(bit self_refresh, int enter, int exit_wait, int lat);
+    if (self_refresh) begin
+      tset_tsr  = 8'(enter);
+      tset_txsr = 12'(exit_wait);
+    end else begin
+      tset_tcke = 8'(enter);
+      tset_txp  = 8'(exit_wait);
+    end
+    cfg_pwr1 = {8'hFF, 8'hFF, 8'(lat), 8'hFF};
+  endtask
+
+  // The registered latencies of the manager against the model
+  task automatic check_wake_regs();
+    wait_cycles(4);
+    if (int'(u_dut.pwr_pd_lat_q) != pd_wake() || int'(u_dut.pwr_sr_lat_q) != sr_wake())
+      fail($sformatf("wake latencies %0d and %0d registered, %0d and %0d expected", u_dut.pwr_pd_lat_q,
+                     u_dut.pwr_sr_lat_q, pd_wake(), sr_wake()));
+  endtask
+
+  task automatic test_wake_boundary();
+    $display("TEST wake_boundary");
+    for (int i = 0; i < WAKE_CASES; i++) begin
+      wake_case_t c = wake_case(i);
+      string      what = c.self_refresh ? "self-refresh" : "power-down";
+      int         wake;
+      int         n0;
+      longint     t0;
+      quiet_env();
+      set_wake_times();
+      if (c.self_refresh) set_config(0, 1, 0, 100, cfg_pwr1);
+      else set_config(1, 0, 30, 0, cfg_pwr1);
+      urg_level_cmd = 2'd1;
+      set_wake_case(c.self_refresh, c.enter_over, c.wait_over, c.lat_over);
+      wait_active(3000);
+      check_wake_regs();
+      wake = c.self_refresh ? sr_wake() : pd_wake();
+      if (c.lat_over != 0 && wake != 16 * c.lat_over + 1)
+        fail($sformatf("case %0d: wake latency %0d is not one over %0d", i, wake, 16 * c.lat_over));
+      n0 = c.self_refresh ? n_sre : n_pde;
+      wait_cycles(600);
+      if ((c.self_refresh ? n_sre : n_pde) != n0)
+        fail($sformatf("%s entered with wake latency %0d over the limit of %0d", what, wake, 16 * c.lat_over));
+      $display("RESULT wake_boundary case %0d %s: wake latency %0d refused at LAT %0d", i, what, wake,
+               c.lat_over);
+
+      set_wake_case(c.self_refresh, c.enter_at, c.wait_at, c.lat_at);
+      check_wake_regs();
+      wake = c.self_refresh ? sr_wake() : pd_wake();
+      if (c.lat_over != 0 && wake != 16 * c.lat_at)
+        fail($sformatf("case %0d: wake latency %0d is not at %0d", i, wake, 16 * c.lat_at));
+      t0 = cyc;
+      while ((c.self_refresh ? n_sre : n_pde) == n0) begin
+        @(posedge clk);
+        if (cyc - t0 > 600)
+          fail($sformatf("%s not entered with wake latency %0d at the limit of %0d", what, wake,
+                         16 * c.lat_at));
+      end
+      $display("RESULT wake_boundary case %0d %s: wake latency %0d allowed at LAT %0d, entry after %0d cycles", i,
+               what, wake, c.lat_at, cyc - t0);
+      inject_chunk();
+      wait_active(3000);
+    end
     urg_level_cmd = 2'd0;
   endtask
 
@@ -1273,6 +1376,7 @@ module tb_power;
     test_queued_work();
     test_urgent_at_sre();
     test_wake_latency();
+    test_wake_boundary();
     test_entry_races();
     test_sr_prea_gate();
     test_slot_races();

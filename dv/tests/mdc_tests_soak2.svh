@@ -163,12 +163,12 @@
     vt_sk_tally = '{'{0, 0, -1, -1}, '{0, 0, -1, -1}};
     vt_fw_switch(sp);
     s       = vt_fw_commit[sp];
-    sr_wake = int'(s.tsr + s.txsr);
-    pd_wake = int'(s.tcke + s.txp);
+    sr_wake = vt_sk_charge_bound(vt_sk_exit_by(s.tsr) + int'(s.txsr));
+    pd_wake = vt_sk_charge_bound(vt_sk_exit_by(s.tcke) + int'(s.txp));
     lat_sr  = (sr_wake + 15) / 16;
     lat_pd  = (pd_wake + 15) / 16;
-    $display("NOTE set point %0d: tSR %0d tXSR %0d tCKE %0d tXP %0d, LAT %0d for self-refresh, %0d for power-down only",
-             sp, s.tsr, s.txsr, s.tcke, s.txp, lat_sr, lat_pd);
+    $display("NOTE set point %0d: tSR %0d tXSR %0d tCKE %0d tXP %0d, wake latency %0d and %0d, LAT %0d for self-refresh, %0d for power-down only",
+             sp, s.tsr, s.txsr, s.tcke, s.txp, sr_wake, pd_wake, lat_sr, lat_pd);
     if (16 * lat_pd >= sr_wake) vt_fail("the set leaves no PWR1 value that allows power-down but not self-refresh");
     vt_reg_wr(REG_PWR0, VT_SK_PWR0);
     vt_rv_start();

@@ -139,6 +139,15 @@ requester. It is taken from the granted requester's own flop, so each of
 these outputs has one gate after the slot register, with a flop at both of
 its inputs.
 
+The wake latency that the manager compares with PWR1 is the charged latency
+of the Interface Specification, section 15.1. It is formed from the active
+set in two register stages, first the exit term max(tCKE+4, 10) or
+max(tSR+4, 10), then its sum with tXP or tXSR and the floor of 14, so the
+compare starts at a flop. The registers follow a newly loaded active set
+within two cycles. A switch is still running then, and after a skip-init
+load the channels see ``init_done`` four cycles late, so no entry is judged
+by the former set.
+
 2.1 Pick loop at 600 MHz
 ------------------------
 

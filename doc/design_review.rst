@@ -298,7 +298,7 @@ section 5.4). Results are for seed 1.
      - Performance (display wake latency)
      - State the excess as max(4, 10 - tCKE) and max(4, 10 - tSR), or compare the bound of section 15.1 itself with 16 * LAT_Un.
      - None (recomputed from the documents)
-     - Fixed in the text. Section 15.1 states the excess as max(4, 10 - tSR) and max(4, 10 - tCKE); top-level sr_urgent_display checks the self-refresh row of the bound of section 15.1 at the top set point, and sr_urgent_display_sp1 to sr_urgent_display_sp3 check both rows at the other three set points. These three fail on the power-down row, where the first command after PDX comes tXP+1 after it and the charge is 14 cycles against 13; the self-refresh row holds with the charge equal to the bound
+     - Fixed in the design. Section 15 now compares the charged latency of section 15.1 itself with 16 * LAT_Un, so no excess remains; unit-power checks both sides of the limit in each term of the latency, top-level sr_urgent_display checks the self-refresh row at the top set point, and sr_urgent_display_sp1 to sr_urgent_display_sp3 check both rows at the other three set points with charges equal to their bounds (passing on this source)
    * - T14
      - A maintenance request meets a traffic pick on one bank. Per-bank refresh at POSTPONE 1 with no pull-in, so every REFPB is forced, under reads and writes to random rows of every bank: with the open page policy the refresh PRE meets row misses and hits, and with the closed policy every column command closes its row, so a refresh PRE can meet an auto-precharge to the same bank and a REFPB an ACT to its pair in the same cycle. Section 6.2 of the Design Description withholds such requests for one cycle.
      - Device timing violation
@@ -337,7 +337,7 @@ listed in the table below.
    * - Wake latency of an urgent display read (section 15.1)
      - The charged latency exceeds the compared tSR + tXSR or tCKE + tXP by 4 cycles
      - Self-refresh: max(9 + 4, 10) + 173 = 186 against 182, 4 more. Power-down: max(5 + 4, 10) + 5 = 15 against 10, 5 more.
-     - Does not add up for tCKE or tSR below 6 (T13)
+     - Did not add up for tCKE or tSR below 6 (T13). Section 15 now compares the charged latency itself
 
 5. Review of the pick-loop restructuring plan
 =============================================

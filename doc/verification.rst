@@ -82,7 +82,7 @@ against its own model, as listed below.
      - Behavioral channels, PHYs and clock manager check the step order, command list, handshakes, swap and overhead of every initialization and switch.
    * - unit-refresh
      - ``mdc_refresh``, ``mdc_refresh_deadline``
-     - A tick-based model checks the debt limit, bank deadlines, pull-in, per-bank rounds, MR4 polling and the window handshake. The scheduler model grants through the slot register, and the programming condition is recomputed from the programmed values.
+     - A tick-based model checks the debt limit, bank deadlines, pull-in, per-bank rounds, MR4 polling and the window handshake. The scheduler model grants through the slot register, and the programming condition is recomputed from the programmed values. The close-out of a pair is checked on both sides of the per-bank row for each of its five terms, and the engine is restarted one cycle after a stop with no forced request allowed after it.
    * - unit-power
      - ``mdc_power``
      - A power-state model checks entry conditions, wake latency, exit causes, reported state and refresh debt at self-refresh entry.
@@ -1080,8 +1080,10 @@ interval instead of quartering it. With the reset value a per-bank refresh
 falls due every 2 ticks, which is 10 cycles at set point 3 against a tpbR2pbR
 of 9 cycles, and the programming is outside the condition of section 12.8 at
 every set point. With the soak's value the shortest per-bank interval is 4
-ticks (20 cycles at set point 3 against 17 needed), and every row of the
-condition holds. At the end of each half the test reads STATUS and
+ticks (20 cycles at set point 3 against 20 needed, set by a close-out of
+12 cycles), and every row of the condition holds. A committed variant whose
+longer close-out needs more has REFIPB raised to the smallest value that
+meets the per-bank row. At the end of each half the test reads STATUS and
 IRQ_STATUS, and fails if either channel reports the condition unmet. The
 first half of a run starts from the reset timing sets, so it programs the
 values below whatever the seed.
@@ -1330,7 +1332,7 @@ revision have not yet been run.
    * - Urgent display read pending at self-refresh entry
      - unit-power
      - Directed
-   * - Wake latency exactly at and one over its limit
+   * - Wake latency exactly at and one over its limit, in the tENTER+4 term, the term of 10, the step between them and the floor, in both states
      - unit-power
      - Directed
    * - Entry cause racing a stalled PDE or SRE

@@ -267,14 +267,6 @@ missing.
 - A joined refresh that the other channel is ready for is requested forced,
   so the block's check that a pull-in stops under traffic no longer covers
   refreshes joined as a pull-in.
-- The per-bank row of section 12.8 assumes that the close-out of a pair
-  under traffic is no longer than tpbR2pbR, which STATUS.REF_UNMET does not
-  check (set point 3 of the testbench has 12 cycles against 9).
-  `top-refpb_age_wait` builds the wait of a pair behind another pair's
-  refresh at its deadline at the tightest per-bank programming and passes.
-  On seed 1, five pairs waited and each went out at least 53 cycles before
-  its limit. On the engine before the early age force it stops at cycle
-  1,864 with bank 0 unrefreshed for 994 cycles.
 - Queued reads are guaranteed to progress only inside the progress condition
   of section 12.8, which STATUS.PROG_UNMET and its interrupt report. Its
   per-bank rows and its rows with writes queued are sufficient, not exact.
@@ -387,10 +379,6 @@ missing.
   fell by up to 0.56 bytes per cycle (23.37 to 22.81 on seed 1 at the start
   of the window) between the source before the last three sets of refresh,
   power and port changes and this one. Which change moved it is not traced.
-- The wake latency charged to an urgent display read accepted just before a
-  power-state entry can exceed the compared tSR+tXSR or tCKE+tXP by
-  max(4, 10 - tSR, 14 - tSR - tXSR) or max(4, 10 - tCKE, 14 - tCKE - tXP)
-  cycles (section 15.1).
 - With the mixed-traffic map the sequential figures without refresh fell by
   0.02 and 0.01 bytes per cycle (31.75 to 31.73 NPU, 15.88 to 15.87 CPU).
 - The mix figure is counted in bytes at the ports over an 8,000-cycle window,

@@ -267,6 +267,12 @@ missing.
 - A joined refresh that the other channel is ready for is requested forced,
   so the block's check that a pull-in stops under traffic no longer covers
   refreshes joined as a pull-in.
+- Found by reasoning, with no test: in per-bank mode the entry bound W of
+  section 15.2 names no close-out of the last traffic commands. One such
+  close-out can still run when the idle time reaches a very short threshold,
+  for about tWTP - D - SR_IDLE cycles (about 13 - SR_IDLE at the top set
+  point). The all-bank bound covers it through C, and the tests use SR_IDLE
+  of 700 or more.
 - Queued reads are guaranteed to progress only inside the progress condition
   of section 12.8, which STATUS.PROG_UNMET and its interrupt report. Its
   per-bank rows and its rows with writes queued are sufficient, not exact.

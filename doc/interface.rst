@@ -2011,12 +2011,17 @@ and never pair again.
 
 A channel is ready while it has a REFAB to issue, the other channel could
 join in the previous cycle, every bank of its channel is closed, it is
-outside power-down, no calibration, power-state or switch command of its
-channel is waiting to go out, and a REFAB presented in that cycle would meet
-the timing rules, so that it could go out in the next cycle. When one engine
-has a refresh to issue, for any reason of sections 12.2 to 12.6, and that
-refresh has reached its deadline or is ready, the other engine joins it if
-it can. It joins as a pull-in when its own debt is not positive. The joining
+outside power-down and self-refresh, no calibration, power-state or switch
+command of its channel is waiting to go out, and a REFAB presented in that
+cycle would meet the timing rules, so that it could go out in the next cycle.
+A channel whose power-state manager waits for the refreshes that bring the
+debt down before SRE (section 12.6) is outside both states and can be ready.
+Those refreshes are at their deadline, so the other channel joins them
+whenever it can and holds its own traffic until they go out (below).
+
+When one engine has a refresh to issue, for any reason of sections 12.2 to
+12.6, and that refresh has reached its deadline or is ready, the other engine
+joins it if it can. It joins as a pull-in when its own debt is not positive. The joining
 refresh is treated as at its deadline (section 12.2), so its PREA ignores
 the row-hit rule. A refresh that the other channel has only requested, not
 yet ready or at its deadline, is joined as an ordinary request under the
@@ -2571,7 +2576,9 @@ The channel enters power-down when all of the following hold:
 It enters self-refresh under the same conditions with CTRL.SR_EN, PWR0.SR_IDLE
 and the wake latency tSR + tXSR. Self-refresh is chosen when both entries are
 allowed. Before PDE or SRE the manager issues PREA if any bank is open, and
-before SRE the refresh debt is brought to 0 or below (section 12.4).
+before SRE the refresh debt is brought to 0 or below (section 12.4). In
+all-bank mode those refreshes go out together with the other channel whenever
+it can join them (section 12.7).
 
 When the idle time reaches SR_IDLE while the channel is in power-down, the
 channel leaves power-down with PDX as soon as tCKE allows and then enters

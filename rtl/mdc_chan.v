@@ -139,6 +139,7 @@ module mdc_chan (
 
   localparam DEPTH = MDC_TXQ_DEPTH;
   localparam IDX_W = MDC_TXQ_IDX_W;
+  localparam [1:0] MREQ_POWER = MDC_MREQ_POWER;
 
   wire             cfg_bank16 = cfg_ctrl[CTRL_BANK16];
   wire             cfg_refpb_faw = cfg_ctrl[CTRL_REFPB_FAW];
@@ -596,6 +597,15 @@ module mdc_chan (
   // as the hold masks traffic and every bank is closed.
   wire ref_ab_ready_pre;
   reg ref_ab_ready_q;
+
+  // A channel whose power-state manager waits for its self-refresh headroom
+  // counts as awake, because the headroom REFAB may be paired and the other
+  // channel then holds its traffic until this channel is ready. A power
+  // command in the slot still withholds ready, and in self-refresh the
+  // engine is stopped.
+  wire pwr_slot = slot_valid_req && slot_maint_req && (slot_mreq_req == MREQ_POWER);
+  wire ref_pwr_awake = pwr_active || (pwr_ref_prep_req && !pwr_slot);
+
   wire ref_ab_other = cal_mreq_valid || pwr_mreq_valid || seq_mreq_valid;
   assign ref_ab_ready = ref_ab_ready_pre && tm_refab_ok && !ref_ab_other;
 
@@ -653,7 +663,7 @@ module mdc_chan (
       .slot_maint     (slot_maint_req),
       .slot_mreq      (slot_mreq_req),
       .ab_ready_q     (ref_ab_ready_q),
-      .pwr_active     (pwr_active),
+      .pwr_awake      (ref_pwr_awake),
       .tm_refab_ok    (tm_refab_ok),
       .mreq_valid     (ref_mreq_valid),
       .mreq_op        (ref_mreq_op),

@@ -63,7 +63,7 @@ module mdc_refresh (
     input wire        slot_maint,
     input wire [ 1:0] slot_mreq,
     input wire        ab_ready_q,
-    input wire        pwr_active,
+    input wire        pwr_awake,
     input wire        tm_refab_ok,
 
     // ------------------------------------------------------------------------
@@ -755,7 +755,7 @@ module mdc_refresh (
   assign ab_want    = ref_req_valid_q && ref_req_own_q && (ref_req_op_q != MDC_OP_MRR) && ref_run &&
       !cfg_ref_pb;
   assign ab_force = ab_want && ref_req_dead_q;
-  assign ab_ready   = paired && ref_run && pwr_active && ~|sched_bank_open &&
+  assign ab_ready   = paired && ref_run && pwr_awake && ~|sched_bank_open &&
       !(slot_valid && (slot_op == MDC_OP_ACT));
   assign ab_join_ok = join_ok;
 

@@ -172,7 +172,7 @@ module tb_refresh;
       .slot_maint     (slot_maint),
       .slot_mreq      (slot_mreq),
       .ab_ready_q     (1'b1),
-      .pwr_active     (1'b1),
+      .pwr_awake      (1'b1),
       .tm_refab_ok    (1'b1),
       .mreq_valid     (mreq_valid),
       .mreq_op        (mreq_op),

@@ -41,7 +41,15 @@ module mdc_chan_chk (
     input logic [ 4:0] cal_mreq_op,
     input logic        cal_mreq_force,
     input logic        phy_upd_ack,
-    input logic        phy_train_start
+    input logic        phy_train_start,
+    input logic        ref_paired,
+    input logic        ref_run,
+    input logic [15:0] sched_bank_open,
+    input logic        cal_mreq_valid,
+    input logic        pwr_mreq_valid,
+    input logic        pwr_active,
+    input logic        pwr_sr_prep,
+    input logic        ref_ab_ready
 );
 
   `include "mdc_defs.vh"
@@ -163,6 +171,23 @@ module mdc_chan_chk (
   c_window_quiet :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(phy_upd_ack || phy_train_start));
 
+  // --------------------------------------------------------------------------
+  // Ready term of a paired REFAB (Interface Specification, section 12.7)
+  // --------------------------------------------------------------------------
+  // The power-state manager waiting for self-refresh headroom leaves the
+  // channel outside power-down. Its headroom REFAB can be paired, and the
+  // other channel then holds its traffic until this one is ready, so a ready
+  // term withheld here stops both channels.
+  wire pair_terms = ref_paired && ref_run && !(|sched_bank_open) && !(slot_valid && (slot_op == MDC_OP_ACT)) &&
+      tm_refab_ok && !cal_mreq_valid && !pwr_mreq_valid && !seq_mreq_valid;
+
+  a_pair_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_terms && (pwr_active || pwr_sr_prep) |-> ref_ab_ready)
+  else $error("paired REFAB not ready with every bank closed and no other request waiting");
+
+  c_pair_ready_prep :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_terms && pwr_sr_prep && ref_ab_ready);
+
 endmodule
 
 bind mdc_chan mdc_chan_chk u_chan_chk (
@@ -204,5 +229,13 @@ bind mdc_chan mdc_chan_chk u_chan_chk (
     .cal_mreq_op    (cal_mreq_op),
     .cal_mreq_force (cal_mreq_force),
     .phy_upd_ack    (phy_upd_ack),
-    .phy_train_start(phy_train_start)
+    .phy_train_start(phy_train_start),
+    .ref_paired     (u_refresh.paired),
+    .ref_run        (u_refresh.ref_run),
+    .sched_bank_open(sched_bank_open),
+    .cal_mreq_valid (cal_mreq_valid),
+    .pwr_mreq_valid (pwr_mreq_valid),
+    .pwr_active     (pwr_active),
+    .pwr_sr_prep    (u_power.pwr_state_q == u_power.ST_SR_PREP),
+    .ref_ab_ready   (ref_ab_ready)
 );

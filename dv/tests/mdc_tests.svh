@@ -851,6 +851,7 @@
   `include "mdc_tests_idle.svh"
   `include "mdc_tests_loop.svh"
   `include "mdc_tests_hang.svh"
+  `include "mdc_tests_wake.svh"
 
   // ==========================================================================
   // Dispatch

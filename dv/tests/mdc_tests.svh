@@ -852,6 +852,7 @@
   `include "mdc_tests_loop.svh"
   `include "mdc_tests_hang.svh"
   `include "mdc_tests_wake.svh"
+  `include "mdc_tests_refrow.svh"
 
   // ==========================================================================
   // Dispatch

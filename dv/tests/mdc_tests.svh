@@ -853,6 +853,7 @@
   `include "mdc_tests_hang.svh"
   `include "mdc_tests_wake.svh"
   `include "mdc_tests_refrow.svh"
+  `include "mdc_tests_split.svh"
 
   // ==========================================================================
   // Dispatch

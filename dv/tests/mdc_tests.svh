@@ -850,6 +850,7 @@
   `include "mdc_tests_tick.svh"
   `include "mdc_tests_idle.svh"
   `include "mdc_tests_loop.svh"
+  `include "mdc_tests_ubound.svh"
 
   // ==========================================================================
   // Dispatch

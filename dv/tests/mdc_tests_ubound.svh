@@ -28,7 +28,6 @@
   longint    vt_ub_rd_slot;
   longint    vt_ub_wr_ins   [$];
   longint    vt_ub_wr_slot  [$];
-  bit [ 3:0] vt_ub_wr_bank  [$];
 
   always @(negedge clk) begin
     if (vt_ub_on) begin
@@ -39,10 +38,7 @@
           vt_ub_rd_ins = vt_cycle;
       end
       if (phy_cmd_valid[0]) begin
-        if (phy_cmd_op[4:0] == MDC_OP_WR || phy_cmd_op[4:0] == MDC_OP_MWR) begin
-          vt_ub_wr_slot.push_back(vt_cycle);
-          vt_ub_wr_bank.push_back(phy_cmd_bank[3:0]);
-        end
+        if (phy_cmd_op[4:0] == MDC_OP_WR || phy_cmd_op[4:0] == MDC_OP_MWR) vt_ub_wr_slot.push_back(vt_cycle);
         if (phy_cmd_op[4:0] == MDC_OP_RD && phy_cmd_bank[3:0] == 4'd0) vt_ub_rd_slot = vt_cycle;
       end
     end
@@ -85,7 +81,6 @@
     vt_ub_rd_slot = -1;
     vt_ub_wr_ins.delete();
     vt_ub_wr_slot.delete();
-    vt_ub_wr_bank.delete();
     vt_ub_on = 1'b1;
 
     // Train from its first write on, and the read once the first write is

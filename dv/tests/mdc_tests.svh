@@ -854,6 +854,7 @@
   `include "mdc_tests_wake.svh"
   `include "mdc_tests_refrow.svh"
   `include "mdc_tests_split.svh"
+  `include "mdc_tests_ubound.svh"
 
   // ==========================================================================
   // Dispatch

@@ -1376,10 +1376,18 @@ cells) passes with 49.3 ps of setup slack at WC and 17.8 ps of hold slack at
 BC, every net routed and no DRC violation, in 2 h 22 min at 8.6 GB.
 ``mdc_port_wbuf`` (9,590 cells) routed with no DRC violation and 17.6 ps of
 setup slack at WC, and missed hold at BC by 3.6 ps on a data pin of a
-register-file macro, whose library hold is 50 ps. Its layout is repeated
-with 40 ps of hold margin (``syn/config.mk``). The other runs of
-``syn/pnr_runs.txt`` (``mdc_refresh``, ``mdc_timing``, ``mdc_txq_d16``,
-``mdc_sched_d8``, ``mdc_rd_return``, ``mdc_port_fe`` and ``mdc_regs``) were
+register-file macro, whose library hold is 50 ps. A second run with 40 ps of
+hold margin stopped in global routing at the flow's hold-repair buffer limit
+(1,965 buffers, three macro data pins left at +22.9 ps), so the first run's
+figures stand and the margin was taken out of ``syn/config.mk`` again.
+``mdc_txq_d16`` (``make pnr RUNS=mdc_txq_d16``, 13,651 cells) passes with
+188.7 ps of setup slack at WC and 19.0 ps of hold slack at BC, every net
+routed and no DRC violation, in 1 h 22 min at 4.6 GB. ``mdc_timing``
+(25,575 cells, +14.4 ps estimated after global routing) and ``mdc_sched_d8``
+(23,297 cells, -55.3 ps estimated after global routing) were stopped in
+detailed routing, with 7,885 and 11,644 violations after its first pass, to
+free memory for other builds. The other runs of ``syn/pnr_runs.txt``
+(``mdc_refresh``, ``mdc_rd_return``, ``mdc_port_fe`` and ``mdc_regs``) were
 not run on this source, and ``mdc_power`` has changed since its row was
 made.
 

@@ -229,9 +229,10 @@ violation and failed only because a channel never entered self-refresh.
 
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
-in `dv/known_failures.txt`. This source is not a release: timing closure of the whole block at
-600 MHz is not shown, and layouts and the gate-level check of some units are
-missing.
+in `dv/known_failures.txt`. This source is not a release: timing closure of
+the whole block at 600 MHz is not shown, layouts and the gate-level check of
+some units are missing, and a starved read can wait past the service bound
+behind a train of writes (`top-ubound_wtr`).
 
 - A port's regulated share is guaranteed per channel, not at the port
   (Interface Specification, section 10.4), and `top-qos_share` checks it
@@ -249,16 +250,39 @@ missing.
   debts from the device model. These can hide a split but never fail a
   legal REFAB. The sequencer checker's section 12.7 assertion is the
   internal form and takes the engines' own join flags as its condition.
-- On an intermediate version of the power-state change, where the refresh
-  engine's idle state still ended at the manager's own PDX, `top-pwr_wake_urgent`
-  stopped on an aligned-refresh split (channel 0 REFAB alone at cycle 3,727,
-  both debts 1) in a phase with no power state allowed. It passes with the
-  change as it stands, but the cause of that split was not isolated, so it
-  may still be reachable another way.
-- Found by reasoning, with no test: the service bound U of section 11.6 may
-  undercount one case. Writes spaced just under tWTR_L apart can hold back a
-  starved read for up to (BATCH_MAX + 1) times tWTR_L rather than BATCH_MAX
-  times tCCD_L.
+- `top-ubound_wtr` fails (listed in `dv/known_failures.txt`). The service
+  bound of the Interface Specification, section 11.6, does not hold while
+  writes keep arriving less than tWTR_L apart. A read past its starvation
+  limit neither ends a write batch nor keeps the direction at read (section
+  11.3), so when each new write turns the direction back (BATCH_MIN 0 with
+  WR_HI 1, or a STARVE short enough that each write passes its own limit
+  first), every WR starts the read's tWTR_L again. At set point 0 with
+  BATCH_MAX 8 (U of 121 cycles) a row-hit read waited 97, 277 and 565 cycles
+  past STARVE behind trains of 9, 24 and 48 writes 12 cycles apart to its
+  bank group. No value of U covers this, and the fix belongs in the batching
+  policy (a starved read ending a write batch), which is not built.
+- Two idle channels that pull in with a row open can issue their REFABs
+  apart. The PREA of a pull-in ends the engine's idle state (section 12.2),
+  so the pull-in is withdrawn until the idle count passes REF0.IDLE again,
+  and precharges on different cycles give REFABs on different cycles, which
+  section 12.7 allows. `top-split_pullin_apart` gives 264 lone REFABs in 99
+  rounds on seed 1, all judged legal. The stop of `top-pwr_wake_urgent` on an
+  intermediate version of the power-state change had this pattern; both
+  debts were 0 there, and that version's device model counted them as 1.
+- `top-split_join_pd` fails seed 1 on its own reach count (listed in
+  `dv/known_failures.txt`): its case counter reports 0 rounds on seed 1 and
+  every round on seed 2. The join monitor and the sequencer checker found
+  767 REFAB pairs and no lone REFAB on both seeds.
+- A sweep of the random top-level tests on seeds 3 to 28 outside CI found,
+  besides the refresh-pairing hang fixed in this source, three testbench
+  faults that stop tests on some seeds: `top-fsp_all_pairs` seeds 4 to 8,
+  10 and 12 (an idle channel's pull-ins carry it past SR_IDLE into
+  self-refresh where the test waits for power-down, and an MRW spacing check
+  that ignores a ZQL between two MRWs), `top-fsp_ref_headroom` seed 8 (the
+  wait for its starting debt is too short) and `top-fsp_train_mid_drain`
+  seed 8 (the switch is requested in a refresh blackout, so nothing drains).
+  Fixes were written but not run, and are not in this source. The AXI,
+  reset, QoS, soak and urgent-display tests passed every seed run.
 - The scheduler pipeline model of `make model` explores only the
   oldest-entry head choice. The row-hit-first choice, the starvation and
   urgency classes, the row-hit rule of a traffic PRE and the bank-group rule
@@ -306,7 +330,7 @@ missing.
   slot register. The figure after timing repair was not reached in time.
 - `make pnr` is not complete. Under the present constraints (hold
   uncertainty 20 ps, the port delays' insertion spread taken inside each
-  corner, Design Description, section 9.1) eleven runs pass, each with every
+  corner, Design Description, section 9.1) twelve runs pass, each with every
   net routed, no DRC violation and `rst_n` timed. The figures are cells,
   setup slack at the slow corner and hold slack at the fast corner. On this
   source: `mdc_addr_map` (`make pnr RUNS=mdc_addr_map`: 2,979 cells,
@@ -340,9 +364,19 @@ missing.
   and 17.6 ps of setup slack, but missed hold at the fast corner by 3.6 ps,
   on a data pin of a register-file macro whose library hold is 50 ps (an
   earlier run was stopped when other builds filled the machine's memory).
-  The write buffer, timing engine, queue, scheduler, port front end and
-  register block have no finished layout, and the channel wrapper and top
-  level cannot be laid out on this machine.
+  A second write-buffer run with 40 ps of hold margin stopped in global
+  routing at the flow's hold-repair buffer limit (1,965 buffers, three macro
+  data pins left at +22.9 ps), so the write buffer misses after two attempts
+  with the first run's figures, and the margin was taken out again. The
+  queue at 16 entries passes on this source (`make pnr RUNS=mdc_txq_d16`:
+  13,651 cells, 188.7 ps and 19.0 ps, 1 h 22 min, 4.6 GB). The timing engine
+  (`make pnr RUNS=mdc_timing`, 25,575 cells, +14.4 ps estimated after global
+  routing) and the scheduler at 8 entries (`make pnr RUNS=mdc_sched_d8`,
+  23,297 cells, -55.3 ps estimated after global routing) were stopped in
+  detailed routing, with 7,885 and 11,644 violations after its first pass,
+  to free memory for other builds. The port front end and the register
+  block were not run (about 41,000 and 58,000 cells), and the channel
+  wrapper and top level cannot be laid out on this machine.
 - Gate level (`make gate`) passed on netlists synthesized by
   `make gate-netlists` from the RTL of this source (commit 7975e32) for `mdc_timing`,
   `mdc_refresh`, `mdc_power`, `mdc_calib`, `mdc_phy_if`, `mdc_hazard`,

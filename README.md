@@ -181,7 +181,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal; the service bound of the Interface Specification, section 11.6, is also checked by a concurrent assertion in every top-level test (`mdc_progress_chk`) |
 | Reset-value mutants M19, M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m19`, `make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 259,818 states); the pipeline model departs from the scheduler at the points listed in `dv/model/README.rst` |
-| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.7% of lines and 99.4% of branches, no exclusions, 33 of 33 cover properties hit |
+| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.7% of lines and 99.4% of branches, no exclusions, 34 of 34 cover properties hit |
 | Mutants (48 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 45 killed in the last `make ci`, which prints the counts and fails on any open row. M19 changes a reset value that reaches no output (its proof still holds) and is now killed by the scheduler checker's comparison of the slot copies |
 | Channel synthesis, ASAP7 slow corner, 600 MHz (`make synth DESIGN=mdc_chan`) | 157,139 cells, worst flop-to-flop slack +120.8 ps (pick loop +136.8 ps); -210.6 ps from inputs timed 500 ps into the cycle (see known issues) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | not run on this source; 676,060 cells and -550.9 ps on an earlier source, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
@@ -330,7 +330,7 @@ behind a train of writes (`top-ubound_wtr`).
   slot register. The figure after timing repair was not reached in time.
 - `make pnr` is not complete. Under the present constraints (hold
   uncertainty 20 ps, the port delays' insertion spread taken inside each
-  corner, Design Description, section 9.1) twelve runs pass, each with every
+  corner, Design Description, section 9.1) thirteen runs pass, each with every
   net routed, no DRC violation and `rst_n` timed. The figures are cells,
   setup slack at the slow corner and hold slack at the fast corner. On this
   source: `mdc_addr_map` (`make pnr RUNS=mdc_addr_map`: 2,979 cells,
@@ -370,11 +370,12 @@ behind a train of writes (`top-ubound_wtr`).
   with the first run's figures, and the margin was taken out again. The
   queue at 16 entries passes on this source (`make pnr RUNS=mdc_txq_d16`:
   13,651 cells, 188.7 ps and 19.0 ps, 1 h 22 min, 4.6 GB). The timing engine
-  (`make pnr RUNS=mdc_timing`, 25,575 cells, +14.4 ps estimated after global
-  routing) and the scheduler at 8 entries (`make pnr RUNS=mdc_sched_d8`,
-  23,297 cells, -55.3 ps estimated after global routing) were stopped in
-  detailed routing, with 7,885 and 11,644 violations after its first pass,
-  to free memory for other builds. The port front end and the register
+  passes on this source (`make pnr RUNS=mdc_timing`: 26,011 cells, 21.0 ps
+  and 22.5 ps, 56 min, 8.2 GB), after a first run was stopped in detailed
+  routing to free memory for other builds. The scheduler at 8 entries
+  (`make pnr RUNS=mdc_sched_d8`, 23,297 cells, -55.3 ps estimated after
+  global routing) was stopped in detailed routing with 11,644 violations
+  after its first pass, to free memory for other builds. The port front end and the register
   block were not run (about 41,000 and 58,000 cells), and the channel
   wrapper and top level cannot be laid out on this machine.
 - Gate level (`make gate`) passed on netlists synthesized by

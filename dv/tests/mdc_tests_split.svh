@@ -43,9 +43,11 @@
 
   always @(negedge clk) begin
     if (vt_sp_on && rst_n) begin
-      bit owed = vt_sp_debt(0) > 0 && vt_sp_debt(1) > 0;
+      bit owed;
+      owed = vt_sp_debt(0) > 0 && vt_sp_debt(1) > 0;
       for (int ch = 0; ch < 2; ch++) begin
-        int state = vt_sp_state(ch);
+        int state;
+        state = vt_sp_state(ch);
         if (owed && state != VT_SP_ACTIVE && vt_sp_ready(1 - ch)) vt_sp_case[ch] = 1'b1;
         if (owed && state == VT_SP_ACTIVE &&
             (vt_sp_state_q[ch] == VT_SP_PD_PREA || vt_sp_state_q[ch] == VT_SP_PD_ENTER))
@@ -177,7 +179,8 @@
 
   always @(negedge clk) begin
     if (vt_sp_on && rst_n) begin
-      bit both = phy_cmd_valid == 2'b11 && phy_cmd_op[4:0] == MDC_OP_REFAB && phy_cmd_op[9:5] == MDC_OP_REFAB;
+      bit both;
+      both = phy_cmd_valid == 2'b11 && phy_cmd_op[4:0] == MDC_OP_REFAB && phy_cmd_op[9:5] == MDC_OP_REFAB;
       for (int ch = 0; ch < 2; ch++) begin
         if (phy_cmd_valid[ch] && phy_cmd_op[5*ch+:5] == MDC_OP_PREA) vt_sp_prea[ch] = vt_cycle;
         if (phy_cmd_valid[ch] && phy_cmd_op[5*ch+:5] == MDC_OP_REFAB && !both) begin

@@ -72,6 +72,10 @@
   // the refresh request withdraws it. Later ones wake the channel for
   // traffic just before or after the other channel is ready, or while it
   // leaves power-down for the join.
+  //
+  // Each round takes the first due at which both channels have been in
+  // power-down for at least tCKE when the round starts, so that no exit
+  // waits for tCKE. Rounds then follow one due apart.
   localparam int VT_SP_MIN_CASES = 16;
 
   typedef struct {
@@ -90,14 +94,38 @@
     return t;
   endfunction
 
+  // Cycle of the PDE of a channel in power-down, or -1
+  function automatic longint vt_sp_pd_since(int ch);
+    for (int i = vt_rv_log[ch].size() - 1; i >= 0; i--) begin
+      if (vt_rv_log[ch][i].op == MDC_OP_PDE) return vt_rv_log[ch][i].at;
+      if (vt_rv_log[ch][i].op == MDC_OP_PDX) return -1;
+    end
+    return -1;
+  endfunction
+
+  task automatic vt_sp_wait_pd(longint limit);
+    longint start = vt_cycle;
+    while (vt_sp_pd_since(0) < 0 || vt_sp_pd_since(1) < 0) begin
+      if (vt_cycle - start > limit) begin
+        vt_fail($sformatf("channels not both in power-down within %0d cycles of cycle %0d", limit, start));
+        $fatal(1, "%s: no power-down between rounds", vt_name);
+      end
+      @(negedge clk);
+    end
+  endtask
+
   task automatic vt_sp_sweep(string what, int first, int last, bit urgent, ref vt_sp_tally_t tally);
     longint interval = longint'(vt_ts[0].refiab) * longint'((vt_ts[0].tick == 0) ? 1 : vt_ts[0].tick);
+    longint settle = longint'(vt_ts[0].tcke);
     for (int offset = first; offset <= last; offset++) begin
       for (int c = 0; c < 2; c++) begin
         longint     mark = vt_sp_due + interval;
         longint     from = longint'((offset < -8) ? offset : -8);
+        longint     since;
         mdc_axi_txn r;
-        while (mark + from < vt_cycle + interval / 4) mark += interval;
+        vt_sp_wait_pd(interval);
+        since = (vt_sp_pd_since(0) > vt_sp_pd_since(1)) ? vt_sp_pd_since(0) : vt_sp_pd_since(1);
+        while (mark + from < vt_cycle + 1 || mark + from < since + settle) mark += interval;
         while (vt_cycle < mark + from) @(negedge clk);
         vt_sp_case      = '{1'b0, 1'b0};
         vt_sp_withdrawn = '{1'b0, 1'b0};

@@ -265,14 +265,24 @@ behind a train of writes (`top-ubound_wtr`).
   apart. The PREA of a pull-in ends the engine's idle state (section 12.2),
   so the pull-in is withdrawn until the idle count passes REF0.IDLE again,
   and precharges on different cycles give REFABs on different cycles, which
-  section 12.7 allows. `top-split_pullin_apart` gives 264 lone REFABs in 99
-  rounds on seed 1, all judged legal. The stop of `top-pwr_wake_urgent` on an
-  intermediate version of the power-state change had this pattern; both
-  debts were 0 there, and that version's device model counted them as 1.
-- `top-split_join_pd` fails seed 1 on its own reach count (listed in
-  `dv/known_failures.txt`): its case counter reports 0 rounds on seed 1 and
-  every round on seed 2. The join monitor and the sequencer checker found
-  767 REFAB pairs and no lone REFAB on both seeds.
+  section 12.7 allows. `top-split_pullin_apart` gives 138 lone REFABs and 76
+  pairs in 99 rounds on seeds 1 and 2, all judged legal by the join monitor.
+  The 264 lone REFABs given here before counted every REFAB, through the
+  testbench fault of `top-split_join_pd` below. The stop of
+  `top-pwr_wake_urgent` on an intermediate version of the power-state change
+  had this pattern; both debts were 0 there, and that version's device model
+  counted them as 1.
+- `top-split_join_pd` failed seed 1 on its own reach count through a
+  testbench fault, fixed in this source. Its case monitor declared the debt
+  and power-state terms with initializers inside an `always` block, which
+  makes them static, so they were set once at time zero from the randomized
+  initial state of the block and never again. Seed 1 therefore never counted
+  the case and seed 2 counted it in every round, with the same commands on
+  both seeds. The terms are now assigned in every cycle. Seeds 1, 2 and 3
+  reach the case in 55 of the 151 offsets per channel and in 56 of the 111
+  under urgency 3, against at least 16 required, and the join monitor finds
+  528 REFAB pairs and no lone REFAB. The rounds now follow one due apart,
+  which takes the run from 369,331 to 254,611 cycles.
 - A sweep of the random top-level tests on seeds 3 to 28 outside CI found,
   besides the refresh-pairing hang fixed in this source, three testbench
   faults that stop tests on some seeds: `top-fsp_all_pairs` seeds 4 to 8,

@@ -992,7 +992,7 @@ pd_urgent_display        Wake bound, power-down row, at the top set point       
 refpb_row_closeout       Per-bank progress row with its close-out (section 12.8)      passing
 refpb_closeout_deadline  The same under traffic with the refresh at its deadline      passing
 split_pullin_apart       Lone REFABs of two idle channels pulling in                  passing
-split_join_pd            Joined REFAB pair around power-down entry                    failing
+split_join_pd            Joined REFAB pair around power-down entry                    passing
 ubound_wtr               Service bound under write trains below tWTR_L                failing
 ======================== ============================================================ ========
 

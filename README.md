@@ -383,9 +383,13 @@ behind a train of writes (`top-ubound_wtr`).
   passes on this source (`make pnr RUNS=mdc_timing`: 26,011 cells, 21.0 ps
   and 22.5 ps, 56 min, 8.2 GB), after a first run was stopped in detailed
   routing to free memory for other builds. The scheduler at 8 entries
-  (`make pnr RUNS=mdc_sched_d8`, 23,297 cells, -55.3 ps estimated after
-  global routing) was stopped in detailed routing with 11,644 violations
-  after its first pass, to free memory for other builds. The port front end and the register
+  (`make pnr RUNS=mdc_sched_d8`, 23,297 cells) misses after two attempts.
+  Both reached global routing with a setup miss on the heads' pick-order
+  flops (`head_before`) that timing repair did not close: -55.3 ps on the
+  first run, and on this source -168.1 ps before repair and -51.7 ps after
+  it over 73 endpoints, -55.3 ps at the end of global routing. Each was then
+  stopped in detailed routing to free memory for other builds (the first
+  with 11,644 violations after its first pass). The port front end and the register
   block were not run (about 41,000 and 58,000 cells), and the channel
   wrapper and top level cannot be laid out on this machine.
 - Gate level (`make gate`) passed on netlists synthesized by

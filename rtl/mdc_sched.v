@@ -163,6 +163,8 @@ module mdc_sched #(
 
   wire sched_lowpower;
   wire sched_dir_next;
+  wire head_first_rd;
+  wire head_first_wr;
 
   mdc_sched_bank u_bank (
       .clk            (clk),
@@ -188,6 +190,8 @@ module mdc_sched #(
       .txq_wcount     (txq_wcount),
       .txq_wr_starved (txq_wr_starved),
       .txq_urg_wait   (txq_urg_wait),
+      .first_rd       (head_first_rd),
+      .first_wr       (head_first_wr),
       .slot_col       (slot_col_s1),
       .sched_dir_write(sched_dir_write),
       .sched_dir_next (sched_dir_next),
@@ -314,7 +318,9 @@ module mdc_sched #(
       .head_cls_urgent   (head_cls_urgent),
       .head_cls_col      (head_cls_col),
       .head_cls_row_cur  (head_cls_row_cur),
-      .head_cls_row_other(head_cls_row_other)
+      .head_cls_row_other(head_cls_row_other),
+      .head_first_rd     (head_first_rd),
+      .head_first_wr     (head_first_wr)
   );
 
   // ==========================================================================
@@ -368,6 +374,8 @@ module mdc_sched #(
       .head_cls_col      (head_cls_col),
       .head_cls_row_cur  (head_cls_row_cur),
       .head_cls_row_other(head_cls_row_other),
+      .head_first_rd     (head_first_rd),
+      .head_first_wr     (head_first_wr),
       .tm_act_ok         (tm_act_ok),
       .tm_rd_ok          (tm_rd_ok),
       .tm_wr_ok          (tm_wr_ok),

@@ -25,6 +25,12 @@ module mdc_sched_batch #(
     input wire             txq_urg_wait,
 
     // ------------------------------------------------------------------------
+    // Direction of the oldest starved entry, from the heads' flops
+    // ------------------------------------------------------------------------
+    input wire first_rd,
+    input wire first_wr,
+
+    // ------------------------------------------------------------------------
     // Slot broadcast
     // ------------------------------------------------------------------------
     input wire slot_col,
@@ -80,11 +86,16 @@ module mdc_sched_batch #(
   wire high_water = ({1'b0, txq_wcount} >= {2'b0, cfg_wr_hi});
   wire low_water = ({1'b0, txq_wcount} <= {2'b0, cfg_wr_lo});
 
-  wire to_write = batch_elig_wr_q && (txq_wr_starved || (past_min && high_water) || at_max ||
+  // The oldest starved entry ends the batch of the other direction and holds
+  // the direction at its own until it has issued (section 11.3). Each hold
+  // also keeps the batch from ending for any other reason.
+  wire to_write = batch_elig_wr_q && (first_wr || (past_min && high_water) || at_max ||
       !batch_elig_rd_q);
-  wire to_read = batch_elig_rd_q && ((past_min && low_water) || at_max || !batch_elig_wr_q ||
-      (txq_urg_wait && !txq_wr_starved));
-  wire switch_now = sched_dir_write ? to_read : to_write;
+  wire to_read = batch_elig_rd_q && (first_rd || (past_min && low_water) || at_max ||
+      !batch_elig_wr_q || (txq_urg_wait && !txq_wr_starved));
+  wire hold_read = first_rd;
+  wire hold_write = first_wr;
+  wire switch_now = sched_dir_write ? (to_read && !hold_write) : (to_write && !hold_read);
 
   assign sched_dir_next = sched_dir_write ^ switch_now;
 

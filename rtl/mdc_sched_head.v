@@ -50,7 +50,13 @@ module mdc_sched_head #(
     output wire [        15:0] head_cls_urgent,
     output wire [        15:0] head_cls_col,
     output wire [        15:0] head_cls_row_cur,
-    output wire [        15:0] head_cls_row_other
+    output wire [        15:0] head_cls_row_other,
+
+    // ------------------------------------------------------------------------
+    // Direction of the oldest starved head
+    // ------------------------------------------------------------------------
+    output reg                 head_first_rd,
+    output reg                 head_first_wr
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -193,6 +199,50 @@ module mdc_sched_head #(
       end
     end
   endgenerate
+
+  // ==========================================================================
+  // Oldest starved head
+  // ==========================================================================
+
+  // The head of a bank with a starved entry is its oldest starved entry, so
+  // the oldest starved head is the oldest starved entry of the channel, and
+  // its direction holds the batch and bars the column commands of the other
+  // direction (Interface Specification, section 11.3). The starved bit is
+  // taken whether or not the head is valid. A head that is invalid after a
+  // row change keeps the fields it loaded last through its hold and its
+  // refill cycle, so the flags do not let the other direction in while a
+  // maintenance command closes the bank of the oldest starved entry. After
+  // its own column command a head can name the entry for one more cycle,
+  // which only holds the other direction a cycle longer. Both flags are
+  // flops, formed from the heads and the age order of this cycle, so the
+  // pick and the batch read them from registers.
+  wire [15:0] starved_head;
+  wire [15:0] starved_first;
+
+  generate
+    for (b = 0; b < MDC_NUM_BANKS; b = b + 1) begin : g_starved
+      wire [15:0] older_starved;
+      assign starved_head[b] = head_starve_h[b];
+      for (c = 0; c < MDC_NUM_BANKS; c = c + 1) begin : g_other
+        if (b == c) begin : g_self
+          assign older_starved[c] = 1'b0;
+        end else begin : g_pair
+          assign older_starved[c] = starved_head[c] && older_next[c][b];
+        end
+      end
+      assign starved_first[b] = starved_head[b] && !(|older_starved);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_first_rd <= 1'b0;
+      head_first_wr <= 1'b0;
+    end else begin
+      head_first_rd <= |(starved_first & ~head_write_h);
+      head_first_wr <= |(starved_first & head_write_h);
+    end
+  end
 
   // ==========================================================================
   // Pick order for the next cycle

@@ -55,8 +55,11 @@ module mdc_sched_chk #(
     input logic [    16*5-1:0] head_op,
     input logic [16*IDX_W-1:0] head_idx,
     input logic [   DEPTH-1:0] txq_ready,
+    input logic [   DEPTH-1:0] txq_write,
+    input logic [   DEPTH-1:0] txq_starve_eff,
     input logic [ DEPTH*4-1:0] txq_bank,
-    input logic [DEPTH*16-1:0] txq_row
+    input logic [DEPTH*16-1:0] txq_row,
+    input logic [DEPTH*16-1:0] txq_age
 );
 
   `include "mdc_defs.vh"
@@ -115,6 +118,79 @@ module mdc_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       traffic && (pick_op == MDC_OP_PRE) |-> sched_bank_open[pick_bank])
   else $error("traffic PRE to closed bank %0d", pick_bank);
+
+  // ==========================================================================
+  // Oldest starved entry and the direction (Interface Specification, 11.3)
+  // ==========================================================================
+
+  // Taken from the queue itself, not from the heads. The oldest starved read
+  // and the oldest starved write are found by age. Once one of them has been
+  // older than the other by at least STARVE_GAP cycles, and has been that
+  // entry for STARVE_SETTLE cycles, which covers the pipeline from the queue
+  // to the heads' flags and the ages that a head holds through its own row
+  // change, no column command of the other direction may be picked until it
+  // has issued.
+  localparam int STARVE_GAP = 8;
+  localparam int STARVE_SETTLE = 8;
+  logic st_rd_any, st_wr_any;
+  logic [15:0] st_rd_age, st_wr_age;
+  int st_rd_idx, st_wr_idx;
+
+  always_comb begin
+    st_rd_any = 1'b0;
+    st_wr_any = 1'b0;
+    st_rd_age = '0;
+    st_wr_age = '0;
+    st_rd_idx = -1;
+    st_wr_idx = -1;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (txq_ready[e] && txq_starve_eff[e]) begin
+        if (txq_write[e]) begin
+          if (!st_wr_any || (txq_age[e*16+:16] > st_wr_age)) begin
+            st_wr_any = 1'b1;
+            st_wr_age = txq_age[e*16+:16];
+            st_wr_idx = e;
+          end
+        end else if (!st_rd_any || (txq_age[e*16+:16] > st_rd_age)) begin
+          st_rd_any = 1'b1;
+          st_rd_age = txq_age[e*16+:16];
+          st_rd_idx = e;
+        end
+      end
+    end
+  end
+
+  wire st_rd_ahead = st_rd_any && (!st_wr_any || (32'(st_rd_age) >= 32'(st_wr_age) + STARVE_GAP));
+  wire st_wr_ahead = st_wr_any && (!st_rd_any || (32'(st_wr_age) >= 32'(st_rd_age) + STARVE_GAP));
+  int st_rd_run, st_wr_run, st_rd_last, st_wr_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_rd_run  <= 0;
+      st_wr_run  <= 0;
+      st_rd_last <= -1;
+      st_wr_last <= -1;
+    end else begin
+      st_rd_last <= st_rd_idx;
+      st_wr_last <= st_wr_idx;
+      st_rd_run  <= !st_rd_ahead ? 0 : (st_rd_idx != st_rd_last) ? 1 :
+          (st_rd_run < STARVE_SETTLE) ? st_rd_run + 1 : st_rd_run;
+      st_wr_run  <= !st_wr_ahead ? 0 : (st_wr_idx != st_wr_last) ? 1 :
+          (st_wr_run < STARVE_SETTLE) ? st_wr_run + 1 : st_wr_run;
+    end
+  end
+
+  a_starved_read_holds_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic && (pick_op inside {MDC_OP_WR, MDC_OP_MWR}) |-> !(st_rd_ahead && (st_rd_run >= STARVE_SETTLE)))
+  else $error("write picked while read entry %0d (age %0d) is the oldest starved entry", st_rd_idx,
+              st_rd_age);
+
+  a_starved_write_holds_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic && (pick_op == MDC_OP_RD) |-> !(st_wr_ahead && (st_wr_run >= STARVE_SETTLE)))
+  else $error("read picked while write entry %0d (age %0d) is the oldest starved entry", st_wr_idx,
+              st_wr_age);
 
   // ==========================================================================
   // Maintenance grants
@@ -346,6 +422,9 @@ bind mdc_sched mdc_sched_chk #(
     .head_op        (head_op),
     .head_idx       (head_idx),
     .txq_ready      (txq_ready),
+    .txq_write      (txq_write),
+    .txq_starve_eff (txq_starve_eff),
     .txq_bank       (txq_bank),
-    .txq_row        (txq_row)
+    .txq_row        (txq_row),
+    .txq_age        (txq_age)
 );

@@ -900,7 +900,10 @@ module tb_sched;
           mreq_on[r] = 1'b1;
           mreq_since[r] = cyc;
         end
-        if (mreq_on[r] && (mreq_cur[r].op == MDC_OP_PRE) && !sched_bank_open[mreq_cur[r].bank]) begin
+        // An ACT in the slot register opens the bank at the end of this cycle,
+        // so a PRE to it is still needed
+        if (mreq_on[r] && (mreq_cur[r].op == MDC_OP_PRE) && !sched_bank_open[mreq_cur[r].bank] &&
+            !(slot_valid && (slot_op == MDC_OP_ACT) && (slot_bank == 4'(mreq_cur[r].bank)))) begin
           mreq_on[r] = 1'b0;
           pre_dropped++;
           // The chained request follows at once, so that the mask has no gap
@@ -1126,7 +1129,9 @@ module tb_sched;
           bit is_col = (op == MDC_OP_RD) || (op == MDC_OP_WR) || (op == MDC_OP_MWR);
           if ((b / 4 != last_col_group) && is_col && cur && u_sched.head_usable[b] &&
               !u_sched.head_depblk_h[b] && !masked_banks[b] &&
-              !(op == MDC_OP_RD && pif_rd_block) && sb_legal(
+              !(op == MDC_OP_RD && pif_rd_block) &&
+              !(op == MDC_OP_RD && u_sched.head_first_wr) &&
+              !((op == MDC_OP_WR || op == MDC_OP_MWR) && u_sched.head_first_rd) && sb_legal(
                   op, b, cyc + 1
               ) && state_ok(
                   op, b, head_row_of(b), 1'b0
@@ -1161,6 +1166,9 @@ module tb_sched;
       bit intended = usable && (cur || u_sched.head_starve_h[b] ||
                                 (is_col && u_sched.u_head.head_urg_h[b]));
       if (is_col) intended &= !u_sched.head_depblk_h[b] && !(op == MDC_OP_RD && pif_rd_block);
+      // The oldest starved entry bars the other direction's column commands
+      if (op == MDC_OP_RD) intended &= !u_sched.head_first_wr;
+      if (op == MDC_OP_WR || op == MDC_OP_MWR) intended &= !u_sched.head_first_rd;
       if (op == MDC_OP_PRE) intended &= u_sched.head_starve_h[b] || !u_sched.s1_hitsum_a[b];
       if (intended && sb_legal(
               op, b, cyc + 1

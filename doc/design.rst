@@ -507,6 +507,57 @@ from its flop (+1,027.6 ps to the port), ``urgency_level`` ends at the
 manager's flops only, and the worst path into the drop flop has +632.4 ps
 (from ``cfg_pwr0``).
 
+2.2 Batch direction and the starvation hold
+-------------------------------------------
+
+The batch direction of the Interface Specification, section 11.3, is a flop
+of ``mdc_sched_batch``. The unit counts the traffic column commands of the
+batch from the first-stage copy of the slot register (``slot_col_s1``),
+registers whether any read and any write is eligible, and turns the
+direction from those flops, the write count of the queue and the
+configuration. The first stage reads both the direction and its next value
+(``sched_dir_next``), so that the class each head registers for the next
+cycle already has the new direction.
+
+The oldest starved entry of the channel, which holds the direction and bars
+the other direction's column commands, is found among the sixteen bank heads
+in ``mdc_sched_head``. The head of a bank with a starved entry is its oldest
+starved entry (first stage, level 4), so the oldest starved head is the
+oldest starved entry of the channel. The heads already form their age order
+for the next cycle (``older_next``, from the ages they hold), and each
+head's starved bit is ANDed with the absence of an older starved head. Two
+flops, ``head_first_rd`` and ``head_first_wr``, take the OR of the result
+over the read heads and over the write heads. They are one of the two or
+neither, because the order is strict. The path is the 16-bit age compare,
+one AND-NOR over sixteen heads and one OR, from head flops to these two
+flops, and it is not on the pick loop.
+
+Both flags are read only from their flops. In the batch unit
+``head_first_rd`` turns a write batch to read and ``head_first_wr`` a read
+batch to write, and each keeps any other turn away from the direction it
+holds. In the second stage each one clears the readiness of the heads whose
+next command is a column command of the other direction, beside the read
+block and the dependency bit. Readiness is formed in parallel with legality,
+and the grant takes legality last, so the pick loop of section 2.1 gains one
+input on a readiness AND and no new stage.
+
+A head's starved bit is taken whether or not the head is valid. A head that
+a row change invalidates keeps the fields it loaded last through its hold
+and refill cycle, so a maintenance PRE or refresh that closes the bank of the
+oldest starved read does not let the write heads in for those cycles. After
+a column command a head can name the issued entry for one more cycle, which
+keeps the other direction out a cycle longer. The flags follow the queue up
+to three cycles late (two for the heads, one for their own flop), which the
+Interface Specification allows as a delayed policy decision.
+
+The scheduler checker (``mdc_sched_chk``) checks the rule from the queue and
+not from these flags. It finds the oldest starved read and the oldest
+starved write by age, and once one of them has been at least 8 cycles older
+than the other for 8 cycles as the same entry, a pick of a column command of
+the other direction fails ``a_starved_read_holds_writes`` or
+``a_starved_write_holds_reads``. The margins cover the pipeline above and the
+ages that a head holds through its own ACT or PRE.
+
 3. Timing engine boundary
 =========================
 

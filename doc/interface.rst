@@ -1518,8 +1518,10 @@ fewer than TXQ_CFG.WR_CAP write entries are queued. A WR_CAP of 0 sets no cap,
 and values above 48 act as 48.
 
 While a queued write has passed its starvation limit (section 11.1), no read
-is admitted, urgent reads included. No RD can issue until that write has
-issued (section 11.3), so the hold keeps the free entries for writes. The
+is admitted, urgent reads included. A read admitted then would pass its own
+limit after the write, and no RD issues from the time the write is the
+oldest starved entry until it has issued (section 11.3), so the hold keeps
+the free entries for writes. The
 arbiter then grants writes only, and a port with read heads keeps its
 credit (section 10.4).
 
@@ -1647,28 +1649,60 @@ The scheduler runs in read or write direction and starts in read direction
 after reset. The batch length counts the column commands issued in the
 current direction since it began.
 
-A read batch ends, and the direction turns to write, when one of the
-following holds:
+The oldest starved entry of the channel is, among the entries past their
+starvation limit (section 11.1) and the entries that hold that override
+through a dependency, the one that entered the queue first, over all banks.
+While it is a read, the direction is read and no WR or MWR is issued on the
+channel. While it is a write, the direction is write and no RD is issued,
+urgent reads included. Either hold lasts until that entry has issued its
+column command, and the next oldest starved entry, if there is one, then
+takes over. The hold ends a batch of the other direction at once, whatever
+its length, and no other condition below ends the batch of its direction.
+
+A read batch ends, and the direction turns to write, when the oldest
+starved entry is not a read and one of the following holds:
 
 - the queue holds at least SCHED0.WR_HI write entries and the batch length
   has reached BATCH_MIN,
 - the batch length has reached both BATCH_MAX (if it is not 0) and
   BATCH_MIN, and a write is eligible,
 - no read is eligible and a write is,
-- a write has passed its starvation limit.
+- the oldest starved entry is a write.
 
-A write batch ends, and the direction turns to read, when one of the
-following holds:
+A write batch ends, and the direction turns to read, when the oldest
+starved entry is not a write and one of the following holds:
 
 - the queue holds at most SCHED0.WR_LO write entries and the batch length
   has reached BATCH_MIN,
 - the batch length has reached both BATCH_MAX (if it is not 0) and
   BATCH_MIN,
 - no write is eligible,
-- an urgent display read waits and no write has passed its starvation limit.
+- an urgent display read waits,
+- the oldest starved entry is a read.
 
-Once a write has passed its starvation limit, no RD is issued on the channel,
-urgent reads included, until that write has issued.
+The hold cannot deadlock, and a read and a write past their limits never
+wait for each other. An entry depends only on entries that entered the
+queue before it (section 8.1), and with one insertion per cycle and one
+TXQ_CFG.STARVE for all entries, entries pass their limits in the order in
+which they entered. The oldest starved entry therefore waits on no
+dependency and on no older starved entry. It is the head of its bank (item 1
+of section 11.1), it alone may close and open the row of its bank (section
+11.5), and only the other direction is barred. A younger starved entry of
+the other direction waits for it and then, once no older starved entry is
+left, holds the direction itself. An urgent display read turns a write batch
+only while no write is the oldest starved entry, so urgency never holds a
+starved write back. A starved write keeps reads out of the queue (section
+10.3) but not the older reads already in it, which passed their limits
+first and are served first.
+
+The scheduler finds the oldest starved entry among its bank heads, one
+register stage after them, so from queue state up to three cycles old. A
+head that a row change invalidates keeps the entry it named through its
+refill, so a maintenance command that closes the bank of the oldest starved
+entry does not let the other direction in. A hold can therefore start up to
+four cycles after an entry passes its limit and end up to four cycles after
+its column command. That delays a policy decision and never makes a
+command illegal.
 
 11.4 Page policy
 ----------------
@@ -1723,10 +1757,17 @@ starved entry of its bank to its column command.
 
 The terms k, w and W are defined as follows.
 
-- k is the number of entries of the same bank that entered the queue before
-  the entry and were still queued in the cycle the entry reached STARVE. They
-  pass their starvation limits first and are served first (section 11.1), and
-  each one that is on another row costs at most one row cycle.
+- k is the number of entries that entered the queue before the entry and
+  were still queued in the cycle the entry reached STARVE, counting those of
+  the same bank and, on the other banks, those of the other direction
+  (writes for a read, reads for a write). Entries of the same bank pass
+  their starvation limits first and are served first (section 11.1), and
+  each one that is on another row costs at most one row cycle. An older
+  entry of the other direction on another bank can hold the direction
+  against the entry (section 11.3), but only while it is the oldest starved
+  entry of the channel, which is served within one row cycle. The entry
+  keeps its own row open meanwhile (section 11.5), so each such entry also
+  costs at most one row cycle.
 - w is the number of maintenance windows that overlap the wait, and W is the
   sum of their lengths in cycles. A maintenance window is a run of cycles in
   which traffic is held for maintenance, and each window costs one row cycle
@@ -1752,6 +1793,20 @@ SRX                           tXSR
 ZQS, ZQL                      tZQLAT
 PDE, SRE                      1
 ============================  ==============================================
+
+U holds under the hold of section 11.3 unchanged. From the cycle the entry
+is the oldest starved entry of the channel, column commands of the other
+direction go out for at most four more cycles (section 11.3), so the turnaround
+max(tWTR_L, tRTW) is paid once, counted from the last of them, and the
+cycles before the hold starts are inside the constant 64 of T. The term
+BATCH_MAX * max(tCCD_L, CACOL) covered a batch of the other direction that a
+starved read did not end before the hold existed. A batch of the other
+direction now ends at once, and the term is kept as the bound on the column
+commands of the entry's own direction that go out on other banks while the
+entry waits for its row, which the hold does not stop. Without the hold, a
+write that turned the direction back, or that passed its own limit, restarted
+tWTR_L for a starved row-hit read with every WR, and the read waited for the
+whole write train, which no value of U covers.
 
 The length of each window is limited by its own rules: refreshes by the
 postponement limit of section 12.2 and the headroom of section 12.4, the
@@ -2264,15 +2319,18 @@ REFAB and the column command of its row. That command then waits, and the
 column command of the next row comes at most R + 6 cycles later, where the 6
 cycles are the command-bus occupancy of a PRE and an ACT. While BATCH_MIN is
 at least 1 and no display read is urgent, the direction turns at most twice in
-that span. A turn restarts the batch length, so after the first turn only a
-write that passes its starvation limit turns the direction again, to writes,
-and a write batch does not end while no column command goes out and no display
-read is urgent. The row for reads and writes allows two turns, and inside it
-the channel issues a column command at least once in every G cycles under the
-same conditions as above. It is a sufficient row and not an exact one. It does
-not cover turns made for urgent display reads or a read past its starvation
-limit that waits for a write past its own (section 11.3), which
-STATUS.PROG_UNMET cannot see.
+that span. A turn restarts the batch length, so after the first turn only an
+entry that becomes the oldest starved entry of the other direction turns the
+direction again, and that entry then holds the direction until its own column
+command (section 11.3). A batch does not end otherwise while no column command
+goes out and no display read is urgent. The row for reads and writes allows
+two turns, and inside it the channel issues a column command at least once in
+every G cycles under the same conditions as above. It is a sufficient row and
+not an exact one. It does not cover turns made for urgent display reads, which
+STATUS.PROG_UNMET cannot see. A read past its starvation limit waits for a
+write past its own only while that write is older and holds the direction,
+and the write's column command is then the next column command of the span,
+so that wait is covered.
 
 **Per-bank mode.** Only a refresh of its own pair closes the row of the oldest
 entry past its starvation limit before its column command (section 11.5), and
@@ -2293,10 +2351,12 @@ read waits for tWTR_L, for at most K further column commands, which is (K + 1)
 The per-bank rows rely on the starvation order of section 11.1. With
 TXQ_CFG.STARVE not 0, the oldest entry past its starvation limit issues its
 column command before the ninth REFPB of its pair that follows the cycle in
-which it became that entry, under the same conditions as G above. If that
-entry is a read and a write has passed its starvation limit, the same holds
-for the oldest such write instead (section 11.3), as long as it is the head of
-its bank. The rows are sufficient and not exact. They use only the shortest
+which it became that entry, under the same conditions as G above. The oldest
+entry past its starvation limit of the channel also holds the batch direction
+at its own and bars the column commands of the other direction (section
+11.3), so a read is not held back by a younger write past its limit, and a
+write past its limit that is older than the read is that entry instead. The
+rows are sufficient and not exact. They use only the shortest
 spacing of REFPB commands, and they hold at every refresh interval, whereas
 the refreshes of one pair are in practice about 8 * L apart. A bound on the
 wait in cycles is not given for per-bank mode.

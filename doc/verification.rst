@@ -704,8 +704,8 @@ that check it.
      - A hit of the other direction does not keep a row open.
    * - 11.3
      - Batching and write starvation
-     - unit-sched (passing), sched_wrhi_min (passing)
-     - A starved write holds every RD until it issues. The write-high turn is checked against BATCH_MIN in unit-sched and at the top level. The other causes of a turn are not checked.
+     - unit-sched (passing), sched_wrhi_min (passing), ubound_wtr (passing), scheduler checker (every unit and top-level test)
+     - The oldest starved entry holds the direction and bars the other direction's column commands until it issues (scheduler checker, from the queue's ages). A starved row-hit read behind a train of writes spaced under tWTR_L is served within one turnaround in unit-sched and within U in ubound_wtr. The write-high turn is checked against BATCH_MIN in unit-sched and at the top level. The other causes of a turn are not checked.
    * - 11.4
      - Page policy
      - perf_mix (passing)
@@ -1232,6 +1232,9 @@ revision have not yet been run.
      - Directed
    * - Starved write holding urgent reads
      - unit-sched
+     - Directed
+   * - Starved read against a write train under tWTR_L
+     - unit-sched, ubound_wtr
      - Directed
    * - ACT of the other direction during a read batch
      - unit-sched

@@ -1423,6 +1423,47 @@ module tb_sched;
              bound);
   endtask
 
+  // A row-hit read queued behind the first of a train of writes to another
+  // bank of its group, spaced under tWTR_L. Once the read is the oldest
+  // starved entry it holds the direction at read and bars every WR, so it
+  // waits at most one tWTR_L after the last write before it (section 11.3).
+  // Two programmings turn the direction for each write: BATCH_MIN 0 with
+  // WR_HI 1, and STARVE 1, with which every write passes its own limit.
+  task automatic case_starved_read_write_train();
+    int starve_of[2] = '{8, 1};
+    int bmin_of[2] = '{0, 2};
+    int wr_hi_of[2] = '{1, 4};
+    for (int p = 0; p < 2; p++) begin
+      int r;
+      int id;
+      int spacing;
+      longint wait_cycles;
+      longint bound;
+      timing_random();
+      t_wtrs = 3;
+      t_wtrl = 12;
+      spacing = t_wtrl - 2;
+      set_config(2, 48, starve_of[p], wr_hi_of[p], 0, bmin_of[p], 8, 0);
+      do_reset();
+      init_done = 1'b1;
+      open_row(0, 50);
+      open_row(1, 60);
+      for (int k = 0; k < 40; k++) begin
+        add_chunk(1'b1, 1'b0, 1, 1, 60, k % 64, id);
+        if (k == 0) add_chunk(1'b0, 1'b0, 3, 0, 50, 5, r);
+        repeat (spacing) @(posedge clk);
+      end
+      wait_drain(5000, "starved read against a write train");
+      wait_cycles = issued_at[r] - ins_time[r] - longint'(starve_of[p]);
+      bound = longint'(t_wtrl + t_rtw + 4 * t_ccdl + 24);
+      $display("case starved_read_write_train: STARVE %0d, BATCH_MIN %0d, WR_HI %0d, read waited %0d cycles past STARVE, bound %0d",
+               starve_of[p], bmin_of[p], wr_hi_of[p], wait_cycles, bound);
+      if (wait_cycles > bound)
+        $fatal(1, "starved read waited %0d cycles past STARVE behind a write train, bound %0d",
+               wait_cycles, bound);
+    end
+  endtask
+
   // Bank-interleaved stream, one port, at the top set point
   task automatic case_stream(bit write);
     int id;
@@ -1805,6 +1846,7 @@ module tb_sched;
     case_stale_head();
     case_two_starved();
     case_urgent_vs_starved_write();
+    case_starved_read_write_train();
     case_stream(1'b0);
     case_stream(1'b1);
     case_reset_mid_traffic();

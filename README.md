@@ -182,7 +182,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Reset-value mutants M19, M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m19`, `make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 259,818 states); the pipeline model departs from the scheduler at the points listed in `dv/model/README.rst` |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.7% of lines and 99.4% of branches, no exclusions, 33 of 33 cover properties hit |
-| Mutants (48 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 45 killed in the last `make ci`, which prints the counts and fails on any open row. M19 changes a reset value that reaches no output (its proof still holds) and is now killed by the scheduler checker's comparison of the slot copies |
+| Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 45 of the first 48 killed in the last `make ci`, which prints the counts and fails on any open row. M61, added by hand with the starvation hold of section 11.3, is killed by `unit-sched` on this source (`make mutant-M61`) and has not yet run in a `make ci`. M19 changes a reset value that reaches no output (its proof still holds) and is now killed by the scheduler checker's comparison of the slot copies |
 | Channel synthesis, ASAP7 slow corner, 600 MHz (`make synth DESIGN=mdc_chan`) | 157,139 cells, worst flop-to-flop slack +120.8 ps (pick loop +136.8 ps); -210.6 ps from inputs timed 500 ps into the cycle (see known issues) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | not run on this source; 676,060 cells and -550.9 ps on an earlier source, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
@@ -230,9 +230,8 @@ violation and failed only because a channel never entered self-refresh.
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
 in `dv/known_failures.txt`. This source is not a release: timing closure of
-the whole block at 600 MHz is not shown, layouts and the gate-level check of
-some units are missing, and a starved read can wait past the service bound
-behind a train of writes (`top-ubound_wtr`).
+the whole block at 600 MHz is not shown, and layouts and the gate-level
+check of some units are missing.
 
 - A port's regulated share is guaranteed per channel, not at the port
   (Interface Specification, section 10.4), and `top-qos_share` checks it
@@ -250,17 +249,6 @@ behind a train of writes (`top-ubound_wtr`).
   debts from the device model. These can hide a split but never fail a
   legal REFAB. The sequencer checker's section 12.7 assertion is the
   internal form and takes the engines' own join flags as its condition.
-- `top-ubound_wtr` fails (listed in `dv/known_failures.txt`). The service
-  bound of the Interface Specification, section 11.6, does not hold while
-  writes keep arriving less than tWTR_L apart. A read past its starvation
-  limit neither ends a write batch nor keeps the direction at read (section
-  11.3), so when each new write turns the direction back (BATCH_MIN 0 with
-  WR_HI 1, or a STARVE short enough that each write passes its own limit
-  first), every WR starts the read's tWTR_L again. At set point 0 with
-  BATCH_MAX 8 (U of 121 cycles) a row-hit read waited 97, 277 and 565 cycles
-  past STARVE behind trains of 9, 24 and 48 writes 12 cycles apart to its
-  bank group. No value of U covers this, and the fix belongs in the batching
-  policy (a starved read ending a write batch), which is not built.
 - Two idle channels that pull in with a row open can issue their REFABs
   apart. The PREA of a pull-in ends the engine's idle state (section 12.2),
   so the pull-in is withdrawn until the idle count passes REF0.IDLE again,
@@ -303,8 +291,7 @@ behind a train of writes (`top-ubound_wtr`).
   At the top set point the reset SCHED0 (batch length 32) is outside the
   per-bank row with writes (at most 19), so PROG_UNMET is 1 in per-bank mode
   there. The rows with writes do not cover direction turns for urgent
-  display reads, or a read past its starvation limit that waits for a write
-  past its own. `top-ref_prog_row`, `top-ref_prog_unmet` and
+  display reads. `top-ref_prog_row`, `top-ref_prog_unmet` and
   `top-ref_prog_pb` check the flag on both sides of the rows and the read
   progress bound at the all-bank row.
 - Timing closure at 600 MHz is not shown for the whole block. Inside the

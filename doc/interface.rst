@@ -1680,20 +1680,21 @@ starved entry is not a write and one of the following holds:
 - an urgent display read waits,
 - the oldest starved entry is a read.
 
-The hold cannot deadlock, and a read and a write past their limits never
-wait for each other. An entry depends only on entries that entered the
-queue before it (section 8.1), and with one insertion per cycle and one
-TXQ_CFG.STARVE for all entries, entries pass their limits in the order in
-which they entered. The oldest starved entry therefore waits on no
-dependency and on no older starved entry. It is the head of its bank (item 1
-of section 11.1), it alone may close and open the row of its bank (section
-11.5), and only the other direction is barred. A younger starved entry of
-the other direction waits for it and then, once no older starved entry is
-left, holds the direction itself. An urgent display read turns a write batch
-only while no write is the oldest starved entry, so urgency never holds a
-starved write back. A starved write keeps reads out of the queue (section
-10.3) but not the older reads already in it, which passed their limits
-first and are served first.
+The hold cannot deadlock. Of a read and a write past their limits, only the
+older one holds the other back. An entry depends only on entries that
+entered the queue before it (section 8.1), and with one insertion per cycle
+and one TXQ_CFG.STARVE for all entries, entries pass their limits in the
+order in which they entered (a change of STARVE can reorder them once). The
+oldest starved entry therefore waits on no dependency and on no older
+starved entry. It is the head of its bank (item 1 of section 11.1), it masks
+the other column commands of its bank so that its PRE can go out (section
+11.5), and only the other direction is barred, so it issues. A younger
+starved entry of the other direction waits for it and then, once no older
+starved entry is left, holds the direction itself. An urgent display read
+turns a write batch only while no write is the oldest starved entry, so
+urgency never turns the direction away from the oldest starved entry. A
+starved write keeps reads out of the queue (section 10.3) but not the older
+reads already in it, which passed their limits first and are served first.
 
 The scheduler finds the oldest starved entry among its bank heads, one
 register stage after them, so from queue state up to three cycles old. A
@@ -1794,14 +1795,16 @@ ZQS, ZQL                      tZQLAT
 PDE, SRE                      1
 ============================  ==============================================
 
-U holds under the hold of section 11.3 unchanged. From the cycle the entry
-is the oldest starved entry of the channel, column commands of the other
-direction go out for at most four more cycles (section 11.3), so the turnaround
-max(tWTR_L, tRTW) is paid once, counted from the last of them, and the
-cycles before the hold starts are inside the constant 64 of T. The term
-BATCH_MAX * max(tCCD_L, CACOL) covered a batch of the other direction that a
-starved read did not end before the hold existed. A batch of the other
-direction now ends at once, and the term is kept as the bound on the column
+U is unchanged by the hold of section 11.3. It bounds the wait of an entry
+that is the oldest starved entry of its bank while no older starved entry of
+the other direction holds the direction, and each such hold is counted in k
+above. From the cycle the entry is the oldest starved entry of the channel,
+column commands of the other direction go out for at most four more cycles
+(section 11.3), so the turnaround max(tWTR_L, tRTW) is paid once, counted from
+the last of them, and the cycles before the hold starts are inside the
+constant 64 of T. The term BATCH_MAX * max(tCCD_L, CACOL) covered a batch of
+the other direction that a starved read did not end before the hold existed.
+Such a batch now ends at once, and the term is kept as a margin for the column
 commands of the entry's own direction that go out on other banks while the
 entry waits for its row, which the hold does not stop. Without the hold, a
 write that turned the direction back, or that passed its own limit, restarted

@@ -273,8 +273,9 @@ check of some units are missing.
   reset, QoS, soak and urgent-display tests passed every seed run.
 - The scheduler pipeline model of `make model` explores only the
   oldest-entry head choice. The row-hit-first choice, the starvation and
-  urgency classes, the row-hit rule of a traffic PRE and the bank-group rule
-  of the ACT and PRE class are left out, and it reads queue state two cycles
+  urgency classes, the starvation hold of the batch direction (Interface
+  Specification, section 11.3), the row-hit rule of a traffic PRE and the
+  bank-group rule of the ACT and PRE class are left out, and it reads queue state two cycles
   old (`dv/model/README.rst`, section 3.5, with a run at three cycles).
 - A joined refresh that the other channel is ready for is requested forced,
   so the block's check that a pull-in stops under traffic no longer covers

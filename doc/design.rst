@@ -535,11 +535,26 @@ flops, and it is not on the pick loop.
 Both flags are read only from their flops. In the batch unit
 ``head_first_rd`` turns a write batch to read and ``head_first_wr`` a read
 batch to write, and each keeps any other turn away from the direction it
-holds. In the second stage each one clears the readiness of the heads whose
-next command is a column command of the other direction, beside the read
-block and the dependency bit. Readiness is formed in parallel with legality,
-and the grant takes legality last, so the pick loop of section 2.1 gains one
-input on a readiness AND and no new stage.
+holds. For the second stage the heads OR the bar into the dependency bit of
+each head, ``head_colblk = head_depblk_h | (head_first_wr & ~head_write_h) |
+(head_first_rd & head_write_h)``, two gates from flops, and the second stage
+takes that bit where it took the dependency bit, in the column term of its
+readiness. A head's write bit tells RD from WR and MWR, which is all the
+bar needs, because the block bit is read only for a column command. The
+readiness of the second stage therefore keeps its shape and its number of
+inputs, and the pick loop of section 2.1 gains no input and no stage.
+
+In ``make synth DESIGN=mdc_sched_head`` on this source the path from the age
+flops to ``head_first_rd`` has +836.7 ps of slack at the slow corner. It is
+the worst flop-to-flop path of the unit, which had +1,067.6 ps before, and
+the unit grows from 10,692 to 11,486 cells. The second stage's own run
+(``make synth DESIGN=mdc_sched_s2``) times every input and output 500 ps
+into the cycle, so its worst paths run from an input to an output. They gave
+-133.4 ps on this source and -77.5 ps before, with the second stage's logic
+unchanged except for the block input that replaces the dependency bit in the
+column term, so the difference is the spread of the synthesis and not a
+longer path. The channel (``make synth DESIGN=mdc_chan``) was not run on
+this source.
 
 A head's starved bit is taken whether or not the head is valid. A head that
 a row change invalidates keeps the fields it loaded last through its hold

@@ -281,6 +281,7 @@ module mdc_sched #(
   wire [        15:0] head_cls_row_other;
   wire [        15:0] s2_grant_head;
   wire [        15:0] s2_rowchg;
+  wire [        15:0] head_colblk;
 
   mdc_sched_head #(
       .IDX_W(IDX_W)
@@ -320,7 +321,8 @@ module mdc_sched #(
       .head_cls_row_cur  (head_cls_row_cur),
       .head_cls_row_other(head_cls_row_other),
       .head_first_rd     (head_first_rd),
-      .head_first_wr     (head_first_wr)
+      .head_first_wr     (head_first_wr),
+      .head_colblk       (head_colblk)
   );
 
   // ==========================================================================
@@ -374,8 +376,7 @@ module mdc_sched #(
       .head_cls_col      (head_cls_col),
       .head_cls_row_cur  (head_cls_row_cur),
       .head_cls_row_other(head_cls_row_other),
-      .head_first_rd     (head_first_rd),
-      .head_first_wr     (head_first_wr),
+      .head_colblk       (head_colblk),
       .tm_act_ok         (tm_act_ok),
       .tm_rd_ok          (tm_rd_ok),
       .tm_wr_ok          (tm_wr_ok),

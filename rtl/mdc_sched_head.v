@@ -56,7 +56,8 @@ module mdc_sched_head #(
     // Direction of the oldest starved head
     // ------------------------------------------------------------------------
     output reg                 head_first_rd,
-    output reg                 head_first_wr
+    output reg                 head_first_wr,
+    output wire [        15:0] head_colblk
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -243,6 +244,13 @@ module mdc_sched_head #(
       head_first_wr <= |(starved_first & head_write_h);
     end
   end
+
+  // Column block of each head for the second stage: its dependency bit, or
+  // the bar of the oldest starved entry on the other direction. It is formed
+  // here from flops, so the second stage's readiness keeps its shape and
+  // takes one block bit per head as before.
+  assign head_colblk = head_depblk_h | ({16{head_first_wr}} & ~head_write_h) |
+      ({16{head_first_rd}} & head_write_h);
 
   // ==========================================================================
   // Pick order for the next cycle

@@ -46,8 +46,7 @@ module mdc_sched_s2 #(
     input wire [        15:0] head_cls_col,
     input wire [        15:0] head_cls_row_cur,
     input wire [        15:0] head_cls_row_other,
-    input wire                head_first_rd,
-    input wire                head_first_wr,
+    input wire [        15:0] head_colblk,
 
     // ------------------------------------------------------------------------
     // Timing engine
@@ -263,17 +262,16 @@ module mdc_sched_s2 #(
           head_cls_row_cur[b] || head_cls_row_other[b];
       wire state_ok = is_act ? bank_closed[b] : sched_bank_open[b];
       wire mask_ok = !(force_banks[b] && (is_act || is_col));
-      wire col_ok = !is_col || (!head_depblk_h[b] && !(is_rd && pif_rd_block));
-      // The oldest starved entry bars the column commands of the other
-      // direction until it has issued (section 11.3), from flops
-      wire dir_ok = !(is_rd && head_first_wr) && !((is_wr || is_mwr) && head_first_rd);
+      // The block bit holds the dependency and the bar that the oldest
+      // starved entry puts on the other direction (section 11.3)
+      wire col_ok = !is_col || (!head_colblk[b] && !(is_rd && pif_rd_block));
       // Row-hit rule for a traffic PRE
       wire pre_ok = !is_pre || head_starve_h[b] || !s1_hitsum_a[b];
 
       assign head_is_col[b] = is_col;
       assign head_class[b] = slot_class_of(op, head_ap_h[b]);
       assign head_ready[b] = head_usable[b] && in_class && traffic_on && state_ok &&
-          mask_ok && col_ok && dir_ok && pre_ok;
+          mask_ok && col_ok && pre_ok;
       assign head_timing[b] = (is_act && tm_act_ok[b]) || (is_pre && tm_pre_ok[b]) ||
           (is_rd && tm_rd_ok[b]) || (is_wr && tm_wr_ok[b]) || (is_mwr && tm_mwr_ok[b]);
     end

@@ -507,6 +507,72 @@ from its flop (+1,027.6 ps to the port), ``urgency_level`` ends at the
 manager's flops only, and the worst path into the drop flop has +632.4 ps
 (from ``cfg_pwr0``).
 
+2.2 Batch direction and the starvation hold
+-------------------------------------------
+
+The batch direction of the Interface Specification, section 11.3, is a flop
+of ``mdc_sched_batch``. The unit counts the traffic column commands of the
+batch from the first-stage copy of the slot register (``slot_col_s1``),
+registers whether any read and any write is eligible, and turns the
+direction from those flops, the write count of the queue and the
+configuration. The first stage reads both the direction and its next value
+(``sched_dir_next``), so that the class each head registers for the next
+cycle already has the new direction.
+
+The oldest starved entry of the channel, which holds the direction and bars
+the other direction's column commands, is found among the sixteen bank heads
+in ``mdc_sched_head``. The head of a bank with a starved entry is its oldest
+starved entry (first stage, level 4), so the oldest starved head is the
+oldest starved entry of the channel. The heads already form their age order
+for the next cycle (``older_next``, from the ages they hold), and each
+head's starved bit is ANDed with the absence of an older starved head. Two
+flops, ``head_first_rd`` and ``head_first_wr``, take the OR of the result
+over the read heads and over the write heads. They are one of the two or
+neither, because the order is strict. The path is the 16-bit age compare,
+one AND-NOR over sixteen heads and one OR, from head flops to these two
+flops, and it is not on the pick loop.
+
+Both flags are read only from their flops. In the batch unit
+``head_first_rd`` turns a write batch to read and ``head_first_wr`` a read
+batch to write, and each keeps any other turn away from the direction it
+holds. For the second stage the heads OR the bar into the dependency bit of
+each head, ``head_colblk = head_depblk_h | (head_first_wr & ~head_write_h) |
+(head_first_rd & head_write_h)``, two gates from flops, and the second stage
+takes that bit where it took the dependency bit, in the column term of its
+readiness. A head's write bit tells RD from WR and MWR, which is all the
+bar needs, because the block bit is read only for a column command. The
+readiness of the second stage therefore keeps its shape and its number of
+inputs, and the pick loop of section 2.1 gains no input and no stage.
+
+In ``make synth DESIGN=mdc_sched_head`` on this source the path from the age
+flops to ``head_first_rd`` has +836.7 ps of slack at the slow corner. It is
+the worst flop-to-flop path of the unit, which had +1,067.6 ps before, and
+the unit grows from 10,692 to 11,486 cells. The second stage's own run
+(``make synth DESIGN=mdc_sched_s2``) times every input and output 500 ps
+into the cycle, so its worst paths run from an input to an output. They gave
+-133.4 ps on this source and -77.5 ps before, with the second stage's logic
+unchanged except for the block input that replaces the dependency bit in the
+column term, so the difference is the spread of the synthesis and not a
+longer path. The channel (``make synth DESIGN=mdc_chan``) was not run on
+this source.
+
+A head's starved bit is taken whether or not the head is valid. A head that
+a row change invalidates keeps the fields it loaded last through its hold
+and refill cycle, so a maintenance PRE or refresh that closes the bank of the
+oldest starved read does not let the write heads in for those cycles. After
+a column command a head can name the issued entry for one more cycle, which
+keeps the other direction out a cycle longer. The flags follow the queue up
+to three cycles late (two for the heads, one for their own flop), which the
+Interface Specification allows as a delayed policy decision.
+
+The scheduler checker (``mdc_sched_chk``) checks the rule from the queue and
+not from these flags. It finds the oldest starved read and the oldest
+starved write by age, and once one of them has been at least 8 cycles older
+than the other for 8 cycles as the same entry, a pick of a column command of
+the other direction fails ``a_starved_read_holds_writes`` or
+``a_starved_write_holds_reads``. The margins cover the pipeline above and the
+ages that a head holds through its own ACT or PRE.
+
 3. Timing engine boundary
 =========================
 

@@ -46,6 +46,7 @@ module mdc_sched_s2 #(
     input wire [        15:0] head_cls_col,
     input wire [        15:0] head_cls_row_cur,
     input wire [        15:0] head_cls_row_other,
+    input wire [        15:0] head_colblk,
 
     // ------------------------------------------------------------------------
     // Timing engine
@@ -261,7 +262,9 @@ module mdc_sched_s2 #(
           head_cls_row_cur[b] || head_cls_row_other[b];
       wire state_ok = is_act ? bank_closed[b] : sched_bank_open[b];
       wire mask_ok = !(force_banks[b] && (is_act || is_col));
-      wire col_ok = !is_col || (!head_depblk_h[b] && !(is_rd && pif_rd_block));
+      // The block bit holds the dependency and the bar that the oldest
+      // starved entry puts on the other direction (section 11.3)
+      wire col_ok = !is_col || (!head_colblk[b] && !(is_rd && pif_rd_block));
       // Row-hit rule for a traffic PRE
       wire pre_ok = !is_pre || head_starve_h[b] || !s1_hitsum_a[b];
 

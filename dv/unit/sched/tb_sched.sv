@@ -900,7 +900,10 @@ module tb_sched;
           mreq_on[r] = 1'b1;
           mreq_since[r] = cyc;
         end
-        if (mreq_on[r] && (mreq_cur[r].op == MDC_OP_PRE) && !sched_bank_open[mreq_cur[r].bank]) begin
+        // An ACT in the slot register opens the bank at the end of this cycle,
+        // so a PRE to it is still needed
+        if (mreq_on[r] && (mreq_cur[r].op == MDC_OP_PRE) && !sched_bank_open[mreq_cur[r].bank] &&
+            !(slot_valid && (slot_op == MDC_OP_ACT) && (slot_bank == 4'(mreq_cur[r].bank)))) begin
           mreq_on[r] = 1'b0;
           pre_dropped++;
           // The chained request follows at once, so that the mask has no gap
@@ -1126,7 +1129,9 @@ module tb_sched;
           bit is_col = (op == MDC_OP_RD) || (op == MDC_OP_WR) || (op == MDC_OP_MWR);
           if ((b / 4 != last_col_group) && is_col && cur && u_sched.head_usable[b] &&
               !u_sched.head_depblk_h[b] && !masked_banks[b] &&
-              !(op == MDC_OP_RD && pif_rd_block) && sb_legal(
+              !(op == MDC_OP_RD && pif_rd_block) &&
+              !(op == MDC_OP_RD && u_sched.head_first_wr) &&
+              !((op == MDC_OP_WR || op == MDC_OP_MWR) && u_sched.head_first_rd) && sb_legal(
                   op, b, cyc + 1
               ) && state_ok(
                   op, b, head_row_of(b), 1'b0
@@ -1161,6 +1166,9 @@ module tb_sched;
       bit intended = usable && (cur || u_sched.head_starve_h[b] ||
                                 (is_col && u_sched.u_head.head_urg_h[b]));
       if (is_col) intended &= !u_sched.head_depblk_h[b] && !(op == MDC_OP_RD && pif_rd_block);
+      // The oldest starved entry bars the other direction's column commands
+      if (op == MDC_OP_RD) intended &= !u_sched.head_first_wr;
+      if (op == MDC_OP_WR || op == MDC_OP_MWR) intended &= !u_sched.head_first_rd;
       if (op == MDC_OP_PRE) intended &= u_sched.head_starve_h[b] || !u_sched.s1_hitsum_a[b];
       if (intended && sb_legal(
               op, b, cyc + 1
@@ -1413,6 +1421,47 @@ module tb_sched;
     if (urg_held == 0) $fatal(1, "reads were never held behind the starved write");
     $display("case urgent_vs_starved_write: write waited %0d cycles, bound %0d", victim_age(w),
              bound);
+  endtask
+
+  // A row-hit read queued behind the first of a train of writes to another
+  // bank of its group, spaced under tWTR_L. Once the read is the oldest
+  // starved entry it holds the direction at read and bars every WR, so it
+  // waits at most one tWTR_L after the last write before it (section 11.3).
+  // Two programmings turn the direction for each write: BATCH_MIN 0 with
+  // WR_HI 1, and STARVE 1, with which every write passes its own limit.
+  task automatic case_starved_read_write_train();
+    int starve_of[2] = '{8, 1};
+    int bmin_of[2] = '{0, 2};
+    int wr_hi_of[2] = '{1, 4};
+    for (int p = 0; p < 2; p++) begin
+      int r;
+      int id;
+      int spacing;
+      longint wait_cycles;
+      longint bound;
+      timing_random();
+      t_wtrs = 3;
+      t_wtrl = 12;
+      spacing = t_wtrl - 2;
+      set_config(2, 48, starve_of[p], wr_hi_of[p], 0, bmin_of[p], 8, 0);
+      do_reset();
+      init_done = 1'b1;
+      open_row(0, 50);
+      open_row(1, 60);
+      for (int k = 0; k < 40; k++) begin
+        add_chunk(1'b1, 1'b0, 1, 1, 60, k % 64, id);
+        if (k == 0) add_chunk(1'b0, 1'b0, 3, 0, 50, 5, r);
+        repeat (spacing) @(posedge clk);
+      end
+      wait_drain(5000, "starved read against a write train");
+      wait_cycles = issued_at[r] - ins_time[r] - longint'(starve_of[p]);
+      bound = longint'(t_wtrl + t_rtw + 4 * t_ccdl + 24);
+      $display("case starved_read_write_train: STARVE %0d, BATCH_MIN %0d, WR_HI %0d, read waited %0d cycles past STARVE, bound %0d",
+               starve_of[p], bmin_of[p], wr_hi_of[p], wait_cycles, bound);
+      if (wait_cycles > bound)
+        $fatal(1, "starved read waited %0d cycles past STARVE behind a write train, bound %0d",
+               wait_cycles, bound);
+    end
   endtask
 
   // Bank-interleaved stream, one port, at the top set point
@@ -1797,6 +1846,7 @@ module tb_sched;
     case_stale_head();
     case_two_starved();
     case_urgent_vs_starved_write();
+    case_starved_read_write_train();
     case_stream(1'b0);
     case_stream(1'b1);
     case_reset_mid_traffic();

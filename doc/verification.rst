@@ -993,7 +993,7 @@ refpb_row_closeout       Per-bank progress row with its close-out (section 12.8)
 refpb_closeout_deadline  The same under traffic with the refresh at its deadline      passing
 split_pullin_apart       Lone REFABs of two idle channels pulling in                  passing
 split_join_pd            Joined REFAB pair around power-down entry                    passing
-ubound_wtr               Service bound under write trains below tWTR_L                failing
+ubound_wtr               Service bound under write trains below tWTR_L                passing
 ======================== ============================================================ ========
 
 The loop tests cover findings P1 and P3 of the review of the pick-loop plan

@@ -800,8 +800,8 @@ that check it.
      - The boot set is loaded without device commands.
    * - 15
      - Power-down and self-refresh
-     - unit-power (passing), unit-sched (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), review_urgency_race (passing), sr_urgent_display_sp1 to sr_urgent_display_sp3 (passing)
-     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An entry command picked before a rise of the urgency level that forbids the entry does not reach the slot (PDE, SRE and PREA in unit-power, PDE and SRE in unit-sched, SRE at the top level). An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1 at the top set point. At set points 1 to 3 the exit command and the charged latency of both rows of the bound are checked with the AR handshake swept across the entry command.
+     - unit-power (passing), unit-sched (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), review_urgency_race (passing), sr_urgent_display_sp1 to sr_urgent_display_sp3 (passing), pd_urgent_display_ref and sr_urgent_display_sweep (passing)
+     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An entry command picked before a rise of the urgency level that forbids the entry does not reach the slot (PDE, SRE and PREA in unit-power, PDE and SRE in unit-sched, SRE at the top level). An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1 at the top set point. At set points 1 to 3 the exit command and the charged latency of both rows of the bound are checked with the AR handshake swept across the entry command. At the top set point the power-down row is checked with the AR handshake swept across the PDX of a refresh from power-down and across the PDE that follows its REFAB, and the self-refresh row with it swept across SRE, once where SRE follows a PDX and once where it follows a REFAB. Each of these tests fails when fewer than half of its rounds are charged the exit of the state it checks.
    * - 15.2
      - Self-refresh entry bound
      - sr_idle_sp3 and sr_idle_sp0 (passing)
@@ -926,67 +926,69 @@ MRW list with the FSP-OP write), and each miss is printed with its rule.
 The tests below run each feature with the device, PHY and clock-manager
 models, the reference model and every bound checker active.
 
-===================== ============================================================ ========
-Test                  Feature or corner case                                       Status
-===================== ============================================================ ========
-fsp_all_pairs         All twelve ordered set-point pairs under four-port traffic    passing
-fsp_back_to_back      Switches requested back to back                              passing
-fsp_ref_postponed     Switch with refresh postponed to its limit                   passing
-fsp_train_mid_drain   Retraining request in the drain of a switch                  passing
-fsp_train_ref_limit   Retraining at the refresh limit, alone and in a switch drain passing
-fsp_uncommitted       Switch to a set with a rewritten, uncommitted shadow         passing
-fsp_model_carry       Device model check of a constraint carried across a switch   passing
-fsp_ref_headroom      Switch with one channel postponed to its limit, per-bank     passing
-axi_sideband          Exclusive accesses with random AxCACHE, AxPROT and AxQOS     passing
-reset_hs_switch       Block-alone reset at seven handshake steps of a switch         passing
-reset_hs_update       Block-alone reset at three steps of a PHY update             passing
-reset_hs_train        Block-alone reset at four steps of a retraining              passing
-cal_zq_ref_owed       ZQ calibration due while a refresh is owed                   passing
-refpb_idle_pair       Per-bank refresh pair choice, idle pairs preferred           passing
-ref_unmet             Refresh programming outside the condition of section 12.8    passing
-sr_urgent_display     Urgent display read pending at self-refresh entry            passing
-sr_urgent_display_sp1 Wake bound of section 15.1, both rows, at set point 1        passing
-sr_urgent_display_sp2 The same at set point 2                                      passing
-sr_urgent_display_sp3 The same at set point 3                                      passing
-review_refpb_pre      PRE after a REFPB in per-bank headroom payments (T3)         passing
-refpb_faw_on/off      Per-bank refresh inside four-activate windows                passing
-pwr_idle              Idle-timed power-down and self-refresh under bursty traffic  passing
-pwr_wake_urgent       Wake latency against urgent reads at every urgency level     passing
-pwr_sr_owed           Refreshes and ZQ owed across a self-refresh                  passing
-cal_zq                Periodic ZQ start and latch under traffic                    passing
-cal_zq_mr4            The same with MR4 polling on                                 passing
-cal_train_update      Random retraining and PHY update requests under traffic      passing
-ref_temp              MR4 temperature through every rate step                      passing
-qos_share             Regulator shares and audio latency under saturation          passing
-sched_wrhi_min        Write-high turn of a read batch against BATCH_MIN            passing
-qos_urgency           Display urgency at every level                               passing
-reset_banks_open      Reset with banks open, access in the first cycle after it    passing
-reset_powerdown       Reset in power-down                                          passing
-reset_selfrefresh     Reset in self-refresh                                        passing
-reset_mid_switch_fsp0 Reset at six points of a switch to device FSP 0              passing
-reset_mid_switch_fsp1 Reset at six points of a switch to device FSP 1              passing
-reset_mid_refresh     Reset during REFAB and REFPB                                 passing
-soak                  Every feature at once, short seed                            passing
-soak_refpb_gap        The soak on seed 2, kept for its per-bank refresh gap        passing
-soak_long_ab          All-bank half of the long soak, outside CI (section 2.6)     failing
-soak_long_pb          Per-bank half of the long soak, outside CI (section 2.6)     failing
-soak_long             Both halves at 4,000,000 cycles, outside the runner's limit  not run
-wr_cap_zero           TXQ_CFG.WR_CAP of 0 sets no write cap                        passing
-review_t11            Wait of the later REFAB of a split all-bank pair             passing
-ref_pullin_reprogram  REF0.PULLIN lowered below the present pull-in debt           passing
-ref_tight_progress    Read progress with the interval at the progress row          passing
-sr_idle_sp3           Self-refresh entry bound at set point 3, ZQ and MR4 on       passing
-sr_idle_sp0           Self-refresh entry bound at set point 0, SR_IDLE 8,000       passing
-ref_prog_row          Read and column-command gaps at the two all-bank rows        passing
-ref_prog_unmet        STATUS.PROG_UNMET between the deadline and progress rows     passing
-ref_prog_pb           STATUS.PROG_UNMET on both sides of the per-bank row          passing
-refpb_age_wait        Age-forced REFPB behind a refresh at its deadline            passing
-loop_faw              Fifth ACT on the end of tFAW after four in a row (P1)        passing
-loop_faw_refpb_on     REFPB counted in the four-activate window (P1)               passing
-loop_faw_refpb_off    REFPB outside the four-activate window (P1)                  passing
-loop_pd_exit          PDX on tCKE, first ACT at tXP 1 (P3)                         passing
-loop_sr_exit          SRX on tSR, first ACT at tXSR 1 (P3)                         passing
-===================== ============================================================ ========
+======================= ============================================================ ========
+Test                    Feature or corner case                                       Status
+======================= ============================================================ ========
+fsp_all_pairs           All twelve ordered set-point pairs under four-port traffic    passing
+fsp_back_to_back        Switches requested back to back                              passing
+fsp_ref_postponed       Switch with refresh postponed to its limit                   passing
+fsp_train_mid_drain     Retraining request in the drain of a switch                  passing
+fsp_train_ref_limit     Retraining at the refresh limit, alone and in a switch drain passing
+fsp_uncommitted         Switch to a set with a rewritten, uncommitted shadow         passing
+fsp_model_carry         Device model check of a constraint carried across a switch   passing
+fsp_ref_headroom        Switch with one channel postponed to its limit, per-bank     passing
+axi_sideband            Exclusive accesses with random AxCACHE, AxPROT and AxQOS     passing
+reset_hs_switch         Block-alone reset at seven handshake steps of a switch         passing
+reset_hs_update         Block-alone reset at three steps of a PHY update             passing
+reset_hs_train          Block-alone reset at four steps of a retraining              passing
+cal_zq_ref_owed         ZQ calibration due while a refresh is owed                   passing
+refpb_idle_pair         Per-bank refresh pair choice, idle pairs preferred           passing
+ref_unmet               Refresh programming outside the condition of section 12.8    passing
+sr_urgent_display       Urgent display read pending at self-refresh entry            passing
+sr_urgent_display_sp1   Wake bound of section 15.1, both rows, at set point 1        passing
+sr_urgent_display_sp2   The same at set point 2                                      passing
+sr_urgent_display_sp3   The same at set point 3                                      passing
+pd_urgent_display_ref   Power-down wake bound at set point 0 across a refresh exit   passing
+sr_urgent_display_sweep Self-refresh wake bound at set point 0, read swept over SRE  passing
+review_refpb_pre        PRE after a REFPB in per-bank headroom payments (T3)         passing
+refpb_faw_on/off        Per-bank refresh inside four-activate windows                passing
+pwr_idle                Idle-timed power-down and self-refresh under bursty traffic  passing
+pwr_wake_urgent         Wake latency against urgent reads at every urgency level     passing
+pwr_sr_owed             Refreshes and ZQ owed across a self-refresh                  passing
+cal_zq                  Periodic ZQ start and latch under traffic                    passing
+cal_zq_mr4              The same with MR4 polling on                                 passing
+cal_train_update        Random retraining and PHY update requests under traffic      passing
+ref_temp                MR4 temperature through every rate step                      passing
+qos_share               Regulator shares and audio latency under saturation          passing
+sched_wrhi_min          Write-high turn of a read batch against BATCH_MIN            passing
+qos_urgency             Display urgency at every level                               passing
+reset_banks_open        Reset with banks open, access in the first cycle after it    passing
+reset_powerdown         Reset in power-down                                          passing
+reset_selfrefresh       Reset in self-refresh                                        passing
+reset_mid_switch_fsp0   Reset at six points of a switch to device FSP 0              passing
+reset_mid_switch_fsp1   Reset at six points of a switch to device FSP 1              passing
+reset_mid_refresh       Reset during REFAB and REFPB                                 passing
+soak                    Every feature at once, short seed                            passing
+soak_refpb_gap          The soak on seed 2, kept for its per-bank refresh gap        passing
+soak_long_ab            All-bank half of the long soak, outside CI (section 2.6)     failing
+soak_long_pb            Per-bank half of the long soak, outside CI (section 2.6)     failing
+soak_long               Both halves at 4,000,000 cycles, outside the runner's limit  not run
+wr_cap_zero             TXQ_CFG.WR_CAP of 0 sets no write cap                        passing
+review_t11              Wait of the later REFAB of a split all-bank pair             passing
+ref_pullin_reprogram    REF0.PULLIN lowered below the present pull-in debt           passing
+ref_tight_progress      Read progress with the interval at the progress row          passing
+sr_idle_sp3             Self-refresh entry bound at set point 3, ZQ and MR4 on       passing
+sr_idle_sp0             Self-refresh entry bound at set point 0, SR_IDLE 8,000       passing
+ref_prog_row            Read and column-command gaps at the two all-bank rows        passing
+ref_prog_unmet          STATUS.PROG_UNMET between the deadline and progress rows     passing
+ref_prog_pb             STATUS.PROG_UNMET on both sides of the per-bank row          passing
+refpb_age_wait          Age-forced REFPB behind a refresh at its deadline            passing
+loop_faw                Fifth ACT on the end of tFAW after four in a row (P1)        passing
+loop_faw_refpb_on       REFPB counted in the four-activate window (P1)               passing
+loop_faw_refpb_off      REFPB outside the four-activate window (P1)                  passing
+loop_pd_exit            PDX on tCKE, first ACT at tXP 1 (P3)                         passing
+loop_sr_exit            SRX on tSR, first ACT at tXSR 1 (P3)                         passing
+======================= ============================================================ ========
 
 The loop tests cover findings P1 and P3 of the review of the pick-loop plan
 (Mamey-DMC Design Review, section 5). Each loads its spacings into set point 1
@@ -1043,6 +1045,9 @@ the tree itself.
    * - Wake bound of sr_urgent_display_sp1 to sr_urgent_display_sp3
      - The self-refresh row of the bound taken one cycle lower
      - FAIL in sr_urgent_display_sp3 on seed 1 in every checked self-refresh round, each charged 39 cycles against the lowered bound of 38 (the bound is 39). The power-down row passes with the floor of 14 of section 15.1.
+   * - Wake bound of pd_urgent_display_ref and sr_urgent_display_sweep
+     - Both rows of the bound taken one cycle lower in the round check that the two tests share
+     - FAIL in pd_urgent_display_ref on seed 1 in 20 of its 30 charged rounds, each charged 15 cycles against the lowered bound of 14 (the bound is 15). FAIL in sr_urgent_display_sweep on seed 1 in the 4 rounds with SRE at h+4, each charged 186 cycles against the lowered bound of 185 (the bound is 186).
    * - First legal cycle in review_refpb_pre
      - The device model of channel 0 takes tpbR2pbR one cycle shorter than programmed
      - FAIL on seed 1 at each of the 46 REFPB commands of channel 0 bound by tpbR2pbR, one cycle after the first legal cycle of the shortened rule. The check of the PRE after a REFPB fails without a test bug on this source.

@@ -409,7 +409,377 @@
   endtask
 
   // ==========================================================================
+  // One urgent read against either row of section 15.1
+  // ==========================================================================
+  // The round takes the last PDE or SRE of the channel before the read's RD.
+  // One after h+4 broke the hold-off of the read. One whose exit went out
+  // before h left the channel awake at h, and nothing is charged. Otherwise
+  // the exit and the first command after it are checked against the row of
+  // that state and against 16 * LAT_Un.
+  typedef struct {
+    int rounds;
+    int raced;
+    int awake;
+    int worst;
+    int worst_exit;
+  } vt_wk_tally_t;
+
+  // Tallies of the self-refresh (0) and power-down (1) rows
+  vt_wk_tally_t vt_wk_tally [2];
+  int           vt_wk_lag;
+
+  function automatic void vt_wk_tally_clear();
+    vt_wk_tally = '{'{0, 0, 0, -1, -1}, '{0, 0, 0, -1, -1}};
+  endfunction
+
+  // Call time that lands the next AR handshake on a target cycle
+  task automatic vt_wk_wait_for(longint target);
+    while (vt_cycle < target - longint'(vt_wk_lag)) @(negedge clk);
+  endtask
+
+  task automatic vt_wk_round(string what, int k, int ch, int level, mdc_timing_set s, int lat, longint target,
+                             output int row);
+    mdc_addr_map map = get_ref().map;
+    mdc_axi_txn  r;
+    longint      called = vt_cycle;
+    longint      h;
+    longint      rd_at = -1;
+    int          entry = -1;
+    int          leave;
+    int          first;
+    bit          self_refresh;
+    int          exit_by;
+    int          bound;
+    longint      exit_at;
+    longint      charged;
+    string       place;
+    row = -1;
+    r = get_agent(2).read(6'(k % 16), 32'(map.encode(ch, 4'(k % 8), 16'(500 + k % 200), 6'(k % 8))), 1);
+    vt_wait_txn(r, 20000);
+    vt_cycles(2);
+    h         = r.t_addr;
+    vt_wk_lag = int'(h - called);
+    place     = $sformatf("AR at %0d (target %0d)", h, target);
+    foreach (vt_rv_log[ch][i])
+      if (vt_rv_log[ch][i].at > h && vt_rv_log[ch][i].op == MDC_OP_RD) begin
+        rd_at = vt_rv_log[ch][i].at;
+        break;
+      end
+    if (rd_at < 0) begin
+      vt_fail($sformatf("%s round %0d: no RD on channel %0d after the AR handshake at %0d", what, k, ch, h));
+      return;
+    end
+
+    // Last entry command before the read's RD
+    foreach (vt_rv_log[ch][i])
+      if (vt_rv_log[ch][i].at < rd_at && (vt_rv_log[ch][i].op == MDC_OP_PDE || vt_rv_log[ch][i].op == MDC_OP_SRE))
+        entry = i;
+    if (entry >= 0 && vt_rv_log[ch][entry].at > h + 4) begin
+      vt_fail($sformatf("%s round %0d channel %0d: %s at h+%0d while the urgent read waits (section 15.1)", what, k, ch,
+                        mdc_dev_model::op_name(vt_rv_log[ch][entry].op), vt_rv_log[ch][entry].at - h));
+      return;
+    end
+    if (entry < 0) begin
+      $display("RESULT %s round %0d channel %0d urgency %0d: %s, no power state, read latency %0d", what, k, ch, level,
+               place, r.t_resp - r.t_addr);
+      return;
+    end
+    self_refresh = vt_rv_log[ch][entry].op == MDC_OP_SRE;
+    exit_by      = vt_wk_exit_by(int'(self_refresh ? s.tsr : s.tcke));
+    bound        = vt_wk_charge(int'(self_refresh ? s.tsr : s.tcke), int'(self_refresh ? s.txsr : s.txp));
+    leave        = vt_rv_find(ch, self_refresh ? MDC_OP_SRX : MDC_OP_PDX, vt_rv_log[ch][entry].at + 1);
+    first        = -1;
+    if (leave >= 0)
+      foreach (vt_rv_log[ch][i])
+        if (vt_rv_log[ch][i].at > vt_rv_log[ch][leave].at) begin
+          first = i;
+          break;
+        end
+    if (leave < 0 || first < 0 || vt_rv_log[ch][leave].at > rd_at) begin
+      vt_fail($sformatf("%s round %0d channel %0d: %s at %0d and no exit before the read's RD at %0d", what, k, ch,
+                        mdc_dev_model::op_name(vt_rv_log[ch][entry].op), vt_rv_log[ch][entry].at, rd_at));
+      return;
+    end
+    exit_at = vt_rv_log[ch][leave].at;
+    if (exit_at < h) begin
+      vt_wk_tally[self_refresh ? 0 : 1].awake++;
+      $display("RESULT %s round %0d channel %0d urgency %0d: %s, %s at h-%0d, %s at h-%0d, awake, read latency %0d",
+               what, k, ch, level, place, mdc_dev_model::op_name(vt_rv_log[ch][entry].op), h - vt_rv_log[ch][entry].at,
+               mdc_dev_model::op_name(vt_rv_log[ch][leave].op), h - exit_at, r.t_resp - r.t_addr);
+      return;
+    end
+
+    // Charged rows
+    row     = self_refresh ? 0 : 1;
+    charged = vt_rv_log[ch][first].at - h;
+    vt_wk_tally[row].rounds++;
+    if (vt_rv_log[ch][entry].at >= h) vt_wk_tally[row].raced++;
+    if (int'(charged) > vt_wk_tally[row].worst) vt_wk_tally[row].worst = int'(charged);
+    if (int'(exit_at - h) > vt_wk_tally[row].worst_exit) vt_wk_tally[row].worst_exit = int'(exit_at - h);
+    $display("RESULT %s round %0d channel %0d urgency %0d: %s, %s at h%s%0d, %s at h+%0d (bound h+%0d), first command %s at %0d, charged %0d, bound %0d",
+             what, k, ch, level, place, mdc_dev_model::op_name(vt_rv_log[ch][entry].op),
+             (vt_rv_log[ch][entry].at < h) ? "-" : "+",
+             (vt_rv_log[ch][entry].at < h) ? h - vt_rv_log[ch][entry].at : vt_rv_log[ch][entry].at - h,
+             mdc_dev_model::op_name(vt_rv_log[ch][leave].op), exit_at - h, exit_by,
+             mdc_dev_model::op_name(vt_rv_log[ch][first].op), vt_rv_log[ch][first].at, charged, bound);
+    if (exit_at > h + longint'(exit_by))
+      vt_fail($sformatf("%s round %0d channel %0d: %s %0d cycles after the AR handshake, at most %0d (section 15.1)", what,
+                        k, ch, mdc_dev_model::op_name(vt_rv_log[ch][leave].op), exit_at - h, exit_by));
+    if (charged > longint'(bound))
+      vt_fail($sformatf("%s round %0d channel %0d: wake latency %0d charged to an urgent read, bound %0d (section 15.1)",
+                        what, k, ch, charged, bound));
+    if (charged > longint'(16 * lat))
+      vt_fail($sformatf("%s round %0d channel %0d: wake latency %0d charged, above 16 * LAT_U%0d = %0d", what, k, ch,
+                        charged, level, 16 * lat));
+  endtask
+
+  // ==========================================================================
+  // Urgent display read around a refresh in power-down
+  // ==========================================================================
+  // Power-down row at the top set point with CTRL.SR_EN 0 and all-bank
+  // refresh on. Once the pull-ins have taken the debt to -PULLIN, each due
+  // takes an idle channel out of power-down for one REFAB, and the channel
+  // enters power-down again at once after tRFCab. Each round places the AR
+  // handshake of a one-chunk read on port 2 at an offset from the PDX of a
+  // predicted due (exit rounds) or from the PDE that follows its REFAB
+  // (entry rounds). The dues are predicted from the tick, one round per due.
+  localparam int VT_WK_RF_EXITS   = 8;
+  localparam int VT_WK_RF_ENTRIES = 10;
+
+  int vt_wk_rf_exit_offsets  [VT_WK_RF_EXITS]   = '{-12, -8, -5, -2, -1, 0, 1, 3};
+  int vt_wk_rf_entry_offsets [VT_WK_RF_ENTRIES] = '{-6, -4, -3, -2, -1, 0, 1, 2, 4, 20};
+
+  // PDX, REFAB and PDE of the first refresh from power-down after a cycle
+  task automatic vt_wk_rf_event(int ch, longint from, output longint pdx, output longint refab, output longint pde);
+    int idx;
+    vt_rv_wait_op(ch, MDC_OP_PDX, from, 20000, idx);
+    pdx = vt_rv_log[ch][idx].at;
+    vt_rv_wait_op(ch, MDC_OP_REFAB, pdx, 2000, idx);
+    refab = vt_rv_log[ch][idx].at;
+    vt_rv_wait_op(ch, MDC_OP_PDE, refab, 2000, idx);
+    pde = vt_rv_log[ch][idx].at;
+  endtask
+
+  task automatic vt_test_wk_pd_refresh();
+    mdc_timing_set s;
+    mdc_addr_map   map;
+    int            lat;
+    int            period;
+    int            total = 0;
+    int            exit_charged = 0;
+    int            entry_charged = 0;
+    vt_cfg.ctrl = vt_fw_bit(CTRL_REF_EN);
+    vt_fw_start(vt_fw_bit(CTRL_PD_EN), VT_FW_CAL_OFF, VT_FW_CAL_OFF);
+    vt_phy_offset(0);
+    vt_knobs(0, 0, 100, 100);
+    vt_knobs(2, 0, 100, 100);
+    s      = vt_fw_commit[0];
+    map    = get_ref().map;
+    lat    = (vt_wk_charge(int'(s.tcke), int'(s.txp)) + 15) / 16;
+    period = int'(s.tick) * int'(s.refiab);
+    vt_reg_wr(REG_PWR0, VT_WK_PD_PWR0);
+    vt_reg_wr(REG_PWR1, {8'(lat), 8'(lat), 8'hFF, 8'hFF});
+    $display("NOTE pd_urgent_display_ref: tCKE %0d tXP %0d tRFCab %0d, PDX by h+%0d, charge bound %0d, LAT_U2 and LAT_U3 %0d (%0d cycles), a due every %0d cycles",
+             s.tcke, s.txp, s.trfcab, vt_wk_exit_by(int'(s.tcke)), vt_wk_charge(int'(s.tcke), int'(s.txp)), lat,
+             16 * lat, period);
+    vt_rv_start();
+    vt_wk_tally_clear();
+
+    // Call lag of port 2, outside urgency
+    begin
+      mdc_axi_txn w;
+      longint     called;
+      axi2_urgency = 2'd0;
+      @(negedge clk);
+      called = vt_cycle;
+      w = get_agent(2).read(6'(60), 32'(map.encode(0, 4'(2), 16'(480), 6'(0))), 1);
+      vt_wait_txn(w, 20000);
+      vt_wk_lag = int'(w.t_addr - called);
+      vt_wait_idle(100000, "call lag read");
+    end
+    axi2_urgency = 2'd2;
+    vt_cycles(period);
+
+    for (int ch = 0; ch < 2; ch++) begin
+      longint pdx [2];
+      longint refab [2];
+      longint pde [2];
+      longint gap_pde;
+      longint due;
+
+      // Two refreshes from power-down in a row
+      vt_wk_rf_event(ch, vt_cycle, pdx[0], refab[0], pde[0]);
+      vt_wk_rf_event(ch, pde[0], pdx[1], refab[1], pde[1]);
+      gap_pde = pde[1] - pdx[1];
+      $display("NOTE pd_urgent_display_ref channel %0d: PDX %0d apart, REFAB at PDX+%0d, PDE at PDX+%0d, port 2 lag %0d",
+               ch, pdx[1] - pdx[0], refab[1] - pdx[1], gap_pde, vt_wk_lag);
+      if (pdx[1] - pdx[0] != longint'(period))
+        vt_fail($sformatf("channel %0d: refreshes from power-down %0d cycles apart, not one per due (%0d)", ch,
+                          pdx[1] - pdx[0], period));
+      due = pdx[1];
+
+      for (int j = 0; j < VT_WK_RF_EXITS + VT_WK_RF_ENTRIES; j++) begin
+        bit     exit_round = j < VT_WK_RF_EXITS;
+        int     offset = exit_round ? vt_wk_rf_exit_offsets[j] : vt_wk_rf_entry_offsets[j-VT_WK_RF_EXITS];
+        int     k = ch * (VT_WK_RF_EXITS + VT_WK_RF_ENTRIES) + j;
+        int     level = 2 + j % 2;
+        int     row;
+        longint target;
+        while (due < vt_cycle + 200) due += longint'(period);
+        target = due + offset + (exit_round ? 0 : gap_pde);
+        axi2_urgency = 2'(level);
+        vt_wk_wait_for(target);
+        vt_wk_round(exit_round ? "pd_urgent_display_ref exit" : "pd_urgent_display_ref entry", k, ch, level, s, lat,
+                    target, row);
+        total++;
+        if (row == 1 && exit_round) exit_charged++;
+        if (row == 1 && !exit_round) entry_charged++;
+        vt_wait_idle(100000, "urgent read");
+      end
+    end
+    axi2_urgency = 2'd0;
+
+    $display("RESULT pd_urgent_display_ref: %0d rounds, %0d charged (%0d of %0d exit rounds, %0d of %0d entry rounds), %0d awake at the AR handshake, %0d with PDE at or after it",
+             total, vt_wk_tally[1].rounds, exit_charged, 2 * VT_WK_RF_EXITS, entry_charged, 2 * VT_WK_RF_ENTRIES,
+             vt_wk_tally[1].awake, vt_wk_tally[1].raced);
+    $display("RESULT pd_urgent_display_ref: worst exit h+%0d (bound h+%0d), worst charge %0d (bound %0d, 16 * LAT %0d)",
+             vt_wk_tally[1].worst_exit, vt_wk_exit_by(int'(s.tcke)), vt_wk_tally[1].worst,
+             vt_wk_charge(int'(s.tcke), int'(s.txp)), 16 * lat);
+
+    // Only rounds that passed through power-down check the bound.
+    if (2 * vt_wk_tally[1].rounds < total)
+      vt_fail($sformatf("only %0d of %0d rounds were charged a power-down exit", vt_wk_tally[1].rounds, total));
+    if (exit_charged == 0) vt_fail("no exit round was charged, so a read at a refresh exit was not reached");
+    if (vt_wk_tally[1].raced == 0)
+      vt_fail("no PDE after a refresh went out at or after the AR handshake, so the race was not reached");
+    if (vt_wk_tally[0].rounds + vt_wk_tally[0].awake != 0) vt_fail("an SRE went out with CTRL.SR_EN at 0");
+    vt_fw_summary(0);
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // Urgent display read across self-refresh entry
+  // ==========================================================================
+  // Self-refresh row at the top set point. PWR1 allows self-refresh at
+  // urgency levels 2 and 3 with the least margin. A calibration read finds
+  // the gap from the last read beat to SRE. Each round then places the AR
+  // handshake of a one-chunk read on port 2 at an offset from the predicted
+  // SRE, most of them at or after it. The sweep runs twice on each channel.
+  // With REF0.PULLIN at 0 the channel waits in power-down until SR_IDLE, so
+  // SRE follows a PDX by about tXP, and the earliest offsets fall on that
+  // PDX. With PULLIN at 8 the debt restarts at 0 at each SRX (section 12.6),
+  // so the next idle time is spent on pull-ins and SRE follows a REFAB by
+  // tRFCab.
+  localparam int VT_WK_SR_ROUNDS = 18;
+
+  int vt_wk_sr_offsets [VT_WK_SR_ROUNDS] = '{-12, -9, -7, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 6, 10, 20, 40, 80};
+  int vt_wk_sr_entered;
+
+  task automatic vt_wk_sr_sweep(int ch, int pullin, mdc_timing_set s, int lat);
+    mdc_addr_map map = get_ref().map;
+    mdc_axi_txn  w;
+    longint      gap = -1;
+    longint      called;
+    int          idx;
+    int          start_rounds;
+    int          row;
+
+    // Calibration: last read beat to SRE, taken once two reads in a row agree
+    for (int n = 0; n < 6; n++) begin
+      longint last = gap;
+      longint pdx_gap;
+      longint ref_gap;
+      int     i;
+      axi2_urgency = 2'd2;
+      @(negedge clk);
+      called = vt_cycle;
+      w = get_agent(2).read(6'(40), 32'(map.encode(ch, 4'(3), 16'(380), 6'(0))), 1);
+      vt_wait_txn(w, 20000);
+      vt_wk_lag = int'(w.t_addr - called);
+      vt_rv_wait_op(ch, MDC_OP_SRE, vt_rv_rd_beat[ch], 20000, idx);
+      gap     = vt_rv_log[ch][idx].at - vt_rv_rd_beat[ch];
+      i       = vt_sk_last(ch, MDC_OP_PDX, vt_rv_rd_beat[ch], vt_rv_log[ch][idx].at);
+      pdx_gap = (i < 0) ? -1 : vt_rv_log[ch][idx].at - vt_rv_log[ch][i].at;
+      i       = vt_sk_last(ch, MDC_OP_REFAB, vt_rv_rd_beat[ch], vt_rv_log[ch][idx].at);
+      ref_gap = (i < 0) ? -1 : vt_rv_log[ch][idx].at - vt_rv_log[ch][i].at;
+      $display("NOTE sr_urgent_display_sweep channel %0d PULLIN %0d: SRE %0d cycles after the last read beat, %0d after the last PDX, %0d after the last REFAB, port 2 lag %0d",
+               ch, pullin, gap, pdx_gap, ref_gap, vt_wk_lag);
+      vt_wait_idle(100000, "calibration read");
+      if (gap == last) break;
+    end
+
+    start_rounds = vt_wk_tally[0].rounds;
+    foreach (vt_wk_sr_offsets[j]) begin
+      int     k = (2 * (pullin != 0) + ch) * VT_WK_SR_ROUNDS + j;
+      int     level = 2 + j % 2;
+      longint target;
+      axi2_urgency = 2'(level);
+      w = get_agent(0).read(6'(41), 32'(map.encode(ch, 4'(3), 16'(381 + j), 6'(0))), 1);
+      vt_wait_txn(w, 20000);
+      target = vt_rv_rd_beat[ch] + gap + longint'(vt_wk_sr_offsets[j]);
+      vt_wk_wait_for(target);
+      vt_wk_round($sformatf("sr_urgent_display_sweep PULLIN %0d", pullin), k, ch, level, s, lat, target, row);
+      vt_wait_idle(100000, "urgent read");
+    end
+    vt_wk_sr_entered = vt_wk_tally[0].rounds - start_rounds;
+    $display("RESULT sr_urgent_display_sweep channel %0d PULLIN %0d: %0d of %0d rounds charged a self-refresh exit", ch,
+             pullin, vt_wk_sr_entered, VT_WK_SR_ROUNDS);
+    if (2 * vt_wk_sr_entered < VT_WK_SR_ROUNDS)
+      vt_fail($sformatf("channel %0d PULLIN %0d: only %0d of %0d rounds entered self-refresh", ch, pullin,
+                        vt_wk_sr_entered, VT_WK_SR_ROUNDS));
+  endtask
+
+  task automatic vt_test_wk_sr_sweep();
+    mdc_timing_set s;
+    int            lat;
+    int            total = 4 * VT_WK_SR_ROUNDS;
+    vt_cfg.ctrl = vt_fw_bit(CTRL_REF_EN);
+    vt_cfg.ref0 = {16'd0, 8'd32, 4'd0, 4'd8};
+    vt_fw_start(vt_fw_bit(CTRL_PD_EN) | vt_fw_bit(CTRL_SR_EN), VT_FW_CAL_OFF, VT_FW_CAL_OFF);
+    vt_phy_offset(0);
+    vt_knobs(0, 0, 100, 100);
+    vt_knobs(2, 0, 100, 100);
+    s   = vt_fw_commit[0];
+    lat = (vt_wk_charge(int'(s.tsr), int'(s.txsr)) + 15) / 16;
+    vt_reg_wr(REG_PWR0, VT_WK_PWR0);
+    vt_reg_wr(REG_PWR1, {8'(lat), 8'(lat), 8'hFF, 8'hFF});
+    $display("NOTE sr_urgent_display_sweep: tSR %0d tXSR %0d tRFCab %0d, SRX by h+%0d, charge bound %0d, LAT_U2 and LAT_U3 %0d (%0d cycles)",
+             s.tsr, s.txsr, s.trfcab, vt_wk_exit_by(int'(s.tsr)), vt_wk_charge(int'(s.tsr), int'(s.txsr)), lat,
+             16 * lat);
+    vt_rv_start();
+    vt_wk_tally_clear();
+
+    for (int ch = 0; ch < 2; ch++) vt_wk_sr_sweep(ch, 0, s, lat);
+
+    // A raised limit is taken at once by the model, and by the engine
+    // outside a refresh request, so the model is never the stricter one.
+    vt_cfg.ref0 = {16'd0, 8'd32, 4'd8, 4'd8};
+    vt_reg_wr(REG_REF0, vt_cfg.ref0);
+    for (int ch = 0; ch < 2; ch++) vt_dev(ch).ref_pullin = 8;
+    for (int ch = 0; ch < 2; ch++) vt_wk_sr_sweep(ch, 8, s, lat);
+    axi2_urgency = 2'd0;
+
+    $display("RESULT sr_urgent_display_sweep: %0d rounds, %0d charged a self-refresh exit (%0d with SRE at or after the AR handshake), %0d charged a power-down exit, %0d awake",
+             total, vt_wk_tally[0].rounds, vt_wk_tally[0].raced, vt_wk_tally[1].rounds,
+             vt_wk_tally[0].awake + vt_wk_tally[1].awake);
+    $display("RESULT sr_urgent_display_sweep: self-refresh worst exit h+%0d (bound h+%0d), worst charge %0d (bound %0d, 16 * LAT %0d)",
+             vt_wk_tally[0].worst_exit, vt_wk_exit_by(int'(s.tsr)), vt_wk_tally[0].worst,
+             vt_wk_charge(int'(s.tsr), int'(s.txsr)), 16 * lat);
+    if (vt_wk_tally[1].rounds > 0)
+      $display("RESULT sr_urgent_display_sweep: power-down worst exit h+%0d (bound h+%0d), worst charge %0d (bound %0d)",
+               vt_wk_tally[1].worst_exit, vt_wk_exit_by(int'(s.tcke)), vt_wk_tally[1].worst,
+               vt_wk_charge(int'(s.tcke), int'(s.txp)));
+
+    // Only rounds that passed through self-refresh check its row.
+    if (vt_wk_tally[0].raced == 0)
+      vt_fail("no SRE went out at or after the AR handshake, so the race was not reached");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
   // Test list
   // ==========================================================================
-  `VT_TEST("wake_lat_rule",     600000, vt_test_wk_rule())
-  `VT_TEST("pd_urgent_display", 600000, vt_test_wk_pd_urgent())
+  `VT_TEST("wake_lat_rule",           600000, vt_test_wk_rule())
+  `VT_TEST("pd_urgent_display",       600000, vt_test_wk_pd_urgent())
+  `VT_TEST("pd_urgent_display_ref",   600000, vt_test_wk_pd_refresh())
+  `VT_TEST("sr_urgent_display_sweep", 600000, vt_test_wk_sr_sweep())

@@ -405,14 +405,24 @@ behind a train of writes (`top-ubound_wtr`).
   The service-bound checker (`mdc_progress_chk`) takes the length of each
   maintenance window from what it sees on the channel, and in the refresh,
   power, calibration and switch tests no chunk waited past STARVE, so there
-  the bound was applied but not approached. `top-sr_urgent_display` checks
-  the self-refresh row of the wake bound of section 15.1 at the top set
-  point, and `top-sr_urgent_display_sp1` to `_sp3` check both rows at the
-  three lower set points. The power-down row is not checked at the top set
-  point.
-  In `top-sr_urgent_display` only 1 of its 12 rounds entered self-refresh
-  with the power-state change (worst charge 185 against the bound of 186),
-  so the self-refresh row is thinly exercised there.
+  the bound was applied but not approached. The wake bound of section 15.1
+  is checked at the three lower set points by `top-sr_urgent_display_sp1`
+  to `_sp3` (both rows) and at the top set point by the four tests below.
+  Only 1 of the 12 rounds of `top-sr_urgent_display` enters self-refresh
+  (worst charge 185 against the bound of 186).
+  `top-sr_urgent_display_sweep` sweeps the read across SRE, where SRE
+  follows a PDX (REF0.PULLIN 0) and where it follows a pull-in REFAB
+  (PULLIN 8). On each of seeds 1 and 2 it charged 58 of its 72 rounds a
+  self-refresh exit, 20 of them with SRE at or after the AR handshake
+  (worst exit h+13 and worst charge 186, both at their bounds).
+  `top-pd_urgent_display` sweeps the read across the idle-timed PDE (48 of
+  48 rounds charged), and `top-pd_urgent_display_ref` across the PDX of a
+  refresh from power-down and the PDE after its REFAB (30 of 36 rounds
+  charged, 10 with PDE at or after the AR handshake). Both reach a worst
+  exit of h+10 and a worst charge of 15, at their bounds. Each of the three
+  sweeps fails when fewer than half of the rounds of a sweep are charged
+  (`top-pd_urgent_display` when half or fewer were in power-down before the
+  AR handshake).
 - The refresh-off mix fell by up to 0.33 bytes per cycle on three of its
   four runs with the port front-end changes of section 7.6 (still above
   20.8); the cause is not traced. The refresh-on mix (per-bank refresh)

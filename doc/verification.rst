@@ -800,8 +800,8 @@ that check it.
      - The boot set is loaded without device commands.
    * - 15
      - Power-down and self-refresh
-     - unit-power (passing), unit-sched (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), review_urgency_race (passing), sr_urgent_display_sp1 to sr_urgent_display_sp3 (passing)
-     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An entry command picked before a rise of the urgency level that forbids the entry does not reach the slot (PDE, SRE and PREA in unit-power, PDE and SRE in unit-sched, SRE at the top level). An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1 at the top set point. At set points 1 to 3 the exit command and the charged latency of both rows of the bound are checked with the AR handshake swept across the entry command.
+     - unit-power (passing), unit-sched (passing), pwr_idle, pwr_wake_urgent and pwr_sr_owed (passing), sr_urgent_display (passing), review_urgency_race (passing), sr_urgent_display_sp1 to sr_urgent_display_sp3 (passing), pd_urgent_display_ref and sr_urgent_display_sweep (passing)
+     - Entry only after idle time with no work or urgent read, wake latency within PWR1, PREA before entry and exit on every cause. An entry command picked before a rise of the urgency level that forbids the entry does not reach the slot (PDE, SRE and PREA in unit-power, PDE and SRE in unit-sched, SRE at the top level). An urgent display read accepted just before self-refresh entry is charged no more than the bound of section 15.1 at the top set point. At set points 1 to 3 the exit command and the charged latency of both rows of the bound are checked with the AR handshake swept across the entry command. At the top set point the power-down row is checked with the AR handshake swept across the PDX of a refresh from power-down and across the PDE that follows its REFAB, and the self-refresh row with it swept across SRE, once where SRE follows a PDX and once where it follows a REFAB. Each of these tests fails when fewer than half of its rounds are charged the exit of the state it checks.
    * - 15.2
      - Self-refresh entry bound
      - sr_idle_sp3 and sr_idle_sp0 (passing)
@@ -945,6 +945,8 @@ cal_zq_ref_owed          ZQ calibration due while a refresh is owed             
 refpb_idle_pair          Per-bank refresh pair choice, idle pairs preferred           passing
 ref_unmet                Refresh programming outside the condition of section 12.8    passing
 sr_urgent_display        Urgent display read pending at self-refresh entry            passing
+pd_urgent_display_ref    Power-down wake bound at set point 0 across a refresh exit   passing
+sr_urgent_display_sweep  Self-refresh wake bound at set point 0, read swept over SRE  passing
 sr_urgent_display_sp1    Wake bound of section 15.1, both rows, at set point 1        passing
 sr_urgent_display_sp2    The same at set point 2                                      passing
 sr_urgent_display_sp3    The same at set point 3                                      passing
@@ -1051,6 +1053,9 @@ the tree itself.
    * - Wake bound of sr_urgent_display_sp1 to sr_urgent_display_sp3
      - The self-refresh row of the bound taken one cycle lower
      - FAIL in sr_urgent_display_sp3 on seed 1 in every checked self-refresh round, each charged 39 cycles against the lowered bound of 38 (the bound is 39). The power-down row passes with the floor of 14 of section 15.1.
+   * - Wake bound of pd_urgent_display_ref and sr_urgent_display_sweep
+     - Both rows of the bound taken one cycle lower in the round check that the two tests share
+     - FAIL in pd_urgent_display_ref on seed 1 in 20 of its 30 charged rounds, each charged 15 cycles against the lowered bound of 14 (the bound is 15). FAIL in sr_urgent_display_sweep on seed 1 in the 4 rounds with SRE at h+4, each charged 186 cycles against the lowered bound of 185 (the bound is 186).
    * - First legal cycle in review_refpb_pre
      - The device model of channel 0 takes tpbR2pbR one cycle shorter than programmed
      - FAIL on seed 1 at each of the 46 REFPB commands of channel 0 bound by tpbR2pbR, one cycle after the first legal cycle of the shortened rule. The check of the PRE after a REFPB fails without a test bug on this source.

@@ -298,7 +298,7 @@ section 5.4). Results are for seed 1.
      - Performance (display wake latency)
      - State the excess as max(4, 10 - tCKE) and max(4, 10 - tSR), or compare the bound of section 15.1 itself with 16 * LAT_Un.
      - None (recomputed from the documents)
-     - Fixed in the design. Section 15 now compares the charged latency of section 15.1 itself with 16 * LAT_Un, so no excess remains; unit-power checks both sides of the limit in each term of the latency, top-level sr_urgent_display checks the self-refresh row at the top set point, and sr_urgent_display_sp1 to sr_urgent_display_sp3 check both rows at the other three set points with charges equal to their bounds (passing on this source)
+     - Fixed in the design. Section 15 now compares the charged latency of section 15.1 itself with 16 * LAT_Un, so no excess remains; unit-power checks both sides of the limit in each term of the latency, top-level sr_urgent_display and sr_urgent_display_sweep check the self-refresh row and pd_urgent_display, pd_urgent_display_ref and wake_lat_rule the power-down row at the top set point, and sr_urgent_display_sp1 to sr_urgent_display_sp3 check both rows at the other three set points with charges equal to their bounds (passing on this source)
    * - T14
      - A maintenance request meets a traffic pick on one bank. Per-bank refresh at POSTPONE 1 with no pull-in, so every REFPB is forced, under reads and writes to random rows of every bank: with the open page policy the refresh PRE meets row misses and hits, and with the closed policy every column command closes its row, so a refresh PRE can meet an auto-precharge to the same bank and a REFPB an ACT to its pair in the same cycle. Section 6.2 of the Design Description withholds such requests for one cycle.
      - Device timing violation

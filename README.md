@@ -426,6 +426,12 @@ check of some units are missing.
   sweeps fails when fewer than half of the rounds of a sweep are charged
   (`top-pd_urgent_display` when half or fewer were in power-down before the
   AR handshake).
+- The wake bound of section 15.1 charges an urgent read only up to the
+  channel's first command after the exit. When the read arrives at the PDX
+  of a refresh from power-down, that first command is the REFAB, so the
+  charge is 6 to 8 cycles while the read waits about tRFCab (read latency of
+  202 to 204 cycles in `top-pd_urgent_display_ref`). This follows the
+  specification, and display latency budgets must allow for it.
 - The refresh-off mix fell by up to 0.33 bytes per cycle on three of its
   four runs with the port front-end changes of section 7.6 (still above
   20.8); the cause is not traced. The refresh-on mix (per-bank refresh)

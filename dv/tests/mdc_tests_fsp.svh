@@ -123,6 +123,7 @@
   longint        vt_fw_cmd_t     [2];
   longint        vt_fw_act_t     [2];
   longint        vt_fw_refpb_t   [2];
+  longint        vt_fw_rd_t      [2];
   bit            vt_fw_refpb_open [2];
   int            vt_fw_interleaved [2];
   int            vt_fw_refpb_cnt [2];
@@ -148,6 +149,7 @@
   int            vt_fw_late     [2];
   int            vt_fw_mrw_n    [2];
   longint        vt_fw_mrw_t    [2];
+  longint        vt_fw_mrw_floor [2];
   bit    [15:0]  vt_fw_mrw_exp  [2] [$];
 
   // Timing sets as committed, which a switch must use
@@ -178,6 +180,7 @@
       vt_fw_srx_t[ch]    = -1;
       vt_fw_cmd_t[ch]    = -1;
       vt_fw_act_t[ch]    = -1000000;
+      vt_fw_rd_t[ch]     = -1000000;
       vt_fw_refpb_open[ch] = 1'b0;
       vt_fw_interleaved[ch] = 0;
       vt_fw_refpb_cnt[ch] = 0;
@@ -244,6 +247,7 @@
       vt_fw_late[ch]   = 0;
       vt_fw_mrw_n[ch]  = 0;
       vt_fw_mrw_t[ch]  = -1;
+      vt_fw_mrw_floor[ch] = -1;
       vt_fw_mrw_exp[ch].delete();
       vt_fw_mrw_exp[ch].push_back({8'd16, 8'((cur << 2) | other)});
       for (int i = 0; i < int'(s.mr_count) && i < TSET_MR_ENTRIES; i++)
@@ -257,6 +261,25 @@
   // --------------------------------------------------------------------------
   // Commands of the switch before its PHY handshake
   // --------------------------------------------------------------------------
+  // Spacing from a command to a later MRW on its channel
+  function automatic longint vt_fw_to_mrw(bit [4:0] op, mdc_timing_set s);
+    int unsigned v = mdc_dev_model::ca_cycles(op, s);
+    case (op)
+      MDC_OP_MRW, MDC_OP_MRR: v = mdc_dev_model::max2(v, s.tmrw);
+      MDC_OP_PRE:             v = mdc_dev_model::max2(v, s.trppb);
+      MDC_OP_PREA:            v = mdc_dev_model::max2(v, s.trpab);
+      MDC_OP_REFAB:           v = mdc_dev_model::max2(v, s.trfcab);
+      MDC_OP_PDX:             v = mdc_dev_model::max2(v, s.txp);
+      MDC_OP_SRX:             v = mdc_dev_model::max2(v, s.txsr);
+      MDC_OP_ZQL:             v = mdc_dev_model::max2(v, s.tzqlat);
+      default: ;
+    endcase
+    return longint'(v);
+  endfunction
+
+  // Each MRW after the first goes out on its first legal cycle, at least two
+  // cycles after the one before. A calibration command between two MRWs
+  // (a ZQL after a ZQS issued before the switch) moves that cycle.
   function automatic void vt_fw_pre_command(int ch, bit [4:0] op, bit [7:0] mra, bit [7:0] mrop, longint c);
     int            n = vt_fw_pre_sw;
     mdc_timing_set s = vt_dev(ch).tset[vt_dev(ch).active_sp];
@@ -266,17 +289,28 @@
     end
     if (op == MDC_OP_REFAB || op == MDC_OP_REFPB) vt_fw_refs[n]++;
     if (vt_fw_prea[ch] > 0 && (op == MDC_OP_ACT || mdc_dev_model::is_col(op))) vt_fw_late[ch]++;
-    if (op != MDC_OP_MRW) return;
+    if (op != MDC_OP_MRW) begin
+      if (vt_fw_mrw_n[ch] > 0 && c + vt_fw_to_mrw(op, s) > vt_fw_mrw_floor[ch])
+        vt_fw_mrw_floor[ch] = c + vt_fw_to_mrw(op, s);
+      return;
+    end
     if (vt_fw_prea[ch] == 0) vt_fail($sformatf("switch %0d channel %0d: MRW before the PREA (section 13.1)", n, ch));
     else if (vt_fw_mrw_n[ch] == 0 && c < vt_fw_prea_t[ch] + longint'(s.trpab))
       vt_fail($sformatf("switch %0d channel %0d: first MRW %0d cycles after the PREA, tRPab is %0d", n, ch,
                         c - vt_fw_prea_t[ch], s.trpab));
     if (vt_fw_mrw_n[ch] > 0) begin
-      longint gap = longint'(mdc_dev_model::max2(s.tmrw, mdc_dev_model::ca_cycles(MDC_OP_MRW, s)));
-      if (c != vt_fw_mrw_t[ch] + gap)
+      longint gap = (vt_fw_to_mrw(MDC_OP_MRW, s) < 2) ? 2 : vt_fw_to_mrw(MDC_OP_MRW, s);
+      longint earliest = vt_fw_mrw_t[ch] + gap;
+      if (vt_fw_mrw_floor[ch] > earliest) begin
+        earliest = vt_fw_mrw_floor[ch];
+        $display("NOTE switch %0d channel %0d: MRW %0d held to cycle %0d by another command after the MRW before", n,
+                 ch, vt_fw_mrw_n[ch], earliest);
+      end
+      if (c != earliest)
         vt_fail($sformatf("switch %0d channel %0d: MRW %0d %0d cycles after the one before, earliest is %0d", n, ch,
-                          vt_fw_mrw_n[ch], c - vt_fw_mrw_t[ch], gap));
+                          vt_fw_mrw_n[ch], c - vt_fw_mrw_t[ch], earliest - vt_fw_mrw_t[ch]));
     end
+    vt_fw_mrw_floor[ch] = -1;
     if (vt_fw_mrw_exp[ch].size() == 0)
       vt_fail($sformatf("switch %0d channel %0d: extra MRW MR%0d %02h", n, ch, mra, mrop));
     else begin
@@ -332,6 +366,7 @@
   // another within tFAW after it.
   function automatic void vt_fw_event(int ch, bit [4:0] op, longint c, mdc_timing_set s);
     if (op == MDC_OP_REFAB || op == MDC_OP_REFPB) vt_fw_ref_cnt[ch]++;
+    if (op == MDC_OP_RD) vt_fw_rd_t[ch] = c;
     if (op == MDC_OP_PDX) begin
       vt_fw_pdx_cnt[ch]++;
       vt_fw_pdx_t[ch] = c;
@@ -525,8 +560,16 @@
   // Requests the switch, optionally writes a refused second request while it
   // runs, waits for the first command under the new set and compares the
   // elapsed count with SWITCH_CYC.
+  //
+  // With the drain gate set, the FSP_SWITCH write starts in a cycle that
+  // follows an RD on either channel by at most one cycle. The write is
+  // accepted two or three cycles later, within RDLY of that RD, so the switch
+  // always has read data to drain. A switch requested with nothing in flight,
+  // as in the blackout of a refresh that the other channel joined, has no
+  // drain at all.
   bit       vt_fw_refuse_check;
   bit [3:0] vt_fw_mid_commit;
+  bit       vt_fw_drain_gate;
 
   task automatic vt_fw_switch(int target, int limit = 200000);
     bit [31:0] status;
@@ -537,6 +580,20 @@
 
     vt_reg_rd(REG_STATUS, status);
     if (status[STATUS_SWITCH_BUSY]) vt_fail("a switch is still in progress before the request");
+    if (vt_fw_drain_gate) begin
+      bit found = 1'b0;
+      for (waited = 0; waited < limit && !found; waited++) begin
+        @(posedge clk);
+        for (int ch = 0; ch < 2; ch++) if (vt_cycle - vt_fw_rd_t[ch] <= 1) found = 1'b1;
+      end
+      if (!found) begin
+        vt_fail($sformatf("switch %0d: no RD on either channel within %0d cycles", n, limit));
+        $fatal(1, "%s: no traffic before the switch", vt_name);
+      end
+      $display("NOTE switch %0d requested at cycle %0d, %0d cycles after the RD it waited for", n, vt_cycle,
+               vt_cycle - ((vt_fw_rd_t[0] > vt_fw_rd_t[1]) ? vt_fw_rd_t[0] : vt_fw_rd_t[1]));
+      waited = 0;
+    end
     vt_fw_expect = 1'b1;
     vt_reg_wr(REG_FSP_SWITCH, 32'(target));
     vt_cycles(1);
@@ -624,6 +681,13 @@
   // ==========================================================================
   // The order 0-1-2-3-0-2-1-3-2-0-3-1-0 takes each of the twelve ordered pairs
   // once. Every third switch starts from a power state.
+  //
+  // An idle channel pulls refreshes in and keeps its idle time across them,
+  // so it can pass SR_IDLE before it is first quiet and go straight to
+  // self-refresh. The rounds that start from power-down therefore raise
+  // SR_IDLE above their wait and restore it after the switch.
+  localparam bit [31:0] VT_FW_PWR0_PD = {16'hFFFF, VT_FW_PWR0[15:0]};
+
   task automatic vt_test_fsp_all_pairs();
     int order[] = '{1, 2, 3, 0, 2, 1, 3, 2, 0, 3, 1, 0};
     int pairs_seen[4][4];
@@ -633,17 +697,22 @@
     vt_cycles(1500);
     foreach (order[i]) begin
       int from = vt_fw_active;
+      bit power_down = (i % 6 == 5);
       if (i % 3 == 2) begin
-        bit reached;
+        bit    reached;
+        string state;
+        if (power_down) vt_reg_wr(REG_PWR0, VT_FW_PWR0_PD);
         vt_fw_traffic_stop();
         vt_wait_idle(200000, "traffic before a power state");
-        vt_fw_wait_pstate(i % 2, (i % 6 == 2) ? 2 : 1, 20000, reached);
-        $display("NOTE switch %0d requested with channel %0d %s", i, i % 2,
-                 reached ? ((i % 6 == 2) ? "in self-refresh" : "in power-down") : "active (state not reached)");
+        vt_fw_wait_pstate(i % 2, power_down ? 1 : 2, 20000, reached);
+        state = power_down ? "in power-down" : "in self-refresh";
+        if (!reached) state = "active (state not reached)";
+        $display("NOTE switch %0d requested with channel %0d %s", i, i % 2, state);
         if (!reached) vt_fail($sformatf("channel %0d did not reach the power state before switch %0d", i % 2, i));
         vt_fw_traffic_start();
       end
       vt_fw_switch(order[i]);
+      if (power_down) vt_reg_wr(REG_PWR0, VT_FW_PWR0);
       pairs_seen[from][order[i]]++;
       vt_cycles(1200 + int'($urandom_range(800)));
     end
@@ -863,10 +932,12 @@
     vt_fw_start(0);
     vt_fw_traffic_start();
     vt_cycles(1500);
+    vt_fw_drain_gate = 1'b1;
     vt_fw_train_during(1, 2'b01, 1'b0, 60);
     vt_fw_train_during(2, 2'b10, 1'b1, 60);
     vt_fw_train_during(0, 2'b11, 1'b0, 90);
     vt_fw_train_during(3, 2'b11, 1'b1, 30);
+    vt_fw_drain_gate = 1'b0;
     vt_fw_traffic_stop();
     vt_wait_idle(400000, "traffic after the switches");
     vt_fw_summary(4);
@@ -1206,6 +1277,13 @@
   // of their tick, so a due the block counts early cannot fail the check.
   // No refresh may go out on a channel between its PREA and the frequency
   // change. The device models check every bank deadline throughout.
+  //
+  // The busy channel's traffic keeps one row open in every bank and work
+  // queued for every pair, so no refresh is requested before its deadline
+  // (section 12.2) and the debt climbs one per interval to POSTPONE. Random
+  // rows would let a pair be refreshed early whenever its banks were closed
+  // or its work had drained, and the debt could then stay below POSTPONE for
+  // many intervals.
   bit     vt_hr_on;
   int     vt_hr_win;
   int     vt_hr_prea     [2];
@@ -1250,17 +1328,23 @@
 
   always @(negedge clk) if (rst_n && vt_hr_on) vt_hr_sample();
 
-  // Single-chunk reads and writes to random banks and rows of one channel
-  bit vt_hr_traffic_on;
-  int vt_hr_busy;
+  // Single-chunk reads and writes to every bank of one channel in turn, each
+  // bank to its own row
+  bit        vt_hr_traffic_on;
+  int        vt_hr_busy;
+  int        vt_hr_bank;
+  bit [15:0] vt_hr_row [16];
 
   task automatic vt_hr_traffic(int p);
     mdc_addr_map map = get_ref().map;
     int          len = (32 / PORT_BYTES[p]) - 1;
     while (vt_hr_traffic_on) begin
       if (get_agent(p).outstanding() < 12) begin
-        bit [31:0] addr = 32'(map.encode(vt_hr_busy, 4'($urandom_range(15)), 16'($urandom_range(4000, 100)),
-                                         6'($urandom_range(63))));
+        bit [3:0]  bank;
+        bit [31:0] addr;
+        bank       = 4'(vt_hr_bank);
+        vt_hr_bank = (vt_hr_bank + 1) % 16;
+        addr       = 32'(map.encode(vt_hr_busy, bank, vt_hr_row[bank], 6'($urandom_range(63))));
         if (pct_hit(30)) void'(get_agent(p).write(6'($urandom_range(7)), addr, len));
         else void'(get_agent(p).read(6'($urandom_range(7)), addr, len));
       end
@@ -1280,6 +1364,8 @@
     vt_reg_wr(REG_MAINT_WIN, {8'd0, 8'd1, 8'd1, 8'(vt_hr_win)});
     vt_hr_checked = 0;
     vt_hr_worst   = '{-100, -100};
+    vt_hr_bank    = 0;
+    foreach (vt_hr_row[b]) vt_hr_row[b] = 16'($urandom_range(4000, 100));
     vt_hr_on      = 1'b1;
     foreach (targets[k]) begin
       int  busy = k % 2;

@@ -157,7 +157,7 @@ channel and nearly every access needed its own ACT on both channels.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
-| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 17 cycles over 10 back-to-back switches, 13 over all 12 ordered pairs, 11 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
+| Set-point switch overhead (Interface Specification, section 13.3) | at most 64 cycles | worst 17 cycles over 10 back-to-back switches, 15 over all 12 ordered pairs, 11 with refresh postponed to its limit, 8 in the single switch | `top-fsp_back_to_back`, `top-fsp_all_pairs`, `top-fsp_ref_postponed`, `top-fsp_switch` | met |
 | Directed back-to-back pattern set on the first legal cycle | at least 98% | 100% (91 of 91) in the rule-group set; 98.26% (9,987 of 10,164) in the full set over both bank organizations, both channels, set points 0 and 3, the maintenance commands and the sequencer's commands | `top-perf_b2b`, `top-perf_b2b_full` | met |
 
 The sequencer's unit test (`make unit-fsp_seq`) measured a worst overhead of
@@ -275,14 +275,29 @@ behind a train of writes (`top-ubound_wtr`).
   767 REFAB pairs and no lone REFAB on both seeds.
 - A sweep of the random top-level tests on seeds 3 to 28 outside CI found,
   besides the refresh-pairing hang fixed in this source, three testbench
-  faults that stop tests on some seeds: `top-fsp_all_pairs` seeds 4 to 8,
-  10 and 12 (an idle channel's pull-ins carry it past SR_IDLE into
-  self-refresh where the test waits for power-down, and an MRW spacing check
-  that ignores a ZQL between two MRWs), `top-fsp_ref_headroom` seed 8 (the
-  wait for its starting debt is too short) and `top-fsp_train_mid_drain`
-  seed 8 (the switch is requested in a refresh blackout, so nothing drains).
-  Fixes were written but not run, and are not in this source. The AXI,
-  reset, QoS, soak and urgent-display tests passed every seed run.
+  faults that stopped set-point tests on some seeds. All three are fixed in
+  this source, and none was a fault of the design. In `top-fsp_all_pairs`
+  (seeds 4 to 8, 10 and 12) an idle channel keeps its idle time across its
+  pull-ins, so it could pass SR_IDLE before it was first quiet and enter
+  self-refresh where the test waited for power-down (Interface
+  Specification, section 15). The rounds that start from power-down now
+  raise SR_IDLE above their wait. The same test checked each MRW of a switch
+  against the MRW before it alone. At set points 2 and 3, where tMRD equals
+  tMRW, a ZQL can go out between two MRWs and hold the next one for tZQLAT
+  (sections 5.3 and 13.1), as on seed 10, so the check now takes the first
+  legal cycle from every command since the MRW before. In
+  `top-fsp_ref_headroom` (seed 8) the random rows of the busy channel let a
+  pair be refreshed early whenever its banks were closed or its work had
+  drained, and the debt stayed at 3 through the wait. Its traffic now keeps
+  one row open in every bank with work queued for every pair, so no refresh
+  goes out before its deadline and the debt reaches POSTPONE within
+  POSTPONE+1 intervals (section 12.2). In `top-fsp_train_mid_drain`
+  (seed 8) the switch was accepted in the blackout of a REFAB that both
+  channels had joined, so it had nothing to drain. The test now writes
+  FSP_SWITCH within a cycle of an RD. After the fixes these three tests
+  passed seeds 1 to 28, and the other tests of the set-point group passed
+  their listed seeds. The AXI, reset, QoS, soak and urgent-display tests
+  passed every seed run.
 - The scheduler pipeline model of `make model` explores only the
   oldest-entry head choice. The row-hit-first choice, the starvation and
   urgency classes, the row-hit rule of a traffic PRE and the bank-group rule

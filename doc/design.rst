@@ -404,21 +404,20 @@ Channel run
 
 On this source, with the copies, grant last and the registered drop, the
 entry drop clears only the classes that it can hit (PREA, PDE and SRE), so
-the gate is off the RD and ACT bits. ``make synth DESIGN=mdc_chan`` then
-gives 157,139 cells. Its worst paths start at inputs of the channel that the
-unit run times 500 ps into the cycle and that the register block and the
-sequencer drive from flops: ``seq_ref_prep`` to the refresh engine
-(-210.6 ps), ``cfg_ctrl[6]`` to the head registers (-171.6 ps) and
-``init_done``, ``cfg_sched0`` and ``cfg_ref_rate``. The worst paths from a
-flop to a flop inside the channel, which the run reports separately, are
-listed below.
+the gate is off the RD and ACT bits. With the starvation hold of section 2.2
+added, ``make synth DESIGN=mdc_chan`` gives 158,530 cells. Its worst paths
+start at inputs of the channel that the unit run times 500 ps into the cycle
+and that the register block and the sequencer drive from flops:
+``seq_ref_prep`` to the refresh engine (-209.2 ps) and ``init_done`` to the
+head and slot registers (-189.1 ps). The worst paths from a flop to a flop
+inside the channel, which the run reports separately, are listed below.
 
 ==================================================  ==================================  ========
 Start                                               End                                 Slack
 ==================================================  ==================================  ========
-``u_calib/ref_prep_req``                            ``u_refresh/ref_prep_done_q``       +120.8 ps
-``u_calib/ref_prep_req``                            ``u_refresh/ref_above_pullin_q``    +135.7 ps
-``u_power/pwr_state_q[3]``                          ``u_sched/u_head/head_bopen_h[14]`` +136.8 ps
+``u_power/pwr_state_q[1]``                          ``u_sched/u_head/head_bopen_h[8]``  +137.5 ps
+``u_calib/ref_prep_req``                            ``u_refresh/ref_pullin_q[0]``       +139.0 ps
+``u_calib/ref_prep_req``                            ``u_refresh/ref_pullin_q[1]``       +139.2 ps
 ==================================================  ==================================  ========
 
 Every path of the pick loop inside the channel, from the slot register

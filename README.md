@@ -183,7 +183,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 259,818 states); the pipeline model departs from the scheduler at the points listed in `dv/model/README.rst` |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.7% of lines and 99.4% of branches, no exclusions, 34 of 34 cover properties hit |
 | Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 45 of the first 48 killed in the last `make ci`, which prints the counts and fails on any open row. M61, which removes the starvation hold of section 11.3, is killed by `unit-sched` on this source (`make mutant-M61`) and has not yet run in a `make ci`. M19 changes a reset value that reaches no output (its proof still holds) and is now killed by the scheduler checker's comparison of the slot copies |
-| Channel synthesis, ASAP7 slow corner, 600 MHz (`make synth DESIGN=mdc_chan`) | 157,139 cells, worst flop-to-flop slack +120.8 ps (pick loop +136.8 ps); -210.6 ps from inputs timed 500 ps into the cycle (see known issues) |
+| Channel synthesis, ASAP7 slow corner, 600 MHz (`make synth DESIGN=mdc_chan`) | 158,530 cells, worst flop-to-flop slack +137.5 ps, on the pick loop; -209.2 ps from inputs timed 500 ps into the cycle (see known issues) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | not run on this source; 676,060 cells and -550.9 ps on an earlier source, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
 ### Long soak
@@ -322,13 +322,14 @@ check of some units are missing.
   progress bound at the all-bank row.
 - Timing closure at 600 MHz is not shown for the whole block. Inside the
   channel every path from a flop to a flop meets it before placement:
-  `make synth DESIGN=mdc_chan` on this source gives 157,139 cells and a
-  worst flop-to-flop slack of +120.8 ps at the slow corner (+136.8 ps on the
-  pick loop, Design Description, section 2.1), after the slot register was
-  copied per consumer group, the heads and slot register took the grant
-  last, and the power-state entry drop became a flop. The same run still
-  reports -210.6 ps from channel inputs that it times 500 ps into the cycle
-  (`seq_ref_prep`, `cfg_ctrl`, `init_done`, `cfg_sched0`), which the
+  `make synth DESIGN=mdc_chan` on this source, with the starvation hold of
+  section 11.3, gives 158,530 cells and a worst flop-to-flop slack of
+  +137.5 ps at the slow corner, on the pick loop (Design Description,
+  section 2.1), after the slot register was copied per consumer group, the
+  heads and slot register took the grant last, and the power-state entry
+  drop became a flop. The same run still reports -209.2 ps from channel
+  inputs that it times 500 ps into the cycle (`seq_ref_prep`, `init_done`),
+  which the
   register block and the sequencer drive from flops, and those paths are
   timed against their real sources only in the full design. `make synth` on
   the full design was not run on this source; its last run, on an earlier

@@ -163,7 +163,7 @@ pnr-report:
 # bound checkers, which look at internal signals. The full mdc_top netlist
 # needs more than 7 GB in the Icarus compiler, so it is not used.
 GATE_UNITS   ?= mdc_timing mdc_refresh mdc_power mdc_calib mdc_phy_if mdc_hazard mdc_qos_arb \
-                mdc_tick
+                mdc_tick mdc_txq mdc_port_fe mdc_regs mdc_sched
 CELL_DIR     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 GATE_DIR      = $(BUILD)/gate
@@ -177,15 +177,28 @@ GATE_SMOKE_UNITS ?= $(GATE_UNITS)
 # engine's internal nets, so it leaves with the engine's own checker. The
 # power-state bound checker in the power checker's file reads the refresh
 # debt, so that file leaves with the refresh engine as well.
-gate_checkers = $(1) $(if $(filter mdc_refresh,$(1)),mdc_refresh_pair mdc_power)
+# The read-return checker is bound inside the port front end, whose netlist
+# is flat.
+gate_checkers = $(1) $(if $(filter mdc_refresh,$(1)),mdc_refresh_pair mdc_power) \
+                $(if $(filter mdc_port_fe,$(1)),mdc_rd_return)
 
 # The testbench reads the QoS arbiter's bucket levels by hierarchical name,
 # which a netlist gets back from a probe bound over its flops.
 gate_probes   = $(wildcard $(foreach unit,$(1),dv/gate/$(unit)_probe.sv))
 
-# mdc_top sets TICK_W on the tick, so the tick's netlist is renamed and runs
-# inside a shell that takes the parameters and checks them.
-GATE_SHELLS  := mdc_tick
+# A unit with a shell, dv/gate/<unit>_gate.v, has its netlist renamed
+# <unit>_netlist and run inside the shell. A unit whose instances set
+# parameters has one netlist per parameter set of syn/gate_params.txt,
+# renamed <unit>_netlist_<values>, and its shell takes the parameters and
+# picks the netlist synthesized with them. The refresh engine's and the
+# power-state manager's shells give the tests and the channel checker back
+# the state they read by hierarchical name.
+GATE_PARAMS  := syn/gate_params.txt
+GATE_SHELLS  := $(patsubst dv/gate/%_gate.v,%,$(wildcard dv/gate/mdc_*_gate.v))
+
+# The port front end's write and read buffers are register-file macros in
+# its netlist, which run on the models under dv/models.
+gate_models   = $(if $(filter mdc_port_fe,$(1)),$(wildcard dv/models/fakeregfile_*.v))
 
 # Verilator evaluates the UDP flops of the PDK models like continuous logic,
 # so the smoke test takes its flops from dv/gate/mdc_gate_seq.v. Icarus runs
@@ -196,7 +209,8 @@ gate_pattern  = $(subst $(eval) ,|,$(strip $(1)))
 gate_rtl      = $(shell grep -v -E '/($(call gate_pattern,$(1)))\.v$$' rtl/mdc.f)
 gate_netlist  = $(abspath $(BUILD))/syn/results/asap7/gate_$(1)/base/1_2_yosys.v
 gate_netlists = $(foreach unit,$(1),$(if $(filter $(unit),$(GATE_SHELLS)), \
-                    $(GATE_DIR)/$(unit)_netlist.v dv/gate/$(unit)_gate.v,$(call gate_netlist,$(unit))))
+                    $(GATE_DIR)/$(unit)_netlist.v dv/gate/$(unit)_gate.v,$(call gate_netlist,$(unit)))) \
+                $(call gate_models,$(1))
 
 .PHONY: gate gate-netlists gate-shells gate-smoke gate-reset
 
@@ -208,10 +222,17 @@ gate-netlists:
 gate-shells: gate-netlists
 	@mkdir -p $(GATE_DIR)
 	@for unit in $(filter $(GATE_SHELLS),$(GATE_UNITS)) ; do \
-	    sed -E "s/^module $$unit ?\(/module $${unit}_netlist(/" $(call gate_netlist,$$unit) \
-	        > $(GATE_DIR)/$${unit}_netlist.v ; \
-	    grep -q "^module $${unit}_netlist(" $(GATE_DIR)/$${unit}_netlist.v || \
-	        { echo "FAIL no module $$unit in its netlist" ; exit 1 ; } ; \
+	    : > $(GATE_DIR)/$${unit}_netlist.v ; \
+	    sets="$$(awk -v unit=$$unit '$$1 == unit {$$1 = "" ; sub(/^ +/, "") ; gsub(/[ =]+/, "_") ; print}' \
+	        $(GATE_PARAMS))" ; \
+	    for values in $${sets:-defaults} ; do \
+	        if [ $$values = defaults ] ; then name=$$unit ; module=$${unit}_netlist ; \
+	        else name=$${unit}_$$values ; module=$${unit}_netlist_$$values ; fi ; \
+	        netlist=$(call gate_netlist,$$name) ; \
+	        sed -E "s/^module $$unit ?\(/module $$module(/" $$netlist >> $(GATE_DIR)/$${unit}_netlist.v ; \
+	        grep -q "^module $$module(" $(GATE_DIR)/$${unit}_netlist.v || \
+	            { echo "FAIL no module $$unit in $$netlist" ; exit 1 ; } ; \
+	    done ; \
 	done
 
 gate-smoke: gate-shells
@@ -238,16 +259,27 @@ gate-smoke: gate-shells
 # Icarus runs in SystemVerilog mode because mdc_hazard drives variables from
 # continuous assignments, which Verilog-2005 does not allow, when GATE_UNITS
 # leaves it in RTL.
+#
+# The Icarus compiler needs more than 8 GB for all the netlists at once, so
+# the reset check runs twice: once with the units of GATE_RESET_SPLIT as
+# netlists and once with the other units of GATE_UNITS, each time with the
+# rest in RTL.
+GATE_RESET_SPLIT ?= mdc_txq mdc_port_fe mdc_regs
+
+gate_reset_run = $(if $(strip $(1)),dir=$(GATE_DIR)/reset_$(2) ; mkdir -p $$dir ; \
+    echo "reset check with $(strip $(1))" ; \
+    if iverilog -g2012 -Irtl/include -o $$dir/sim.vvp dv/gate/tb_gate_reset.v $(call gate_rtl,$(1)) \
+        $(call gate_netlists,$(1)) $(CELL_MODELS) > $$dir/build.log 2>&1 ; then \
+        vvp -n $$dir/sim.vvp > $$dir/run.log 2>&1 ; rc=$$? ; tail -3 $$dir/run.log ; \
+        if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$dir/run.log ; then \
+            grep 'control bit' $$dir/run.log | head ; fail="$$fail $(2)" ; fi ; \
+    else grep -v sorry $$dir/build.log | tail -30 ; fail="$$fail $(2)" ; fi ;)
+
 gate-reset: gate-shells
-	@mkdir -p $(GATE_DIR)/reset
-	iverilog -g2012 -Irtl/include -o $(GATE_DIR)/reset/sim.vvp dv/gate/tb_gate_reset.v \
-	    $(call gate_rtl,$(GATE_UNITS)) $(call gate_netlists,$(GATE_UNITS)) $(CELL_MODELS) > $(GATE_DIR)/reset/build.log 2>&1 || \
-	    { grep -v sorry $(GATE_DIR)/reset/build.log | tail -30 ; exit 1 ; }
-	@log=$(GATE_DIR)/reset/run.log ; \
-	vvp -n $(GATE_DIR)/reset/sim.vvp > $$log 2>&1 ; rc=$$? ; \
-	tail -3 $$log ; \
-	if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log ; then \
-	    grep 'control bit' $$log | head ; echo "FAIL gate-level reset" ; exit 1 ; fi
+	@fail="" ; \
+	$(call gate_reset_run,$(filter $(GATE_RESET_SPLIT),$(GATE_UNITS)),split) \
+	$(call gate_reset_run,$(filter-out $(GATE_RESET_SPLIT),$(GATE_UNITS)),rest) \
+	[ -z "$$fail" ] || { echo "FAIL gate-level reset:$$fail" ; exit 1 ; }
 
 # The proofs of the equivalent rows run first, so that the count can check them
 mutants:

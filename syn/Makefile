@@ -85,13 +85,25 @@ pnr-report:
 # Flattened netlists for the gate-level smoke test
 # ----------------------------------------------------------------------------
 # Flattening leaves one module per unit, so no two netlists define the same
-# submodule.
-GATE_UNITS ?= mdc_timing
+# submodule. A unit with lines in gate_params.txt gets one netlist per line,
+# synthesized with that line's parameter values and named by them.
+#
+# ABC maps with its area script here. The speed script can run for hours on
+# the 48-entry selects of the queue and scheduler, and the gate-level checks
+# test function, not timing.
+GATE_UNITS  ?= mdc_timing
+GATE_PARAMS := $(REPO)/syn/gate_params.txt
 
 gate-netlists: check-flow
 	@mkdir -p $(WORK) ; for unit in $(GATE_UNITS) ; do \
-	    echo "synth $$unit" ; \
-	    $(ORFS) DESIGN_NAME=$$unit DESIGN_NICKNAME=gate_$$unit \
-	        SYNTH_HIERARCHICAL=0 synth \
-	        > $(WORK)/gate_$$unit.log 2>&1 || { tail -20 $(WORK)/gate_$$unit.log ; exit 1 ; } ; \
+	    sets="$$(awk -v unit=$$unit '$$1 == unit {$$1 = "" ; sub(/^ +/, "") ; gsub(/ +/, ",") ; print}' \
+	        $(GATE_PARAMS))" ; \
+	    for set in $${sets:-defaults} ; do \
+	        if [ $$set = defaults ] ; then name=gate_$$unit ; params="" ; \
+	        else name=gate_$${unit}_$$(echo $$set | tr ',=' '__') ; params="$$(echo $$set | tr ',=' '  ')" ; fi ; \
+	        echo "synth $$name $$params" ; \
+	        $(ORFS) DESIGN_NAME=$$unit DESIGN_NICKNAME=$$name VERILOG_TOP_PARAMS="$$params" \
+	            SYNTH_HIERARCHICAL=0 ABC_AREA=1 synth \
+	            > $(WORK)/$$name.log 2>&1 || { tail -20 $(WORK)/$$name.log ; exit 1 ; } ; \
+	    done ; \
 	done

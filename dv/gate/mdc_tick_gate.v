@@ -1,10 +1,6 @@
 // ============================================================================
 // mdc_tick_gate.v : parameter shell around the mdc_tick netlist
 // ============================================================================
-// The netlist carries no parameters, yet mdc_top sets TICK_W on its instance,
-// which Icarus and Verilator refuse on a module without it. This shell takes
-// the parameters and stops the run unless they equal the module defaults at
-// which the netlist was synthesized.
 
 module mdc_tick #(
     parameter TICK_W = 12,
@@ -19,25 +15,28 @@ module mdc_tick #(
     output wire              tick
 );
 
-  localparam NETLIST_TICK_W = 12;
-  localparam NETLIST_FRAC_W = 32;
-
-  initial begin
-    if (TICK_W != NETLIST_TICK_W || FRAC_W != NETLIST_FRAC_W) begin
-      $display("FAIL mdc_tick netlist has TICK_W %0d and FRAC_W %0d, the instance sets %0d and %0d",
-               NETLIST_TICK_W, NETLIST_FRAC_W, TICK_W, FRAC_W);
-      $fatal(1);
+  // ==========================================================================
+  // Netlist of the instance's parameter set
+  // ==========================================================================
+  // The netlist carries no parameters and is named by the values it was
+  // synthesized with, so an instance with any other values stops the run.
+  generate
+    if (TICK_W == 12 && FRAC_W == 32) begin : g_netlist
+      mdc_tick_netlist_TICK_W_12_FRAC_W_32 u_netlist (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .active_tick(active_tick),
+          .target_tick(target_tick),
+          .active_swap(active_swap),
+          .clkm_ack_q (clkm_ack_q),
+          .tick       (tick)
+      );
+    end else begin : g_no_netlist
+      initial begin
+        $display("FAIL no mdc_tick netlist has TICK_W %0d, FRAC_W %0d", TICK_W, FRAC_W);
+        $fatal(1);
+      end
     end
-  end
-
-  mdc_tick_netlist u_netlist (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .active_tick(active_tick),
-      .target_tick(target_tick),
-      .active_swap(active_swap),
-      .clkm_ack_q (clkm_ack_q),
-      .tick       (tick)
-  );
+  endgenerate
 
 endmodule

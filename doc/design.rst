@@ -1403,19 +1403,35 @@ in every run, with over 900 ps of recovery slack.
 
 ``make gate`` runs two checks on synthesized netlists. The netlists are made
 by the target (``make gate-netlists``) and never kept in the repository. The
-units ``mdc_timing``, ``mdc_refresh``, ``mdc_power``, ``mdc_calib``,
-``mdc_phy_if``, ``mdc_hazard``, ``mdc_qos_arb`` and ``mdc_tick`` are
-synthesized one by one, flattened to one module each (``GATE_UNITS`` selects
-others). The full
-``mdc_top`` netlist of 700,000 cells is used in neither check, because its
-models do not fit the build machine.
+units of ``GATE_UNITS`` are synthesized one by one, flattened to one module
+each, with ABC's area script, because the speed script can run for hours on
+the 48-entry selects of the queue and scheduler. The default list holds ``mdc_timing``,
+``mdc_refresh``, ``mdc_power``, ``mdc_calib``, ``mdc_phy_if``, ``mdc_hazard``,
+``mdc_qos_arb``, ``mdc_tick``, ``mdc_txq``, ``mdc_port_fe``, ``mdc_regs`` and
+``mdc_sched``. The full ``mdc_top`` netlist of 700,000 cells is used in
+neither check, because its models do not fit the build machine.
 
-``make gate-reset`` runs ``mdc_top`` in Icarus Verilog with these unit
-netlists, the ASAP7 RVT cell models as the PDK gives them, and the RTL of
-every other unit. The harness (``dv/gate/tb_gate_reset.v``) starts every flop
-from X, holds ``rst_n`` low for 8 cycles with every input idle, and then
-checks for 64 cycles that every handshake, request and interrupt output is 0
-or 1. Unknown payload bits are counted and printed but do not fail the check.
+A netlist carries no parameters. A unit whose instances set parameters is
+therefore synthesized once per parameter set listed in
+``syn/gate_params.txt``, with the values that ``mdc_top`` and ``mdc_chan``
+give its instances, and each netlist is renamed after its values (for
+example ``mdc_port_fe_netlist_PORT_1_NUM_CH_2_DATA_W_256``). The port front
+end has four sets (ports 0 to 3 with 128, 256, 128 and 64 data bits), and the
+queue, scheduler, register block and tick one each. Such a unit runs inside a
+shell with the RTL's module name and parameters (``dv/gate/<unit>_gate.v``)
+that instantiates the netlist of the instance's parameter set and stops the
+run with ``$fatal`` on any other set.
+
+``make gate-reset`` runs ``mdc_top`` in Icarus Verilog with unit netlists,
+the ASAP7 RVT cell models as the PDK gives them, the register-file models of
+``dv/models`` for the port front end's buffers, and the RTL of every other
+unit. The harness (``dv/gate/tb_gate_reset.v``) starts every flop from X,
+holds ``rst_n`` low for 8 cycles with every input idle, and then checks for
+64 cycles that every handshake, request and interrupt output is 0 or 1.
+Unknown payload bits are counted and printed but do not fail the check. The
+Icarus compiler needs more than 8 GB for all twelve units at once, so the
+check runs twice, first with the units of ``GATE_RESET_SPLIT`` (queue, port
+front end and register block) as netlists and then with the other units.
 
 ``make gate-smoke`` builds the top-level testbench in Verilator with the unit
 netlists in place of the units' RTL and runs the tests ``smoke`` and
@@ -1424,52 +1440,81 @@ refresh off, so ``refresh_pb`` adds per-bank refresh under random traffic on
 all four ports, with the device model checking every refresh deadline. The
 units' bound checkers are left out, because they look at internal signals.
 The refresh pair checker and the power-state checkers leave with the refresh
-engine as well, because they read its internal nets. The QoS share test
-reads the arbiter's bucket levels, which a bound probe
-(``dv/gate/mdc_qos_arb_probe.sv``) rebuilds from the netlist's flops. The
-tick's instance sets its width, which Icarus refuses on a netlist module, so
-the tick netlist runs inside a shell (``dv/gate/mdc_tick_gate.v``) that stops
-the run unless the parameters match the netlist. Verilator evaluates the UDP
-flops of the PDK's cell models like continuous logic, so that data passes two
-flops on one clock edge. A three-flop shift chain shows this in Verilator
-5.052 and not in Icarus. The smoke test therefore takes its flops from
-``dv/gate/mdc_gate_seq.v``, which updates them on the clock edge.
+engine as well, and the read-return checker with the port front end, because
+they read nets inside those netlists. Where the tests or the channel checker
+read a unit's state by hierarchical name, it is given back from the
+netlist's flops, by a bound probe for the QoS bucket levels
+(``dv/gate/mdc_qos_arb_probe.sv``) and by the shells of the refresh engine
+and the power-state manager for the refresh debt, the refresh due flag and
+the power state. Verilator evaluates the UDP flops of the PDK's cell models
+like continuous logic, so that data passes two flops on one clock edge. A
+three-flop shift chain shows this in Verilator 5.052 and not in Icarus. The
+smoke test therefore takes its flops from ``dv/gate/mdc_gate_seq.v``, which
+updates them on the clock edge.
 
-The results are below. The netlists were synthesized from the RTL of commit
-a329d89 with ``make gate-netlists`` and the default ``GATE_UNITS``, after the
-timing engine, refresh engine and power-state manager had gained their
-present ports. The figures were taken on the shared build machine, and peak
-memory is that of the largest single process of the step.
+The netlists below were synthesized from the RTL of commit 247b622 with
+``make gate-netlists`` and the default ``GATE_UNITS``. Each synthesis took
+at most 0.82 GB. The queue, port front ends and register block took about a
+minute each and the scheduler 35 min 10 s.
 
-=========================  ============================  ===============  ==============================  ============  ======
-Step                       Netlists                      Flop models      Result                          Wall time     Peak
-                                                                                                                        memory
-=========================  ============================  ===============  ==============================  ============  ======
-``make gate-netlists``     all eight units               none             eight flattened netlists        7 min 24 s    0.4 GB
-``make gate-reset``        all eight units               PDK (Icarus 13)  pass, 36 control bits known     2 min 56 s    1.9 GB
-                                                                          for 64 cycles, 932 of 1,066
-                                                                          payload bits unknown
-``make gate-smoke``        all eight units               own (Verilator)  pass, ``smoke`` seed 1 in 806   18 min 43 s   4.2 GB
-                                                                          cycles and ``refresh_pb`` seed
-                                                                          1 in 26,805 cycles
-=========================  ============================  ===============  ==============================  ============  ======
+=========================  ==========================  ========
+Unit                       Parameter set               Cells
+=========================  ==========================  ========
+``mdc_timing``             defaults                      20,504
+``mdc_refresh``            defaults                       8,410
+``mdc_power``              defaults                       1,272
+``mdc_calib``              defaults                       1,274
+``mdc_phy_if``             defaults                       9,169
+``mdc_hazard``             defaults                      39,697
+``mdc_qos_arb``            defaults                       3,234
+``mdc_tick``               TICK_W 12, FRAC_W 32           4,896
+``mdc_txq``                DEPTH 48, IDX_W 6             62,245
+``mdc_port_fe``            PORT 0, DATA_W 128            58,781
+``mdc_port_fe``            PORT 1, DATA_W 256            75,189
+``mdc_port_fe``            PORT 2, DATA_W 128            58,781
+``mdc_port_fe``            PORT 3, DATA_W 64             70,230
+``mdc_regs``               NUM_CH 2                      59,455
+``mdc_sched``              DEPTH 48, IDX_W 6             69,756
+=========================  ==========================  ========
 
-``make gate-netlists`` and ``make gate`` were run again on netlists of
-commit 7975e32, whose RTL this source holds (slot copies, the registered
-entry drop and the refresh start), with the same results in every row. That
-run was not timed.
+The checks were run with ``GATE_UNITS`` set to the groups in the table
+below, on the shared build machine. Peak memory is that of the largest
+single process of the step.
 
-Of the 18 min 43 s of ``make gate-smoke``, the Verilator build took 17 min
-52 s, ``smoke`` 2 s and ``refresh_pb`` 40 s. In ``refresh_pb`` each channel
-issued 96 per-bank refreshes in about 25,950 cycles at an interval of 270
-cycles, and the device models found no timing violation in 4,360 and 4,244
-commands. On the same gate-level build the tests ``refresh_ab``,
-``axi_smoke``, ``fsp_switch``, ``qos_share``, ``cal_zq`` and ``pwr_idle``
-also passed on seed 1.
+=========================  ============================  ==============================  ============  ======
+Step                       Netlists (``GATE_UNITS``)     Result                          Wall time     Peak
+                                                                                                       memory
+=========================  ============================  ==============================  ============  ======
+``make gate-reset``        all twelve in one run         not run, Icarus compiler out    2 min 35 s    8 GB
+                                                         of memory at an 8 GB limit
+``make gate-reset``        all twelve, in two halves     pass in both halves, 36         9 min 31 s    5.6 GB
+                                                         control bits known for 64
+                                                         cycles, 932 of 1,066 payload
+                                                         bits unknown
+``make gate-smoke``        first eight units             pass, ``smoke`` in 806 cycles,  14 min 47 s   4.2 GB
+                                                         ``axi_smoke`` in 1,230 and
+                                                         ``refresh_pb`` in 26,838
+``make gate-smoke``        queue                         pass, 806, 1,230 and 26,805     19 min 34 s   4.3 GB
+                                                         cycles
+``make gate-smoke``        register block and            pass, 806, 1,230 and 26,838     16 min 12 s   4.5 GB
+                           scheduler                     cycles
+``make gate-smoke``        queue, port front ends,       not run, Verilator stopped by   15 min        6.2 GB
+                           register block and            the kernel for lack of memory
+                           scheduler                     in its model conversion
+``make gate-smoke``        port front ends               not run, stopped after 47 min   47 min        5.4 GB
+                                                         with the model converted and
+                                                         6 of 249 C++ files compiled
+=========================  ============================  ==============================  ============  ======
 
-A unit netlist is synthesized with the module's default parameters, so it
-can stand only for instances that set none. ``mdc_fsp_seq`` (``NUM_CH``),
-``mdc_addr_map``, ``mdc_port_split`` and ``mdc_port_bresp`` (per-port
-widths) were synthesized and refused by Icarus for that reason. The queue,
-scheduler, port front end, write buffer, read return and register block were
-not run at gate level.
+The first eight units are ``mdc_timing`` to ``mdc_tick`` of the list above.
+The smoke runs took ``smoke``, ``axi_smoke`` and ``refresh_pb`` on seed 1
+(``GATE_TESTS``). ``smoke`` and ``axi_smoke`` ended on the same cycle in
+every run. ``refresh_pb`` ended at 26,805 cycles with the queue netlist and
+at 26,838 in the other two runs. The flops without reset start from random
+values drawn from the seed, and their number changes with the netlists in
+the build, which is the likely cause. It was not traced further.
+
+The gate-level smoke test has not run with the port front end netlists, so
+those four netlists have passed the reset check only. Their Verilator build
+spent 44 min converting the model, against about 7 min for the queue, and
+was stopped in its C++ compile to keep to the time set for the work.

@@ -71,14 +71,16 @@ and 650,000 cells). Port and `rst_n` delays are referred to the register
 clocks once the clock tree is built, with the insertion spread of each
 corner, and hold is timed with 20 ps of clock uncertainty against 50 ps for
 setup (Design Description, section 9.1).
-`make gate` runs the X-start reset check on `mdc_top` in Icarus with eight
-units replaced by their synthesized netlists (`mdc_timing`, `mdc_refresh`,
-`mdc_power`, `mdc_calib`, `mdc_phy_if`, `mdc_hazard`, `mdc_qos_arb` and
-`mdc_tick`, each flattened by `make gate-netlists`), and the top-level tests
-`smoke` and `refresh_pb` in Verilator with the same netlists, on flop models
-of its own
-(Design Description, section 9.4). The full `mdc_top` netlist is
-used in neither.
+`make gate` runs the X-start reset check on `mdc_top` in Icarus and the
+top-level tests `smoke` and `refresh_pb` in Verilator, on flop models of its
+own, with twelve units replaced by netlists that `make gate-netlists`
+synthesizes and flattens: `mdc_timing`, `mdc_refresh`, `mdc_power`,
+`mdc_calib`, `mdc_phy_if`, `mdc_hazard`, `mdc_qos_arb`, `mdc_tick`,
+`mdc_txq`, `mdc_port_fe`, `mdc_regs` and `mdc_sched`. A unit whose instances
+set parameters gets one netlist per parameter set of `syn/gate_params.txt`
+(four for the port front end) inside a shell that checks the instance's
+parameters (Design Description, section 9.4). The full `mdc_top` netlist is
+used in neither check.
 
 ## Features
 
@@ -230,9 +232,10 @@ violation and failed only because a channel never entered self-refresh.
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
 in `dv/known_failures.txt`. This source is not a release: timing closure of
-the whole block at 600 MHz is not shown, layouts and the gate-level check of
-some units are missing, and a starved read can wait past the service bound
-behind a train of writes (`top-ubound_wtr`).
+the whole block at 600 MHz is not shown, layouts of some units are missing,
+the gate-level smoke test has not run with the port front end netlists, and
+a starved read can wait past the service bound behind a train of writes
+(`top-ubound_wtr`).
 
 - A port's regulated share is guaranteed per channel, not at the port
   (Interface Specification, section 10.4), and `top-qos_share` checks it
@@ -377,18 +380,28 @@ behind a train of writes (`top-ubound_wtr`).
   to free memory for other builds. The port front end and the register
   block were not run (about 41,000 and 58,000 cells), and the channel
   wrapper and top level cannot be laid out on this machine.
-- Gate level (`make gate`) passed on netlists synthesized by
-  `make gate-netlists` from the RTL of this source (commit 7975e32) for `mdc_timing`,
-  `mdc_refresh`, `mdc_power`, `mdc_calib`, `mdc_phy_if`, `mdc_hazard`,
-  `mdc_qos_arb` and `mdc_tick`. The X-start reset check in Icarus keeps 36
-  control bits known for 64 cycles, with 932 of 1,066 payload bits unknown.
-  In Verilator with the same netlists `smoke` seed 1 passes in 806 cycles,
-  and `refresh_pb` seed 1, with per-bank refresh on, in 26,805 cycles. The tick netlist runs in a shell that
-  checks its parameters, and a bound probe rebuilds the QoS bucket levels
-  from the netlist's flops. The queue, scheduler, port front end and
-  register block are not checked at gate level, because their instances set
-  parameters and no shell checks them. The full `mdc_top` netlist does not
-  fit the Icarus compiler in 7 GB.
+- Gate level (`make gate`) was run on netlists synthesized by `make
+  gate-netlists` from the RTL of this source (commit 247b622) for twelve
+  units, the port front end once per port. The queue, scheduler, register
+  block, tick and port front ends run inside shells that check their
+  instances' parameters against the synthesized ones (Design Description,
+  section 9.4). The netlists have 1,272 (`mdc_power`) to 75,189 cells
+  (`mdc_port_fe` of port 1), with 62,245 for the queue, 69,756 for the
+  scheduler and 59,455 for the register block. All twelve in one Icarus run do
+  not fit in 8 GB, so `make gate-reset` runs the queue, port front ends and
+  register block apart from the other nine units. Both halves pass, with 36
+  control bits known for 64 cycles and 932 of 1,066 payload bits unknown (9
+  min 31 s in all, 5.6 GB at the peak). `make gate-smoke` was run with
+  `GATE_UNITS` set to three groups: the eight units checked before
+  (`mdc_timing` to `mdc_tick`), the queue, and the register block with the
+  scheduler. `smoke`, `axi_smoke` and `refresh_pb` on seed 1 pass in each, in
+  806, 1,230 and 26,805 to 26,838 cycles (15 to 20 min and up to 4.5 GB per
+  build). The port front end netlists have passed only the reset check,
+  because their Verilator build was stopped after 47 min, still compiling (44
+  min of model conversion at 5.4 GB). A build with the queue, port front ends,
+  register block and scheduler together was stopped by the kernel at 6.2 GB
+  for lack of memory, so `make gate-smoke` with all twelve units has not run.
+  The full `mdc_top` netlist does not fit the Icarus compiler in 7 GB.
 - `make ci` took 42 min 1 s in a clean clone with an empty HOME on this
   eight-core machine, against an aim of 30 minutes, with a layout, a
   placement run and a gate-level build running beside it. It passed: 184

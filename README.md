@@ -184,7 +184,7 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Reset-value mutants M19, M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m19`, `make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 259,818 states); the pipeline model departs from the scheduler at the points listed in `dv/model/README.rst` |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.7% of lines and 99.4% of branches, no exclusions, 34 of 34 cover properties hit |
-| Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 45 of the first 48 killed in the last `make ci`, which prints the counts and fails on any open row. M61, which removes the starvation hold of section 11.3, is killed by `unit-sched` on this source (`make mutant-M61`) and has not yet run in a `make ci`. M19 changes a reset value that reaches no output (its proof still holds) and is now killed by the scheduler checker's comparison of the slot copies |
+| Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 46 killed in the last `make ci`, which prints the counts and fails on any open row. M19 changes a reset value that reaches no output (its proof still holds) and is now killed by the scheduler checker's comparison of the slot copies. M61 removes the starvation hold of section 11.3 |
 | Channel synthesis, ASAP7 slow corner, 600 MHz (`make synth DESIGN=mdc_chan`) | 158,530 cells, worst flop-to-flop slack +137.5 ps, on the pick loop; -209.2 ps from inputs timed 500 ps into the cycle (see known issues) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | not run on this source; 676,060 cells and -550.9 ps on an earlier source, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
@@ -422,13 +422,14 @@ and the gate-level smoke test has not run with the port front end netlists.
   register block and scheduler together was stopped by the kernel at 6.2 GB
   for lack of memory, so `make gate-smoke` with all twelve units has not run.
   The full `mdc_top` netlist does not fit the Icarus compiler in 7 GB.
-- `make ci` took 42 min 1 s in a clean clone with an empty HOME on this
-  eight-core machine, against an aim of 30 minutes, with a layout, a
-  placement run and a gate-level build running beside it. It passed: 184
-  jobs passed, none failed, and no test is listed as a known failure. Of
-  the 48 mutant rows 45 were killed, 2 proved equivalent and 1 waived, and
-  coverage was 94.7% of lines and 99.4% of branches with all 33 cover
-  properties hit. Only the README and the documents changed after the run.
+- `make ci` took 24 min 51 s in a clean clone with an empty HOME on this
+  eight-core machine (aim 30 minutes), with nothing else running beside it.
+  It passed: 195 jobs passed, none failed, and no test is listed as a known
+  failure. Of the 49 mutant rows 46 were killed, 2 proved equivalent and 1
+  waived, and coverage was 94.7% of lines and 99.4% of branches with all 34
+  cover properties hit. The jobs took 8,349 s of CPU time, and the longest
+  was `top-split_join_pd` (425 s for its two seeds). Only the README and the
+  documents changed after the run.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).

@@ -422,6 +422,9 @@ and the gate-level smoke test has not run with the port front end netlists.
   register block and scheduler together was stopped by the kernel at 6.2 GB
   for lack of memory, so `make gate-smoke` with all twelve units has not run.
   The full `mdc_top` netlist does not fit the Icarus compiler in 7 GB.
+  The shells in `dv/gate/` repeat the port lists of their units, and the
+  port front end's shell repeats its netlist hookup once per parameter set,
+  so a change of a unit's ports must be made in its shell as well.
 - `make ci` took 24 min 51 s in a clean clone with an empty HOME on this
   eight-core machine (aim 30 minutes), with nothing else running beside it.
   It passed: 195 jobs passed, none failed, and no test is listed as a known

@@ -392,7 +392,8 @@ and the gate-level smoke test has not run with the port front end netlists.
   (`make pnr RUNS=mdc_sched_d8`, 23,297 cells) misses after two attempts.
   Both reached global routing with a setup miss on the heads' pick-order
   flops (`head_before`) that timing repair did not close: -55.3 ps on the
-  first run, and on this source -168.1 ps before repair and -51.7 ps after
+  first run, and on the source before the starvation hold of section 11.3
+  -168.1 ps before repair and -51.7 ps after
   it over 73 endpoints, -55.3 ps at the end of global routing. Each was then
   stopped in detailed routing to free memory for other builds (the first
   with 11,644 violations after its first pass). The port front end and the register

@@ -269,6 +269,7 @@ module mdc_sched #(
   wire [    16*5-1:0] head_op;
   wire [        15:0] head_ap_h;
   wire [        15:0] head_starve_h;
+  wire [        15:0] head_urg_h;
   wire [        15:0] head_rd_eff_h;
   wire [        15:0] head_wr_eff_h;
   wire [        15:0] head_depblk_h;
@@ -310,6 +311,7 @@ module mdc_sched #(
       .head_op           (head_op),
       .head_ap_h         (head_ap_h),
       .head_starve_h     (head_starve_h),
+      .head_urg_h        (head_urg_h),
       .head_rd_eff_h     (head_rd_eff_h),
       .head_wr_eff_h     (head_wr_eff_h),
       .head_depblk_h     (head_depblk_h),
@@ -366,6 +368,7 @@ module mdc_sched #(
       .head_op           (head_op),
       .head_ap_h         (head_ap_h),
       .head_starve_h     (head_starve_h),
+      .head_urg_h        (head_urg_h),
       .head_rd_eff_h     (head_rd_eff_h),
       .head_wr_eff_h     (head_wr_eff_h),
       .head_depblk_h     (head_depblk_h),

@@ -41,6 +41,7 @@ module mdc_sched_head #(
     output wire [    16*5-1:0] head_op,
     output reg  [        15:0] head_ap_h,
     output reg  [        15:0] head_starve_h,
+    output reg  [        15:0] head_urg_h,
     output reg  [        15:0] head_rd_eff_h,
     output reg  [        15:0] head_wr_eff_h,
     output reg  [        15:0] head_depblk_h,
@@ -69,7 +70,6 @@ module mdc_sched_head #(
 
 
   reg [            15:0] head_valid_h;
-  reg [            15:0] head_urg_h;
   reg [            15:0] head_wait_h;
   reg [            15:0] head_write_h;
   reg [       IDX_W-1:0] head_idx_h    [0:15];

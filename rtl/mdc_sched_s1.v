@@ -72,7 +72,7 @@ module mdc_sched_s1 #(
 
   localparam NUM_LEVELS = 5;
   localparam LVL_STARVE = 4;
-  localparam LVL_URG_HIT = 3;
+  localparam LVL_URGENT = 3;
   localparam LVL_CUR_HIT = 2;
   localparam LVL_CUR = 1;
   localparam LVL_OTHER = 0;
@@ -117,9 +117,9 @@ module mdc_sched_s1 #(
   wire [DEPTH-1:0] level[0:NUM_LEVELS-1];
 
   assign level[LVL_STARVE] = live & txq_starve_eff;
-  assign level[LVL_URG_HIT] = live & txq_urg_eff & col_ready;
+  assign level[LVL_URGENT] = live & txq_urg_eff;
   assign level[LVL_CUR_HIT] = live & cur & col_ready;
-  assign level[LVL_CUR] = live & (cur | txq_urg_eff);
+  assign level[LVL_CUR] = live & cur;
   assign level[LVL_OTHER] = live;
 
   wire                  adaptive_page = (cfg_page == PAGE_ADAPTIVE);

@@ -36,6 +36,7 @@ module mdc_sched_s2 #(
     input wire [    16*5-1:0] head_op,
     input wire [        15:0] head_ap_h,
     input wire [        15:0] head_starve_h,
+    input wire [        15:0] head_urg_h,
     input wire [        15:0] head_rd_eff_h,
     input wire [        15:0] head_wr_eff_h,
     input wire [        15:0] head_depblk_h,
@@ -265,8 +266,9 @@ module mdc_sched_s2 #(
       // The block bit holds the dependency and the bar that the oldest
       // starved entry puts on the other direction (section 11.3)
       wire col_ok = !is_col || (!head_colblk[b] && !(is_rd && pif_rd_block));
-      // Row-hit rule for a traffic PRE
-      wire pre_ok = !is_pre || head_starve_h[b] || !s1_hitsum_a[b];
+      // Row-hit rule for a traffic PRE. A starved or urgent head is the only
+      // head of its bank, so hits to the open row must not hold its PRE.
+      wire pre_ok = !is_pre || head_starve_h[b] || head_urg_h[b] || !s1_hitsum_a[b];
 
       assign head_is_col[b] = is_col;
       assign head_class[b] = slot_class_of(op, head_ap_h[b]);

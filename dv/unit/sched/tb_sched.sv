@@ -1119,7 +1119,7 @@ module tb_sched;
     for (int r = 0; r < NREQ; r++) begin
       if (mreq_valid[r] && mreq_force[r]) masked_banks |= mreq_banks[r*16+:16];
     end
-    if (!bank16 && !u_sched.head_starve_h[pick_bank] && !u_sched.u_head.head_urg_h[pick_bank]) begin
+    if (!bank16 && !u_sched.head_starve_h[pick_bank] && !u_sched.head_urg_h[pick_bank]) begin
       spread_checks++;
       if (pick_group != last_col_group) spread_far++;
       else begin
@@ -1164,12 +1164,13 @@ module tb_sched;
       bit cur = sched_dir_write ? u_sched.head_wr_eff_h[b] : u_sched.head_rd_eff_h[b];
       bit is_col = (op == MDC_OP_RD) || (op == MDC_OP_WR) || (op == MDC_OP_MWR);
       bit intended = usable && (cur || u_sched.head_starve_h[b] ||
-                                (is_col && u_sched.u_head.head_urg_h[b]));
+                                (is_col && u_sched.head_urg_h[b]));
       if (is_col) intended &= !u_sched.head_depblk_h[b] && !(op == MDC_OP_RD && pif_rd_block);
       // The oldest starved entry bars the other direction's column commands
       if (op == MDC_OP_RD) intended &= !u_sched.head_first_wr;
       if (op == MDC_OP_WR || op == MDC_OP_MWR) intended &= !u_sched.head_first_rd;
-      if (op == MDC_OP_PRE) intended &= u_sched.head_starve_h[b] || !u_sched.s1_hitsum_a[b];
+      if (op == MDC_OP_PRE)
+        intended &= u_sched.head_starve_h[b] || u_sched.head_urg_h[b] || !u_sched.s1_hitsum_a[b];
       if (intended && sb_legal(
               op, b, cyc + 1
           ) && state_ok(
@@ -1429,6 +1430,50 @@ module tb_sched;
   // waits at most one tWTR_L after the last write before it (section 11.3).
   // Two programmings turn the direction for each write: BATCH_MIN 0 with
   // WR_HI 1, and STARVE 1, with which every write passes its own limit.
+  // An urgent display read heads its bank on a row miss, and its PRE goes out
+  // although an older read still hits the open row
+  task automatic case_urgent_row_miss();
+    int urgent;
+    int hit;
+    int id;
+    int first;
+    int pos;
+    longint released;
+    longint bound;
+    timing_top();
+    set_config(4, 40, 0, 40, 1, 0, 63, 0);
+    do_reset();
+    init_done = 1'b1;
+    open_row(4, 1000);
+    sched_hold_force = 1'b1;
+    add_chunk(1'b0, 1'b0, 0, 4, 1000, 1, hit);
+    for (int k = 0; k < 18; k++) begin
+      add_chunk(1'b0, 1'b0, (k % 3 == 2) ? 3 : k % 3, 4, 2000 + k, k, id);
+    end
+    urgent_active = 1'b1;
+    add_chunk(1'b0, 1'b0, 2, 4, 3000, 5, urgent);
+    while (pending.size() > 0) @(posedge clk);
+    repeat (8) @(posedge clk);
+    first = issue_order.size();
+    released = cyc;
+    sched_hold_force = 1'b0;
+    wait_drain(20000, "urgent read on a row miss");
+    urgent_active = 1'b0;
+    pos = -1;
+    for (int k = first; k < issue_order.size(); k++) begin
+      if (issue_order[k] == urgent) pos = k - first;
+    end
+    if (pos < 0) $fatal(1, "urgent read not served");
+    if ((pos > 1) || ((pos == 1) && (issue_order[first] != hit)))
+      $fatal(1, "urgent read served after %0d older reads of its bank", pos);
+    bound = t_rtp + t_rppb + t_rcd + 16;
+    if (issued_at[urgent] - released > bound)
+      $fatal(1, "urgent read served %0d cycles after the hold, bound %0d",
+             issued_at[urgent] - released, bound);
+    $display("case urgent_row_miss: urgent read %0d cycles after the hold, position %0d",
+             issued_at[urgent] - released, pos);
+  endtask
+
   task automatic case_starved_read_write_train();
     int starve_of[2] = '{8, 1};
     int bmin_of[2] = '{0, 2};
@@ -1846,6 +1891,7 @@ module tb_sched;
     case_stale_head();
     case_two_starved();
     case_urgent_vs_starved_write();
+    case_urgent_row_miss();
     case_starved_read_write_train();
     case_stream(1'b0);
     case_stream(1'b1);

@@ -51,12 +51,14 @@ module mdc_sched_chk #(
     input logic [         1:0] slot_mreq_req,
     input logic [       255:0] sched_bank_row,
     input logic [        15:0] s2_grant_head,
+    input logic [        15:0] s2_rowchg,
     input logic [        15:0] head_usable,
     input logic [    16*5-1:0] head_op,
     input logic [16*IDX_W-1:0] head_idx,
     input logic [   DEPTH-1:0] txq_ready,
     input logic [   DEPTH-1:0] txq_write,
     input logic [   DEPTH-1:0] txq_starve_eff,
+    input logic [   DEPTH-1:0] txq_urg_eff,
     input logic [ DEPTH*4-1:0] txq_bank,
     input logic [DEPTH*16-1:0] txq_row,
     input logic [DEPTH*16-1:0] txq_age
@@ -191,6 +193,58 @@ module mdc_sched_chk #(
       traffic && (pick_op == MDC_OP_RD) |-> !(st_wr_ahead && (st_wr_run >= STARVE_SETTLE)))
   else $error("read picked while write entry %0d (age %0d) is the oldest starved entry", st_wr_idx,
               st_wr_age);
+
+  // ==========================================================================
+  // Urgent head (Interface Specification, 11.1)
+  // ==========================================================================
+
+  // A bank whose set of urgent entries has stayed the same, and not empty,
+  // for URG_SETTLE cycles, with no starved entry and no pick or row change
+  // of its own in that time, must have an urgent head, row hit or not. The
+  // heads see the queue up to three cycles late and reload two cycles after
+  // a row change, and a picked ACT or PRE keeps its entry, which the pick
+  // term excludes. Urgency comes and goes with the port's level and moves
+  // to the entries that an urgent read depends on, so a change of the set
+  // starts the count again.
+  localparam int URG_SETTLE = 8;
+  logic [DEPTH-1:0] bank_urgent [16];
+  logic [15:0] bank_starved;
+
+  always_comb begin
+    bank_starved = '0;
+    for (int b = 0; b < 16; b++) bank_urgent[b] = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (txq_ready[e] && txq_urg_eff[e]) bank_urgent[txq_bank[e*4+:4]][e] = 1'b1;
+      if (txq_ready[e] && txq_starve_eff[e]) bank_starved[txq_bank[e*4+:4]] = 1'b1;
+    end
+  end
+
+  genvar u;
+  generate
+    for (u = 0; u < 16; u = u + 1) begin : g_urgent
+      logic [DEPTH-1:0] urgent_last;
+      int urgent_run;
+      wire settling = (|bank_urgent[u]) && (bank_urgent[u] == urgent_last) &&
+          !bank_starved[u] && !s2_grant_head[u] && !s2_rowchg[u];
+      wire [IDX_W-1:0] head_entry = head_idx[u*IDX_W+:IDX_W];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          urgent_last <= '0;
+          urgent_run  <= 0;
+        end else begin
+          urgent_last <= bank_urgent[u];
+          if (!settling) urgent_run <= 0;
+          else if (urgent_run < URG_SETTLE) urgent_run <= urgent_run + 1;
+        end
+      end
+
+      a_urgent_heads_bank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          settling && (urgent_run == URG_SETTLE) && head_usable[u] |-> bank_urgent[u][head_entry])
+      else $error("bank %0d holds an urgent entry and its head %0d is not urgent", u, head_entry);
+    end
+  endgenerate
 
   // ==========================================================================
   // Maintenance grants
@@ -418,12 +472,14 @@ bind mdc_sched mdc_sched_chk #(
     .slot_mreq_req  (slot_mreq_req),
     .sched_bank_row (sched_bank_row),
     .s2_grant_head  (s2_grant_head),
+    .s2_rowchg      (s2_rowchg),
     .head_usable    (head_usable),
     .head_op        (head_op),
     .head_idx       (head_idx),
     .txq_ready      (txq_ready),
     .txq_write      (txq_write),
     .txq_starve_eff (txq_starve_eff),
+    .txq_urg_eff    (txq_urg_eff),
     .txq_bank       (txq_bank),
     .txq_row        (txq_row),
     .txq_age        (txq_age)

@@ -123,6 +123,8 @@ module mdc_progress_chk #(
   logic        rec_valid   [RECS];
   longint      rec_arrival [RECS];
   logic [3:0]  rec_bank    [RECS];
+  int unsigned rec_starve  [RECS];
+  int unsigned starve_of   [RECS];
   int unsigned rec_older   [RECS];
   int unsigned rec_windows [RECS];
   longint      rec_held    [RECS];
@@ -160,9 +162,12 @@ module mdc_progress_chk #(
 
     // Bound of each chunk: one row cycle for itself and for every older chunk
     // of its bank still queued when it passed STARVE, and one row cycle and
-    // the length of every maintenance window during its wait
+    // the length of every maintenance window during its wait. STARVE is the
+    // largest value in force since the chunk was queued.
     for (int i = 0; i < RECS; i++) begin
-      rec_bound[i] = longint'(bound) + longint'(rec_older[i]) * longint'(row_cycle) +
+      starve_of[i] = larger(rec_starve[i], starve);
+      rec_bound[i] = longint'(starve_of[i]) + longint'(row_cycle) + 64 +
+                     longint'(rec_older[i]) * longint'(row_cycle) +
                      longint'(rec_windows[i]) * longint'(row_cycle) + rec_held[i];
       if (rec_valid[i] && (i != depart_index) && !disturbed && (rec_arrival[i] > last_disturbed) &&
           (now - rec_arrival[i] >= rec_bound[i])) begin
@@ -181,7 +186,7 @@ module mdc_progress_chk #(
   always_comb begin
     for (int i = 0; i < RECS; i++) begin
       older_count[i] = 0;
-      if (rec_valid[i] && (now - rec_arrival[i] <= longint'(starve))) begin
+      if (rec_valid[i] && (now - rec_arrival[i] <= longint'(starve_of[i]))) begin
         for (int j = 0; j < RECS; j++) begin
           if (j != i && rec_valid[j] && (rec_bank[j] == rec_bank[i]) && (rec_arrival[j] < rec_arrival[i]))
             older_count[i]++;
@@ -212,8 +217,9 @@ module mdc_progress_chk #(
       else if (window_left != 0) window_left <= window_left - 1;
 
       for (int i = 0; i < RECS; i++) begin
+        rec_starve[i] <= starve_of[i];
         if (rec_valid[i] && (now >= rec_arrival[i])) begin
-          if (now - rec_arrival[i] <= longint'(starve)) rec_older[i] <= older_count[i];
+          if (now - rec_arrival[i] <= longint'(starve_of[i])) rec_older[i] <= older_count[i];
           if (in_window) rec_held[i] <= rec_held[i] + 1;
           if (in_window && (!in_window_q || now == rec_arrival[i])) rec_windows[i] <= rec_windows[i] + 1;
         end
@@ -225,7 +231,7 @@ module mdc_progress_chk #(
           exempt_served <= exempt_served + 1;
         end else begin
           served <= served + 1;
-          if (depart_age >= longint'(starve)) starved_served <= starved_served + 1;
+          if (depart_age >= longint'(starve_of[depart_index])) starved_served <= starved_served + 1;
           if (depart_age > worst_age) worst_age <= depart_age;
         end
       end
@@ -235,6 +241,7 @@ module mdc_progress_chk #(
         rec_name[free_index]    <= '{ins_port, ins_write, ins_bslot};
         rec_arrival[free_index] <= now + 1;
         rec_bank[free_index]    <= ins_bank;
+        rec_starve[free_index]  <= starve;
         rec_older[free_index]   <= 0;
         rec_windows[free_index] <= 0;
         rec_held[free_index]    <= 0;
@@ -261,12 +268,13 @@ module mdc_progress_chk #(
   else $error("chunk port %0d %s slot %0d bank %0d queued %0d cycles without its column command, bound %0d (STARVE %0d, %0d older on the bank, %0d windows of %0d cycles, row cycle %0d)",
               rec_name[late_index].port, rec_name[late_index].write ? "write" : "read",
               rec_name[late_index].bslot, rec_bank[late_index], now - rec_arrival[late_index],
-              rec_bound[late_index], starve, rec_older[late_index], rec_windows[late_index],
+              rec_bound[late_index], starve_of[late_index], rec_older[late_index], rec_windows[late_index],
               rec_held[late_index], row_cycle);
 
   c_progress_starved :
   cover property (@(posedge clk) disable iff (!rst_n)
-      depart && (depart_index >= 0) && !depart_exempt && (depart_age >= longint'(starve)));
+      depart && (depart_index >= 0) && !depart_exempt &&
+      (depart_age >= longint'(starve_of[depart_index])));
 
   final
     $display("NOTE progress %m: %0d column commands checked against the service bound of %0d cycles and more, longest wait %0d cycles, %0d of them past STARVE, %0d exempt, %0d maintenance windows",

@@ -64,12 +64,29 @@ test_of() {
     esac
 }
 
+# Every row is run and counted by its id, so an id may appear only once
+unique_ids() {
+    [ -f "$table" ] || return 0
+    local dups
+    dups=$(tail -n +2 "$table" | cut -f1 | sort | uniq -d | tr '\n' ' ')
+    if [ -n "$dups" ]; then
+        echo "$table holds duplicate ids: ${dups% }; give each row its own id before a draw, run or summary"
+        return 1
+    fi
+}
+
+# Rows leave the table, so new ids start above the largest one in it
+largest_id() {
+    tail -n +2 "$table" | cut -f1 | sed -n 's/^M0*\([0-9][0-9]*\)$/\1/p' | sort -n | tail -1
+}
+
 draw() {
     local count=$1 want=$2
     shift 2
     [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
+    unique_ids || return 1
     local next
-    next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+    next=$(( $(largest_id) + 1 ))
     local added=0
     while [ "$added" -lt "$count" ]; do
         local pick file line text
@@ -159,6 +176,7 @@ select_rows() {
 
 run() {
     local which=$1 parallel=${PARALLEL:-$(( $(nproc) / 2 ))}
+    unique_ids || return 1
     local ids
     ids=$(select_rows "$which")
     [ -z "$ids" ] && { echo "no mutant rows for $which"; return 1; }
@@ -181,6 +199,7 @@ run() {
 summary() {
     local which=$1 id result test proof failing
     local rows=0 killed=0 equivalent=0 waived=0 known=0 failed=0
+    unique_ids || return 1
     failing=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}')
     for id in $(select_rows "$which"); do
         rows=$((rows + 1))

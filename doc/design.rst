@@ -518,6 +518,26 @@ configuration. The first stage reads both the direction and its next value
 (``sched_dir_next``), so that the class each head registers for the next
 cycle already has the new direction.
 
+The first stage places every queued entry at one of five levels, and the
+head of a bank is its oldest entry at the highest level present in the bank.
+The levels are listed below, highest first.
+
+===== =============== ======================================================
+Level Name            Entries
+===== =============== ======================================================
+4     ``LVL_STARVE``  Past the starvation limit, or holding that override
+3     ``LVL_URGENT``  Urgent (``txq_urg_eff``), row hit or not
+2     ``LVL_CUR_HIT`` Row hits of the current direction with no dependency
+1     ``LVL_CUR``     Current direction
+0     ``LVL_OTHER``   Any entry
+===== =============== ======================================================
+
+A starved or urgent head that needs a PRE ignores the row-hit rule, because
+the hits that keep the row open are not heads while it waits. The second
+stage takes ``head_urg_h`` beside ``head_starve_h`` in its PRE term. Both
+are head flops, so the term stays off the path from the slot register to
+the grant.
+
 The oldest starved entry of the channel, which holds the direction and bars
 the other direction's column commands, is found among the sixteen bank heads
 in ``mdc_sched_head``. The head of a bank with a starved entry is its oldest

@@ -68,10 +68,6 @@ module mdc_fsp_seq #(
   // slots empty for five cycles once the active copy has changed.
   localparam [FC_W-1:0] FC_MIN = 6;
 
-  // A command is seen in the slot one cycle after its pick, so the next one
-  // is presented two cycles after that slot at the earliest
-  localparam [TS_TRPAB_W-1:0] RP_LEAD = 2;
-
   // Release ahead of the first command slot: hold, pick and slot registers,
   // and for initialization the late load as well
   localparam [FC_W-1:0] FC_LEAD_SWITCH = 2;
@@ -182,7 +178,6 @@ module mdc_fsp_seq #(
   // ==========================================================================
   // Timing-set fields
   // ==========================================================================
-  wire [TS_TRPAB_W-1:0] tset_trpab = tset_active[TS_TRPAB_LSB+:TS_TRPAB_W];
   wire [TS_TFC_W-1:0] tset_tfc_active = tset_active[TS_TFC_LSB+:TS_TFC_W];
   wire [TS_TFC_W-1:0] tset_tfc_target = tset_target[TS_TFC_LSB+:TS_TFC_W];
   wire cfg_train_en = cfg_ctrl[CTRL_TRAIN_EN];
@@ -221,7 +216,6 @@ module mdc_fsp_seq #(
       reg [MDC_MROP_W-1:0] mrop_q;
       reg pend_q;
       reg [TS_MRCNT_W-1:0] mr_left_q;
-      reg [TS_TRPAB_W-1:0] rp_cnt_q;
 
       reg [STEP_W-1:0] step_next;
       reg [MDC_OP_W-1:0] op_next;
@@ -235,7 +229,6 @@ module mdc_fsp_seq #(
                       (chan_slot_mreq[ch*MREQ_W+:MREQ_W] == MREQ_SEQ);
       wire sent = pend_q & own_slot;
       wire last = (step_q == STEP_ZQL) | ((step_q == STEP_MR16_OP) & ~seq_init_q);
-      wire rp_zero = (rp_cnt_q == {TS_TRPAB_W{1'b0}});
       wire entry_last = (mr_left_q == {{(TS_MRCNT_W - 1) {1'b0}}, 1'b1});
 
       assign cmd_last_sent[ch] = sent & last;
@@ -310,20 +303,8 @@ module mdc_fsp_seq #(
         end
       end
 
-      // The timing engine has no PREA to MRW rule, so the first MRW is kept
-      // tRPab after the PREA here. The count starts in the PREA's slot cycle.
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rp_cnt_q <= {TS_TRPAB_W{1'b0}};
-        end else if (sent & (step_q == STEP_PREA)) begin
-          rp_cnt_q <= (tset_trpab <= RP_LEAD) ? {TS_TRPAB_W{1'b0}} : tset_trpab - RP_LEAD;
-        end else if (!rp_zero) begin
-          rp_cnt_q <= rp_cnt_q - 1'b1;
-        end
-      end
-
       // The request is masked while its command sits in the slot register
-      assign seq_mreq_valid[ch] = pend_q & ~own_slot & (rp_zero | (step_q == STEP_PREA));
+      assign seq_mreq_valid[ch] = pend_q & ~own_slot;
       assign seq_mreq_op[ch*MDC_OP_W+:MDC_OP_W] = op_q;
       assign seq_mreq_mra[ch*MDC_MRA_W+:MDC_MRA_W] = mra_q;
       assign seq_mreq_mrop[ch*MDC_MROP_W+:MDC_MROP_W] = mrop_q;

@@ -21,8 +21,9 @@ module mdc_timing #(
     input wire             cfg_refpb_faw,
 
     // Slot broadcast
-    // The encoded fields are read by the bound checker only. The engine takes
-    // the one-hot classes and bank that the scheduler registers beside them.
+    // The encoded fields are read by the bound checker only, except bit 1 of
+    // the opcode, which tells MRR from MRW. The engine takes the one-hot
+    // classes and bank that the scheduler registers beside them.
     input wire        slot_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [ 4:0] slot_op,
@@ -98,6 +99,8 @@ module mdc_timing #(
   wire sr_mask;
   wire base_mask;
 
+  wire slot_mrr = slot_class[SC_MR] && slot_op[1];
+
   mdc_timing_slot u_slot (
       .slot_cmd      (slot_cmd),
       .tm_refpb_faw_q(tm_refpb_faw_q),
@@ -150,6 +153,7 @@ module mdc_timing #(
       .tm_refpb_faw_q(tm_refpb_faw_q),
       .slot_cmd      (slot_cmd),
       .slot_bank_hot (slot_bank_hot),
+      .slot_mrr      (slot_mrr),
       .chan_ready    (chan_ready),
       .rd_group_ready(rd_group_ready),
       .wr_group_ready(wr_group_ready),
@@ -158,6 +162,7 @@ module mdc_timing #(
   );
 
   wire base_ready = chan_ready[TM_CH_ALL] && chan_ready[TM_CH_NONMR];
+  wire [MDC_NUM_BGS-1:0] rd_ready = rd_group_ready & {MDC_NUM_BGS{chan_ready[TM_CH_READ]}};
 
   // ==========================================================================
   // Four-activate window
@@ -186,7 +191,16 @@ module mdc_timing #(
   // ==========================================================================
 
   wire [MDC_NUM_BANKS-1:0] pre_ready;
+  wire [MDC_NUM_BGS-1:0] slot_mrr_group;
   wire [MDC_NUM_BANKS-1:0] tm_bank_drained_q;
+
+  // MRR in the slot, one copy per bank group
+  genvar group;
+  generate
+    for (group = 0; group < MDC_NUM_BGS; group = group + 1) begin : g_group
+      assign slot_mrr_group[group] = slot_cmd_group[group*SC_SLOT_NUM+SC_MR] && slot_op[1];
+    end
+  endgenerate
 
   genvar bank;
   generate
@@ -209,8 +223,9 @@ module mdc_timing #(
           .tm_faw_hold_q (tm_faw_hold_q),
           .slot_cmd      (slot_cmd_group[GROUP*SC_SLOT_NUM+:SC_SLOT_NUM]),
           .slot_bank_hot (slot_bank_hot_group[GROUP*MDC_NUM_BANKS+:MDC_NUM_BANKS]),
+          .slot_mrr      (slot_mrr_group[GROUP]),
           .base_ready    (base_ready),
-          .rd_group_ready(rd_group_ready[GROUP]),
+          .rd_group_ready(rd_ready[GROUP]),
           .wr_group_ready(wr_group_ready[GROUP]),
           .tm_act_ok     (tm_act_ok[bank]),
           .tm_rd_ok      (tm_rd_ok[bank]),
@@ -267,7 +282,8 @@ module mdc_timing #(
   reg tm_base_q;
   reg tm_prea_q;
   reg tm_refab_q;
-  reg tm_mr_q;
+  reg tm_mrw_q;
+  reg tm_mrr_q;
   reg tm_pdx_q;
   reg tm_sre_q;
   reg tm_srx_q;
@@ -278,7 +294,8 @@ module mdc_timing #(
       tm_base_q  <= 1'b1;
       tm_prea_q  <= 1'b1;
       tm_refab_q <= 1'b1;
-      tm_mr_q    <= 1'b1;
+      tm_mrw_q   <= 1'b1;
+      tm_mrr_q   <= 1'b1;
       tm_pdx_q   <= 1'b1;
       tm_sre_q   <= 1'b1;
       tm_srx_q   <= 1'b1;
@@ -287,7 +304,8 @@ module mdc_timing #(
       tm_base_q  <= base_ready;
       tm_prea_q  <= base_ready && (&pre_ready);
       tm_refab_q <= base_ready && chan_ready[TM_CH_REFAB];
-      tm_mr_q    <= chan_ready[TM_CH_ALL] && chan_ready[TM_CH_MR];
+      tm_mrw_q   <= chan_ready[TM_CH_ALL] && chan_ready[TM_CH_MR] && chan_ready[TM_CH_MRW];
+      tm_mrr_q   <= chan_ready[TM_CH_ALL] && chan_ready[TM_CH_MR] && chan_ready[TM_CH_READ];
       tm_pdx_q   <= base_ready && chan_ready[TM_CH_PDX];
       tm_sre_q   <= base_ready && chan_ready[TM_CH_SRE];
       tm_srx_q   <= base_ready && chan_ready[TM_CH_SRX];
@@ -311,6 +329,9 @@ module mdc_timing #(
                     (slot_class[SC_WRA] && tm_long[TM_TWRAACT]);
   wire refab_mask = close_mask || (slot_class[SC_REFPB] && tm_long[TM_TRFCPB]);
   wire mr_mask = slot_class[SC_MR] && tm_long[TM_TMRW];
+  wire mrw_mask = (slot_class[SC_PRE] && tm_long[TM_TRPPB]) ||
+                  (slot_class[SC_PREA] && tm_long[TM_TRPAB]);
+  wire read_mask = slot_class[SC_RD] || slot_mrr;
 
   // Power-down and self-refresh exits open their own state
   wire pdx_state = (slot_class[SC_PDE] && !tm_long[TM_TCKE]) || (tm_pd_q && !slot_class[SC_PDX] && !slot_class[SC_PDE]);
@@ -318,8 +339,8 @@ module mdc_timing #(
 
   assign tm_prea_ok = tm_prea_q && !base_mask && !prea_mask;
   assign tm_refab_ok = tm_refab_q && !base_mask && !refab_mask;
-  assign tm_mrw_ok = tm_mr_q && !any_mask && !pd_mask && !sr_mask && !mr_mask;
-  assign tm_mrr_ok = tm_mrw_ok;
+  assign tm_mrw_ok = tm_mrw_q && !any_mask && !pd_mask && !sr_mask && !mr_mask && !mrw_mask;
+  assign tm_mrr_ok = tm_mrr_q && !any_mask && !pd_mask && !sr_mask && !mr_mask && !read_mask;
   assign tm_pde_ok = tm_base_q && !base_mask;
   assign tm_pdx_ok = tm_pdx_q && !any_mask && !mrd_mask && pdx_state && !sr_mask;
   assign tm_sre_ok = tm_sre_q && !base_mask && !close_mask;

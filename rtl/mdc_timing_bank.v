@@ -18,6 +18,7 @@ module mdc_timing_bank #(
     tm_faw_hold_q,
     slot_cmd,
     slot_bank_hot,
+    slot_mrr,
     base_ready,
     rd_group_ready,
     wr_group_ready,
@@ -62,8 +63,10 @@ module mdc_timing_bank #(
   // Slot command classes and bank, one-hot from the slot register
   input wire [SC_SLOT_NUM-1:0] slot_cmd;
   input wire [MDC_NUM_BANKS-1:0] slot_bank_hot;
+  input wire slot_mrr;
 
-  // Channel and bank-group lookahead flags
+  // Channel and bank-group lookahead flags, the read spacing included in
+  // rd_group_ready
   input wire base_ready;
   input wire rd_group_ready;
   input wire wr_group_ready;
@@ -248,10 +251,12 @@ module mdc_timing_bank #(
                   (slot_class[SC_REFPB] && in_pair && tm_long[TM_TRFCPB]) ||
                   (slot_class[SC_REFPB] && !in_pair && tm_long[TM_FAR_ACT]);
   wire col_mask = slot_class[SC_ACT] && same_bank && tm_long[TM_TRCD];
-  wire rd_group_mask = (slot_class[SC_RD] && same_group && tm_long[TM_TCCDL]) ||
-                       (slot_class[SC_RD] && !same_group && tm_long[TM_TCCDS]) ||
-                       (slot_class[SC_WR] && same_group && tm_long[TM_TWTRL]) ||
+  wire rd_group_mask = (slot_class[SC_WR] && same_group && tm_long[TM_TWTRL]) ||
                        (slot_class[SC_WR] && !same_group && tm_long[TM_TWTRS]);
+
+  // The read spacing is two cycles or more, so an RD or MRR in the slot
+  // always holds the next RD, and tCCD needs no term of its own here
+  wire read_mask = slot_class[SC_RD] || slot_mrr;
   wire wr_group_mask = (slot_class[SC_WR] && same_group && tm_long[TM_TCCDL]) ||
                        (slot_class[SC_WR] && !same_group && tm_long[TM_TCCDS]) ||
                        (slot_class[SC_RD] && tm_long[TM_TRTW]);
@@ -268,7 +273,7 @@ module mdc_timing_bank #(
   // ==========================================================================
 
   assign tm_act_ok = tm_act_q && faw_ok && !base_mask && !act_mask;
-  assign tm_rd_ok  = tm_rd_q && !base_mask && !col_mask && !rd_group_mask;
+  assign tm_rd_ok  = tm_rd_q && !base_mask && !col_mask && !rd_group_mask && !read_mask;
   assign tm_wr_ok  = tm_wr_q && !base_mask && !col_mask && !wr_group_mask;
   assign tm_mwr_ok = tm_mwr_q && !base_mask && !col_mask && !wr_group_mask && !mwr_mask;
   assign tm_pre_ok = tm_pre_q && !base_mask && !pre_mask;

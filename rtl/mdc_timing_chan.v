@@ -12,6 +12,7 @@ module mdc_timing_chan #(
     tm_refpb_faw_q,
     slot_cmd,
     slot_bank_hot,
+    slot_mrr,
     chan_ready,
     rd_group_ready,
     wr_group_ready,
@@ -44,6 +45,7 @@ module mdc_timing_chan #(
 
   input wire [SC_SLOT_NUM-1:0] slot_cmd;
   input wire [MDC_NUM_BANKS-1:0] slot_bank_hot;
+  input wire slot_mrr;
 
   // Lookahead flags, indexed by the TM_CH_* counters
   output wire [NUM_CHAN_CNT-1:0] chan_ready;
@@ -84,6 +86,7 @@ module mdc_timing_chan #(
   wire [ CNT_W-1:0] ld_pdx_all = tm_load[TM_PDX_ALL*CNT_W+:CNT_W];
   wire [ CNT_W-1:0] ld_srx_all = tm_load[TM_SRX_ALL*CNT_W+:CNT_W];
   wire [ CNT_W-1:0] ld_zql_all = tm_load[TM_ZQL_ALL*CNT_W+:CNT_W];
+  wire [ CNT_W-1:0] ld_rd_gap = tm_load[TM_RD_GAP*CNT_W+:CNT_W];
 
   // The push class is not used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -108,6 +111,8 @@ module mdc_timing_chan #(
   wire [CNT_W-1:0] pdx_load = slot_class[SC_PDE] ? ld_tcke : CNT_ZERO;
   wire [CNT_W-1:0] srx_load = slot_class[SC_SRE] ? ld_tsr : CNT_ZERO;
   wire [CNT_W-1:0] zql_load = slot_class[SC_ZQS] ? ld_tzqcal : CNT_ZERO;
+  reg  [CNT_W-1:0] mrw_load;
+  wire [CNT_W-1:0] read_load = (slot_class[SC_RD] || slot_mrr) ? ld_rd_gap : CNT_ZERO;
 
   // Command bus occupancy and any-command spacings
   always @(*) begin
@@ -141,6 +146,13 @@ module mdc_timing_chan #(
     if (slot_class[SC_WRA]) sre_load = ld_twraact;
   end
 
+  // Precharge to mode-register write
+  always @(*) begin
+    mrw_load = CNT_ZERO;
+    if (slot_class[SC_PRE]) mrw_load = ld_trppb;
+    if (slot_class[SC_PREA]) mrw_load = ld_trpab;
+  end
+
   wire [NUM_CHAN_CNT*CNT_W-1:0] chan_load;
   wire [NUM_CHAN_CNT-1:0] chan_drained;
 
@@ -152,6 +164,8 @@ module mdc_timing_chan #(
   assign chan_load[TM_CH_PDX*CNT_W+:CNT_W]   = pdx_load;
   assign chan_load[TM_CH_SRX*CNT_W+:CNT_W]   = srx_load;
   assign chan_load[TM_CH_ZQL*CNT_W+:CNT_W]   = zql_load;
+  assign chan_load[TM_CH_MRW*CNT_W+:CNT_W]   = mrw_load;
+  assign chan_load[TM_CH_READ*CNT_W+:CNT_W]  = read_load;
 
   genvar channel;
   generate

@@ -42,6 +42,7 @@ module mdc_timing_derive #(
 
   localparam [31:0] CNT_MAX = (32'd1 << CNT_W) - 32'd1;
   localparam [CNT_W-1:0] CNT_ZERO = {CNT_W{1'b0}};
+  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
   // Field helpers
@@ -106,6 +107,7 @@ module mdc_timing_derive #(
   wire [11:0] ts_caref = {10'd0, tset_active[TS_CAREF_LSB+:TS_CAREF_W]};
   wire [11:0] ts_camr = {10'd0, tset_active[TS_CAMR_LSB+:TS_CAMR_W]};
   wire [11:0] ts_caoth = {10'd0, tset_active[TS_CAOTH_LSB+:TS_CAOTH_W]};
+  wire [11:0] ts_rwin = {8'd0, tset_active[TS_RWIN_LSB+:TS_RWIN_W]};
 
   // ==========================================================================
   // Load values
@@ -158,6 +160,7 @@ module mdc_timing_derive #(
     load_d[TM_PDX_ALL*CNT_W+:CNT_W]   = max_value(caoth_m1, spacing_m1(ts_txp));
     load_d[TM_SRX_ALL*CNT_W+:CNT_W]   = max_value(caoth_m1, spacing_m1(ts_txsr));
     load_d[TM_ZQL_ALL*CNT_W+:CNT_W]   = max_value(caoth_m1, spacing_m1(ts_tzqlat));
+    load_d[TM_RD_GAP*CNT_W+:CNT_W]    = max_value(spacing_m1(ts_rwin + 12'd1), CNT_ONE);
 
     // A spacing of two or more leaves a nonzero load value
     for (entry = 0; entry < TM_NUM_LOADS; entry = entry + 1) begin

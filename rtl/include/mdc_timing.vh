@@ -9,7 +9,9 @@
 // ----------------------------------------------------------------------------
 // Each entry is a load value (the spacing minus one, clamped to the counter
 // range) and a long flag (the spacing exceeds one cycle). Composite entries
-// hold the larger of two spacings.
+// hold the larger of two spacings. RD_GAP is the read spacing of RD and MRR,
+// at least two cycles so that the two-beat bursts never meet, and its long
+// flag is always set.
 localparam TM_TRCD       = 0;
 localparam TM_TRAS       = 1;
 localparam TM_TRC        = 2;
@@ -49,7 +51,8 @@ localparam TM_REFAB_ALL  = 35;
 localparam TM_PDX_ALL    = 36;
 localparam TM_SRX_ALL    = 37;
 localparam TM_ZQL_ALL    = 38;
-localparam TM_NUM_LOADS  = 39;
+localparam TM_RD_GAP     = 39;
+localparam TM_NUM_LOADS  = 40;
 
 // ----------------------------------------------------------------------------
 // Channel counters
@@ -62,7 +65,9 @@ localparam TM_CH_SRE     = 4;
 localparam TM_CH_PDX     = 5;
 localparam TM_CH_SRX     = 6;
 localparam TM_CH_ZQL     = 7;
-localparam TM_NUM_CHAN   = 8;
+localparam TM_CH_MRW     = 8;
+localparam TM_CH_READ    = 9;
+localparam TM_NUM_CHAN   = 10;
 
 // ----------------------------------------------------------------------------
 // Slot classes

@@ -47,13 +47,14 @@ module mdc_phy_if_chk #(
   // --------------------------------------------------------------------------
   // Read spacing tracker
   // --------------------------------------------------------------------------
+  // Bursts are two beats long, so reads stay two cycles apart at RWIN 0
   logic [  TS_RWIN_W:0] chk_read_gap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_read_gap <= '0;
     end else if (slot_read) begin
-      chk_read_gap <= {1'b0, rwin};
+      chk_read_gap <= (rwin == '0) ? {{TS_RWIN_W{1'b0}}, 1'b1} : {1'b0, rwin};
     end else if (chk_read_gap != '0) begin
       chk_read_gap <= chk_read_gap - 1'b1;
     end

@@ -133,6 +133,8 @@ module mdc_timing_chk #(
   wire [11:0] t_camr = ca_spacing({10'd0, tset_active[TS_CAMR_LSB+:TS_CAMR_W]});
   wire [11:0] t_caoth = ca_spacing({10'd0, tset_active[TS_CAOTH_LSB+:TS_CAOTH_W]});
   wire [11:0] t_faw_rrd = cfg_refpb_faw ? t_rrd : 12'd0;
+  wire [11:0] t_rwin = {8'd0, tset_active[TS_RWIN_LSB+:TS_RWIN_W]};
+  wire [11:0] t_read = (t_rwin == 12'd0) ? 12'd2 : t_rwin + 12'd1;
 
   // ==========================================================================
   // Slot decode
@@ -146,6 +148,7 @@ module mdc_timing_chk #(
   wire is_refab = slot_valid && (slot_op == MDC_OP_REFAB);
   wire is_refpb = slot_valid && (slot_op == MDC_OP_REFPB);
   wire is_mr = slot_valid && ((slot_op == MDC_OP_MRW) || (slot_op == MDC_OP_MRR));
+  wire is_mrr = slot_valid && (slot_op == MDC_OP_MRR);
   wire is_pde = slot_valid && (slot_op == MDC_OP_PDE);
   wire is_pdx = slot_valid && (slot_op == MDC_OP_PDX);
   wire is_sre = slot_valid && (slot_op == MDC_OP_SRE);
@@ -184,6 +187,7 @@ module mdc_timing_chk #(
   `MDC_TIMING_RULE(pdx_xp, is_pdx, t_xp)
   `MDC_TIMING_RULE(srx_xsr, is_srx, t_xsr)
   `MDC_TIMING_RULE(zql_zqlat, is_zql, t_zqlat)
+  `MDC_TIMING_RULE(read_gap, is_rd || is_mrr, t_read)
 
   // Rules every command obeys, and every command except MRW and MRR
   wire any_met = ca_act_met && ca_col_met && ca_pre_met && ca_ref_met && ca_mr_met &&
@@ -321,7 +325,7 @@ module mdc_timing_chk #(
       wire refpb_met = pre_pair_met && rda_pair_met && wra_pair_met && refpb_far_met && act_far_met;
 
       `MDC_TIMING_CHECK(a_act, tm_act_ok[bank], common_met && act_met && prea_rpab_met && faw_met)
-      `MDC_TIMING_CHECK(a_rd, tm_rd_ok[bank], common_met && rd_met)
+      `MDC_TIMING_CHECK(a_rd, tm_rd_ok[bank], common_met && rd_met && read_gap_met)
       `MDC_TIMING_CHECK(a_wr, tm_wr_ok[bank], common_met && wr_met)
       `MDC_TIMING_CHECK(a_mwr, tm_mwr_ok[bank], common_met && wr_met && wr_ccdmw_met)
       `MDC_TIMING_CHECK(a_pre, tm_pre_ok[bank], common_met && pre_met && pre_ppd_met)
@@ -340,8 +344,8 @@ module mdc_timing_chk #(
   `MDC_TIMING_CHECK(a_pdx, tm_pdx_ok, common_met && pde_cke_met)
   `MDC_TIMING_CHECK(a_srx, tm_srx_ok, common_met && sre_sr_met)
   `MDC_TIMING_CHECK(a_zql, tm_zql_ok, common_met && zqs_zqcal_met)
-  `MDC_TIMING_CHECK(a_mrw, tm_mrw_ok, any_met && mr_mrw_met)
-  `MDC_TIMING_CHECK(a_mrr, tm_mrr_ok, any_met && mr_mrw_met)
+  `MDC_TIMING_CHECK(a_mrw, tm_mrw_ok, any_met && mr_mrw_met && pre_rppb_met && prea_rpab_met)
+  `MDC_TIMING_CHECK(a_mrr, tm_mrr_ok, any_met && mr_mrw_met && read_gap_met)
   `MDC_TIMING_CHECK(a_pde, tm_pde_ok, common_met)
   `MDC_TIMING_CHECK(a_zqs, tm_zqs_ok, common_met)
 

@@ -295,7 +295,8 @@ module tb_fsp_seq;
   // Each channel has one command slot, a traffic source that obeys seq_hold,
   // in-flight data, a refresh engine that pays a chosen number of refreshes
   // on seq_ref_prep, a retraining responder, and its own timing model. The
-  // model holds the earliest slot for each class of next command.
+  // model holds the earliest slot for each class of next command, with tRPab
+  // after the PREA for REFAB and MRW as the timing engine gives it.
   tset_t              act;
   logic               slot_v          [NUM_CH];
   logic  [       4:0] slot_op         [NUM_CH];
@@ -306,7 +307,7 @@ module tb_fsp_seq;
   int                 rdy_any         [NUM_CH];
   int                 rdy_oth         [NUM_CH];
   int                 rdy_mr          [NUM_CH];
-  int                 rdy_ref         [NUM_CH];
+  int                 rdy_prea        [NUM_CH];
   int                 rdy_zql         [NUM_CH];
   int                 flight_end      [NUM_CH];
   int                 traf_pend       [NUM_CH];
@@ -335,9 +336,10 @@ module tb_fsp_seq;
     int e;
     e = max2(last_slot[c] + 1, rdy_any[c]);
     case (op)
-      MDC_OP_MRW, MDC_OP_MRR: e = max2(e, rdy_mr[c]);
+      MDC_OP_MRW: e = max2(max2(e, rdy_mr[c]), rdy_prea[c]);
+      MDC_OP_MRR: e = max2(e, rdy_mr[c]);
       MDC_OP_ZQL: e = max2(max2(e, rdy_oth[c]), rdy_zql[c]);
-      MDC_OP_REFAB: e = max2(max2(e, rdy_oth[c]), rdy_ref[c]);
+      MDC_OP_REFAB: e = max2(max2(e, rdy_oth[c]), rdy_prea[c]);
       default: e = max2(e, rdy_oth[c]);
     endcase
     return e;
@@ -362,7 +364,7 @@ module tb_fsp_seq;
 
   function automatic logic model_tm_idle(int c);
     int e;
-    e = max2(max2(rdy_any[c], rdy_oth[c]), max2(rdy_mr[c], max2(rdy_ref[c], rdy_zql[c])));
+    e = max2(max2(rdy_any[c], rdy_oth[c]), max2(rdy_mr[c], max2(rdy_prea[c], rdy_zql[c])));
     return (!slot_v[c]) && (cyc + 1 >= e);
   endfunction
 
@@ -402,7 +404,7 @@ module tb_fsp_seq;
         rdy_any[c]        <= 0;
         rdy_oth[c]        <= 0;
         rdy_mr[c]         <= 0;
-        rdy_ref[c]        <= 0;
+        rdy_prea[c]       <= 0;
         rdy_zql[c]        <= 0;
         flight_end[c]     <= 0;
         traf_pend[c]      <= 0;
@@ -433,7 +435,7 @@ module tb_fsp_seq;
             rdy_mr[c]  <= max2(rdy_mr[c], t + at_least1(act.tmrw));
             rdy_oth[c] <= max2(rdy_oth[c], t + at_least1(act.tmrd));
           end
-          MDC_OP_PREA: rdy_ref[c] <= max2(rdy_ref[c], t + at_least1(act.trpab));
+          MDC_OP_PREA: rdy_prea[c] <= max2(rdy_prea[c], t + at_least1(act.trpab));
           MDC_OP_ZQS: rdy_zql[c] <= max2(rdy_zql[c], t + at_least1(act.tzqcal));
           MDC_OP_ZQL: rdy_any[c] <= max2(rdy_any[c], t + at_least1(act.tzqlat));
           default: ;

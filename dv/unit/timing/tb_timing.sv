@@ -226,12 +226,12 @@ module tb_timing;
 
   function automatic logic [TSET_W-1:0] pack_set(int values[NUM_FIELDS]);
     logic [TSET_W-1:0] bus = '0;
-    for (int f = 0; f < NUM_FIELDS; f++) begin
-      for (int i = 0; i < FIELD_WIDTH[f]; i++) bus[FIELD_LSB[f]+i] = 1'((values[f] >> i) & 1);
-    end
-    // Unrelated words carry noise
+    // Unrelated words and fields carry noise
     for (int w = 10; w < 16; w++) begin
       if (w != TS_CA_WORD) bus[32*w+:32] = $urandom;
+    end
+    for (int f = 0; f < NUM_FIELDS; f++) begin
+      for (int i = 0; i < FIELD_WIDTH[f]; i++) bus[FIELD_LSB[f]+i] = 1'((values[f] >> i) & 1);
     end
     return bus;
   endfunction
@@ -261,6 +261,7 @@ module tb_timing;
     for (int f = 0; f < NUM_FIELDS; f++) begin
       if (FIELD_WIDTH[f] == 2) values[f] = $urandom_range(0, 3);
       else if (FIELD_WIDTH[f] == 12) values[f] = $urandom_range(0, 80);
+      else if (FIELD_WIDTH[f] == 4) values[f] = $urandom_range(0, 6);
       else values[f] = $urandom_range(0, 24);
     end
     values[F_CAACT] = 2;
@@ -389,6 +390,8 @@ module tb_timing;
     plan.push_back('{"ZQL-ACT", F_TZQLAT, 11, 0, 0, MDC_OP_ZQL, 0, 0, MDC_OP_ACT, 0});
     plan.push_back('{"CA occupancy ACT", F_CAACT, 2, 0, 0, MDC_OP_ACT, 0, 0, MDC_OP_RD, 9});
     plan.push_back('{"CA occupancy MR", F_CAMR, 3, 0, 0, MDC_OP_MRR, 0, 0, MDC_OP_PRE, 9});
+    plan.push_back('{"PRE-MRW", F_TRPPB, 9, 0, 0, MDC_OP_PRE, 5, 0, MDC_OP_MRW, 0});
+    plan.push_back('{"PREA-MRW", F_TRPAB, 8, 0, 0, MDC_OP_PREA, 0, 0, MDC_OP_MRW, 0});
 
     foreach (plan[i]) directed_pair(plan[i]);
 
@@ -408,6 +411,57 @@ module tb_timing;
                20);
       wait_idle();
     end
+  endtask
+
+  // Any two of RD and MRR at least max(RWIN+1, 2) cycles apart
+  task automatic directed_read_spacing();
+    int values[NUM_FIELDS];
+    int rwin_list[4] = '{0, 1, 2, 5};
+    int first_op[4] = '{MDC_OP_RD, MDC_OP_MRR, MDC_OP_RD, MDC_OP_MRR};
+    int second_op[4] = '{MDC_OP_MRR, MDC_OP_RD, MDC_OP_RD, MDC_OP_MRR};
+    longint a_at;
+    longint b_at;
+    foreach (rwin_list[w]) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        int expect_gap = (rwin_list[w] + 1 > 2) ? rwin_list[w] + 1 : 2;
+        quiet_set(values);
+        values[F_RWIN] = rwin_list[w];
+        wait_idle();
+        swap_set(values, 1'b0, 1'b0);
+        issue_first(first_op[pair], 1, 1'b0, a_at);
+        issue_first(second_op[pair], 6, 1'b0, b_at);
+        if (b_at - a_at != expect_gap) begin
+          $fatal(1, "directed read spacing RWIN %0d: %s after %s at +%0d, expected +%0d",
+                 rwin_list[w], op_name(second_op[pair]), op_name(first_op[pair]), b_at - a_at,
+                 expect_gap);
+        end
+        $display("directed %-24s +%0d ok", $sformatf("%s-%s RWIN %0d", op_name(first_op[pair]),
+                 op_name(second_op[pair]), rwin_list[w]), expect_gap);
+        wait_idle();
+      end
+    end
+  endtask
+
+  // A PRE just before the PREA, with tRPpb above tRPab, holds the MRW
+  task automatic directed_pre_prea_mrw();
+    int values[NUM_FIELDS];
+    longint pre_at;
+    longint prea_at;
+    longint mrw_at;
+    quiet_set(values);
+    values[F_TRPPB] = 12;
+    values[F_TRPAB] = 3;
+    wait_idle();
+    swap_set(values, 1'b0, 1'b0);
+    issue_first(MDC_OP_PRE, 0, 1'b0, pre_at);
+    issue_first(MDC_OP_PREA, 0, 1'b0, prea_at);
+    issue_first(MDC_OP_MRW, 0, 1'b0, mrw_at);
+    if (prea_at - pre_at != 1 || mrw_at - pre_at != 12) begin
+      $fatal(1, "directed PRE, PREA, MRW: PREA at +%0d and MRW at +%0d after the PRE, expected +1 and +12",
+             prea_at - pre_at, mrw_at - pre_at);
+    end
+    $display("directed %-24s +%0d ok", "PRE-PREA-MRW", 12);
+    wait_idle();
   endtask
 
   // ==========================================================================
@@ -503,6 +557,8 @@ module tb_timing;
     random_segment(3000, 20);
 
     directed_all();
+    directed_read_spacing();
+    directed_pre_prea_mrw();
 
     // Random sets, both organizations, swaps in mid-run
     for (int segment = 0; segment < 10; segment++) begin

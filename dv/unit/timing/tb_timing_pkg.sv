@@ -47,7 +47,8 @@ package tb_timing_pkg;
   localparam int F_CAREF    = 33;
   localparam int F_CAMR     = 34;
   localparam int F_CAOTH    = 35;
-  localparam int NUM_FIELDS = 36;
+  localparam int F_RWIN     = 36;
+  localparam int NUM_FIELDS = 37;
 
   localparam int NUM_OPS    = 17;
   localparam longint NEVER  = -64'sd1000000;
@@ -61,7 +62,7 @@ package tb_timing_pkg;
       TS_TRFCAB_LSB, TS_TRFCPB_LSB, TS_TPBR2PBR_LSB, TS_TPBR2ACT_LSB, TS_TXP_LSB,
       TS_TCKE_LSB, TS_TSR_LSB, TS_TXSR_LSB, TS_TZQLAT_LSB, TS_TZQCAL_LSB,
       TS_CAACT_LSB, TS_CACOL_LSB, TS_CAPRE_LSB, TS_CAREF_LSB, TS_CAMR_LSB,
-      TS_CAOTH_LSB};
+      TS_CAOTH_LSB, TS_RWIN_LSB};
   localparam int FIELD_WIDTH [NUM_FIELDS] = '{
       TS_TRCD_W, TS_TRAS_W, TS_TRC_W, TS_TRPPB_W, TS_TRPAB_W,
       TS_TRRD_W, TS_TFAW_W, TS_TPPD_W, TS_TCCDL_W, TS_TCCDS_W,
@@ -70,7 +71,7 @@ package tb_timing_pkg;
       TS_TRFCAB_W, TS_TRFCPB_W, TS_TPBR2PBR_W, TS_TPBR2ACT_W, TS_TXP_W,
       TS_TCKE_W, TS_TSR_W, TS_TXSR_W, TS_TZQLAT_W, TS_TZQCAL_W,
       TS_CAACT_W, TS_CACOL_W, TS_CAPRE_W, TS_CAREF_W, TS_CAMR_W,
-      TS_CAOTH_W};
+      TS_CAOTH_W, TS_RWIN_W};
 
   // One directed rule: command b must follow command a by exactly spacing
   typedef struct {
@@ -185,6 +186,12 @@ package tb_timing_pkg;
         if (op == MDC_OP_MRW || op == MDC_OP_MRR) r = lmax(r, mr_last + t[F_TMRW]);
         else r = lmax(r, mr_last + t[F_TMRD]);
 
+        // Read bursts of two beats never meet, whatever RWIN is
+        if (op == MDC_OP_RD || op == MDC_OP_MRR) begin
+          r = lmax(r, lmax(chan_issue[MDC_OP_RD][e], chan_issue[MDC_OP_MRR][e]) +
+                      lmax(t[F_RWIN] + 1, 2));
+        end
+
         case (op)
           MDC_OP_ACT: begin
             for (int a = 0; a < 16; a++) begin
@@ -265,6 +272,10 @@ package tb_timing_pkg;
               r = lmax(r, last_col_rd(a, e, 1) + t[F_TRDAACT]);
               r = lmax(r, last_col_wr(a, e, 1) + t[F_TWRAACT]);
             end
+          end
+          MDC_OP_MRW: begin
+            r = lmax(r, chan_issue[MDC_OP_PRE][e] + t[F_TRPPB]);
+            r = lmax(r, chan_issue[MDC_OP_PREA][e] + t[F_TRPAB]);
           end
           MDC_OP_PDX: r = lmax(r, chan_issue[MDC_OP_PDE][e] + t[F_TCKE]);
           MDC_OP_SRX: r = lmax(r, chan_issue[MDC_OP_SRE][e] + t[F_TSR]);

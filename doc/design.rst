@@ -640,7 +640,9 @@ the long flags of the derived table, which say for each spacing whether it
 exceeds one cycle. The path from the slot register to an output therefore
 holds the AND-OR of the masks and the final AND. It holds no decode,
 counter, comparator or adder. The encoded slot fields reach the engine for
-its bound checker only, and ``slot_valid`` for ``tm_idle``.
+its bound checker only, with two exceptions: ``slot_valid`` for ``tm_idle``,
+and bit 1 of ``slot_op``, which tells an MRR from an MRW inside the MR class
+and enters the masks through one AND per bank group, as a long flag does.
 
 Three outputs differ in form. The four-activate window keeps its registered
 term in two versions, one for an ACT (or a REFPB that counts as one) in the
@@ -649,6 +651,14 @@ and SRX are legal only in the power state that they end, so their slot term
 also accepts the entry command (PDE or SRE) in the slot when tCKE or tSR is at
 most one cycle. ``tm_idle`` is the AND of registered expiry flags of every
 counter, cleared by a valid slot.
+
+RD and MRR share one channel counter for their spacing of max(RWIN+1, 2),
+which is loaded by either command and read by both. The spacing is never
+below two cycles, so an RD or MRR in the slot masks the next RD and MRR
+without a long flag, and that mask also covers tCCD_L and tCCD_S for the
+next cycle. MRW has a channel counter of its own, loaded with tRPpb by a PRE
+to any bank and with tRPab by a PREA, so that every MRW of the sequencer
+waits for both on the engine's legality alone and MRR is not held by them.
 
 The derived table is registered from ``tset_active`` and takes up a new set
 one cycle after the swap. Up to the swap cycle, the registered terms carry

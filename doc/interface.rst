@@ -668,7 +668,7 @@ PREA to SRE                         channel          tRPab
 RD, WR, MWR with AP to SRE          its bank         tRDA_ACT, tWRA_ACT
 ZQS to ZQL                          channel          tZQCAL
 ZQL to any command                  channel          tZQLAT
-RD, MRR to RD, MRR                  channel          RWIN+1 (controller rule)
+RD, MRR to RD, MRR                  channel          max(RWIN+1, 2) (controller rule)
 =================================== ================ =================================
 
 The CA occupancy of A is CAACT for ACT, CACOL for RD, WR and MWR, CAPRE for
@@ -678,7 +678,8 @@ an RD, WR or MWR for every other rule. A spacing that was loaded before a swap
 of the active timing set keeps the value of the set that was active when the
 earlier command issued. The switch sequence waits until every such spacing has
 expired before the clock changes (section 13). The data timing of WR, MWR, RD and MRR
-is given in sections 4.2 and 4.3.
+is given in sections 4.2 and 4.3. The last rule keeps the read windows of two
+reads apart, and its floor of 2 keeps their two-beat bursts apart at RWIN 0.
 
 5.4 Exactness
 -------------

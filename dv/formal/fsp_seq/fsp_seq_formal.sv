@@ -12,7 +12,6 @@ module fsp_seq_formal #(
 ) (
     input wire              clk,
     input wire [      31:0] cfg_ctrl,
-    input wire [       7:0] trpab_in,
     input wire [      11:0] tfc_active_in,
     input wire [      11:0] tfc_target_in,
     input wire              init_req,
@@ -43,7 +42,6 @@ module fsp_seq_formal #(
   always @(*) begin
     tset_active = {TSET_W{1'b0}};
     tset_target = {TSET_W{1'b0}};
-    tset_active[TS_TRPAB_LSB+:TS_TRPAB_W] = trpab_in;
     tset_active[TS_TFC_LSB+:TS_TFC_W] = tfc_active_in;
     tset_target[TS_TFC_LSB+:TS_TFC_W] = tfc_target_in;
   end
@@ -190,7 +188,6 @@ module fsp_seq_formal #(
     if (init_q) assume (!rst_n);
 
     // Small timing values keep the counters short
-    assume (trpab_in < 8'd4);
     assume (tfc_active_in < 12'd4);
     assume (tfc_target_in < 12'd4);
 

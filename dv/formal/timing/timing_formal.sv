@@ -8,7 +8,7 @@ module timing_formal #(
     parameter  SWAP     = 1,
     parameter  SWAP_GAP = 0,
     parameter  COVER    = 0,
-    localparam SET_BITS = 30 * CNT_W + 12
+    localparam SET_BITS = 31 * CNT_W + 12
 ) (
     input wire                   clk,
     input wire                   slot_valid,
@@ -23,7 +23,7 @@ module timing_formal #(
 `include "mdc_tset.vh"
 `include "mdc_timing.vh"
 
-  localparam NUM_FIELDS = 30;
+  localparam NUM_FIELDS = 31;
   localparam NUM_CA = 6;
 
   localparam GROUP_ALL = 0;
@@ -132,6 +132,7 @@ module timing_formal #(
   wire [CNT_W-1:0] field_xsr = set_q[27*CNT_W+:CNT_W];
   wire [CNT_W-1:0] field_zqlat = set_q[28*CNT_W+:CNT_W];
   wire [CNT_W-1:0] field_zqcal = set_q[29*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] field_rwin = set_q[30*CNT_W+:CNT_W];
   wire [1:0]       field_caact = set_q[NUM_FIELDS*CNT_W+0+:2];
   wire [1:0]       field_cacol = set_q[NUM_FIELDS*CNT_W+2+:2];
   wire [1:0]       field_capre = set_q[NUM_FIELDS*CNT_W+4+:2];
@@ -173,6 +174,7 @@ module timing_formal #(
     tset_active[TS_TXSR_LSB+:CNT_W] = field_xsr;
     tset_active[TS_TZQLAT_LSB+:CNT_W] = field_zqlat;
     tset_active[TS_TZQCAL_LSB+:CNT_W] = field_zqcal;
+    tset_active[TS_RWIN_LSB+:CNT_W] = field_rwin;
     tset_active[TS_CAACT_LSB+:2] = field_caact;
     tset_active[TS_CACOL_LSB+:2] = field_cacol;
     tset_active[TS_CAPRE_LSB+:2] = field_capre;
@@ -265,6 +267,7 @@ module timing_formal #(
   wire is_refab = slot_valid && (slot_op == MDC_OP_REFAB);
   wire is_refpb = slot_valid && (slot_op == MDC_OP_REFPB);
   wire is_mr = slot_valid && ((slot_op == MDC_OP_MRW) || (slot_op == MDC_OP_MRR));
+  wire is_mrr = slot_valid && (slot_op == MDC_OP_MRR);
   wire is_pde = slot_valid && (slot_op == MDC_OP_PDE);
   wire is_pdx = slot_valid && (slot_op == MDC_OP_PDX);
   wire is_sre = slot_valid && (slot_op == MDC_OP_SRE);
@@ -303,7 +306,7 @@ module timing_formal #(
   // Distances to earlier commands
   // ==========================================================================
 
-  localparam NUM_SINCE = 38;
+  localparam NUM_SINCE = 39;
   localparam S_ACT_SAME = 0;
   localparam S_ACT_OTHER = 1;
   localparam S_ACT_FAR = 2;
@@ -342,6 +345,7 @@ module timing_formal #(
   localparam S_CA_REF = 35;
   localparam S_CA_MR = 36;
   localparam S_CA_OTH = 37;
+  localparam S_READ = 38;
 
   wire [NUM_SINCE-1:0] since_event;
   wire [GAP_W-1:0]     gap         [0:NUM_SINCE-1];
@@ -384,6 +388,7 @@ module timing_formal #(
   assign since_event[S_CA_REF]     = is_refab || is_refpb;
   assign since_event[S_CA_MR]      = is_mr;
   assign since_event[S_CA_OTH]     = is_oth;
+  assign since_event[S_READ]       = is_rd || is_mrr;
 
   genvar index;
   generate
@@ -539,6 +544,7 @@ module timing_formal #(
   `TIMING_FORMAL_HELD(held_zqs_zqcal, S_ZQS, field_zqcal)
   `TIMING_FORMAL_HELD(held_pde_cke, S_PDE, field_cke)
   `TIMING_FORMAL_HELD(held_sre_sr, S_SRE, field_sr)
+  `TIMING_FORMAL_HELD(held_read_rwin, S_READ, field_rwin)
 
 `undef TIMING_FORMAL_HELD
 
@@ -547,6 +553,14 @@ module timing_formal #(
     input [CNT_W-1:0] value;
     begin
       ca_held = (value == {CNT_W{1'b0}}) ? GAP_ONE : {1'b0, value};
+    end
+  endfunction
+
+  // Read spacing RWIN+1, and never below 2 because a burst is two beats
+  function [GAP_W-1:0] read_held;
+    input [CNT_W-1:0] value;
+    begin
+      read_held = (value == {CNT_W{1'b0}}) ? (GAP_ONE << 1) : {1'b0, value} + GAP_ONE;
     end
   endfunction
 
@@ -594,7 +608,8 @@ module timing_formal #(
                 (gap[S_RD_NEAR] >= spacing(held_rd_near_ccd)) &&
                 (gap[S_RD_FAR] >= spacing(held_rd_far_ccds)) &&
                 (gap[S_WR_NEAR] >= spacing(held_wr_near_wtr)) &&
-                (gap[S_WR_FAR] >= spacing(held_wr_far_wtrs));
+                (gap[S_WR_FAR] >= spacing(held_wr_far_wtrs)) &&
+                (gap[S_READ] >= read_held(held_read_rwin));
   wire wr_met = common_met && state_free &&
                 (gap[S_ACT_SAME] >= spacing(held_act_same_rcd)) &&
                 (gap[S_WR_NEAR] >= spacing(held_wr_near_ccd)) &&
@@ -621,6 +636,9 @@ module timing_formal #(
 
   // Mode-register, calibration and power-state commands
   wire mr_met = any_met && state_free && (gap[S_MR] >= spacing(held_mr_mrw));
+  wire mrw_met = mr_met && (gap[S_PRE_ANY] >= spacing(held_pre_any_rppb)) &&
+                 (gap[S_PREA] >= spacing(held_prea_rpab));
+  wire mrr_met = mr_met && (gap[S_READ] >= read_held(held_read_rwin));
   wire pde_met = common_met && state_free;
   wire zqs_met = common_met && state_free;
   wire zql_met = common_met && state_free && (gap[S_ZQS] >= spacing(held_zqs_zqcal));
@@ -658,8 +676,8 @@ module timing_formal #(
     end
 
     if (CHECK_PWR) begin : g_pwr
-      a_mrw: assert property (@(posedge clk) !check_en || !tm_mrw_ok || mr_met);
-      a_mrr: assert property (@(posedge clk) !check_en || !tm_mrr_ok || mr_met);
+      a_mrw: assert property (@(posedge clk) !check_en || !tm_mrw_ok || mrw_met);
+      a_mrr: assert property (@(posedge clk) !check_en || !tm_mrr_ok || mrr_met);
       a_pde: assert property (@(posedge clk) !check_en || !tm_pde_ok || pde_met);
       a_pdx: assert property (@(posedge clk) !check_en || !tm_pdx_ok || pdx_met);
       a_srx: assert property (@(posedge clk) !check_en || !tm_srx_ok || srx_met);

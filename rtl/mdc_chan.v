@@ -582,7 +582,12 @@ module mdc_chan (
   wire pwr_ref_prep_req;
   wire [7:0] pwr_ref_prep_win;
   wire ref_prep_req = seq_ref_prep || cal_ref_prep_req || pwr_ref_prep_req;
-  wire [7:0] ref_prep_win = seq_ref_prep ? cfg_maint_win[WIN_SWITCH_LSB+:8] :
+
+  // A switch asks one refresh more than SWITCH_WIN, as the calibration
+  // manager does, because a due can fall between the headroom and the PREA.
+  wire [7:0] switch_win = cfg_maint_win[WIN_SWITCH_LSB+:8];
+  wire [7:0] switch_prep_win = (&switch_win) ? switch_win : switch_win + 8'd1;
+  wire [7:0] ref_prep_win = seq_ref_prep ? switch_prep_win :
       (cal_ref_prep_req ? cal_ref_prep_win : pwr_ref_prep_win);
 
   // First command or acknowledge of each requester after its window opened

@@ -132,6 +132,7 @@ module mdc_refresh (
   localparam SPARE_W = 4;
   localparam LEN_W = 26;
   localparam STEP_W = 4;
+  localparam CAP_W = 5;
 
   localparam [SETTLE_W-1:0] SETTLE_CYCLES = 3'd3;
   localparam [PREP_W-1:0] PREP_SETTLED = 3'd4;
@@ -141,6 +142,7 @@ module mdc_refresh (
   localparam signed [DEBT_W-1:0] DEBT_MIN = -8'sd128;
   localparam [SPARE_W-1:0] SPARE_MAX = 4'hF;
   localparam [STEP_W-1:0] STEP_LAST = 4'd12;
+  localparam [CAP_W-1:0] PREP_CAP = 5'd16;
 
   // ==========================================================================
   // Configuration fields
@@ -607,8 +609,11 @@ module mdc_refresh (
   wire prep_settled = (ref_prep_age_q == PREP_SETTLED);
   // Headroom is paid down to -PULLIN for the debt. A pair that would pass its
   // deadline inside the window is refreshed even below -PULLIN, because in
-  // per-bank mode the debt alone does not bound the age of a pair.
-  wire prep_pay = (above_pullin_view && prep_debt_view) || age_pay_view;
+  // per-bank mode the debt alone does not bound the age of a pair. Outside
+  // the programming condition neither target may ever be reached, so a
+  // request then pays at most PREP_CAP refreshes.
+  wire prep_capped;
+  wire prep_pay = !prep_capped && ((above_pullin_view && prep_debt_view) || age_pay_view);
   wire want_force = ref_prep_req ? prep_pay : (debt_force_view || age_force_view);
   wire want_mrr = ref_mr4_pend_q && !ref_prep_req;
   wire want_pull = chan_rest && above_pullin_view;
@@ -631,20 +636,23 @@ module mdc_refresh (
   wire step_refab = ref_req_valid_q && (ref_req_op_q == MDC_OP_REFAB);
   wire paired = !cfg_ref_pb && pair_on && step_refab;
 
-  // A forced precharge step is followed by its REFAB, forced too, even when
-  // the deadline came from another channel whose request has since changed.
+  // A forced precharge step is followed by its refresh, forced too, even
+  // when the force has since dropped: the deadline came from another channel
+  // whose request has changed, or the window request that paid for headroom
+  // has ended.
   reg ref_force_lock_q;
 
   // The lock also holds in the cycle in which the precharge is in the slot,
-  // because the force that closed the banks may have dropped meanwhile (the
-  // other channel's request moves on) and the next step is registered from
-  // it. The force of the granted request is the one sent a cycle earlier.
-  wire force_close = grant_close && ref_sent_force_q && !cfg_ref_pb;
-  wire force_hold = ref_force_lock_q || force_close;
+  // because the force that closed the banks may have dropped meanwhile and
+  // the next step is registered from it. The force of the granted request is
+  // the one sent a cycle earlier. In per-bank mode the step after a REFPB is
+  // built in its grant cycle, where the lock no longer applies.
+  wire force_close = grant_close && ref_sent_force_q;
+  wire force_hold = (ref_force_lock_q && !grant_ref) || force_close;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_force_lock_q <= 1'b0;
-    else if (!ref_run || grant_ref || cfg_ref_pb) ref_force_lock_q <= 1'b0;
+    else if (!ref_run || grant_ref) ref_force_lock_q <= 1'b0;
     else if (force_close) ref_force_lock_q <= 1'b1;
   end
 
@@ -810,10 +818,19 @@ module mdc_refresh (
   // withdrawn, the debt is paid once more and one refresh more is kept in
   // hand for the rest of the request.
   reg ref_prep_open_q;
+  reg [CAP_W-1:0] ref_prep_paid_q;
+  assign prep_capped = st_ref_unmet && (ref_prep_paid_q == PREP_CAP);
   wire prep_held = ref_prep_open || ref_prep_open_q;
   wire room_lost = ref_room_lost_q || (ref_room_edge_q && ref_due_q);
-  wire prep_revoke = ref_prep_done_q && ref_prep_req && ref_run && !prep_held &&
+  wire prep_revoke = ref_prep_done_q && ref_prep_req && ref_run && !prep_held && !prep_capped &&
       ((ref_above_pullin_q && room_lost) || ref_debt_force_q || ref_age_pay_q);
+
+  // Refreshes paid for the request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_prep_paid_q <= {CAP_W{1'b0}};
+    else if (!ref_prep_req) ref_prep_paid_q <= {CAP_W{1'b0}};
+    else if (grant_ref && (ref_prep_paid_q != PREP_CAP)) ref_prep_paid_q <= ref_prep_paid_q + 1'b1;
+  end
 
   // The done flag is shown only while the request is still high, because a
   // requester can drop its request in the cycle the flag rises. It is set
@@ -882,13 +899,21 @@ module mdc_refresh (
   wire [8:0] pb_close_pre = {1'b0, pb_close_last} + {1'b0, tset_trppb};
   wire [8:0] pb_close = (pb_close_pre > {1'b0, pb_close_ap}) ? pb_close_pre : {1'b0, pb_close_ap};
 
-  // Every window must fit between the two limits of the debt
+  // Window rows
+  // Every requested window length must fit between the two limits of the
+  // debt, and within the age deadline of the banks. In per-bank mode the
+  // deadline must also leave one interval for each of the eight pairs and
+  // one for the due at which the window opens.
   wire [4:0] debt_span = {1'b0, cfg_postpone} + {1'b0, cfg_pullin};
-  wire [8:0] win_switch = {1'b0, cfg_maint_win[WIN_SWITCH_LSB+:8]};
+  wire [8:0] win_switch = {1'b0, cfg_maint_win[WIN_SWITCH_LSB+:8]} + 9'd1;
   wire [8:0] win_train = {1'b0, cfg_maint_win[WIN_TRAIN_LSB+:8]} + 9'd1;
   wire [8:0] win_upd = {1'b0, cfg_maint_win[WIN_UPD_LSB+:8]} + 9'd1;
-  wire win_over = (win_switch > {4'd0, debt_span}) || (win_train > {4'd0, debt_span}) ||
-      (win_upd > {4'd0, debt_span});
+  wire [8:0] win_longest = (win_switch > win_train) ?
+      ((win_switch > win_upd) ? win_switch : win_upd) :
+      ((win_train > win_upd) ? win_train : win_upd);
+  wire [8:0] age_room = cfg_ref_pb ? {2'b00, cfg_postpone, 3'b000} - 9'd1 : {5'd0, cfg_postpone};
+  wire age_none = cfg_ref_pb && (cfg_postpone == 4'd0);
+  wire win_over = (win_longest > {4'd0, debt_span}) || age_none || (win_longest > age_room);
 
   reg [STEP_W-1:0] ref_chk_step_q;
   reg [LEN_W-1:0] ref_chk_len_q;

@@ -227,14 +227,37 @@ module mdc_refresh_chk (
   wire pull_grant = debt_lowered && (debt <= 8'sd0) && !ref_sent_force_q;
 
   // Outside the programming condition deadlines may be missed (Interface
-  // Specification, section 12.8), so the limit is checked again only once
-  // the debt is back within it.
+  // Specification, section 12.8). After REF_UNMET falls the limit holds
+  // again from the first cycle in which the debt is below POSTPONE (below 1
+  // while POSTPONE is 0).
   logic unmet_tail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) unmet_tail_q <= 1'b0;
     else if (st_ref_unmet) unmet_tail_q <= 1'b1;
-    else if (debt <= $signed(force_level_s)) unmet_tail_q <= 1'b0;
+    else if (debt < $signed(force_level_s)) unmet_tail_q <= 1'b0;
+  end
+
+  // A window that lasts longer than its programmed length may cause a
+  // deadline to be missed (section 12.4). A window of its programmed length
+  // sees at most one due fewer than the refreshes of headroom it asked for,
+  // since a due in its opening cycle is owed before it, so a window that has
+  // seen as many dues as it asked for has run past its length. The limit is
+  // then relaxed until the debt is below POSTPONE again.
+  logic [7:0] win_dues_q;
+  logic       win_tail_q;
+  wire        win_long = prep_held && ref_prep_req && (win_dues_q >= ref_prep_win);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) win_dues_q <= 8'd0;
+    else if (!prep_held || !ref_prep_req) win_dues_q <= 8'd0;
+    else if (ref_due_q && (win_dues_q != 8'hFF)) win_dues_q <= win_dues_q + 8'd1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) win_tail_q <= 1'b0;
+    else if (win_long) win_tail_q <= 1'b1;
+    else if (debt < $signed(force_level_s)) win_tail_q <= 1'b0;
   end
 
   // Programming flags: an event marks each rise, and a flag rises only with
@@ -254,9 +277,13 @@ module mdc_refresh_chk (
   else $error("PROG_UNMET rose with the refresh engine disabled");
 
   a_debt_postpone :
-  assert property (@(posedge clk) disable iff (!rst_n || st_ref_unmet || unmet_tail_q)
+  assert property (@(posedge clk) disable iff (!rst_n || st_ref_unmet || unmet_tail_q || win_long ||
+                                                win_tail_q)
       debt <= $signed(force_level_s))
   else $error("refresh debt %0d past the postponement limit %0d", debt, $signed(force_level_s));
+
+  c_window_long :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(win_long));
 
   // In both modes only banks at their deadline are refreshed beyond the
   // pull-in limit.

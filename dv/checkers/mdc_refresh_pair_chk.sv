@@ -61,13 +61,30 @@ module mdc_refresh_pair_chk #(
   // in which it is in the slot, against the queue four cycles before and the
   // round after every REFPB that was in the slot three cycles before or
   // earlier. A step two cycles after a REFPB of the engine also counts the
-  // pair of that REFPB as refreshed.
+  // pair of that REFPB as refreshed. A later PRE or the REFPB of the same
+  // refresh is part of the choice already checked, however far apart its
+  // steps go out.
   logic       first_step;
   logic [7:0] quiet_owed;
   logic [7:0] round_seen;
   logic [2:0] pair;
-  logic       prev_close;
   logic       after_refpb;
+  logic       open_valid_q;
+  logic [2:0] open_pair_q;
+  logic       same_refresh;
+
+  // Pair closed by the engine and not yet refreshed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= 1'b0;
+      open_pair_q  <= 3'd0;
+    end else if (!ref_run || !cfg_ref_pb || (slot_own && (slot_op == MDC_OP_REFPB))) begin
+      open_valid_q <= 1'b0;
+    end else if (slot_own && (slot_op == MDC_OP_PRE)) begin
+      open_valid_q <= 1'b1;
+      open_pair_q  <= slot_bank[2:0];
+    end
+  end
 
   assign pair = slot_bank[2:0];
   assign first_step = slot_own && (slot_op inside {MDC_OP_PRE, MDC_OP_REFPB}) && cfg_ref_pb &&
@@ -75,17 +92,23 @@ module mdc_refresh_pair_chk #(
   assign after_refpb = $past(slot_own && (slot_op == MDC_OP_REFPB), 2);
   assign round_seen = after_refpb ? $past(ref_round_q, 1) : $past(ref_round_q, 2);
   assign quiet_owed = ~round_seen & ~$past(pair_work, 4);
-  assign prev_close = $past(slot_own && (slot_op == MDC_OP_PRE));
+  assign same_refresh = open_valid_q && (open_pair_q == pair);
 
   a_pair_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_step && !$past(ref_lock_q) && !prev_close && (quiet_owed != 8'd0) |-> quiet_owed[pair])
+      first_step && !$past(ref_lock_q) && !same_refresh && (quiet_owed != 8'd0) |-> quiet_owed[pair])
   else $error("per-bank refresh of pair %0d with queued work while pairs %b were quiet", pair, quiet_owed);
 
   c_pair_quiet :
   cover property (@(posedge clk) disable iff (!rst_n)
-      first_step && !$past(ref_lock_q) && !prev_close && (quiet_owed != 8'd0) &&
+      first_step && !$past(ref_lock_q) && !same_refresh && (quiet_owed != 8'd0) &&
       ($past(pair_work, 4) != 8'd0));
+
+  // REFPB of a refresh whose steps went out apart
+  c_pair_split :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      first_step && (slot_op == MDC_OP_REFPB) && same_refresh &&
+      !$past(slot_own && (slot_op == MDC_OP_PRE)));
 
 endmodule
 

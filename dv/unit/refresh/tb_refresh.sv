@@ -466,6 +466,9 @@ module tb_refresh;
   int     n_dir_meet;
   int     n_dir_revoke;
   int     n_dir_short;
+  bit     dm_long_window;
+  int     n_dir_long;
+  longint dm_long_debt;
 
   function automatic int dm_interval();
     int e;
@@ -548,7 +551,8 @@ module tb_refresh;
   // Limits and the deadline cycle of a forced refresh
   always @(negedge clk) begin
     if (directed && rst_n) begin
-      if (dm_debt > dm_limit())
+      if (dm_long_window && !ref_prep_req && dm_debt < dm_limit()) dm_long_window = 1'b0;
+      if (dm_debt > dm_limit() && !dm_long_window)
         fail($sformatf("debt %0d past the postponement limit %0d", dm_debt, dm_limit()));
       if (!per_bank && dm_debt < -pullin)
         fail($sformatf("debt %0d past the pull-in limit -%0d", dm_debt, pullin));
@@ -854,10 +858,22 @@ module tb_refresh;
     return close;
   endfunction
 
+  // Window rows: each requested length (the field plus one) within the debt
+  // span, and within the age deadline less one interval per pair and one
+  // for the due at which the window opens in per-bank mode
+  function automatic bit window_over(int field);
+    int wanted;
+    int pp;
+    wanted = field + 1;
+    pp = int'(cfg_ref0[REF_POSTPONE_LSB+:4]);
+    if (wanted > pp + int'(cfg_ref0[REF_PULLIN_LSB+:4])) return 1'b1;
+    if (cfg_ctrl[CTRL_REF_PB]) return wanted + 9 > 8 * (pp + 1);
+    return wanted > pp;
+  endfunction
+
   function automatic bit unmet_expected();
     longint len;
     int need;
-    int span;
     len = short_interval();
     if (cfg_ctrl[CTRL_REF_PB]) begin
       need = ((tset_tpbr2pbr > tset_trppb) ? int'(tset_tpbr2pbr) : int'(tset_trppb)) + 8;
@@ -866,11 +882,10 @@ module tb_refresh;
     end else begin
       need = int'(tset_trfcab) + int'(tset_trpab) + 8;
     end
-    span = int'(cfg_ref0[REF_POSTPONE_LSB+:4]) + int'(cfg_ref0[REF_PULLIN_LSB+:4]);
     return cfg_ctrl[CTRL_REF_EN] && ((len < longint'(need)) ||
-        (int'(cfg_maint_win[WIN_SWITCH_LSB+:8]) > span) ||
-        (int'(cfg_maint_win[WIN_TRAIN_LSB+:8]) + 1 > span) ||
-        (int'(cfg_maint_win[WIN_UPD_LSB+:8]) + 1 > span));
+        window_over(int'(cfg_maint_win[WIN_SWITCH_LSB+:8])) ||
+        window_over(int'(cfg_maint_win[WIN_TRAIN_LSB+:8])) ||
+        window_over(int'(cfg_maint_win[WIN_UPD_LSB+:8])));
   endfunction
 
   always @(posedge clk) begin
@@ -1174,14 +1189,19 @@ module tb_refresh;
   // condition is likely
   task automatic draw_condition();
     int span;
-    span = int'(cfg_ref0[REF_POSTPONE_LSB+:4]) + int'(cfg_ref0[REF_PULLIN_LSB+:4]);
+    int pp;
+    pp = int'(cfg_ref0[REF_POSTPONE_LSB+:4]);
+    span = pp + int'(cfg_ref0[REF_PULLIN_LSB+:4]);
+    if (per_bank && 8 * pp - 1 < span) span = 8 * pp - 1;
+    if (!per_bank && pp < span) span = pp;
+    if (span < 0) span = 0;
     tset_trfcab   = 12'($urandom_range(700, 20));
     tset_trfcpb   = 12'($urandom_range(900, 20));
     tset_trpab    = 8'($urandom_range(40, 2));
     tset_trppb    = 8'($urandom_range(40, 2));
     tset_tpbr2pbr = 8'($urandom_range(150, 2));
     cfg_maint_win = 32'd0;
-    cfg_maint_win[WIN_SWITCH_LSB+:8] = 8'($urandom_range(span + 1));
+    cfg_maint_win[WIN_SWITCH_LSB+:8] = 8'($urandom_range(span));
     cfg_maint_win[WIN_TRAIN_LSB+:8]  = 8'($urandom_range(span));
     cfg_maint_win[WIN_UPD_LSB+:8]    = 8'($urandom_range(span));
   endtask
@@ -1234,8 +1254,9 @@ module tb_refresh;
           if (cyc - prep_start > 20000) fail("ref_prep_done never came");
         end else if (ref_prep_done) begin
           // Headroom restored: debt plus window within POSTPONE, or debt at
-          // -PULLIN
-          if (debt_now() + longint'(prep_win) > postpone + 1 && debt_now() > 1 - pullin)
+          // -PULLIN. Outside the condition a request pays a bounded number
+          // of refreshes and may open short of it.
+          if (!st_ref_unmet && debt_now() + longint'(prep_win) > postpone + 1 && debt_now() > 1 - pullin)
             fail($sformatf(
                  "prep done with debt %0d, window %0d, POSTPONE %0d", debt_now(), prep_win, postpone
                  ));
@@ -1390,6 +1411,7 @@ module tb_refresh;
     cfg_ctrl[CTRL_REF_PB] = pb;
     cfg_ref0 = {16'd0, 8'd4, 4'd2, 4'd3};
     cfg_ref1 = {12'd0, 1'b1, 3'd7, 16'd3};
+    cfg_maint_win = 32'h0001_0101;
     cfg_ref_rate = 32'd0;
     for (int c = 0; c < 8; c++) cfg_ref_rate[4*c+:4] = 4'($urandom_range(8, 2));
     tset_tick   = 12'd6;
@@ -1530,6 +1552,32 @@ module tb_refresh;
     wait_cycles(40);
   endtask
 
+  // A window held for two intervals more than it asked for, as when the
+  // clock manager answers late. The debt may then pass POSTPONE (section
+  // 12.4), and is paid back under the normal rules.
+  task automatic dir_window_long(int width);
+    int n;
+    dir_traffic(1'b1);
+    dir_intervals(int'(postpone) + 2);
+    dir_request_window(dm_limit() - 1, width);
+    ref_prep_open = 1'b1;
+    dm_long_window = 1'b1;
+    dm_long_debt = -100;
+    for (n = 0; n < (width + 2) * dm_len * int'(tset_tick); n++) begin
+      @(negedge clk);
+      if (mreq_valid) fail("refresh request inside a window");
+      if (dm_debt > dm_long_debt) dm_long_debt = dm_debt;
+    end
+    ref_prep_req  = 1'b0;
+    ref_prep_open = 1'b0;
+    for (n = 0; dm_long_window; n++) begin
+      @(negedge clk);
+      if (n > 20 * dm_len * int'(tset_tick)) fail("debt never came back below POSTPONE after a long window");
+    end
+    if (dm_long_debt > dm_limit()) n_dir_long++;
+    wait_cycles(4);
+  endtask
+
   // SRE in the cycle of the due that meets a limit, SRX with a tick
   task automatic dir_self_refresh(longint debt);
     dir_wait_due(debt);
@@ -1578,6 +1626,9 @@ module tb_refresh;
 
     // Short windows at the pull-in limit
     for (int hold = 0; hold < 8; hold++) dir_window_short(hold);
+
+    // Windows held past their length
+    for (int width = 1; width <= 3; width++) dir_window_long(width);
 
     // Self-refresh entry and exit at each limit
     dir_traffic(1'b1);
@@ -1650,6 +1701,162 @@ module tb_refresh;
     dir_intervals(4);
     if (dm_debt_min != -2) fail($sformatf("pull-in reached %0d after the limit was lowered to -2", dm_debt_min));
     $display("RESULT pull-in limit lowered: %0d refresh below the new limit", below);
+  endtask
+
+  // ==========================================================================
+  // Per-bank windows at the window rows
+  // ==========================================================================
+  // Directed per-bank runs keep the last REFPB of every pair, so that the
+  // deadline of section 12.6 is checked across the windows. The check allows
+  // one tick for the tick phase.
+
+  longint pair_last[8];
+  bit     pair_check;
+  longint pair_worst;
+  int     n_pb_window[2];
+  int     n_pb_forced_pre;
+
+  longint refpb_count;
+  int     refpb_pair;
+  bit     refpb_force;
+
+  always @(posedge clk) begin
+    if (!rst_n || !(cfg_ctrl[CTRL_REF_EN] && init_done)) begin
+      for (int p = 0; p < 8; p++) pair_last[p] = cyc;
+    end else if (mreq_grant && (mreq_op == MDC_OP_REFPB)) begin
+      pair_last[mreq_bank[2:0]] = cyc;
+    end
+    if (!rst_n) begin
+      refpb_count = 0;
+    end else if (mreq_grant && (mreq_op == MDC_OP_REFPB)) begin
+      refpb_count++;
+      refpb_pair  = int'(mreq_bank[2:0]);
+      refpb_force = mreq_force;
+    end
+  end
+
+  always @(negedge clk) begin
+    longint limit;
+    if (rst_n && pair_check) begin
+      limit = 8 * (postpone + 1) * longint'(dm_len) * longint'(tset_tick) + longint'(tset_tick);
+      for (int p = 0; p < 8; p++) begin
+        if (cyc - pair_last[p] > pair_worst) pair_worst = cyc - pair_last[p];
+        if (cyc - pair_last[p] > limit)
+          fail($sformatf("pair %0d unrefreshed for %0d cycles, deadline %0d", p, cyc - pair_last[p], limit));
+      end
+    end
+  end
+
+  // An idle per-bank channel with intervals of 90 cycles and tpbR2pbR of 54,
+  // PULLIN 8, and switch windows of field SWITCH_WIN. The requester asks for
+  // the field plus one and holds each window for its programmed length.
+  // Outside the window rows REF_UNMET must be set and every request must
+  // still end; inside them every pair meets its deadline.
+  task automatic dir_pb_window(int pp, int field, bit busy, int windows);
+    bit outside;
+    int wait_len;
+    int hold;
+    int n;
+    disable_engine();
+    @(negedge clk);
+    directed = 1'b1;
+    model_on = 1'b0;
+    per_bank = 1'b1;
+    postpone = pp;
+    pullin = 8;
+    idle_limit = 4;
+    mr4_enable = 1'b0;
+    dm_code_valid = 1'b0;
+    dm_sr = 1'b0;
+    cfg_ctrl = 32'd0;
+    cfg_ctrl[CTRL_REF_PB] = 1'b1;
+    cfg_ref0 = {16'd0, 8'd4, 4'd8, 4'(pp)};
+    cfg_ref1 = 32'd0;
+    tset_tick = 12'd30;
+    tset_refipb = 12'd3;
+    tset_refiab = 12'd24;
+    tset_tpbr2pbr = 8'd54;
+    tset_trppb = 8'd10;
+    tset_trfcpb = 12'd100;
+    tset_tras = 8'd20;
+    tset_trtp = 8'd4;
+    tset_twtp = 8'd10;
+    tset_trdaact = 8'd20;
+    tset_twraact = 8'd24;
+    cfg_maint_win = {24'd0, 8'(field)};
+    refab_gap = 2;
+    refpb_gap = 54;
+    grant_unforced = 1'b0;
+    dir_sync = 1'b0;
+    @(negedge clk);
+    cfg_ctrl[CTRL_REF_EN] = 1'b1;
+    outside = unmet_expected();
+    dir_traffic(busy);
+    wait_cycles(UNMET_SETTLE + 8);
+    if (st_ref_unmet !== outside)
+      fail($sformatf("REF_UNMET %0d with POSTPONE %0d and SWITCH_WIN %0d, %0d expected", st_ref_unmet, pp, field,
+                     outside));
+    pair_worst = 0;
+    pair_check = !outside;
+    for (int w = 0; w < windows; w++) begin
+      wait_len = $urandom_range(8 * (pp + 1) * 90);
+      wait_cycles(wait_len);
+      @(negedge clk);
+      ref_prep_win = 8'(field + 1);
+      ref_prep_req = 1'b1;
+      for (n = 0; !ref_prep_done; n++) begin
+        @(negedge clk);
+        if (n > 64 * 90) fail($sformatf("headroom request of %0d intervals never ended (POSTPONE %0d)", field + 1, pp));
+      end
+      ref_prep_open = 1'b1;
+      hold = field * 90;
+      for (n = 0; n < hold; n++) begin
+        @(negedge clk);
+        if (mreq_valid) fail("refresh request inside a window");
+      end
+      ref_prep_req  = 1'b0;
+      ref_prep_open = 1'b0;
+      n_pb_window[outside]++;
+    end
+    wait_cycles(8 * (pp + 1) * 90);
+    pair_check = 1'b0;
+    $display("RESULT per-bank windows POSTPONE %0d SWITCH_WIN %0d %s: %0d windows, REF_UNMET %0d, longest pair age %0d cycles",
+             pp, field, busy ? "busy" : "idle", windows, st_ref_unmet, pair_worst);
+  endtask
+
+  // A forced precharge paid for headroom is granted in the cycle in which
+  // the window request falls (a retraining that yields to a switch). Its
+  // refresh must still follow, forced, on the same pair. The debt is 0, so
+  // only the window request forces the precharge.
+  task automatic dir_forced_pre_drop();
+    int n;
+    int pair;
+    longint count;
+    dir_traffic(1'b0);
+    dir_intervals(int'(postpone + pullin) + 2);
+    dir_traffic(1'b1);
+    dir_wait_due(-1);
+    bank_tbl = 16'hFFFF;
+    wait_cycles(3);
+    @(negedge clk);
+    ref_prep_win = 8'(postpone + 1);
+    ref_prep_req = 1'b1;
+    for (n = 0; !(slot_valid && slot_maint && (slot_op == MDC_OP_PRE)); n++) begin
+      @(negedge clk);
+      if (n > 2000) fail("no forced precharge for the headroom");
+    end
+    pair = int'(slot_bank[2:0]);
+    ref_prep_req = 1'b0;
+    count = refpb_count;
+    for (n = 0; refpb_count == count; n++) begin
+      @(negedge clk);
+      if (n > 40) fail($sformatf("forced precharge of pair %0d not followed by its REFPB", pair));
+    end
+    if (refpb_pair != pair || !refpb_force)
+      fail($sformatf("forced precharge of pair %0d followed by REFPB of pair %0d, force %0d", pair, refpb_pair,
+                     refpb_force));
+    n_pb_forced_pre++;
+    wait_cycles(20);
   endtask
 
   initial begin
@@ -1799,11 +2006,25 @@ module tb_refresh;
       dir_meet();
       if (pb == 0) dir_join();
       if (pb == 0) dir_pullin_lower();
+      if (pb == 1) for (int k = 0; k < 4; k++) dir_forced_pre_drop();
     end
+    $display("RESULT forced headroom precharges kept to their REFPB after the request fell %0d", n_pb_forced_pre);
+    if (n_pb_forced_pre == 0) fail("no forced precharge outlived its window request");
+
+    // Per-bank switch windows outside the window rows, and at their edge
+    dir_pb_window(0, 5, 1'b0, 4);
+    dir_pb_window(1, 7, 1'b0, 4);
+    dir_pb_window(1, 6, 1'b0, 6);
+    dir_pb_window(1, 6, 1'b1, 6);
+    dir_pb_window(2, 9, 1'b1, 6);
+    if (n_pb_window[0] == 0 || n_pb_window[1] == 0)
+      fail("per-bank windows were not run on both sides of the window rows");
     $display("RESULT directed forced %0d met %0d withdrawn %0d", n_dir_force, n_dir_meet, n_dir_revoke);
     if (n_dir_force == 0) fail("no refresh at the postponement limit was timed");
     if (n_dir_revoke == 0) fail("no window lost its room while it waited to open");
     if (n_dir_short == 0) fail("no short window at the pull-in limit was run");
+    $display("RESULT windows held past their length with the debt past POSTPONE %0d", n_dir_long);
+    if (n_dir_long == 0) fail("no window held past its length took the debt past POSTPONE");
     disable_engine();
     directed = 1'b0;
 

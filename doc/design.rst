@@ -1016,7 +1016,26 @@ REFAB or an MRR the engine makes no request until the four cycles have
 passed.
 
 A pull-in whose PRE was granted and whose request then stopped for traffic
-releases its pair, so the next refresh chooses from the queue again.
+releases its pair, so the next refresh chooses from the queue again. A
+forced PRE is different. Its grant sets the force lock
+(``ref_force_lock_q``) in both modes, and the lock keeps the next steps of
+that refresh forced until its REFPB or REFAB is granted, even when the force
+that closed the banks has dropped (the window request that paid for headroom
+has ended, or the other channel's request has moved on). The lock is not
+applied in the grant cycle of a REFPB, where the step after it is built.
+
+A headroom request pays refreshes at their deadline until the debt plus the
+requested length (``ref_prep_win``) is at most POSTPONE or the debt is at
+-PULLIN, and until no pair would reach its age deadline inside the window.
+The channel forms the requested length of a switch as SWITCH_WIN + 1,
+saturating at 255, and the calibration manager does the same for TRAIN_WIN
+and UPD_WIN. Inside the window rows of the programming condition (Interface
+Specification, section 12.8) the age payment ends after at most two rounds
+of pairs, because eight forced REFPB commands take less than eight
+intervals. Outside them it may never end (with POSTPONE 0, for example), so
+``ref_prep_paid_q`` counts the refreshes granted for the request, and while
+STATUS.REF_UNMET is 1 the engine stops paying at 16 and shows the headroom
+as restored.
 
 6.6 Aligned all-bank refresh
 ----------------------------

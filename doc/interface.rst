@@ -1969,12 +1969,19 @@ until its REFPB goes out, the pair of a refresh does not change.
 -----------------------------
 
 Before a set-point switch, a retraining window or a PHY update window, the
-engine issues refreshes until the debt plus the window length of MAINT_WIN
-(SWITCH_WIN, TRAIN_WIN or UPD_WIN, in refreshes of the current mode) is at
-most POSTPONE, or the debt has reached -PULLIN. Usually that needs no
-refresh. For an update or a retraining the calibration manager asks for one
-refresh more than its MAINT_WIN field. Before self-refresh entry the
+engine issues refreshes until the debt plus the requested length is at most
+POSTPONE, or the debt has reached -PULLIN. Usually that needs no refresh.
+The requested length is one refresh more than the MAINT_WIN field of the
+window (SWITCH_WIN, TRAIN_WIN or UPD_WIN, in refreshes of the current mode),
+or 255 for a field of 255, because a refresh can fall due between the
+headroom and the opening of the window. Before self-refresh entry the
 power-state manager asks for POSTPONE+1 (section 12.6).
+
+A pair, or in all-bank mode every bank, whose age in dues plus the requested
+length would reach its deadline of section 12.2 is refreshed before the
+window as well. Outside the programming condition of section 12.8 a request
+pays at most 16 refreshes and the engine then shows the headroom as
+restored, so every request ends.
 
 The headroom must still hold in the cycle in which the window opens. The
 window of a switch opens with its PREA, an update window with
@@ -2154,14 +2161,23 @@ Mode        Row
 =========== ====================================================================
 All-bank    L >= tRFCab + tRPab + 8
 Per-bank    L >= max(tpbR2pbR, Cpb) + 8 and 8 * L >= tRFCpb
-Both        MAINT_WIN.SWITCH_WIN <= POSTPONE + PULLIN
-Both        MAINT_WIN.TRAIN_WIN + 1 <= POSTPONE + PULLIN
-Both        MAINT_WIN.UPD_WIN + 1 <= POSTPONE + PULLIN
+Both        W <= POSTPONE + PULLIN
+All-bank    W <= POSTPONE
+Per-bank    W + 9 <= 8 * (POSTPONE + 1)
 =========== ====================================================================
 
-The window rows follow from section 12.4, because headroom is paid at most
-down to -PULLIN, and an update or retraining asks for one refresh more than
-its field. The all-bank row also holds for aligned refreshes. A REFAB waits
+W stands for each of MAINT_WIN.SWITCH_WIN + 1, MAINT_WIN.TRAIN_WIN + 1 and
+MAINT_WIN.UPD_WIN + 1, the lengths requested before the windows (section
+12.4), and every window row must hold for all three. The first row follows
+because headroom is paid at most down to -PULLIN. The other two keep the
+window inside the age deadline of the banks. A window opens at most one
+interval after the last refresh of a bank, so in all-bank mode the window and
+the REFAB after it fit in POSTPONE+1 intervals. In per-bank mode every pair
+may have been refreshed just before the window, and the eight REFPB commands
+after it take up to eight intervals, one each by the per-bank row. With one
+interval more for the due at which the window opens, a headroom request also
+ends once every pair has been refreshed. With POSTPONE at 0 no window fits
+in per-bank mode. The all-bank row also holds for aligned refreshes. A REFAB waits
 for the other channel only while that channel closes its banks or leaves
 power-down, never for tRFCab of a REFAB that the other channel issued alone
 or for its tXSR, because that channel cannot join then (section 12.7).

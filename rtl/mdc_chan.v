@@ -224,7 +224,20 @@ module mdc_chan (
   wire             pwr_active;
   wire             cal_hold;
 
-  assign mreq_valid = {seq_mreq_valid, pwr_mreq_valid, cal_mreq_valid, ref_mreq_valid};
+  // Refresh ahead of calibration at a deadline
+  // A refresh at its deadline keeps every calibration command out of the
+  // scheduler until it has gone out, so that a ZQ calibration due again
+  // before its last one ended cannot hold off a paired REFAB for good. A
+  // joined REFAB is at its deadline once the other channel's refresh is and
+  // this channel can join it. The refresh may go out between ZQS and ZQL,
+  // because no timing rule ties either of them to a refresh.
+  wire cfg_ref_pb = cfg_ctrl[CTRL_REF_PB];
+  wire ref_dead = cfg_ref_pb ? ref_mreq_force :
+      (ref_ab_force || (ref_pair_force && ref_ab_join_ok));
+  wire ref_first = ref_mreq_want && ref_dead;
+  wire cal_mreq_offer = cal_mreq_valid && !ref_first;
+
+  assign mreq_valid = {seq_mreq_valid, pwr_mreq_valid, cal_mreq_offer, ref_mreq_valid};
   assign mreq_op    = {seq_mreq_op, pwr_mreq_op, cal_mreq_op, ref_mreq_op};
   assign mreq_bank  = {seq_mreq_bank, pwr_mreq_bank, cal_mreq_bank, ref_mreq_bank};
   assign mreq_mra   = {seq_mreq_mra, pwr_mreq_mra, cal_mreq_mra, ref_mreq_mra};
@@ -594,7 +607,9 @@ module mdc_chan (
   // Ready is withheld while another requester of the channel holds a request,
   // because its grant in the ready cycle would make the REFAB of the go cycle
   // illegal on this channel alone. Nothing else is granted in a ready cycle,
-  // as the hold masks traffic and every bank is closed.
+  // as the hold masks traffic and every bank is closed. A calibration request
+  // withheld behind a refresh at its deadline cannot be granted, so it does
+  // not count.
   wire ref_ab_ready_pre;
   reg ref_ab_ready_q;
 
@@ -606,7 +621,7 @@ module mdc_chan (
   wire pwr_slot = slot_valid_req && slot_maint_req && (slot_mreq_req == MREQ_POWER);
   wire ref_pwr_awake = pwr_active || (pwr_ref_prep_req && !pwr_slot);
 
-  wire ref_ab_other = cal_mreq_valid || pwr_mreq_valid || seq_mreq_valid;
+  wire ref_ab_other = cal_mreq_offer || pwr_mreq_valid || seq_mreq_valid;
   assign ref_ab_ready = ref_ab_ready_pre && tm_refab_ok && !ref_ab_other;
 
   always @(posedge clk or negedge rst_n) begin

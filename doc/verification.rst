@@ -996,6 +996,9 @@ refpb_closeout_deadline  The same under traffic with the refresh at its deadline
 split_pullin_apart       Lone REFABs of two idle channels pulling in                  passing
 split_join_pd            Joined REFAB pair around power-down entry                    passing
 ubound_wtr               Service bound under write trains below tWTR_L                passing
+urgent_head              Urgent display read to a missed row heads its bank           failing
+rd_mrr_rwin0             MR4 reads among RD commands with RWIN 0, no bursts meeting   failing
+mrw_after_pre            First MRW of a switch held by tRPpb of an earlier PRE        failing
 ======================== ============================================================ ========
 
 The loop tests cover findings P1 and P3 of the review of the pick-loop plan

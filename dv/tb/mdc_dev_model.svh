@@ -258,7 +258,7 @@ class mdc_dev_model;
     int unsigned   v = ca_cycles(c.op, s);
     case (c.op)
       MDC_OP_ACT: v = max2(v, max2(max2(s.trcd, s.tras), max2(max2(s.trc, s.trrd), s.tfaw)));
-      MDC_OP_RD: v = max2(v, max2(max2(max2(s.tccdl, s.tccds), max2(s.trtw, s.trtp)), s.rwin + 1));
+      MDC_OP_RD: v = max2(v, max2(max2(max2(s.tccdl, s.tccds), max2(s.trtw, s.trtp)), s.read_spacing()));
       MDC_OP_WR, MDC_OP_MWR:
       v = max2(v, max2(max2(max2(s.tccdl, s.tccds), max2(s.tccdmw, s.twtp)), max2(s.twtrl, s.twtrs)));
       MDC_OP_PRE, MDC_OP_PREA: v = max2(v, max2(max2(s.trppb, s.trpab), s.tppd));
@@ -267,7 +267,7 @@ class mdc_dev_model;
         v = max2(v, max2(max2(s.trfcpb, s.tpbr2pbr), s.tpbr2act));
         if (refpb_faw) v = max2(v, max2(s.trrd, s.tfaw));
       end
-      MDC_OP_MRW, MDC_OP_MRR: v = max2(v, max2(max2(s.tmrw, s.tmrd), s.rwin + 1));
+      MDC_OP_MRW, MDC_OP_MRR: v = max2(v, max2(max2(s.tmrw, s.tmrd), s.read_spacing()));
       MDC_OP_PDE: v = max2(v, s.tcke);
       MDC_OP_PDX: v = max2(v, s.txp);
       MDC_OP_SRE: v = max2(v, s.tsr);
@@ -401,9 +401,9 @@ class mdc_dev_model;
     if (a.op == MDC_OP_PREA && b.op == MDC_OP_PDE) design_floor(a, "own PREA");
     if (is_pre(a.op) && is_pre(b.op)) rule(a, b, s.tppd, "tPPD");
 
-    // Read windows of the PHY must not overlap
+    // Read windows and bursts of the PHY must not overlap
     if ((a.op == MDC_OP_RD || a.op == MDC_OP_MRR) && (b.op == MDC_OP_RD || b.op == MDC_OP_MRR))
-      rule(a, b, s.rwin + 1, "read spacing");
+      rule(a, b, s.read_spacing(), "read spacing");
 
     // Column to column
     if (a.op == MDC_OP_RD && b.op == MDC_OP_RD) rule(a, b, group ? s.tccdl : s.tccds, group ? "tCCD_L" : "tCCD_S");

@@ -189,6 +189,11 @@ module mdc_phy_model
     upd_pending     = 1'b1;
   endfunction
 
+  // Ends a window held open by a long request at its next cycle
+  function automatic void end_update();
+    upd_count = 0;
+  endfunction
+
   function automatic void request_training(int unsigned length);
     train_cycles  = length;
     train_pending = 1'b1;
@@ -266,6 +271,7 @@ module mdc_phy_model
       longint      earliest = cycle + longint'(s.rdly);
       longint      k_min = 0;
       longint      k_pick;
+      longint      k_fixed = (rd_k_fixed > s.rwin) ? longint'(s.rwin) : longint'(rd_k_fixed);
       r.mrr        = (op == MDC_OP_MRR);
       r.mr_value   = mr_value;
       r.key        = k;
@@ -277,7 +283,7 @@ module mdc_phy_model
       if (rd_k_random)
         k_pick = k_min + longint'($urandom_range(0, (longint'(s.rwin) > k_min) ? int'(longint'(s.rwin) - k_min) : 0));
       else begin
-        k_pick = (rd_k_fixed > s.rwin) ? longint'(s.rwin) : longint'(rd_k_fixed);
+        k_pick = k_fixed;
         if (k_pick < k_min) k_pick = k_min;
       end
       case (fault_next)
@@ -286,8 +292,20 @@ module mdc_phy_model
         default: ;
       endcase
       if (k_pick < k_min) k_pick = k_min;
-      if (k_pick > longint'(s.rwin) && fault_next == FAULT_NONE && faults_done == 0)
-        error("read burst overlap", $sformatf("read of cycle %0d cannot start inside its window", cycle));
+
+      // Bursts that share a cycle of phy_rd_data. A PHY that returns every
+      // burst at one offset cannot move a burst past the one before, and no
+      // PHY can move it out of its window.
+      if (fault_next == FAULT_NONE && faults_done == 0) begin
+        if (k_min > longint'(s.rwin))
+          error("read bursts meet", $sformatf(
+                "%s of cycle %0d cannot start inside its window, the burst before holds phy_rd_data to cycle %0d",
+                mdc_dev_model::op_name(op), cycle, last_beat0 + 1));
+        else if (!rd_k_random && k_min > k_fixed)
+          error("read bursts meet", $sformatf(
+                "%s of cycle %0d at offset %0d shares a cycle with the burst before, which holds phy_rd_data to cycle %0d",
+                mdc_dev_model::op_name(op), cycle, k_fixed, last_beat0 + 1));
+      end
       r.beat0 = earliest + k_pick;
       if (fault_next == FAULT_DROP) begin
         $display("phy%0d cycle %0d: dropping the burst of the read of this cycle", CH, cycle);

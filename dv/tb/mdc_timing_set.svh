@@ -63,6 +63,16 @@ class mdc_timing_set;
   bit          [31:0] words     [     TSET_WORDS];
 
   // --------------------------------------------------------------------------
+  // Derived spacings
+  // --------------------------------------------------------------------------
+  // Two of RD and MRR are at least RWIN+1 cycles apart, and never less than
+  // two, because a burst holds phy_rd_data for two cycles. At RWIN 0 the
+  // window alone would let the bursts of adjacent commands share a cycle.
+  function int unsigned read_spacing();
+    return (rwin + 1 > 2) ? rwin + 1 : 2;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Copy
   // --------------------------------------------------------------------------
   function mdc_timing_set copy();

@@ -316,9 +316,9 @@
         end
         for (int i = mrw - 1; i >= 0 && vt_rv_log[ch][i].at + 255 >= vt_rv_log[ch][mrw].at; i--) begin
           if (vt_rv_log[ch][i].op == MDC_OP_PREA && prea < 0) prea = i;
-          if (vt_rv_log[ch][i].op == MDC_OP_PRE && vt_rv_log[ch][i].at + VT_MP_TRPPB > pre_need) begin
+          if (vt_rv_log[ch][i].op == MDC_OP_PRE && vt_rv_log[ch][i].at + longint'(VT_MP_TRPPB) > pre_need) begin
             pre      = i;
-            pre_need = vt_rv_log[ch][i].at + VT_MP_TRPPB;
+            pre_need = vt_rv_log[ch][i].at + longint'(VT_MP_TRPPB);
           end
         end
         if (prea < 0) begin
@@ -326,7 +326,7 @@
           continue;
         end
         checked++;
-        prea_need = vt_rv_log[ch][prea].at + VT_MP_TRPAB;
+        prea_need = vt_rv_log[ch][prea].at + longint'(VT_MP_TRPAB);
         late      = vt_rv_late(ch, mrw);
         $display("RESULT mrw_after_pre switch %0d: %s; PREA at %0d, last binding PRE at %0d%s", n,
                  vt_rv_text(ch, mrw), vt_rv_log[ch][prea].at, (pre < 0) ? -1 : vt_rv_log[ch][pre].at,

@@ -996,6 +996,11 @@ refpb_closeout_deadline  The same under traffic with the refresh at its deadline
 split_pullin_apart       Lone REFABs of two idle channels pulling in                  passing
 split_join_pd            Joined REFAB pair around power-down entry                    passing
 ubound_wtr               Service bound under write trains below tWTR_L                passing
+pb_switch_window         Per-bank switch whose window outlasts the pairs' ages        not run
+pb_update_window         The same for a PHY update window (UPD_WIN 4)                 not run
+pb_switch_debt           Switch window ending just before a due, offset swept         not run
+ab_ref_vs_zq             All-bank refresh against a ZQ calibration always due         not run
+pb_force_yield           Periodic retraining yielding to a switch, offset swept       not run
 ======================== ============================================================ ========
 
 The loop tests cover findings P1 and P3 of the review of the pick-loop plan

@@ -86,7 +86,8 @@
     if (vt_rw_on && rst_n) begin
       for (int ch = 0; ch < 2; ch++) begin
         if (phy_cmd_valid[ch]) begin
-          bit [4:0] op = phy_cmd_op[5*ch+:5];
+          bit [4:0] op;
+          op = phy_cmd_op[5*ch+:5];
           if (op == MDC_OP_REFPB) begin
             vt_rw_refpb_n[ch]++;
             vt_rw_refpb_t[ch] = vt_cycle;
@@ -499,8 +500,8 @@
       bit     clean;
       tick       = vt_rw_tick(vt_ts[vt_fw_active]);
       trained    = vt_rw_train_t[0];
-      earliest   = trained + longint'((VT_RW_YIELD_PERIOD - 1) * tick);
-      latest     = trained + longint'(VT_RW_YIELD_PERIOD * tick) + 2;
+      earliest   = trained + longint'(VT_RW_YIELD_PERIOD - 1) * longint'(tick);
+      latest     = trained + longint'(VT_RW_YIELD_PERIOD) * longint'(tick) + 2;
       wait_after = r % 8;
       while (vt_cycle < latest) @(posedge clk);
       clean = vt_rw_refpb_t[0] < earliest;

@@ -999,6 +999,11 @@ ubound_wtr               Service bound under write trains below tWTR_L          
 urgent_head              Urgent display read to a missed row heads its bank           failing
 rd_mrr_rwin0             MR4 reads among RD commands with RWIN 0, no bursts meeting   failing
 mrw_after_pre            First MRW of a switch held by tRPpb of an earlier PRE        failing
+pb_switch_window         Per-bank switch whose window outlasts the pairs' ages        not run
+pb_update_window         The same for a PHY update window (UPD_WIN 4)                 not run
+pb_switch_debt           Switch window ending just before a due, offset swept         not run
+ab_ref_vs_zq             All-bank refresh against a ZQ calibration always due         not run
+pb_force_yield           Periodic retraining yielding to a switch, offset swept       not run
 ======================== ============================================================ ========
 
 The loop tests cover findings P1 and P3 of the review of the pick-loop plan

@@ -856,6 +856,7 @@
   `include "mdc_tests_split.svh"
   `include "mdc_tests_ubound.svh"
   `include "mdc_tests_cmd.svh"
+  `include "mdc_tests_refwin.svh"
 
   // ==========================================================================
   // Dispatch

@@ -996,6 +996,11 @@ refpb_closeout_deadline  The same under traffic with the refresh at its deadline
 split_pullin_apart       Lone REFABs of two idle channels pulling in                  passing
 split_join_pd            Joined REFAB pair around power-down entry                    passing
 ubound_wtr               Service bound under write trains below tWTR_L                passing
+clkm_late_ack            Clock manager answering 4,000 cycles late in a switch        not run
+ref_unmet_tail           Per-bank debt paid after REF_UNMET falls at a switch         not run
+starve_rewrite           Service bound of a write queued across a lower STARVE        not run
+pair_quiet_gap           Per-bank refresh with an empty slot before its REFPB         not run
+pde_after_pullin         Power-down entry bound after the pull-ins that follow SRX    not run
 ======================== ============================================================ ========
 
 The loop tests cover findings P1 and P3 of the review of the pick-loop plan

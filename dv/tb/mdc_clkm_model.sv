@@ -17,7 +17,8 @@ module mdc_clkm_model (
   // With random_delays set, every request waits a delay drawn from
   // min_delay to max_delay cycles before clkm_ack rises. Otherwise it waits
   // switch_delay + lock_delay cycles, whose default sum is the longest
-  // random delay.
+  // random delay. A late_delay above 0 replaces the delay of the next
+  // request only, and is then cleared.
   int unsigned       period_ps             [4] = '{1667, 2500, 5000, 10000};
   int unsigned       current_ps;
   int unsigned       next_ps;
@@ -26,6 +27,7 @@ module mdc_clkm_model (
   int unsigned       switch_delay = 4;
   int unsigned       lock_delay = 36;
   int unsigned       release_delay = 0;
+  int unsigned       late_delay = 0;
   bit                random_delays = 1'b1;
   bit                fatal_on_error = 1'b1;
   int                errors;
@@ -103,6 +105,10 @@ module mdc_clkm_model (
         if (clkm_ack) error("request while ack still high");
         busy  = 1'b1;
         count = random_delays ? int'($urandom_range(max_delay, min_delay)) : int'(switch_delay + lock_delay);
+        if (late_delay != 0) begin
+          count      = int'(late_delay);
+          late_delay = 0;
+        end
         delays.push_back(count);
       end
       if (clkm_req && req_q && clkm_fsp != fsp_q) error("clkm_fsp changed during a request");

@@ -855,6 +855,7 @@
   `include "mdc_tests_refrow.svh"
   `include "mdc_tests_split.svh"
   `include "mdc_tests_ubound.svh"
+  `include "mdc_tests_chk.svh"
 
   // ==========================================================================
   // Dispatch

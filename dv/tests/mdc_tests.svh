@@ -857,6 +857,7 @@
   `include "mdc_tests_ubound.svh"
   `include "mdc_tests_cmd.svh"
   `include "mdc_tests_refwin.svh"
+  `include "mdc_tests_chk.svh"
 
   // ==========================================================================
   // Dispatch

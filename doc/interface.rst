@@ -57,9 +57,11 @@ Write pool                      68      Pending write chunks per channel
 1.2 Port sizes
 --------------
 
-The four AXI ports have the sizes below. A transaction slot is held from
-address acceptance until the last response beat. Each port has one read
-buffer and one write buffer per channel, and their sizes count chunks.
+The four AXI ports have the sizes below. A read slot is held from address
+acceptance until the last beat of the read enters the four-entry R output
+queue of the port, and a write slot until its response enters the B output
+register. Each port has one read buffer and one write buffer per channel, and
+their sizes count chunks.
 
 ====== ================== ====== ===== ====== ====== ======== ========
 Port   Master             Data   Data  Read   Write  Read     Write
@@ -248,8 +250,9 @@ clkm_req                                   0
 irq                                        0
 ========================================== ===================================
 
-The first cycle in which ``rst_n`` is high is the first cycle after reset. In
-that cycle the block behaves as follows:
+The first cycle after reset is the cycle after the first rising edge of
+``clk`` at which ``rst_n`` is high. In that cycle the block behaves as
+follows:
 
 - APB accesses complete normally and read the reset values.
 - ``arready`` and ``awready`` of every port are high, so an address can be
@@ -345,10 +348,12 @@ specified.
 
 An RD or MRR at cycle n expects beat 0 on ``phy_rd_valid`` at cycle n+RDLY+k,
 where 0 <= k <= RWIN, and beat 1 in the cycle right after beat 0. RDLY and
-RWIN come from the active timing set. The cycles n+RDLY to n+RDLY+RWIN are the
-read window of that command. The PHY returns bursts in command order and
-carries no tag. For an MRR the 8-bit operand is in bits [7:0] of beat 0, and
-the rest of the burst is ignored. Beat 0 of a chunk read holds bytes 0 to 15.
+RWIN come from the active timing set. The PHY returns every burst at one
+offset k while the active set is unchanged. The cycles n+RDLY to n+RDLY+RWIN
+are the read window of that command. The PHY returns bursts in command order
+and carries no tag. For an MRR the 8-bit operand is in bits [7:0] of beat 0,
+and the rest of the burst is ignored. Beat 0 of a chunk read holds bytes 0 to
+15.
 
 The controller keeps consecutive RD and MRR commands of a channel at least
 RWIN+1 cycles apart, so read windows never overlap. A dropped burst can
@@ -704,6 +709,11 @@ still go out later by design only in the following cases:
   before it (a column command right after the ACT of its bank, or an ACT right
   after the PRE of its bank). It goes out no earlier than two cycles after that
   command. At the top set point every such spacing is already at least 2.
+- The command is a PRE to a bank right after a column command to that bank.
+  It goes out no earlier than three cycles after the column command, because
+  the head of the bank is refilled only from state that includes the column
+  command (section 11.1). Where tRTP or tWTP is 3 or more, as at the top set
+  point, this costs nothing.
 - The command comes from a maintenance requester whose previous command was
   in the slot in the cycle before (the requester sees its grant in the slot
   register, Design Description, section 6). Two commands of one requester are
@@ -759,7 +769,8 @@ cycle the switch or initialization finishes, so it copies exactly the shadow
 values that were present when COMMIT was written. Sets of the same write that
 are not held are committed at once.
 
-The active copy changes only in two places. Initialization loads it from the
+The active copy changes only in two places. Before initialization loads it,
+every field of the active copy is 0. Initialization loads it from the
 committed copy of CTRL.BOOT_FSP, and a switch loads it from the committed copy
 of its target in one cycle (the swap). A commit of the active set therefore
 changes its committed copy but not the active copy, which is reloaded at the
@@ -1183,8 +1194,10 @@ address A uses lane A mod the port width in bytes).
 The block splits each transaction into chunks in beat order. A chunk is the
 32-byte aligned region that holds a beat, and consecutive beats in the same
 region share one chunk. A new chunk starts whenever a beat falls in another
-region than the beat before it. Every beat of a FIXED burst is a chunk of its
-own. A WRAP burst can therefore visit one region twice, as two chunks.
+region than the beat before it. A WRAP burst can therefore visit one region
+twice, as two chunks. A FIXED burst is one chunk. Its write beats are merged
+in beat order into one write command, and every beat of a FIXED read returns
+the data of one RD.
 
 AxLOCK, AxCACHE, AxPROT and AxQOS are ignored. An exclusive access is served
 as a normal access and answered OKAY, never EXOKAY.
@@ -1199,6 +1212,7 @@ exactly when its strobe is set and its lane lies in the beat container, and
 every other byte of memory is left unchanged. A chunk whose 32 byte strobes
 are all set is written with WR, and any other chunk is written with MWR. A
 chunk with no strobe set is still issued, as an MWR that masks every byte.
+The order of such an MWR against other accesses to its chunk is free.
 
 7.3 Read data
 -------------
@@ -1252,11 +1266,13 @@ after the B handshake of a write is ordered after that write (section 8).
 ----------------
 
 ``arready`` and ``awready`` are high while the port has a free read or write
-transaction slot (section 1.2). ``wready`` is low while the write buffer of
-the channel that the current chunk maps to is full. Accepted requests are
-never dropped. Backpressure on ``rready`` or ``bready`` holds the response
-and, once the read buffers fill, the reads of that port, but it never blocks
-another port.
+transaction slot (section 1.2). Because a slot is freed when its response
+enters the output stage, a port with ``rready`` or ``bready`` held low
+accepts up to four reads and one write more than its slot counts. ``wready``
+is low while the write buffer of the channel that the current chunk maps to
+is full. Accepted requests are never dropped. Backpressure on ``rready`` or
+``bready`` holds the response and, once the read buffers fill, the reads of
+that port, but it never blocks another port.
 
 7.7 Pending work
 ----------------
@@ -1338,8 +1354,12 @@ requests can meet on one chunk.
      - Either order, chosen per chunk. Every read accepted after both B responses sees the same final value, that of the later-ordered write.
    * - Writes to different bytes of one chunk
      - Both take effect.
-   * - FIXED write with several beats
-     - The beats take effect in beat order.
+   * - Write chunk with no strobe set, against any other access to the chunk
+     - Order free. Its MWR writes no byte (section 7.2).
+   * - FIXED burst with several beats
+     - The write beats are merged in beat order into one WR or MWR, so the
+       bytes of a later beat win. Every beat of a read returns the data of one
+       RD.
 
 A read that is concurrent with several writes returns, per chunk, the value
 after some prefix of that chunk's write order, consistent with the rules
@@ -1756,7 +1776,8 @@ starved entry of its bank to its column command.
 
     T = TXQ_CFG.STARVE + (1 + k + w) * U + W + 64
 
-The terms k, w and W are defined as follows.
+For an entry queued across a write of STARVE, T uses the larger of the old
+and the new value. The terms k, w and W are defined as follows.
 
 - k is the number of entries that entered the queue before the entry and
   were still queued in the cycle the entry reached STARVE, counting those of
@@ -1862,16 +1883,17 @@ its own length in ticks. The tick therefore departs from time only by the
 rounding at each change of TICK and by the stop after a load by
 initialization, both given above.
 
-With CTRL.REF_PB at 0 the engine issues
-REFAB, and one refresh falls due every floor(REFIAB * E / 4) ticks. With
-REF_PB at 1 it issues REFPB, and one falls due every floor(REFIPB * E / 4)
-ticks. E is the REF_RATE multiplier of the current refresh-rate code (section
-12.5). It is 4 while REF1.MR4_EN is 0 and before the first valid MR4 result.
-A new code sets the length of every interval that starts at a due whose tick
-is counted five or more cycles after the cycle in which beat 0 of its MR4
-result is on ``phy_rd_valid``. The five cycles are the input register and the
-beat 1 capture of the read path (section 4.3), the result register, and the
-code and interval registers of the engine.
+With CTRL.REF_PB at 0 the engine issues REFAB, and one refresh falls due every
+floor(REFIAB * E / 4) ticks. With REF_PB at 1 it issues REFPB, and one falls
+due every floor(REFIPB * E / 4) ticks. E is the REF_RATE multiplier of the
+current refresh-rate code (section 12.5). It is 4 while REF1.MR4_EN is 0 and
+before the first valid MR4 result. A swap sets the length of every interval
+that starts at a due after it, and the running interval keeps its length. A
+new code sets the length of every interval that starts at a due whose tick is
+counted five or more cycles after the cycle in which beat 0 of its MR4 result
+is on ``phy_rd_valid``. The five cycles are the input register and the beat 1
+capture of the read path (section 4.3), the result register, and the code and
+interval registers of the engine.
 
 12.2 Postponement and pull-in
 -----------------------------
@@ -1891,14 +1913,20 @@ REF0.IDLE wait. In every other case the channel is under traffic. A channel
 between two queue entries, with a chunk still waiting at a port or read data
 still returning, therefore keeps postponing.
 
-When the debt reaches POSTPONE, or when a bank approaches the deadline of
-section 12.6, the refresh request reaches its deadline. Column commands and
-ACTs to its banks are then masked, its PRE or PREA ignores the row-hit rule,
-and the refresh goes out as soon as its banks are closed and the timing rules
-allow (an aligned all-bank refresh one cycle later, section 12.7). The engine
-compares the debt with its limits in the cycle in which the debt changes, so
-the request that reaches its deadline through the debt is presented three
-cycles after the tick at which the refresh fell due.
+When the debt reaches POSTPONE, or when banks are forced by age, the refresh
+request reaches its deadline. The age of a pair counts the dues since its last
+refresh. In per-bank mode a pair is forced once its age, plus the number of
+pairs still owed in the round that are at least as old (itself included),
+reaches 8 x (POSTPONE+1). It is forced one due earlier while the next due
+forces a refresh through the debt. In all-bank mode the banks are forced once
+their age reaches POSTPONE. A pair of age 0 is forced one due later. Column
+commands and ACTs to the banks of the request are then masked, its PRE or PREA
+ignores the row-hit rule, and the refresh goes out as soon as its banks are
+closed and the timing rules allow (an aligned all-bank refresh one cycle
+later, section 12.7). The engine compares the debt with its limits in the
+cycle in which the debt changes, so the request that reaches its deadline
+through the debt is presented three cycles after the tick at which the refresh
+fell due.
 
 The debt never exceeds POSTPONE, or 1 while POSTPONE is 0, because a refresh
 is owed from its due tick until it goes out. A refresh never takes the debt
@@ -2020,7 +2048,8 @@ While REF1.MR4_EN is 1, the engine reads mode register 4 with MRR every
 REF1.MR4_PERIOD ticks. The refresh-rate code is OP[2:0] of the result. It is
 stored in TEMP_STATUS and selects the multiplier of REF_RATE. A code at or
 above REF1.TEMP_CODE sets IRQ_STATUS.TEMP_CHn. A result that is discarded by
-out-of-step recovery is ignored and the code is kept.
+out-of-step recovery is ignored and the code is kept. A due MR4 read that has
+not issued when the next falls due is merged with it.
 
 12.6 Self-refresh and deadlines
 -------------------------------
@@ -2203,7 +2232,12 @@ missed, and the controller does the following:
 
 The engine evaluates the condition once every 14 cycles, so STATUS.REF_UNMET
 follows a change of the programmed values or of the active set within 30
-cycles. A deadline check may be relaxed only while STATUS.REF_UNMET is 1.
+cycles. The active copy is all 0 until initialization loads it (section 5.5),
+so with REF_EN set before INIT_START both STATUS.REF_UNMET and
+STATUS.PROG_UNMET read 1, and their interrupts are set, until the boot set is
+loaded. After REF_UNMET falls, the debt left from outside the condition is
+paid under the normal rules, and the limits of section 12.6 hold again from
+the first cycle in which the debt is below POSTPONE.
 
 The rows above guarantee deadlines and say nothing of traffic. Close to them
 a forced refresh can close a row before its column command, and queued reads
@@ -2740,7 +2774,8 @@ under the following conditions from cycle c+1 on:
 - no urgent display read is pending, and the entry is allowed at the current
   ``axi2_urgency`` by PWR1,
 - the refresh debt is at most 0 in the cycle in which the idle time reaches
-  the threshold of the entry,
+  the threshold of the entry, and the debt is at -PULLIN, or REF0.IDLE is
+  not below the threshold, when the idle time reaches it,
 - W is shorter than the refresh interval L of section 12.8 and than
   CAL0.PERIOD and REF1.MR4_PERIOD ticks, so that each of R, Z and M below
   arises at most once.

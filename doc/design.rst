@@ -1358,9 +1358,7 @@ The run ``mdc_pick_loop`` is marked place-only in ``syn/pnr_runs.txt``, so
 ``rtl/mdc.f``) holds a scheduler at full depth and the timing engine, with
 the slot and legality nets between them as in the channel and every other
 port registered, so that the pick loop of section 2.1 is timed after
-placement. From the channel synthesis it should come to about 87,000 cells
-(54,700 in the scheduler, 25,200 in the engine and about 6,450 port flops)
-and 6,450 data ports. It has not been run.
+placement.
 
 The design is far over 40,000 cells, so it is laid out unit by unit, and a
 unit instantiated inside a run's module is laid out with it. Every module of
@@ -1381,87 +1379,14 @@ pins on about 740 cells, so its die is set by its pins, and it is laid out at
 (``SKIP_CTS_REPAIR_TIMING``), because the port delays are moved onto the
 clock tree only after clock-tree synthesis (section 9.1).
 
-The runs below were made with ``make pnr RUNS=<run>`` on a shared
-eight-core machine with 24 GB. Slack is in picoseconds at 600 MHz, setup at
-the slow corner (WC) and hold at the fast corner (BC). ``make pnr-report``
-gives the other corners, the total negative slack, the wall time and the
-peak memory of each run. The ``mdc_fsp_seq``, ``mdc_calib`` and
-``mdc_phy_if`` rows were laid out from the RTL of commit 60ada62 under the constraints of section
-9.1, with ``NUM_CORES=2``, one layout at a time. The other rows were made
-earlier under the former constraints (the insertion spread taken over both
-corners, 50 ps of hold uncertainty), all but ``mdc_qos_arb`` from the RTL
-of commit 32cf2e0, two at a time with ``NUM_CORES=3``.
-
-==================  ==================  ==========  =====  ========  =======  ===  ======  ======
-Run                 Module              Parameters  Cells  Setup WC  Hold BC  DRC  Routed  Result
-==================  ==================  ==========  =====  ========  =======  ===  ======  ======
-``mdc_power``       ``mdc_power``       none          813     309.7     14.2    0  yes     pass
-``mdc_fsp_seq``     ``mdc_fsp_seq``     none        1,169     404.2     17.4    0  yes     pass
-``mdc_calib``       ``mdc_calib``       none        1,166     353.1     16.0    0  yes     pass
-``mdc_port_bresp``  ``mdc_port_bresp``  none        2,776     625.4     15.0    0  yes     pass
-``mdc_qos_arb``     ``mdc_qos_arb``     none        2,937     103.0     14.7    0  yes     pass
-``mdc_addr_map``    ``mdc_addr_map``    none        3,169     328.3     12.6    0  yes     pass
-``mdc_port_split``  ``mdc_port_split``  none        4,252     352.2     15.3    0  yes     pass
-``mdc_phy_if``      ``mdc_phy_if``      none        9,872     243.3     14.6    0  yes     pass
-==================  ==================  ==========  =====  ========  =======  ===  ======  ======
-
-``mdc_fsp_seq`` (``make pnr RUNS=mdc_fsp_seq``) took 9 minutes of flow
-steps, peaked at 1.4 GB and has 27.5 ps of hold slack at WC and 506.8 ps of
-setup slack at BC. ``mdc_calib`` (``make pnr RUNS=mdc_calib``) took 7
-minutes, peaked at 1.2 GB and has 25.2 ps of hold slack at WC and 483.0 ps
-of setup slack at BC. ``mdc_phy_if`` (``make pnr RUNS=mdc_phy_if``) took 1 h 29 min
-and peaked at 3.3 GB. It has 27.1 ps of hold slack at WC and 426.1 ps of
-setup slack at BC, and all 10,280 signal nets are routed. Hold repair in global routing
-inserted 65 buffers for 73 endpoints. On the extracted final layout the
-register clocks arrive between 148.0 and 176.9 ps at WC and between 82.3 and
-99.5 ps at BC, a spread of 29.0 and 17.2 ps, inside the 35.6 ps that the
-port delays allow for after clock-tree synthesis. An earlier run of the
-unchanged unit under the former constraints stopped in global routing when
-hold repair reached the flow's buffer limit (worst hold -331 ps on the
-launch register), and missed setup by 166.4 ps after clock-tree synthesis on
-the path from the ``oos_train_done`` input. In this run that path had
-1,023 ps of setup slack after clock-tree synthesis.
-
-The rows made under the former constraints are not comparable with the
-``mdc_phy_if`` row on their port paths. The former method timed output
-setup against a flop outside clocked later than any register of the unit,
-and input setup with the spread over both corners, so a combinational path
-from an input to an output, such as the grant path of ``mdc_qos_arb``, has
-less setup slack under the present constraints than its row shows. Those
-runs were not repeated. ``mdc_port_bresp`` was laid out before the port
-delays were moved onto the clock tree at all, and was timed again on its
-extracted layout (``syn/reset_timing.tcl`` without repair) with 420.7 ps of
-setup slack at WC and 15.0 ps of hold slack at BC. The ``mdc_qos_arb`` row
-is a later run on the changed arbiter of section 4, with ``NUM_CORES=2``. It
-took 1 h 0 min and peaked at 2.6 GB, with 55.4 ps of hold slack at WC and
-389.5 ps of setup slack at BC.
-
-On this source ``mdc_hazard_rd4`` (``make pnr RUNS=mdc_hazard_rd4``, 25,366
-cells) passes with 49.3 ps of setup slack at WC and 17.8 ps of hold slack at
-BC, every net routed and no DRC violation, in 2 h 22 min at 8.6 GB.
-``mdc_port_wbuf`` (9,590 cells) routed with no DRC violation and 17.6 ps of
-setup slack at WC, and missed hold at BC by 3.6 ps on a data pin of a
-register-file macro, whose library hold is 50 ps. A second run with 40 ps of
-hold margin stopped in global routing at the flow's hold-repair buffer limit
-(1,965 buffers, three macro data pins left at +22.9 ps), so the first run's
-figures stand and the margin was taken out of ``syn/config.mk`` again.
-``mdc_txq_d16`` (``make pnr RUNS=mdc_txq_d16``, 13,651 cells) passes with
-188.7 ps of setup slack at WC and 19.0 ps of hold slack at BC, every net
-routed and no DRC violation, in 1 h 22 min at 4.6 GB. ``mdc_timing``
-(25,575 cells, +14.4 ps estimated after global routing) and ``mdc_sched_d8``
-(23,297 cells, -55.3 ps estimated after global routing) were stopped in
-detailed routing, with 7,885 and 11,644 violations after its first pass, to
-free memory for other builds. The other runs of ``syn/pnr_runs.txt``
-(``mdc_refresh``, ``mdc_rd_return``, ``mdc_port_fe`` and ``mdc_regs``) were
-not run on this source, and ``mdc_power`` has changed since its row was
-made.
-
-Before that change ``mdc_qos_arb`` failed setup by 188.7 ps on its
-combinational path from the queue's accept inputs (``txq_acc_rd``,
-``txq_acc_wr``) through the grant to the insertion outputs (``ins_row``,
-``ins_bslot``), about 17 cell levels between a 30% input budget and a 30%
-output budget. The recovery and removal paths of ``rst_n`` meet
-in every run, with over 900 ps of recovery slack.
+The layout runs are recorded once, in the layout table of the README's
+measured results, with the cells, the setup slack at WC, the hold slack at
+BC, the source and the result of each run. ``make pnr-report`` gives the
+other corners, the total negative slack, the wall time and the peak memory.
+In the run of ``mdc_phy_if`` the register clocks of the extracted layout
+arrive between 148.0 and 176.9 ps at WC and between 82.3 and 99.5 ps at BC,
+a spread of 29.0 and 17.2 ps, inside the 35.6 ps that the port delays allow
+for after clock-tree synthesis (section 9.1).
 
 9.4 Gate-level check
 --------------------

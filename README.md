@@ -125,7 +125,8 @@ The specification is `doc/interface.rst`. The C register header is
 ## Measured results
 
 The figures below were measured by the top-level tests at the top set point
-(600 MHz). Each throughput target is measured with per-bank refresh at the
+(600 MHz). The throughput tests program a read window of two cycles (RWIN 1)
+there. Each throughput target is measured with per-bank refresh at the
 nominal rate and with refresh off, and counts as met only on the refresh-on
 figure. The PHY model returns every read burst of a run at one offset inside
 its read window, as a trained PHY does: at the start of the window in
@@ -188,6 +189,77 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Channel synthesis, ASAP7 slow corner, 600 MHz (`make synth DESIGN=mdc_chan`) | 158,530 cells, worst flop-to-flop slack +137.5 ps, on the pick loop; -209.2 ps from inputs timed 500 ps into the cycle (see known issues) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | not run on this source; 676,060 cells and -550.9 ps on an earlier source, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
+Outside CI the random top-level tests were also run on seeds 3 to 28.
+`top-fsp_all_pairs`, `top-fsp_ref_headroom` and `top-fsp_train_mid_drain`
+passed seeds 1 to 28, the other set-point tests passed their listed seeds,
+and the AXI, reset, QoS, soak and urgent-display tests passed every seed run.
+
+### Layout runs
+
+`make pnr` lays out one run per line of `syn/pnr_runs.txt`. A run passes
+with every net routed, no DRC violation of the router and no negative setup
+or hold slack at the slow (WC) and fast (BC) corners, with `rst_n` timed,
+under the constraints of the Design Description, section 9.1 (20 ps of hold
+uncertainty, the port delays' insertion spread taken inside each corner).
+The table below is the one record of the layout runs. Slack is in
+picoseconds, setup at WC and hold at BC. Source is the commit whose RTL was
+laid out, or "earlier source" for a unit that has changed since a run whose
+commit was not recorded.
+
+| Make target | Cells | Setup WC | Hold BC | Source | Result |
+|---|---|---|---|---|---|
+| `make pnr RUNS=mdc_power` | 839 | 225.2 | 25.9 | earlier source | pass |
+| `make pnr RUNS=mdc_fsp_seq` | 1,169 | 404.2 | 17.4 | 60ada62 | pass |
+| `make pnr RUNS=mdc_calib` | 1,166 | 353.1 | 16.0 | 60ada62 | pass |
+| `make pnr RUNS=mdc_port_bresp` | 2,375 | 494.9 | 19.9 | earlier source | pass |
+| `make pnr RUNS=mdc_qos_arb` | 3,049 | 70.2 | 19.5 | earlier source | pass |
+| `make pnr RUNS=mdc_addr_map` | 2,979 | 381.2 | 18.1 | f444d83 | pass |
+| `make pnr RUNS=mdc_port_split` | 3,881 | 354.1 | 19.7 | f444d83 | pass |
+| `make pnr RUNS=mdc_tick` | 5,119 | 36.1 | 18.9 | f444d83 | pass |
+| `make pnr RUNS=mdc_refresh` | 6,951 | 29.0 | 16.2 | earlier source | pass |
+| `make pnr RUNS=mdc_port_wbuf` | 9,590 | 17.6 | -3.6 | f444d83 | miss |
+| `make pnr RUNS=mdc_phy_if` | 9,872 | 243.3 | 14.6 | 60ada62 | pass |
+| `make pnr RUNS=mdc_hazard_rd4` | 25,366 | 49.3 | 17.8 | f444d83 | pass |
+| `make pnr RUNS=mdc_timing` | 26,011 | 21.0 | 22.5 | f444d83 | pass |
+| `make pnr RUNS=mdc_txq_d16` | 13,651 | 188.7 | 19.0 | f444d83 | pass |
+| `make pnr RUNS=mdc_sched_d8` | 23,297 | -55.3 after global routing | not reached | earlier source | miss |
+| `make pnr RUNS=mdc_rd_return` | 23,702 after synthesis | +109.2 before detailed routing | not reached | f444d83 | miss |
+| `make pnr RUNS=mdc_port_fe` | about 41,000 after synthesis | | | | not run |
+| `make pnr RUNS=mdc_regs` | about 58,000 after synthesis | | | | not run |
+| `make pnr-place RUNS=mdc_pick_loop` (place only) | 110,024 | -458.9 after placement, before timing repair | not reached | earlier source | miss |
+
+The notes below go with the rows.
+
+- The calibration manager has changed since its run. `mdc_refresh` ran on
+  the refresh engine before its progress status and early age force. Its
+  estimate before detailed routing was -8.9 ps, so the margin is thin.
+- `mdc_hazard_rd4` took 2 h 22 min and 8.6 GB at the peak, `mdc_txq_d16`
+  1 h 22 min and 4.6 GB, and `mdc_timing` 56 min and 8.2 GB.
+- `mdc_port_wbuf` routed with no DRC violation and missed hold at BC on a
+  data pin of a register-file macro whose library hold is 50 ps. A second
+  run with 40 ps of hold margin stopped in global routing at the flow's
+  hold-repair buffer limit (1,965 buffers, three macro data pins left at
+  +22.9 ps), so the first run's figures stand, and the margin was taken out
+  again.
+- `mdc_sched_d8` missed after two attempts. Both reached global routing with
+  a setup miss on the heads' pick-order flops (`head_before`) that timing
+  repair did not close: -55.3 ps on the first run, and on the source before
+  the starvation hold of the Interface Specification, section 11.3,
+  -168.1 ps before repair and -51.7 ps after it over 73 endpoints, -55.3 ps
+  at the end of global routing. Each was then stopped in detailed routing to
+  free memory for other builds (the first with 11,644 violations after its
+  first pass).
+- `mdc_rd_return` missed after two attempts. The first stopped at the flow's
+  hold-repair buffer limit under the former constraints. The second repaired
+  hold with 634 buffers, and the first pass of detailed routing ended with
+  6,305 violations. It was stopped in the second pass after 82 minutes.
+- `mdc_pick_loop` holds the scheduler at depth 48 with the timing engine.
+  After placement 696 endpoints fail, on paths from the first stage's
+  per-bank choice to the heads' pick order, not through the slot register.
+  The figure after timing repair was not reached.
+- The port front end and the register block were not run. The channel
+  wrapper and the top level have no run (see Building and testing).
+
 ### Long soak
 
 The long soak runs outside CI as one test per refresh mode, each for 200,000
@@ -220,13 +292,6 @@ The table below gives every run that finished.
 | 4 | `top-soak_long_ab` | 203,897 | passing |
 | 5 | `top-soak_long_ab` | 203,442 | passing |
 
-Before the clock change point was fixed and the device model counted refresh
-time from the clock, `top-soak_long_pb` stopped on the device model's
-pull-in check on seeds 1, 3, 4, 5 and 6 of six, because the model knew the
-engine's tick phase only to within one tick. Before the power-state change,
-with the new device model, seeds 1 to 7 ran without a refresh or timing
-violation and failed only because a channel never entered self-refresh.
-
 ## Known issues
 
 Each line below is a missed target, a failing test, a missing feature or a
@@ -245,8 +310,8 @@ and the gate-level smoke test has not run with the port front end netlists.
   tried on a copy of the design and moved fewer chunks (4,707 and 4,783 on
   seeds 1 and 2), so it was not kept.
 - The port-level monitor of section 12.7 (`mdc_join_mon`, Verification
-  Plan, section 1.3) uses no deadline through bank age, because section
-  12.2 does not say when a bank forces its refresh. It only counts, without
+  Plan, section 1.3) does not apply the force by age of section 12.2, so it
+  uses no deadline through bank age. It only counts, without
   judging, a lone REFAB inside the other channel's wait, and it takes its
   debts from the device model. These can hide a split but never fail a
   legal REFAB. The sequencer checker's section 12.7 assertion is the
@@ -257,47 +322,6 @@ and the gate-level smoke test has not run with the port front end netlists.
   and precharges on different cycles give REFABs on different cycles, which
   section 12.7 allows. `top-split_pullin_apart` gives 138 lone REFABs and 76
   pairs in 99 rounds on seeds 1 and 2, all judged legal by the join monitor.
-  The 264 lone REFABs given here before counted every REFAB, through the
-  testbench fault of `top-split_join_pd` below. The stop of
-  `top-pwr_wake_urgent` on an intermediate version of the power-state change
-  had this pattern; both debts were 0 there, and that version's device model
-  counted them as 1.
-- `top-split_join_pd` failed seed 1 on its own reach count through a
-  testbench fault, fixed in this source. Its case monitor declared the debt
-  and power-state terms with initializers inside an `always` block, which
-  makes them static, so they were set once at time zero from the randomized
-  initial state of the block and never again. Seed 1 therefore never counted
-  the case and seed 2 counted it in every round, with the same commands on
-  both seeds. The terms are now assigned in every cycle. Seeds 1, 2 and 3
-  reach the case in 55 of the 151 offsets per channel and in 56 of the 111
-  under urgency 3, against at least 16 required, and the join monitor finds
-  528 REFAB pairs and no lone REFAB. The rounds now follow one due apart,
-  which takes the run from 369,331 to 254,611 cycles.
-- A sweep of the random top-level tests on seeds 3 to 28 outside CI found,
-  besides the refresh-pairing hang fixed in this source, three testbench
-  faults that stopped set-point tests on some seeds. All three are fixed in
-  this source, and none was a fault of the design. In `top-fsp_all_pairs`
-  (seeds 4 to 8, 10 and 12) an idle channel keeps its idle time across its
-  pull-ins, so it could pass SR_IDLE before it was first quiet and enter
-  self-refresh where the test waited for power-down (Interface
-  Specification, section 15). The rounds that start from power-down now
-  raise SR_IDLE above their wait. The same test checked each MRW of a switch
-  against the MRW before it alone. At set points 2 and 3, where tMRD equals
-  tMRW, a ZQL can go out between two MRWs and hold the next one for tZQLAT
-  (sections 5.3 and 13.1), as on seed 10, so the check now takes the first
-  legal cycle from every command since the MRW before. In
-  `top-fsp_ref_headroom` (seed 8) the random rows of the busy channel let a
-  pair be refreshed early whenever its banks were closed or its work had
-  drained, and the debt stayed at 3 through the wait. Its traffic now keeps
-  one row open in every bank with work queued for every pair, so no refresh
-  goes out before its deadline and the debt reaches POSTPONE within
-  POSTPONE+1 intervals (section 12.2). In `top-fsp_train_mid_drain`
-  (seed 8) the switch was accepted in the blackout of a REFAB that both
-  channels had joined, so it had nothing to drain. The test now writes
-  FSP_SWITCH within a cycle of an RD. After the fixes these three tests
-  passed seeds 1 to 28, and the other tests of the set-point group passed
-  their listed seeds. The AXI, reset, QoS, soak and urgent-display tests
-  passed every seed run.
 - The scheduler pipeline model of `make model` explores only the
   oldest-entry head choice. The row-hit-first choice, the starvation and
   urgency classes, the starvation hold of the batch direction (Interface
@@ -338,67 +362,19 @@ and the gate-level smoke test has not run with the port front end netlists.
   source, gave 676,060 cells and -550.9 ps (earlier -885.9 ps, -1,144.9 ps
   and -1,563.2 ps). Legality from registers, the plan's step that the
   channel figure did not need, is not built, and one bank-group copy of a
-  slot class bit still drives up to 192 pins in the timing engine.
-  After placement (`make pnr-place RUNS=mdc_pick_loop`, the scheduler at
-  depth 48 with the timing engine, 110,024 cells) and before timing repair,
-  the worst slack is -458.9 ps over 696 failing endpoints, on paths from the
-  first stage's per-bank choice to the heads' pick order, not through the
-  slot register. The figure after timing repair was not reached in time.
-- `make pnr` is not complete. Under the present constraints (hold
-  uncertainty 20 ps, the port delays' insertion spread taken inside each
-  corner, Design Description, section 9.1) thirteen runs pass, each with every
-  net routed, no DRC violation and `rst_n` timed. The figures are cells,
-  setup slack at the slow corner and hold slack at the fast corner. On this
-  source: `mdc_addr_map` (`make pnr RUNS=mdc_addr_map`: 2,979 cells,
-  381.2 ps and 18.1 ps), `mdc_port_split` (`make pnr RUNS=mdc_port_split`:
-  3,881 cells, 354.1 ps and 19.7 ps) and `mdc_refresh`
-  (`make pnr RUNS=mdc_refresh`: 6,951 cells, 29.0 ps and 16.2 ps; the
-  estimate before detailed routing was -8.9 ps, so the margin is thin),
-  the last on the refresh engine before its progress status and early age
-  force, and `mdc_tick` (`make pnr RUNS=mdc_tick`: 5,119 cells, 36.1 ps and
-  18.9 ps). On
-  the source before the tick and owed-refresh changes: `mdc_power`
-  (`make pnr RUNS=mdc_power`: 839 cells, 225.2 ps and 25.9 ps),
-  `mdc_port_bresp` (`make pnr RUNS=mdc_port_bresp`: 2,375 cells, 494.9 ps
-  and 19.9 ps) and `mdc_qos_arb` (`make pnr RUNS=mdc_qos_arb`: 3,049 cells,
-  70.2 ps and 19.5 ps). On the source before the refresh, power and port
-  changes of the sets of changes before that: `mdc_phy_if`
-  (`make pnr RUNS=mdc_phy_if`: 9,872 cells, 243.3 ps and 14.6 ps),
-  `mdc_calib` (`make pnr RUNS=mdc_calib`: 1,166 cells, 353.1 ps and 16.0 ps;
-  the calibration manager has changed since) and `mdc_fsp_seq`
-  (`make pnr RUNS=mdc_fsp_seq`: 1,169 cells, 404.2 ps and 17.4 ps).
-  `mdc_rd_return` (23,702 cells after synthesis) misses after two attempts:
-  the first stopped at the flow's hold-repair buffer limit under the former
-  constraints, and the second, on this source, repaired hold with 634
-  buffers and reached +109.2 ps of setup slack before detailed routing, whose
-  first pass ended with 6,305 violations; it was stopped in the second pass
-  after 82 minutes. `mdc_hazard_rd4` stopped once at the hold-repair buffer
-  limit under the former constraints, and on this source passes
-  (`make pnr RUNS=mdc_hazard_rd4`: 25,366 cells, 49.3 ps and 17.8 ps, 2 h 22
-  min, 8.6 GB at the peak). The write buffer
-  (`make pnr RUNS=mdc_port_wbuf`, 9,590 cells) routed with no DRC violation
-  and 17.6 ps of setup slack, but missed hold at the fast corner by 3.6 ps,
-  on a data pin of a register-file macro whose library hold is 50 ps (an
-  earlier run was stopped when other builds filled the machine's memory).
-  A second write-buffer run with 40 ps of hold margin stopped in global
-  routing at the flow's hold-repair buffer limit (1,965 buffers, three macro
-  data pins left at +22.9 ps), so the write buffer misses after two attempts
-  with the first run's figures, and the margin was taken out again. The
-  queue at 16 entries passes on this source (`make pnr RUNS=mdc_txq_d16`:
-  13,651 cells, 188.7 ps and 19.0 ps, 1 h 22 min, 4.6 GB). The timing engine
-  passes on this source (`make pnr RUNS=mdc_timing`: 26,011 cells, 21.0 ps
-  and 22.5 ps, 56 min, 8.2 GB), after a first run was stopped in detailed
-  routing to free memory for other builds. The scheduler at 8 entries
-  (`make pnr RUNS=mdc_sched_d8`, 23,297 cells) misses after two attempts.
-  Both reached global routing with a setup miss on the heads' pick-order
-  flops (`head_before`) that timing repair did not close: -55.3 ps on the
-  first run, and on the source before the starvation hold of section 11.3
-  -168.1 ps before repair and -51.7 ps after
-  it over 73 endpoints, -55.3 ps at the end of global routing. Each was then
-  stopped in detailed routing to free memory for other builds (the first
-  with 11,644 violations after its first pass). The port front end and the register
-  block were not run (about 41,000 and 58,000 cells), and the channel
-  wrapper and top level cannot be laid out on this machine.
+  slot class bit still drives up to 192 pins in the timing engine. The
+  pick loop after placement is in the layout table (Layout runs above).
+- `mdc_port_wbuf` misses hold at the fast corner by 3.6 ps on a
+  register-file macro pin (Layout runs above).
+- `mdc_sched_d8` misses setup on the heads' pick-order flops after two
+  attempts (Layout runs above).
+- `mdc_rd_return` misses after two attempts, both stopped before detailed
+  routing finished (Layout runs above).
+- `mdc_port_fe` and `mdc_regs` have not been laid out (Layout runs above).
+- The pick loop at full scheduler depth (`make pnr-place
+  RUNS=mdc_pick_loop`) misses setup after placement, and its figure after
+  timing repair was not reached (Layout runs above).
+- The channel wrapper and the top level cannot be laid out on this machine.
 - Gate level (`make gate`) was run on netlists synthesized by `make
   gate-netlists` from the RTL at commit 247b622 for twelve units, the port
   front end once per port. Of these only the scheduler has changed since,
@@ -478,7 +454,8 @@ and the gate-level smoke test has not run with the port front end netlists.
 - The mix figure is counted in bytes at the ports over an 8,000-cycle window,
   so read data still held in read buffers at the window's edges moves it by
   up to about 0.6 bytes per cycle.
-- With a read window (RWIN) of 3 or more, reads are spaced RWIN+1 cycles
-  apart, which caps a read stream at 50% of the channel.
+- Reads are spaced RWIN+1 cycles apart, so a read stream is capped at
+  2/(RWIN+1) of the channel from RWIN 2 on: 66.7% at RWIN 2, under the 85%
+  target, and 50% at RWIN 3. The throughput figures were measured at RWIN 1.
 - Only NUM_CH = 2 is built and tested. The STATUS and IRQ layouts have room
   for two channels only.

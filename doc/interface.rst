@@ -795,9 +795,10 @@ The register port is an APB4 completer with zero wait states. Every access
 completes in its first access phase, except a write to the shadow of a held
 timing set (section 5.5), which is stalled with ``apb_pready`` low until the
 held commit has been applied. A write takes effect at the end of its access
-phase. ``apb_pstrb`` selects the bytes that a write changes. A bit that acts
-on a write (CTRL.INIT_START, FSP_SWITCH, COMMIT and CNT_CTRL.CLEAR) acts only
-when ``apb_pstrb[0]`` is 1. ``apb_paddr[1:0]`` is ignored.
+phase. A read returns the register values of the cycle of its setup phase.
+``apb_pstrb`` selects the bytes that a write changes. A bit that acts on a
+write (CTRL.INIT_START, FSP_SWITCH, COMMIT and CNT_CTRL.CLEAR) acts only when
+``apb_pstrb[0]`` is 1. ``apb_paddr[1:0]`` is ignored.
 
 An access completes with ``apb_pslverr`` high, and is otherwise ignored, in
 the following cases. A read that fails returns 0.
@@ -938,27 +939,38 @@ Bits   Field        Access Reset Meaning
 **IRQ_STATUS (0x014) and IRQ_ENABLE (0x018).** Both registers have the bits
 below. A status bit is set by its event whatever the enable holds, and it
 stays set until software writes 1 to it. An event in the same cycle as the
-clearing write leaves the bit set. ``irq`` is high while any bit is set in
-both registers. All bits reset to 0.
+clearing write leaves the bit set. All bits reset to 0.
 
-====== ================ ====================================================
-Bit    Name             Set when
-====== ================ ====================================================
-0      SWITCH_DONE      A switch has finished (SWITCH_BUSY falls)
-1      SWITCH_REFUSED   A write to FSP_SWITCH was refused
-2      INIT_DONE        Initialization has finished (STATUS.INIT_DONE rises)
-3      OOS_CH0          Channel 0 detected an out-of-step read
-4      OOS_CH1          Channel 1 detected an out-of-step read
-5      TEMP_CH0         An MR4 code at or above REF1.TEMP_CODE on channel 0
-6      TEMP_CH1         An MR4 code at or above REF1.TEMP_CODE on channel 1
-7      DECERR           Any port sent a B or R beat with DECERR
-8      SLVERR           Any port sent a B or R beat with SLVERR
-9      TRAIN_DONE       A retraining handshake of either channel finished
-10     REF_UNMET_CH0    STATUS.REF_UNMET of channel 0 rises
-11     REF_UNMET_CH1    STATUS.REF_UNMET of channel 1 rises
-12     PROG_UNMET_CH0   STATUS.PROG_UNMET of channel 0 rises
-13     PROG_UNMET_CH1   STATUS.PROG_UNMET of channel 1 rises
-====== ================ ====================================================
+The table gives for each bit its event and the cycle n in which the event
+sets it. The bit reads 1 from cycle n+1. ``irq`` is high while any bit is set
+in both registers, so it follows an enabled bit from cycle n+1.
+
+====== ================ ========================================================
+Bit    Name             Set in the cycle
+====== ================ ========================================================
+0      SWITCH_DONE      The last cycle of a switch, the last in which
+                        STATUS.SWITCH_BUSY is 1
+1      SWITCH_REFUSED   The access phase of a refused write to FSP_SWITCH
+2      INIT_DONE        The cycle before STATUS.INIT_DONE is first 1
+3      OOS_CH0          The first cycle in which STATUS.OOS of channel 0 is 1,
+                        the cycle after detection (section 4.4)
+4      OOS_CH1          As OOS_CH0, for channel 1
+5      TEMP_CH0         The first cycle in which TEMP_STATUS holds the code of
+                        an MR4 result of channel 0 at or above REF1.TEMP_CODE
+6      TEMP_CH1         As TEMP_CH0, for channel 1
+7      DECERR           The cycle after the handshake of a B or R beat with
+                        DECERR on any port
+8      SLVERR           The cycle after the handshake of a B or R beat with
+                        SLVERR on any port
+9      TRAIN_DONE       The first cycle in which ``phy_train_start`` of either
+                        channel is low after a retraining window
+10     REF_UNMET_CH0    The first cycle in which STATUS.REF_UNMET of channel 0
+                        is 1
+11     REF_UNMET_CH1    As REF_UNMET_CH0, for channel 1
+12     PROG_UNMET_CH0   The first cycle in which STATUS.PROG_UNMET of channel 0
+                        is 1
+13     PROG_UNMET_CH1   As PROG_UNMET_CH0, for channel 1
+====== ================ ========================================================
 
 **CNT_CTRL (0x01C).** Writing 1 to CLEAR sets every event counter of every
 channel to 0. An event in the cycle of the clearing write is not counted.
@@ -1246,8 +1258,8 @@ chunks are still written. A protocol error takes precedence over a decode
 error. A read chunk that is answered during out-of-step recovery returns
 SLVERR with data 0 on its beats (section 4.4).
 
-IRQ_STATUS.SLVERR and IRQ_STATUS.DECERR are set when a B or R beat with that
-response is sent.
+IRQ_STATUS.SLVERR and IRQ_STATUS.DECERR are set in the cycle after the
+handshake of a B or R beat with that response (section 6.3).
 
 7.5 Write response
 ------------------
@@ -2419,7 +2431,9 @@ queues and run under the new set.
 
 1. The request is accepted. STATUS.SWITCH_BUSY and FSP_SWITCH.BUSY are set
    and the target is latched.
-2. New traffic commands stop on both channels.
+2. New traffic commands stop on both channels. With a the cycle of the
+   access phase that accepts the FSP_SWITCH write, a traffic command can go
+   out up to cycle a+2 and no later.
 3. The sequencer waits until every issued write beat has been sent and every
    outstanding read has returned on both channels. It registers the idle
    state of each channel before acting on it, and only idle states sampled
@@ -2462,7 +2476,11 @@ queues and run under the new set.
     that cycle.
 12. With CTRL.TRAIN_EN at 1, both channels are retrained (section 4.8).
 13. SWITCH_BUSY and BUSY clear, IRQ_STATUS.SWITCH_DONE is set and a held
-    commit is applied. Traffic resumes.
+    commit is applied. Traffic resumes. With CTRL.TRAIN_EN at 0, SWITCH_BUSY
+    and BUSY read 0 from cycle s+max(tFC, 6), where s is the swap. With
+    TRAIN_EN at 1 they read 0 from that cycle or from the second cycle after
+    the first cycle in which ``phy_train_start`` of both channels is low again,
+    whichever is later.
 
 The mode-register table and the timing values of the switch come from the
 committed copy of the target, which cannot change during the switch. The
@@ -2556,8 +2574,8 @@ cycle in which ``clkm_ack`` falls at the end of the clock-manager handshake of
 the switch and the swap, so f is also the first cycle after that fall with a
 command on either slot. The count is 0 in cycle a and rises by one in every
 cycle after it, so it is f-a in cycle f. SWITCH_CYC is loaded with that value
-at the rising clock edge that ends cycle f, and a read whose access phase is
-in cycle f+1 or later returns it. The count saturates at 0xFFFF.
+at the rising clock edge that ends cycle f, and a read whose setup phase is in
+cycle f+1 or later returns it (section 6.1). The count saturates at 0xFFFF.
 
 The cycle f can come before or after SWITCH_BUSY falls. A switch that is
 accepted before cycle f of the previous switch restarts the count, and
@@ -2612,7 +2630,8 @@ below on both channels together.
    device writing into FSP 1 or running in it.
 6. ZQS is issued on each channel, and ZQL after tZQCAL.
 7. Once tZQLAT has passed, INIT_BUSY clears, INIT_DONE is set and
-   IRQ_STATUS.INIT_DONE is set.
+   IRQ_STATUS.INIT_DONE is set. With z the cycle of the later of the two ZQL
+   commands, STATUS.INIT_DONE reads 1 from cycle z+tZQLAT+4.
 
 The frequency change of step 2 is not a switch. The device can still hold
 the MR16 value that a reset left (FSP-WR and FSP-OP may differ), and the FSP

@@ -2631,7 +2631,7 @@ below on both channels together.
 6. ZQS is issued on each channel, and ZQL after tZQCAL.
 7. Once tZQLAT has passed, INIT_BUSY clears, INIT_DONE is set and
    IRQ_STATUS.INIT_DONE is set. With z the cycle of the later of the two ZQL
-   commands, STATUS.INIT_DONE reads 1 from cycle z+tZQLAT+4.
+   commands, STATUS.INIT_DONE reads 1 from cycle z+tZQLAT+3.
 
 The frequency change of step 2 is not a switch. The device can still hold
 the MR16 value that a reset left (FSP-WR and FSP-OP may differ), and the FSP

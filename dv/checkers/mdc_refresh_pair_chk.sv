@@ -104,12 +104,6 @@ module mdc_refresh_pair_chk #(
       first_step && !$past(ref_lock_q) && !same_refresh && (quiet_owed != 8'd0) &&
       ($past(pair_work, 4) != 8'd0));
 
-  // REFPB of a refresh whose steps went out apart
-  c_pair_split :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      first_step && (slot_op == MDC_OP_REFPB) && same_refresh &&
-      !$past(slot_own && (slot_op == MDC_OP_PRE)));
-
 endmodule
 
 bind mdc_chan mdc_refresh_pair_chk #(

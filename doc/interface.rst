@@ -356,7 +356,7 @@ and the rest of the burst is ignored. Beat 0 of a chunk read holds bytes 0 to
 15.
 
 The controller keeps consecutive RD and MRR commands of a channel at least
-RWIN+1 cycles apart, so read windows never overlap. A dropped burst can
+max(RWIN+1, 2) cycles apart, so read windows and bursts never overlap. A dropped burst can
 therefore never be taken for the burst of the next read. This spacing is part
 of the timing rules of section 5.3.
 
@@ -1662,7 +1662,9 @@ misses, which have no deadline of their own.
 
 A traffic PRE is not issued to a row while an eligible row hit of the current
 direction is queued for it. Hits of the other direction and hits blocked by a
-dependency do not keep a row open.
+dependency do not keep a row open. The PRE of a head past its starvation limit
+or of an urgent display read head is not held by row hits, because such a head
+is the only head of its bank.
 
 In the bank-group organization (CTRL.BANK16 at 0) two further rules order
 the commands inside classes 4 and 6, because two column commands in a row to
@@ -2277,7 +2279,7 @@ CA occupancy field of 0 counted as 1.
 
 ::
 
-    X     = max(tCCD_L, tWTR_L, tRTW, RWIN + 1, CACOL)
+    X     = max(tCCD_L, tWTR_L, tRTW, RWIN + 1, 2, CACOL)
     tRCD' = max(tRCD, CAACT, 2)
     C     = max(max(tRAS, tRTP, tWTP) + tRPab, tRDA_ACT, tWRA_ACT)
     S     = tRFCab + C + 8
@@ -2465,7 +2467,8 @@ queues and run under the new set.
    channel. No channel therefore opens its switch window while the refresh
    engine of another channel still pays headroom, and no refresh goes out on
    any channel from the first switch PREA until the switch ends.
-7. After tRPab, MRW commands go out on each channel in this order: MR16 with
+7. After tRPab of the PREA and tRPpb of every earlier PRE, MRW commands go
+   out on each channel in this order: MR16 with
    FSP-WR set to the inactive device FSP and FSP-OP to the current one, the
    entries 0 to MRCNT-1 of the mode-register table of the target set, and MR16
    with FSP-WR and FSP-OP both set to the inactive device FSP. Each channel
@@ -2556,7 +2559,7 @@ that its beat 1 can occupy.
 Command                Hold H, the largest of
 ====================== ========================================================
 ACT                    CAACT, tRCD, tRAS, tRC, tRRD, tFAW
-RD                     CACOL, tCCD_L, tCCD_S, tRTW, tRTP, RWIN+1, RDLY+RWIN+2
+RD                     CACOL, tCCD_L, tCCD_S, tRTW, tRTP, RDLY+RWIN+2
 RD with AP             the RD values and tRDA_ACT
 WR, MWR                CACOL, tCCD_L, tCCD_S, tCCDMW, tWTR_L, tWTR_S, tWTP,
                        WDLY+2
@@ -2567,7 +2570,7 @@ REFAB                  CAREF, tRFCab
 REFPB                  CAREF, tRFCpb, tpbR2pbR, tpbR2act, and with
                        CTRL.REFPB_FAW also tRRD and tFAW
 MRW                    CAMR, tMRW, tMRD
-MRR                    CAMR, tMRW, tMRD, RWIN+1, RDLY+RWIN+2
+MRR                    CAMR, tMRW, tMRD, RDLY+RWIN+2
 PDE                    CAOTH, tCKE
 PDX                    CAOTH, tXP
 SRE                    CAOTH, tSR
@@ -2639,7 +2642,8 @@ below on both channels together.
    and no command goes out before max(tFC, 6) cycles have passed, as in step
    11 of section 13.1.
 4. PREA is issued on each channel, as in a switch.
-5. After tRPab, MRW commands go out on each channel: MR16 with operand 0
+5. After tRPab of the PREA and tRPpb of every earlier PRE, MRW commands go
+   out on each channel: MR16 with operand 0
    (FSP-WR and FSP-OP both 0), the entries 0 to MRCNT-1 of the boot set, and
    MR16 with operand 0 again. Each channel steps through these commands on
    its own, as in step 7 of section 13.1.

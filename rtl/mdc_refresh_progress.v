@@ -90,7 +90,7 @@ module mdc_refresh_progress (
           tset_tccdl, tset_twtrl
       ),
       max8(
-          max8(tset_trtw, {4'd0, tset_rwin} + 8'd1), {6'd0, ca_cycles(tset_cacol)})
+          max8(tset_trtw, max8({4'd0, tset_rwin} + 8'd1, 8'd2)), {6'd0, ca_cycles(tset_cacol)})
   );
   wire [7:0] act_to_col = max8(tset_trcd, max8({6'd0, ca_cycles(tset_caact)}, 8'd2));
   wire [7:0] close_last = max8(tset_tras, max8(tset_trtp, tset_twtp));

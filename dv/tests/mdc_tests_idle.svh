@@ -134,7 +134,7 @@
   endfunction
 
   function automatic int vt_id_column_spacing(mdc_timing_set s);
-    int x = vt_id_max(vt_id_max(int'(s.tccdl), int'(s.twtrl)), vt_id_max(int'(s.trtw), int'(s.rwin) + 1));
+    int x = vt_id_max(vt_id_max(int'(s.tccdl), int'(s.twtrl)), vt_id_max(int'(s.trtw), vt_id_max(int'(s.rwin) + 1, 2)));
     return vt_id_max(x, vt_id_max(int'(s.ca_col), 1));
   endfunction
 

@@ -1023,7 +1023,7 @@ module tb_refresh;
     int bmax;
     bmin = int'(cfg_sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W]);
     bmax = int'(cfg_sched0[SCHED_BATCH_MAX_LSB+:SCHED_CNT_W]);
-    p.x = imax(imax(int'(tset_tccdl), int'(tset_twtrl)), imax(imax(int'(tset_trtw), int'(tset_rwin) + 1),
+    p.x = imax(imax(int'(tset_tccdl), int'(tset_twtrl)), imax(imax(int'(tset_trtw), imax(int'(tset_rwin) + 1, 2)),
                                                              ca_count(tset_cacol)));
     p.rcd = imax(int'(tset_trcd), imax(ca_count(tset_caact), 2));
     p.c = imax(imax(imax(int'(tset_tras), int'(tset_trtp)), int'(tset_twtp)) + int'(tset_trpab),

@@ -49,7 +49,12 @@ module mdc_chan_chk (
     input logic        pwr_mreq_valid,
     input logic        pwr_active,
     input logic        pwr_sr_prep,
-    input logic        ref_ab_ready
+    input logic        ref_ab_ready,
+    input logic        cfg_ref_pb,
+    input logic        ref_mreq_force,
+    input logic        ref_ab_force,
+    input logic        ref_pair_force,
+    input logic        ref_ab_join_ok
 );
 
   `include "mdc_defs.vh"
@@ -171,15 +176,29 @@ module mdc_chan_chk (
   c_window_quiet :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(phy_upd_ack || phy_train_start));
 
+  // A refresh at its deadline goes before calibration (Interface
+  // Specification, sections 8.2 and 11.2). A paired REFAB is at its deadline
+  // when either channel's refresh is and this channel can join it.
+  wire ref_at_deadline = ref_mreq_want &&
+      (cfg_ref_pb ? ref_mreq_force : (ref_ab_force || (ref_pair_force && ref_ab_join_ok)));
+
+  a_ref_before_cal :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_at_deadline |-> !mreq_grant[MDC_MREQ_CALIB])
+  else $error("calibration command %0d picked while a refresh at its deadline waited", cal_mreq_op);
+
+  c_ref_before_cal :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_at_deadline && cal_mreq_valid);
+
   // --------------------------------------------------------------------------
   // Ready term of a paired REFAB (Interface Specification, section 12.7)
   // --------------------------------------------------------------------------
   // The power-state manager waiting for self-refresh headroom leaves the
   // channel outside power-down. Its headroom REFAB can be paired, and the
   // other channel then holds its traffic until this one is ready, so a ready
-  // term withheld here stops both channels.
+  // term withheld here stops both channels. A calibration command waits
+  // behind a paired REFAB at its deadline and does not withhold it.
   wire pair_terms = ref_paired && ref_run && !(|sched_bank_open) && !(slot_valid && (slot_op == MDC_OP_ACT)) &&
-      tm_refab_ok && !cal_mreq_valid && !pwr_mreq_valid && !seq_mreq_valid;
+      tm_refab_ok && !(cal_mreq_valid && !ref_at_deadline) && !pwr_mreq_valid && !seq_mreq_valid;
 
   a_pair_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pair_terms && (pwr_active || pwr_sr_prep) |-> ref_ab_ready)
@@ -187,6 +206,9 @@ module mdc_chan_chk (
 
   c_pair_ready_prep :
   cover property (@(posedge clk) disable iff (!rst_n) pair_terms && pwr_sr_prep && ref_ab_ready);
+
+  c_pair_ready_cal :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_ab_ready && cal_mreq_valid);
 
 endmodule
 
@@ -237,5 +259,10 @@ bind mdc_chan mdc_chan_chk u_chan_chk (
     .pwr_mreq_valid (pwr_mreq_valid),
     .pwr_active     (pwr_active),
     .pwr_sr_prep    (u_power.pwr_state_q == u_power.ST_SR_PREP),
-    .ref_ab_ready   (ref_ab_ready)
+    .ref_ab_ready   (ref_ab_ready),
+    .cfg_ref_pb     (cfg_ref_pb),
+    .ref_mreq_force (ref_mreq_force),
+    .ref_ab_force   (ref_ab_force),
+    .ref_pair_force (ref_pair_force),
+    .ref_ab_join_ok (ref_ab_join_ok)
 );

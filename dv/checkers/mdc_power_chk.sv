@@ -304,6 +304,7 @@ module mdc_power_bound_chk (
     input logic              clk,
     input logic              rst_n,
     input logic       [31:0] cfg_ctrl,
+    input logic       [31:0] cfg_ref0,
     input logic       [31:0] cfg_ref1,
     input logic       [31:0] cfg_ref_rate,
     input logic       [31:0] cfg_pwr0,
@@ -380,6 +381,18 @@ module mdc_power_bound_chk (
 
   wire [15:0] pd_idle = cfg_pwr0[15:0];
   wire [15:0] sr_idle = cfg_pwr0[31:16];
+
+  // Pull-in ahead of the entry
+  // An idle channel pulls refreshes in once its idle time passes REF0.IDLE,
+  // until the debt reaches -PULLIN, and the bounds do not count those
+  // refreshes. A bound therefore holds only where the debt is at -PULLIN, or
+  // REF0.IDLE is not below the threshold, when the idle time reaches it. With
+  // CTRL.REF_EN at 0 nothing is pulled in.
+  wire [3:0] ref_pullin = cfg_ref0[REF_PULLIN_LSB+:4];
+  wire [7:0] ref_idle = cfg_ref0[REF_IDLE_LSB+:8];
+  wire pull_done = !cfg_ctrl[CTRL_REF_EN] || (int'(ref_debt) == -int'(ref_pullin));
+  wire pull_sr_ok = (ref_debt <= 0) && (pull_done || ({8'd0, ref_idle} >= sr_idle));
+  wire pull_pd_ok = (ref_debt <= 0) && (pull_done || ({8'd0, ref_idle} >= pd_idle));
   wire sr_allowed = cfg_ctrl[CTRL_SR_EN] && sr_lat_ok;
   wire pd_only = cfg_ctrl[CTRL_PD_EN] && pd_lat_ok && !sr_allowed;
 
@@ -401,8 +414,8 @@ module mdc_power_bound_chk (
   wire restart = (idle_cnt == 16'd0);
   wire slot_sre = slot_valid && (slot_op == MDC_OP_SRE);
   wire slot_pde = slot_valid && (slot_op == MDC_OP_PDE);
-  wire start_sr = armed_sr_q && !run_sr_q && (idle_cnt >= sr_idle) && (ref_debt <= 0);
-  wire start_pd = armed_pd_q && !run_pd_q && (idle_cnt >= pd_idle) && (ref_debt <= 0);
+  wire start_sr = armed_sr_q && !run_sr_q && (idle_cnt >= sr_idle) && pull_sr_ok;
+  wire start_pd = armed_pd_q && !run_pd_q && (idle_cnt >= pd_idle) && pull_pd_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -426,10 +439,10 @@ module mdc_power_bound_chk (
         run_pd_q   <= 1'b0;
       end else begin
         if (!sr_allowed || urgent_pend || !in_scope || slot_sre ||
-            (!run_sr_q && (idle_cnt >= sr_idle) && (ref_debt > 0)))
+            (!run_sr_q && (idle_cnt >= sr_idle) && !pull_sr_ok))
           armed_sr_q <= 1'b0;
         if (!pd_only || urgent_pend || !in_scope || slot_pde ||
-            (!run_pd_q && (idle_cnt >= pd_idle) && (ref_debt > 0)))
+            (!run_pd_q && (idle_cnt >= pd_idle) && !pull_pd_ok))
           armed_pd_q <= 1'b0;
         if (start_sr || start_pd) wait_q <= 1;
         if (start_sr) run_sr_q <= 1'b1;
@@ -465,6 +478,7 @@ bind mdc_chan mdc_power_bound_chk u_power_bound_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .cfg_ctrl    (cfg_ctrl),
+    .cfg_ref0    (cfg_ref0),
     .cfg_ref1    (cfg_ref1),
     .cfg_ref_rate(cfg_ref_rate),
     .cfg_pwr0    (cfg_pwr0),

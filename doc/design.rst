@@ -935,6 +935,16 @@ cycles apart.
 The scheduler keeps ``mreq_grant`` (one bit per requester, picked this cycle)
 and ``pick_*`` as outputs for the bound checkers only. No unit reads them.
 
+The channel withholds the calibration request from the scheduler while a
+refresh of the channel is at its deadline. That is its own request forced by
+the deadline, or in all-bank mode a refresh of the other channel at its
+deadline (``ref_pair_force``) that this channel can join. A ZQS or ZQL then
+waits until the refresh has gone out, so a ZQ calibration that falls due
+again before the last one has ended cannot keep a refresh past its deadline.
+The refresh may go out between ZQS and ZQL, because no timing rule relates
+either of them to a refresh. A ZQL granted before the refresh reached its
+deadline still holds that refresh for tZQLAT.
+
 6.2 Checks made by the scheduler
 --------------------------------
 
@@ -1026,9 +1036,11 @@ level. Each engine sends its request (``ab_want``), whether that request is
 at its deadline (``ab_force``), whether it can join (``ab_join_ok``) and its
 ready term, and receives the same terms of the other channel one cycle
 later. The channel completes the ready term on its way to the top level. It
-adds ``tm_refab_ok`` and clears the term while the calibration, power or
-sequencer request of the channel is valid. Those requests are built from
-registers and the slot broadcast, so the term adds no path through the pick.
+adds ``tm_refab_ok`` and clears the term while the power or sequencer request
+of the channel is valid, or its calibration request is valid and not withheld
+behind a refresh at its deadline (section 6.1). Those requests and the
+deadline terms are built from registers and the slot broadcast, so the term
+adds no path through the pick.
 In a cycle in which the channel is ready, every bank is closed and the hold
 of the engine masks ACTs and column commands, so no command can be granted.
 The REFAB presented in the next cycle is then legal, and as the forced

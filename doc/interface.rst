@@ -725,8 +725,9 @@ still go out later by design only in the following cases:
 - The command is an aligned all-bank refresh (section 12.7). Both REFAB
   commands go out one cycle after the later of the two first legal cycles,
   because the join between the channels is registered on both sides. A
-  cycle in which a calibration, power-state or switch command of either
-  channel waits to go out does not count as legal for the pair.
+  cycle in which a calibration command waits does not count as legal for
+  the pair unless the refresh has reached its deadline. A cycle in which a
+  power-state or switch command of either channel waits never counts.
 - The command is the first of a chunk that has just been inserted into the
   queue. It goes out no earlier than six cycles after the cycle in which the
   chunk is inserted, because the queue takes a new entry through its insertion
@@ -2166,8 +2167,10 @@ the previous cycle. The rule is checked by an assertion in the top-level
 testbench, which fails on any REFAB of one channel without a REFAB of the
 other in the same cycle while both could join one cycle earlier. Because a
 channel is not ready while another of its maintenance commands waits, such a
-command (a ZQ calibration command at its deadline, for example) delays the
-REFAB commands of both channels and never separates them.
+command delays the REFAB commands of both channels and never separates them.
+A calibration command delays them only while no refresh of the pair has
+reached its deadline. At a deadline the calibration command waits for the
+REFAB.
 
 12.8 Programming condition
 --------------------------
@@ -2814,8 +2817,9 @@ under the following conditions from cycle c+1 on:
 - no urgent display read is pending, and the entry is allowed at the current
   ``axi2_urgency`` by PWR1,
 - the refresh debt is at most 0 in the cycle in which the idle time reaches
-  the threshold of the entry, and the debt is at -PULLIN, or REF0.IDLE is
-  not below the threshold, when the idle time reaches it,
+  the threshold of the entry, and with CTRL.REF_EN at 1 the debt is at
+  -PULLIN, or REF0.IDLE is not below the threshold, when the idle time
+  reaches it,
 - W is shorter than the refresh interval L of section 12.8 and than
   CAL0.PERIOD and REF1.MR4_PERIOD ticks, so that each of R, Z and M below
   arises at most once.
@@ -2873,7 +2877,8 @@ last one (the ZQ of initialization counts). The calibration manager places
 it right after a refresh of the channel or in idle time, and at CAL0.LIMIT
 ticks after it fell due the request reaches its deadline. It issues ZQS and,
 after tZQCAL, ZQL. Traffic continues between the two, and no command follows
-ZQL within tZQLAT.
+ZQL within tZQLAT. A refresh can go out between ZQS and ZQL, and a refresh at
+its deadline goes before a waiting ZQS or ZQL.
 
 Before its deadline a ZQS is never requested in a cycle that follows a cycle
 in which the refresh engine or the sequencer had a request pending. A ZQS

@@ -435,7 +435,7 @@
   // ==========================================================================
   // Progress rows of the all-bank programming condition
   // ==========================================================================
-  // One-cycle ticks with POSTPONE 2, PULLIN 1 and UPD_WIN 2, and update
+  // One-cycle ticks with POSTPONE 2, PULLIN 1 and UPD_WIN 1, and update
   // windows on the two channels in turn. The interval is first the all-bank
   // row for reads (228 cycles at the top set point), which is outside the
   // row for reads and writes, so STATUS.PROG_UNMET reads 1 there. Each
@@ -566,7 +566,7 @@
     gap = vt_id_gap(s, row, int'(vt_cfg.ref0[3:0]));
     vt_id_pr_bound = gap + vt_read_latency() + VT_ID_PR_FIXED;
     vt_bring_up();
-    vt_reg_wr(REG_MAINT_WIN, 32'h0002_0103);
+    vt_reg_wr(REG_MAINT_WIN, 32'h0001_0101);
     vt_reg_wr(REG_IRQ_ENABLE, vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0) | vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0 + 1));
     vt_id_reset_monitor();
     vt_id_on = 1'b1;
@@ -709,7 +709,7 @@
     s.refiab = deadline_row;
     vt_ts[0] = s;
     vt_bring_up();
-    vt_reg_wr(REG_MAINT_WIN, 32'h0002_0103);
+    vt_reg_wr(REG_MAINT_WIN, 32'h0001_0101);
     vt_reg_wr(REG_IRQ_ENABLE, vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0) | vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0 + 1));
     vt_id_reset_monitor();
     vt_id_on = 1'b1;

@@ -149,7 +149,7 @@
   // The device models check every deadline throughout.
   //
   // The switch blackout lasts several per-bank intervals here, so SWITCH_WIN
-  // is 10 with POSTPONE and PULLIN at 5, inside the window rows.
+  // is 10 with POSTPONE 6 and PULLIN 5, inside the window rows.
   localparam int        VT_RR_TPBR2PBR = 30;
   localparam int        VT_RR_TFC      = 24;
   localparam bit [31:0] VT_RR_MAINT    = 32'h0001_010A;
@@ -230,7 +230,7 @@
         vt_fail($sformatf("point \"%s\" is not where its place puts it", points[i].what));
 
     vt_cfg.ctrl = vt_id_bit(CTRL_REF_PB);
-    vt_cfg.ref0 = {16'd0, 8'd32, 4'd5, 4'd5};
+    vt_cfg.ref0 = {16'd0, 8'd32, 4'd5, 4'd6};
     s = vt_rr_point(base, points[0]);
     vt_ts[0] = s;
     vt_bring_up();

@@ -113,13 +113,13 @@
     budget   = int'(s.trfcab + s.trpab + 8);
     s.refiab = 2 * budget;
     vt_bring_up();
-    vt_reg_wr(REG_MAINT_WIN, 32'h0002_0101);
+    vt_reg_wr(REG_MAINT_WIN, 32'h0001_0101);
     for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, 1'b0, 2, 1);
     vt_cycles(40);
     vt_reg_rd(REG_STATUS, status);
     if (status[STATUS_REF_UNMET_LSB+:2] != 2'b00)
       vt_fail($sformatf("STATUS.REF_UNMET %0b with the interval at the all-bank row", status[STATUS_REF_UNMET_LSB+:2]));
-    $display("NOTE review_t11: interval %0d cycles, tRFCab %0d, tRPab %0d, POSTPONE 2, PULLIN 1, UPD_WIN 2", s.refiab,
+    $display("NOTE review_t11: interval %0d cycles, tRFCab %0d, tRPab %0d, POSTPONE 2, PULLIN 1, UPD_WIN 1", s.refiab,
              s.trfcab, s.trpab);
 
     vt_sg_deadline = '{-1, -1};
@@ -223,7 +223,7 @@
   // ==========================================================================
   // Read progress at the all-bank progress row
   // ==========================================================================
-  // The review_t11 programming (POSTPONE 2, PULLIN 1, UPD_WIN 2, one-cycle
+  // The review_t11 programming (POSTPONE 2, PULLIN 1, UPD_WIN 1, one-cycle
   // ticks) with the interval at exactly the progress row of section 12.8.
   // Update windows on the two channels in turn build up the debt, and each
   // burst of windows is followed by a stretch of twice G without windows.
@@ -305,7 +305,7 @@
     vt_tp_gap = chain * step + 2 * interval;
     s.refiab  = interval;
     vt_bring_up();
-    vt_reg_wr(REG_MAINT_WIN, 32'h0002_0101);
+    vt_reg_wr(REG_MAINT_WIN, 32'h0001_0101);
     for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, 1'b0, 2, 1);
     vt_cycles(40);
     vt_reg_rd(REG_STATUS, status);

@@ -140,8 +140,9 @@
     vt_reg_wr(REG_MAINT_WIN, {8'd0, 8'd1, 8'd1, 8'(window)});
     $display("NOTE %s: %s refresh, POSTPONE %0d, PULLIN %0d, shortest interval %0d ps, longest switch %0d ps, SWITCH_WIN %0d",
              vt_name, pb ? "per-bank" : "all-bank", postpone, pullin, interval, vt_tk_switch_ps(), window);
-    if (window > postpone + pullin)
-      vt_fail($sformatf("SWITCH_WIN %0d exceeds POSTPONE + PULLIN %0d (section 12.8)", window, postpone + pullin));
+    if (window + 1 > postpone + pullin || (!pb && window + 1 > postpone) || (pb && window + 10 > 8 * (postpone + 1)))
+      vt_fail($sformatf("SWITCH_WIN %0d outside the window rows at POSTPONE %0d and PULLIN %0d (section 12.8)", window,
+                        postpone, pullin));
     for (int ch = 0; ch < 2; ch++) begin
       vt_dev(ch).mr4_en   = 1'b1;
       vt_dev(ch).ref_rate = VT_TK_RATE;
@@ -270,7 +271,7 @@
     vt_fw_start(0);
 
     // All-bank half, then per-bank after the engine is stopped
-    vt_tk_half(1'b0, 3, 3, targets);
+    vt_tk_half(1'b0, 4, 3, targets);
     for (int ch = 0; ch < 2; ch++) vt_dev(ch).stop_refresh_check("refresh mode change");
     vt_fw_ctrl = vt_fw_ctrl & ~vt_fw_bit(CTRL_REF_EN);
     vt_reg_wr(REG_CTRL, vt_fw_ctrl);

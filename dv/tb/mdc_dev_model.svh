@@ -261,7 +261,8 @@ class mdc_dev_model;
       MDC_OP_RD: v = max2(v, max2(max2(max2(s.tccdl, s.tccds), max2(s.trtw, s.trtp)), s.read_spacing()));
       MDC_OP_WR, MDC_OP_MWR:
       v = max2(v, max2(max2(max2(s.tccdl, s.tccds), max2(s.tccdmw, s.twtp)), max2(s.twtrl, s.twtrs)));
-      MDC_OP_PRE, MDC_OP_PREA: v = max2(v, max2(max2(s.trppb, s.trpab), s.tppd));
+      MDC_OP_PRE: v = max2(v, max2(s.trppb, s.tppd));
+      MDC_OP_PREA: v = max2(v, max2(s.trpab, s.tppd));
       MDC_OP_REFAB: v = max2(v, s.trfcab);
       MDC_OP_REFPB: begin
         v = max2(v, max2(max2(s.trfcpb, s.tpbr2pbr), s.tpbr2act));

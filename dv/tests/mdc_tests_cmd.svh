@@ -253,11 +253,18 @@
   // ==========================================================================
   // With tRPpb at 60 cycles and tRPab at 4 in both sets, a PRE in the cycles
   // before the switch PREA holds the first MRW longer than the PREA does
-  // (Interface Specification, section 5.3, and section 13.1, step 7). Each
-  // switch is written in the cycle after a PRE on either channel, under
-  // per-bank refresh and open-page traffic. The first MRW of every channel
-  // must wait tRPpb of every PRE before it and go out on its first legal
-  // cycle. The case counts first MRWs bound by a PRE rather than the PREA.
+  // (Interface Specification, section 5.3, and section 13.1, step 7). Random
+  // traffic runs under per-bank refresh and the open page policy between
+  // switches. Before each switch the traffic drains and the idle channels
+  // pull refreshes in to -PULLIN, so that no headroom refresh is paid before
+  // the switch PREA (section 12.4). A read then opens a row of one bank on
+  // both channels, and a read to another row of that bank needs a PRE. The
+  // switch is written in the cycle after the first such PRE on either
+  // channel. Nothing is in flight then, so the switch PREA follows within a
+  // few cycles, and the ACT of the second read waits for the switch. The
+  // first MRW of every channel must wait tRPpb of every PRE before it and go
+  // out on its first legal cycle. The case counts first MRWs bound by a PRE
+  // rather than the PREA.
   localparam int VT_MP_SWITCHES  = 6;
   localparam int VT_MP_TRPPB     = 60;
   localparam int VT_MP_TRPAB     = 4;
@@ -266,6 +273,7 @@
   task automatic vt_test_mrw_after_pre();
     int cases = 0;
     int checked = 0;
+    int pullin = int'(vt_cfg.ref0[7:4]);
     for (int sp = 0; sp < 2; sp++) begin
       vt_ts[sp].trppb   = VT_MP_TRPPB;
       vt_ts[sp].trpab   = VT_MP_TRPAB;
@@ -278,13 +286,22 @@
     vt_fw_start(vt_fw_bit(CTRL_REF_EN) | vt_fw_bit(CTRL_REF_PB));
     vt_rv_start();
     vt_co_start();
-    vt_fw_traffic_start();
-    vt_cycles(1000);
-
     for (int k = 0; k < VT_MP_SWITCHES; k++) begin
-      int  target = (k % 2 == 0) ? 1 : 0;
-      int  n = vt_fw_count;
-      bit  found = 1'b0;
+      int          target = (k % 2 == 0) ? 1 : 0;
+      int          n = vt_fw_count;
+      bit          found = 1'b0;
+      bit [3:0]    bank = 4'($urandom_range(15));
+      mdc_addr_map map = get_ref().map;
+      vt_fw_traffic_start();
+      vt_cycles(1000);
+      vt_fw_traffic_stop();
+      vt_wait_idle(100000, "traffic before the switch");
+      for (int w = 0; w < 20000 && (vt_mt_debt(0) > -pullin || vt_mt_debt(1) > -pullin); w++) @(posedge clk);
+      for (int ch = 0; ch < 2; ch++)
+        void'(get_agent(ch).read(6'(k), 32'(map.encode(ch, bank, 16'(200 + 2 * k), 6'($urandom_range(63)))), 0));
+      vt_wait_idle(20000, "row opening read");
+      for (int ch = 0; ch < 2; ch++)
+        void'(get_agent(ch).read(6'(k), 32'(map.encode(ch, bank, 16'(201 + 2 * k), 6'($urandom_range(63)))), 0));
       for (int w = 0; w < 20000 && !found; w++) begin
         @(negedge clk);
         for (int ch = 0; ch < 2; ch++)

@@ -296,14 +296,18 @@
   // ==========================================================================
   // STARVE lowered under a queued write
   // ==========================================================================
-  // A lone write to another row of a bank that a read stream keeps hitting
-  // never heads its bank before its starvation limit (section 11.1). It
-  // waits for longer than the service bound at the new STARVE, and TXQ_CFG
-  // is then written with a lower STARVE. For an entry queued across the write, T of
+  // A read stream and a write stream keep one row of a bank open under the
+  // open page policy. A lone write to another row of that bank is then never
+  // the head of its bank before its starvation limit, because in either
+  // direction a row hit of that direction is queued (section 11.1). Short
+  // batches keep the streams turning (section 11.3). The write waits for
+  // longer than the service bound at the new STARVE, and TXQ_CFG is then
+  // written with a lower STARVE. For an entry queued across the write, T of
   // section 11.6 uses the larger of the two values. Refresh, calibration and
-  // power states are off, so w and W are 0. k is taken from the reads that
-  // were accepted before the write and had not completed 604 cycles after
-  // it, which covers every older entry still queued at either limit.
+  // power states are off, so w and W are 0. k is taken from the stream
+  // entries that were accepted before the write and had not completed 604
+  // cycles after it, which covers every older entry still queued at either
+  // limit.
   bit         vt_ck_stream_on;
   bit  [3:0]  vt_ck_wr_bank;
   bit  [15:0] vt_ck_wr_row;
@@ -320,13 +324,21 @@
         vt_ck_wr_t = vt_cycle;
     end
 
+  // Reads to columns 0 to 31 and writes to columns 32 to 63 of one row, so
+  // that no stream entry depends on another
   task automatic vt_ck_stream(bit [15:0] row);
-    mdc_addr_map map = get_ref().map;
-    int          i = 0;
+    mdc_addr_map  map = get_ref().map;
+    mdc_axi_agent a = get_agent(1);
+    int           i = 0;
+    int           j = 0;
     while (vt_ck_stream_on) begin
-      if (get_agent(1).outstanding() < 16) begin
-        void'(get_agent(1).read(6'(i % 16), 32'(map.encode(0, 4'(3), row, 6'(i % 64))), 0));
+      if (a.ar_q.size() + a.rd_out.size() < 16) begin
+        void'(a.read(6'(i % 16), 32'(map.encode(0, 4'(3), row, 6'(i % 32))), 0));
         i++;
+      end
+      if (a.aw_q.size() + a.wr_out.size() < 12) begin
+        void'(a.write(6'(j % 16), 32'(map.encode(0, 4'(3), row, 6'(32 + j % 32))), 0));
+        j++;
       end
       vt_cycles(2);
     end
@@ -338,6 +350,8 @@
     int          checked = 0;
     mdc_addr_map map;
     vt_cfg.txq_cfg = {16'(old_starve), 16'h2004};
+    vt_cfg.sched0  = 32'h1004_3F3F;
+    vt_cfg.sched1  = 32'h0000_0200;
     vt_bring_up();
     map = get_ref().map;
     for (int r = 0; r < 2; r++) begin
@@ -367,6 +381,8 @@
       while (vt_ck_wr_aw < 0) @(posedge clk);
       foreach (stream.rd_out[i]) older.push_back(stream.rd_out[i]);
       foreach (stream.ar_q[i]) older.push_back(stream.ar_q[i]);
+      foreach (stream.wr_out[i]) older.push_back(stream.wr_out[i]);
+      foreach (stream.aw_q[i]) older.push_back(stream.aw_q[i]);
       vt_cycles(new_starve);
       foreach (older[i]) if (!older[i].done) k++;
       while (vt_cycle < vt_ck_wr_aw + 1200) @(posedge clk);

@@ -417,14 +417,17 @@
   // ==========================================================================
   // Per-bank refresh with one empty slot before its REFPB
   // ==========================================================================
-  // tPPD 1 and tRPpb 2 let a refresh of a pair with both rows open issue PRE,
-  // PRE, an empty slot and REFPB on consecutive cycles. Random single-chunk
-  // traffic leaves rows open in idle pairs and sends new work to a pair at
-  // random moments. A case is counted where the pair had no chunk at the
-  // ports older than 11 cycles at the first PRE, so nothing of it was queued
-  // when the pair was chosen (section 12.3), and a late case where work for
-  // the pair was accepted in the 11 cycles before that PRE. The pair choice
-  // and the rounds are checked by the per-bank monitor of the refresh tests.
+  // tPPD 1 and tRPpb 2 let PRE, PRE, an empty slot and the REFPB of a pair
+  // with both rows open go out on consecutive cycles. The two PREs of the
+  // refresh engine are two cycles apart (section 5.4), so the PRE at t+1 is
+  // a traffic PRE to the other bank of the pair, for work that arrived after
+  // the pair was chosen. Random single-chunk traffic with short gaps leaves
+  // rows open in idle pairs and sends new work to a pair at random moments.
+  // A case is counted where the pair had no chunk at the ports older than 11
+  // cycles at the first PRE, so nothing of it was queued when the pair was
+  // chosen (section 12.3), and a late case where work for the pair was
+  // accepted in the 11 cycles before that PRE. The pair choice and the
+  // rounds are checked by the per-bank monitor of the refresh tests.
   localparam int VT_CK_QUIET = 11;
 
   int vt_ck_gap_cases [2];
@@ -495,10 +498,10 @@
     vt_reg_wr(REG_CTRL, vt_cfg.ctrl | vt_fw_bit(CTRL_SKIP_INIT));
     vt_ck_stream_on = 1'b1;
     fork
-      vt_ck_gap_traffic(0, 0, 40);
-      vt_ck_gap_traffic(1, 1, 40);
-      vt_ck_gap_traffic(3, 0, 60);
-      vt_ck_gap_traffic(3, 1, 60);
+      vt_ck_gap_traffic(0, 0, 16);
+      vt_ck_gap_traffic(1, 1, 16);
+      vt_ck_gap_traffic(3, 0, 24);
+      vt_ck_gap_traffic(3, 1, 24);
     join_none
     vt_cycles(cycles_run);
     vt_ck_stream_on = 1'b0;

@@ -998,7 +998,7 @@ split_join_pd            Joined REFAB pair around power-down entry              
 ubound_wtr               Service bound under write trains below tWTR_L                passing
 urgent_head              Urgent display read to a missed row heads its bank           failing
 rd_mrr_rwin0             MR4 reads among RD commands with RWIN 0, no bursts meeting   failing
-mrw_after_pre            First MRW of a switch held by tRPpb of an earlier PRE        failing
+mrw_after_pre            First MRW of a switch held by tRPpb of an earlier PRE        passing
 pb_switch_window         Per-bank switch whose window outlasts the pairs' ages        not run
 pb_update_window         The same for a PHY update window (UPD_WIN 4)                 not run
 pb_switch_debt           Switch window ending just before a due, offset swept         not run
@@ -1006,8 +1006,8 @@ ab_ref_vs_zq             All-bank refresh against a ZQ calibration always due   
 pb_force_yield           Periodic retraining yielding to a switch, offset swept       not run
 clkm_late_ack            Clock manager answering 4,000 cycles late in a switch        not run
 ref_unmet_tail           Per-bank debt paid after REF_UNMET falls at a switch         not run
-starve_rewrite           Service bound of a write queued across a lower STARVE        not run
-pair_quiet_gap           Per-bank refresh with an empty slot before its REFPB         not run
+starve_rewrite           Service bound of a write queued across a lower STARVE        passing
+pair_quiet_gap           Per-bank refresh with an empty slot before its REFPB         failing
 pde_after_pullin         Power-down entry bound after the pull-ins that follow SRX    not run
 ======================== ============================================================ ========
 

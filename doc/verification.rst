@@ -1004,11 +1004,11 @@ pb_update_window         The same for a PHY update window (UPD_WIN 4)           
 pb_switch_debt           Switch window ending just before a due, offset swept         not run
 ab_ref_vs_zq             All-bank refresh against a ZQ calibration always due         not run
 pb_force_yield           Periodic retraining yielding to a switch, offset swept       not run
-clkm_late_ack            Clock manager answering 4,000 cycles late in a switch        not run
-ref_unmet_tail           Per-bank debt paid after REF_UNMET falls at a switch         not run
+clkm_late_ack            Clock manager answering 4,000 cycles late in a switch        passing
+ref_unmet_tail           Per-bank debt paid after REF_UNMET falls at a switch         failing
 starve_rewrite           Service bound of a write queued across a lower STARVE        not run
 pair_quiet_gap           Per-bank refresh with an empty slot before its REFPB         not run
-pde_after_pullin         Power-down entry bound after the pull-ins that follow SRX    not run
+pde_after_pullin         Power-down entry bound and pull-ins owed at PDE after SRX    passing
 ======================== ============================================================ ========
 
 The loop tests cover findings P1 and P3 of the review of the pick-loop plan

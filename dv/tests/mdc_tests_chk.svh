@@ -16,8 +16,11 @@
   longint   vt_ck_sre     [2];
   longint   vt_ck_srx     [2];
   int       vt_ck_refs    [2];
+  longint   vt_ck_ref_t   [2] [$];
   bit       vt_ck_debt_on;
   bit       vt_ck_gap_on;
+  bit       vt_ck_pullin_arm [2];
+  bit [7:0] vt_ck_pairs      [2];
   int       vt_ck_debt_at [2] [longint];
 
   function automatic void vt_ck_reset();
@@ -28,13 +31,22 @@
       vt_ck_sre[ch]     = -1;
       vt_ck_srx[ch]     = -1;
       vt_ck_refs[ch]    = 0;
+      vt_ck_ref_t[ch].delete();
       vt_ck_debt_at[ch].delete();
+      vt_ck_pullin_arm[ch] = 1'b0;
+      vt_ck_pairs[ch]      = '0;
     end
   endfunction
 
   function automatic void vt_ck_sample();
     for (int ch = 0; ch < 2; ch++) begin
       bit [4:0] op = phy_cmd_valid[ch] ? phy_cmd_op[5*ch+:5] : MDC_OP_NOP;
+      if (vt_ck_pullin_arm[ch] && vt_ck_pairs[ch] == 8'hFF) begin
+        vt_ck_pullin_arm[ch]      = 1'b0;
+        vt_dev(ch).ref_pullin     = 8;
+        $display("NOTE channel %0d: every pair refreshed since the check restarted, pull-in check on at cycle %0d", ch,
+                 vt_cycle);
+      end
       for (int i = 3; i > 0; i--) begin
         vt_ck_op[ch][i]   = vt_ck_op[ch][i-1];
         vt_ck_bank[ch][i] = vt_ck_bank[ch][i-1];
@@ -46,7 +58,11 @@
         MDC_OP_PDE: vt_ck_pde[ch] = vt_cycle;
         MDC_OP_SRE: vt_ck_sre[ch] = vt_cycle;
         MDC_OP_SRX: vt_ck_srx[ch] = vt_cycle;
-        MDC_OP_REFAB, MDC_OP_REFPB: vt_ck_refs[ch]++;
+        MDC_OP_REFAB, MDC_OP_REFPB: begin
+          vt_ck_refs[ch]++;
+          vt_ck_ref_t[ch].push_back(vt_cycle);
+          if (op == MDC_OP_REFPB) vt_ck_pairs[ch][vt_ck_bank[ch][0][2:0]] = 1'b1;
+        end
         default: ;
       endcase
       if (vt_ck_debt_on) vt_ck_debt_at[ch][vt_cycle] = vt_mt_debt(ch);
@@ -55,6 +71,10 @@
   endfunction
 
   always @(posedge clk) if (rst_n && vt_ck_on) vt_ck_sample();
+
+  function automatic longint vt_ck_last_ref(int ch);
+    return (vt_ck_ref_t[ch].size() == 0) ? -1 : vt_ck_ref_t[ch][$];
+  endfunction
 
   function automatic int vt_ck_max(int a, int b);
     return (a > b) ? a : b;
@@ -91,14 +111,17 @@
   // refreshed when the check restarts. While the debt stays above POSTPONE
   // every refresh is at its deadline, so REFAB commands follow each other
   // within S of section 12.8, and the debt must come back below POSTPONE
-  // within that pace.
+  // within that pace. A headroom refresh before the window closes the banks
+  // with a PREA of its own, so the window opens with the last PREA before
+  // the first MRW of the switch, and every refresh from there until the swap
+  // is inside it.
   localparam int VT_CK_LATE_ACK = 4000;
 
   task automatic vt_test_ck_clkm_late_ack();
     int     postpone = 8;
     int     n;
-    int     refs_at_prea [2];
     int     debt_swap    [2];
+    longint opened;
     longint window_end;
     longint resumed      [2];
     vt_cfg.ctrl = vt_fw_bit(CTRL_REF_EN);
@@ -116,8 +139,8 @@
       vt_fw_switch(0, 400000);
       begin
         mdc_timing_set s = vt_ts[3];
-        while (!(vt_fw_count == n + 1 && vt_fw_prea_t[0] >= 0 && vt_fw_prea_t[1] >= 0)) @(posedge clk);
-        for (int ch = 0; ch < 2; ch++) refs_at_prea[ch] = vt_ck_refs[ch];
+        while (!(vt_fw_count == n + 1 && vt_fw_mrw_n[0] > 0 && vt_fw_mrw_n[1] > 0)) @(posedge clk);
+        opened     = (vt_fw_prea_t[0] < vt_fw_prea_t[1]) ? vt_fw_prea_t[0] : vt_fw_prea_t[1];
         window_end = vt_ck_max(int'(vt_fw_prea_t[0]), int'(vt_fw_prea_t[1])) + 1 * vt_ck_interval(s, 1'b0);
         $display("NOTE switch %0d: PREA at cycles %0d and %0d, SWITCH_WIN 1 ends at cycle %0d", n, vt_fw_prea_t[0],
                  vt_fw_prea_t[1], window_end);
@@ -127,11 +150,13 @@
           vt_dev(ch).stop_refresh_check("switch window longer than SWITCH_WIN (section 12.4)");
         while (vt_fw_swap[n] < 0) @(posedge clk);
         for (int ch = 0; ch < 2; ch++) begin
+          int in_window = 0;
           debt_swap[ch] = vt_mt_debt(ch);
           resumed[ch]   = -1;
-          if (vt_ck_refs[ch] != refs_at_prea[ch])
-            vt_fail($sformatf("channel %0d: %0d refreshes inside the switch window (section 12.4)", ch,
-                              vt_ck_refs[ch] - refs_at_prea[ch]));
+          foreach (vt_ck_ref_t[ch][i]) if (vt_ck_ref_t[ch][i] > opened && vt_ck_ref_t[ch][i] < vt_fw_swap[n]) in_window++;
+          if (in_window != 0)
+            vt_fail($sformatf("channel %0d: %0d refreshes inside the switch window from cycle %0d (section 12.4)", ch,
+                              in_window, opened));
         end
         $display("RESULT clkm_late_ack: clock manager answered after %0d cycles, window of %0d cycles from the PREA, debt %0d and %0d at the swap, POSTPONE %0d",
                  u_clkm.delays[$], vt_fw_swap[n] - vt_fw_prea_t[0], debt_swap[0], debt_swap[1], postpone);
@@ -187,8 +212,15 @@
   // clock manager, so the debt is above POSTPONE at the swap. After
   // REF_UNMET falls the debt is paid under the normal rules, and the limits
   // of section 12.6 hold again from the first cycle in which the debt is
-  // below POSTPONE. The device model's check is off while REF_UNMET is 1 and
-  // restarts at that cycle, with every bank counted as refreshed then.
+  // below POSTPONE. The device model's check is off at set point 0, from
+  // the last MRW of each switch to it, and restarts at that cycle with every
+  // bank counted as refreshed then. The engine counts bank ages in dues, and
+  // a due at set point 0 comes every 150 ns, so a pair can reach its age
+  // deadline soon after the swap and its refresh may then take the debt
+  // below -PULLIN (section 12.2). The model cannot see that age after the
+  // restart, so its pull-in check comes on only once every pair of the
+  // channel has been refreshed since then. The late answer (1,200 to 1,800
+  // cycles at set point 0) leaves at least 13 dues in the window.
   task automatic vt_test_ck_ref_unmet_tail();
     int        postpone = 1;
     int        rounds = 5;
@@ -217,7 +249,7 @@
       longint resumed   [2];
       int     refs_then [2];
       vt_cycles(1500 + int'($urandom_range(300)));
-      u_clkm.late_delay = 300 + $urandom_range(300);
+      u_clkm.late_delay = 1200 + $urandom_range(600);
       fork
         vt_fw_switch(3);
         begin
@@ -235,7 +267,9 @@
             for (int ch = 0; ch < 2; ch++)
               if (resumed[ch] < 0 && fell >= 0 && vt_mt_debt(ch) < postpone) begin
                 resumed[ch] = vt_cycle;
-                vt_dev(ch).start_refresh_check($time, 1'b1, postpone, 8);
+                vt_dev(ch).start_refresh_check($time, 1'b1, postpone, -1);
+                vt_ck_pairs[ch]      = '0;
+                vt_ck_pullin_arm[ch] = 1'b1;
               end
           end
         end
@@ -252,7 +286,7 @@
         if (fell < 0 || fell - vt_fw_swap[n] > 30 + 12)
           vt_fail($sformatf("round %0d: STATUS.REF_UNMET did not fall within 30 cycles of the swap", r));
         for (int ch = 0; ch < 2; ch++) begin
-          int bound = int'(s.tfc) + 42 + (debt_swap[ch] + 2) * pace * l / (l - pace);
+          int bound = int'(s.tfc) + 42 + (vt_ck_max(debt_swap[ch], 0) + 2) * pace * l / (l - pace);
           if (debt_swap[ch] > postpone) tails++;
           if (resumed[ch] < 0 || resumed[ch] - vt_fw_swap[n] > longint'(bound))
             vt_fail($sformatf("round %0d channel %0d: debt %0d at the swap not below POSTPONE within %0d cycles", r,
@@ -271,16 +305,24 @@
         end
       end
 
-      // Back to set point 0, outside again
+      // Back to set point 0, outside again. The device model takes the set of
+      // the target at the PHY handshake, and from there bank ages that were
+      // legal at set point 3 are measured against the intervals of set point
+      // 0, which carries no deadline guarantee. The check therefore runs
+      // through the window up to the last MRW of the switch and is off from
+      // there.
       n = vt_fw_count;
       fork
         vt_fw_switch(0);
         begin
-          while (!(vt_fw_count == n + 1 && vt_fw_swap[n] >= 0)) @(posedge clk);
+          while (!(vt_fw_count == n + 1 && vt_fw_prea[0] > 0 && vt_fw_prea[1] > 0 &&
+                   vt_fw_mrw_exp[0].size() == 0 && vt_fw_mrw_exp[1].size() == 0))
+            @(posedge clk);
+          for (int ch = 0; ch < 2; ch++)
+            vt_dev(ch).stop_refresh_check("switch to set point 0, outside the condition (section 12.8)");
+          while (vt_fw_swap[n] < 0) @(posedge clk);
           do vt_ck_ref_unmet(flags); while (flags != 2'b11 && vt_cycle - vt_fw_swap[n] < 200);
           if (flags != 2'b11) vt_fail($sformatf("round %0d: STATUS.REF_UNMET %b back at set point 0", r, flags));
-          for (int ch = 0; ch < 2; ch++)
-            vt_dev(ch).stop_refresh_check("STATUS.REF_UNMET is 1 at set point 0 (section 12.8)");
         end
       join
     end
@@ -501,15 +543,21 @@
   // ==========================================================================
   // Power-down after the pull-ins that follow a self-refresh exit
   // ==========================================================================
-  // Reset REF0 (PULLIN 8, IDLE 32), PD_IDLE 40. After SRX the debt is 0, and
-  // the idle channel pulls in PULLIN refreshes before it is quiet enough for
-  // PDE. The entry bound of section 15.2 holds when the debt is at -PULLIN,
-  // or REF0.IDLE is not below the threshold, when the idle time reaches it.
-  // PWR1 then keeps self-refresh out (wake latency 186 against 32 cycles),
-  // so the bound is the one for power-down. Each round reads after SRX and
-  // again from power-down. The bound is checked wherever its conditions hold
-  // in every cycle in which the idle time can reach PD_IDLE, and otherwise
-  // PDE must still come, with the pull-ins paid.
+  // Reset REF0 (PULLIN 8, IDLE 32), PD_IDLE 40. After SRX the debt is 0,
+  // and with IDLE 32 the engine asks for a pull-in before the idle time
+  // reaches PD_IDLE. The PREA of that pull-in is a command of the engine, so
+  // it ends the idle state of section 12.2 and the request. The channel is
+  // then quiet and may enter power-down with the pull-ins still owed, and it
+  // leaves power-down for them once the engine sees it idle again. The entry
+  // bound of section 15.2 holds when the debt is at -PULLIN, or REF0.IDLE is
+  // not below the threshold, when the idle time reaches it. PWR1 then keeps
+  // self-refresh out (wake latency 186 against 32 cycles), so the bound is
+  // the one for power-down. Each round reads after SRX and again from
+  // power-down. The bound is checked wherever its conditions hold in every
+  // cycle in which the idle time can reach PD_IDLE. Otherwise PDE must still
+  // come, and a channel that entered power-down with pull-ins owed must pay
+  // them and be back in power-down, with the debt at -PULLIN, within 20,000
+  // cycles.
   localparam bit [31:0] VT_CK_PWR0 = {16'd300, 16'd40};
   localparam bit [31:0] VT_CK_PWR1_PD = 32'h0202_0202;
 
@@ -523,6 +571,7 @@
     int            f = int'(s.trpab + s.trfcab) + vt_ck_close_out(s) + 8;
     int            w_pd = d + int'(s.trpab) + 2 * f + 16;
     longint        start;
+    bit            pullin [2] = '{1'b0, 1'b0};
     vt_ck_debt_on = 1'b1;
     for (int ch = 0; ch < 2; ch++) begin
       vt_ck_debt_at[ch].delete();
@@ -553,10 +602,27 @@
         if (vt_ck_pde[ch] - c > longint'(pd_idle + w_pd))
           vt_fail($sformatf("%s: channel %0d PDE %0d cycles after its last traffic command, bound %0d (section 15.2)",
                             what, ch, vt_ck_pde[ch] - c, pd_idle + w_pd));
-      end else if (idle < pd_idle && debt_pde > -8 + 1)
-        vt_fail($sformatf("%s: channel %0d entered power-down with debt %0d while it could pull in (section 12.2)",
-                          what, ch, debt_pde));
+      end else if (idle < pd_idle && debt_pde > -8) begin
+        pullin[ch] = 1'b1;
+      end
     end
+
+    // Pull-ins owed at PDE
+    for (int n = 0; n < 20000; n++) begin
+      bit open = 1'b0;
+      for (int ch = 0; ch < 2; ch++)
+        if (pullin[ch] && !(vt_mt_debt(ch) <= -8 && vt_ck_pde[ch] > vt_ck_last_ref(ch))) open = 1'b1;
+      if (!open) break;
+      @(posedge clk);
+    end
+    for (int ch = 0; ch < 2; ch++)
+      if (pullin[ch]) begin
+        $display("RESULT pde_after_pullin %s channel %0d: entered power-down with pull-ins owed, debt %0d at cycle %0d, last refresh at cycle %0d, last PDE at cycle %0d",
+                 what, ch, vt_mt_debt(ch), vt_cycle, vt_ck_last_ref(ch), vt_ck_pde[ch]);
+        if (!(vt_mt_debt(ch) <= -8 && vt_ck_pde[ch] > vt_ck_last_ref(ch)))
+          vt_fail($sformatf("%s: channel %0d did not pull in to -PULLIN and return to power-down within 20000 cycles (sections 12.2 and 15)",
+                            what, ch));
+      end
   endtask
 
   task automatic vt_test_ck_pde_after_pullin();

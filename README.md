@@ -377,8 +377,8 @@ and the gate-level smoke test has not run with the port front end netlists.
 - The channel wrapper and the top level cannot be laid out on this machine.
 - Gate level (`make gate`) was run on netlists synthesized by `make
   gate-netlists` from the RTL at commit 247b622 for twelve units, the port
-  front end once per port. Of these only the scheduler has changed since,
-  with the starvation hold of section 11.3, and its netlist was not made
+  front end once per port. Of these the scheduler, the timing engine and
+  the refresh engine have changed since, and their netlists were not made
   again. The queue, scheduler, register
   block, tick and port front ends run inside shells that check their
   instances' parameters against the synthesized ones (Design Description,
@@ -454,8 +454,24 @@ and the gate-level smoke test has not run with the port front end netlists.
 - The mix figure is counted in bytes at the ports over an 8,000-cycle window,
   so read data still held in read buffers at the window's edges moves it by
   up to about 0.6 bytes per cycle.
-- Reads are spaced RWIN+1 cycles apart, so a read stream is capped at
-  2/(RWIN+1) of the channel from RWIN 2 on: 66.7% at RWIN 2, under the 85%
-  target, and 50% at RWIN 3. The throughput figures were measured at RWIN 1.
+- Reads are spaced max(RWIN+1, 2) cycles apart, so a read stream is capped
+  at 2/(RWIN+1) of the channel from RWIN 2 on: 66.7% at RWIN 2, under the
+  85% target, and 50% at RWIN 3. The throughput figures were measured at
+  RWIN 1.
+- `top-pair_quiet_gap` fails on its own reach count and is listed in
+  `dv/known_failures.txt`. It looks for a per-bank refresh whose two PRE
+  commands go out on consecutive cycles, with an empty slot before the
+  REFPB, on a pair whose work arrived after the pair was chosen. The refresh
+  engine spaces its own two PRE commands by two cycles, so the case needs a
+  traffic PRE to the other bank of the pair on the cycle after the engine's
+  PRE, which its random traffic did not produce in 60,000 cycles. The pair
+  checker's handling of that case is therefore not run at the top level.
+- Found by reasoning, with no test: with CTRL.ZQ_EN at 1 a ZQL granted just
+  before a refresh reaches its deadline holds that refresh for tZQLAT. The
+  deadline rows of section 12.8 leave room for this only while tZQLAT is
+  well below L (18 cycles against an interval of thousands at the top set
+  point), and STATUS.REF_UNMET has no calibration term, so programming with
+  L close to tRFCab + tRPab + tZQLAT + 8 can miss a deadline without
+  REF_UNMET.
 - Only NUM_CH = 2 is built and tested. The STATUS and IRQ layouts have room
   for two channels only.

@@ -466,6 +466,14 @@ and the gate-level smoke test has not run with the port front end netlists.
   traffic PRE to the other bank of the pair on the cycle after the engine's
   PRE, which its random traffic did not produce in 60,000 cycles. The pair
   checker's handling of that case is therefore not run at the top level.
+- `top-ref_unmet_tail` fails on seeds 1 and 2 and is listed in
+  `dv/known_failures.txt`. Its per-bank engine is outside the programming
+  condition at set point 0 and switches to set point 3, which is inside
+  (REFIPB 18 ticks, 90 cycles, tpbR2pbR 54). Under traffic at set point 3
+  the engine then issues a REFPB every tpbR2pbR for about 1,350 cycles (26
+  against 15 dues), and the device model stops on a debt of -9 against
+  PULLIN 8. Whether the engine keeps a set point 0 interval too long after
+  the swap, or the test's count of dues is wrong, has not been settled.
 - Found by reasoning, with no test: with CTRL.ZQ_EN at 1 a ZQL granted just
   before a refresh reaches its deadline holds that refresh for tZQLAT. The
   deadline rows of section 12.8 leave room for this only while tZQLAT is

@@ -737,7 +737,8 @@ The worst path to an output runs through the decode and masks of one bank in
 13 cells, four of them buffers. The register paths grew because every counter
 now feeds an AND of registered terms in the same cycle. The cell count grew
 with the per-bank decode and the registered terms. Timing after synthesis is
-an estimate, and the engine has not been laid out in this form.
+an estimate. The layout of the engine is recorded in the README (Layout
+runs).
 
 4. Queue insertion
 ==================
@@ -1244,8 +1245,9 @@ Specification, section 7.7.
 The PHY interface unit returns mode-register reads to the maintenance units
 (``mrr_valid``, ``mrr_mreq``, ``mrr_data``, ``mrr_err``). A result with
 ``mrr_err`` set arrived during out-of-step recovery and is discarded. The
-unit keeps consecutive RD and MRR commands RWIN+1 cycles apart through
-``pif_rd_block`` so that read windows never overlap. After an out-of-step
+unit also holds an RD or MRR through ``pif_rd_block`` until RWIN+1 cycles
+after the last one. The timing engine's read spacing of max(RWIN+1, 2)
+covers this and keeps the two-beat bursts apart at RWIN 0 as well. After an out-of-step
 recovery it holds ``oos_train_req`` until ``oos_train_done``.
 
 The sequencer asks each channel's refresh engine to restore postponement

@@ -263,7 +263,7 @@
     longint  pullins = 0;
     int      hypotheses = 0;
     for (int sp = 0; sp < MDC_NUM_FSP; sp++) begin
-      vt_ts[sp].refiab = 16;
+      vt_ts[sp].refiab = 24;
       vt_ts[sp].refipb = 8;
     end
     vt_cfg.ctrl = '0;
@@ -271,7 +271,7 @@
     vt_fw_start(0);
 
     // All-bank half, then per-bank after the engine is stopped
-    vt_tk_half(1'b0, 4, 3, targets);
+    vt_tk_half(1'b0, 3, 3, targets);
     for (int ch = 0; ch < 2; ch++) vt_dev(ch).stop_refresh_check("refresh mode change");
     vt_fw_ctrl = vt_fw_ctrl & ~vt_fw_bit(CTRL_REF_EN);
     vt_reg_wr(REG_CTRL, vt_fw_ctrl);

@@ -435,8 +435,8 @@
   // ==========================================================================
   // Progress rows of the all-bank programming condition
   // ==========================================================================
-  // One-cycle ticks with POSTPONE 2, PULLIN 1 and UPD_WIN 1 (POSTPONE 3 and
-  // UPD_WIN 2 in ref_prog_unmet, whose update windows last over two of its
+  // One-cycle ticks with POSTPONE 2, PULLIN 1 and UPD_WIN 1 (POSTPONE 4 and
+  // UPD_WIN 3 in ref_prog_unmet, whose update windows last over two of its
   // shorter intervals), and update windows on the two channels in turn. The interval is first the all-bank
   // row for reads (228 cycles at the top set point), which is outside the
   // row for reads and writes, so STATUS.PROG_UNMET reads 1 there. Each
@@ -699,7 +699,7 @@
     int            gap;
     longint        enabled_at;
     vt_cfg.ctrl = '0;
-    vt_cfg.ref0 = 32'h0000_2013;
+    vt_cfg.ref0 = 32'h0000_2014;
     s = vt_ts[0];
     s.tick = 1;
     deadline_row = int'(s.trfcab + s.trpab) + 8;
@@ -710,7 +710,7 @@
     s.refiab = deadline_row;
     vt_ts[0] = s;
     vt_bring_up();
-    vt_reg_wr(REG_MAINT_WIN, 32'h0002_0101);
+    vt_reg_wr(REG_MAINT_WIN, 32'h0003_0101);
     vt_reg_wr(REG_IRQ_ENABLE, vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0) | vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0 + 1));
     vt_id_reset_monitor();
     vt_id_on = 1'b1;

@@ -209,20 +209,20 @@ commit was not recorded.
 | Make target | Cells | Setup WC | Hold BC | Source | Result |
 |---|---|---|---|---|---|
 | `make pnr RUNS=mdc_power` | 839 | 225.2 | 25.9 | earlier source | pass |
-| `make pnr RUNS=mdc_fsp_seq` | 1,169 | 404.2 | 17.4 | 60ada62 | pass |
+| `make pnr RUNS=mdc_fsp_seq` | 1,036 | 417.5 | 17.5 | 5485426 | pass |
 | `make pnr RUNS=mdc_calib` | 1,166 | 353.1 | 16.0 | 60ada62 | pass |
 | `make pnr RUNS=mdc_port_bresp` | 2,375 | 494.9 | 19.9 | earlier source | pass |
 | `make pnr RUNS=mdc_qos_arb` | 3,049 | 70.2 | 19.5 | earlier source | pass |
 | `make pnr RUNS=mdc_addr_map` | 2,979 | 381.2 | 18.1 | f444d83 | pass |
 | `make pnr RUNS=mdc_port_split` | 3,881 | 354.1 | 19.7 | f444d83 | pass |
 | `make pnr RUNS=mdc_tick` | 5,119 | 36.1 | 18.9 | f444d83 | pass |
-| `make pnr RUNS=mdc_refresh` | 6,951 | 29.0 | 16.2 | earlier source | pass |
+| `make pnr RUNS=mdc_refresh` | 9,737 | 16.5 | 17.1 | 5485426 | pass |
 | `make pnr RUNS=mdc_port_wbuf` | 9,590 | 17.6 | -3.6 | f444d83 | miss |
 | `make pnr RUNS=mdc_phy_if` | 9,872 | 243.3 | 14.6 | 60ada62 | pass |
 | `make pnr RUNS=mdc_hazard_rd4` | 25,366 | 49.3 | 17.8 | f444d83 | pass |
 | `make pnr RUNS=mdc_timing` | 26,011 | 21.0 | 22.5 | f444d83 | pass |
 | `make pnr RUNS=mdc_txq_d16` | 13,651 | 188.7 | 19.0 | f444d83 | pass |
-| `make pnr RUNS=mdc_sched_d8` | 23,297 | -55.3 after global routing | not reached | earlier source | miss |
+| `make pnr RUNS=mdc_sched_d8` | 24,133 after synthesis | -3.7 after global routing | not reached | 5485426 | miss |
 | `make pnr RUNS=mdc_rd_return` | 23,702 after synthesis | +109.2 before detailed routing | not reached | f444d83 | miss |
 | `make pnr RUNS=mdc_port_fe` | about 41,000 after synthesis | | | | not run |
 | `make pnr RUNS=mdc_regs` | about 58,000 after synthesis | | | | not run |
@@ -230,9 +230,9 @@ commit was not recorded.
 
 The notes below go with the rows.
 
-- The calibration manager has changed since its run. `mdc_refresh` ran on
-  the refresh engine before its progress status and early age force. Its
-  estimate before detailed routing was -8.9 ps, so the margin is thin.
+- The calibration manager has changed since its run. `mdc_refresh` took
+  1 h 16 min and 3.4 GB, `mdc_fsp_seq` 14 min and 1.5 GB, both beside other
+  builds.
 - `mdc_hazard_rd4` took 2 h 22 min and 8.6 GB at the peak, `mdc_txq_d16`
   1 h 22 min and 4.6 GB, and `mdc_timing` 56 min and 8.2 GB.
 - `mdc_port_wbuf` routed with no DRC violation and missed hold at BC on a
@@ -241,14 +241,13 @@ The notes below go with the rows.
   hold-repair buffer limit (1,965 buffers, three macro data pins left at
   +22.9 ps), so the first run's figures stand, and the margin was taken out
   again.
-- `mdc_sched_d8` missed after two attempts. Both reached global routing with
-  a setup miss on the heads' pick-order flops (`head_before`) that timing
-  repair did not close: -55.3 ps on the first run, and on the source before
-  the starvation hold of the Interface Specification, section 11.3,
-  -168.1 ps before repair and -51.7 ps after it over 73 endpoints, -55.3 ps
-  at the end of global routing. Each was then stopped in detailed routing to
-  free memory for other builds (the first with 11,644 violations after its
-  first pass).
+- `mdc_sched_d8` misses. Two earlier runs reached global routing with a
+  setup miss on the heads' pick-order flops (`head_before`) that timing
+  repair did not close (-55.3 ps at the end of global routing). The run on
+  this source ended global routing at -3.7 ps worst setup slack and -16.1 ps
+  of total negative slack, on the heads' age flops (`head_age_h`), with
+  5.6 GB at the peak. Like the earlier runs it was stopped in detailed
+  routing to free memory for other builds, so it has no sign-off figures.
 - `mdc_rd_return` missed after two attempts. The first stopped at the flow's
   hold-repair buffer limit under the former constraints. The second repaired
   hold with 634 buffers, and the first pass of detailed routing ended with
@@ -366,8 +365,9 @@ and the gate-level smoke test has not run with the port front end netlists.
   pick loop after placement is in the layout table (Layout runs above).
 - `mdc_port_wbuf` misses hold at the fast corner by 3.6 ps on a
   register-file macro pin (Layout runs above).
-- `mdc_sched_d8` misses setup on the heads' pick-order flops after two
-  attempts (Layout runs above).
+- `mdc_sched_d8` misses after three attempts: the run on this source ended
+  global routing 3.7 ps short of setup and was stopped in detailed routing
+  for memory (Layout runs above).
 - `mdc_rd_return` misses after two attempts, both stopped before detailed
   routing finished (Layout runs above).
 - `mdc_port_fe` and `mdc_regs` have not been laid out (Layout runs above).
@@ -474,6 +474,12 @@ and the gate-level smoke test has not run with the port front end netlists.
   against 15 dues), and the device model stops on a debt of -9 against
   PULLIN 8. Whether the engine keeps a set point 0 interval too long after
   the swap, or the test's count of dues is wrong, has not been settled.
+- Two checks have no test that fails without them. `top-pb_switch_debt`
+  reaches its case (a switch window ending a few cycles before a due) but
+  also passes when a switch asks only SWITCH_WIN refreshes of headroom
+  instead of SWITCH_WIN + 1 (section 12.4). `top-pde_after_pullin` also
+  passes when the power-down entry bound checker ignores the pull-in term
+  of section 15.2, because in its rounds the bound is met either way.
 - Found by reasoning, with no test: with CTRL.ZQ_EN at 1 a ZQL granted just
   before a refresh reaches its deadline holds that refresh for tZQLAT. The
   deadline rows of section 12.8 leave room for this only while tZQLAT is

@@ -220,7 +220,7 @@ commit was not recorded.
 | `make pnr RUNS=mdc_port_wbuf` | 9,590 | 17.6 | -3.6 | f444d83 | miss |
 | `make pnr RUNS=mdc_phy_if` | 9,872 | 243.3 | 14.6 | 60ada62 | pass |
 | `make pnr RUNS=mdc_hazard_rd4` | 25,366 | 49.3 | 17.8 | f444d83 | pass |
-| `make pnr RUNS=mdc_timing` | 26,011 | 21.0 | 22.5 | f444d83 | pass |
+| `make pnr RUNS=mdc_timing` | 25,418 after synthesis | -6.9 after global routing | not reached | 5485426 | miss |
 | `make pnr RUNS=mdc_txq_d16` | 13,651 | 188.7 | 19.0 | f444d83 | pass |
 | `make pnr RUNS=mdc_sched_d8` | 24,133 after synthesis | -3.7 after global routing | not reached | 5485426 | miss |
 | `make pnr RUNS=mdc_rd_return` | 23,702 after synthesis | +109.2 before detailed routing | not reached | f444d83 | miss |
@@ -233,8 +233,15 @@ The notes below go with the rows.
 - The calibration manager has changed since its run. `mdc_refresh` took
   1 h 16 min and 3.4 GB, `mdc_fsp_seq` 14 min and 1.5 GB, both beside other
   builds.
-- `mdc_hazard_rd4` took 2 h 22 min and 8.6 GB at the peak, `mdc_txq_d16`
-  1 h 22 min and 4.6 GB, and `mdc_timing` 56 min and 8.2 GB.
+- `mdc_hazard_rd4` took 2 h 22 min and 8.6 GB at the peak and `mdc_txq_d16`
+  1 h 22 min and 4.6 GB.
+- `mdc_timing` passed on f444d83 (26,011 cells, +21.0 ps and +22.5 ps, 56
+  min, 8.2 GB). On this source, with the read spacing and the precharge to
+  MRW rules, global routing ended at -6.9 ps worst setup slack on one
+  endpoint (the output `tm_mwr_ok[8]`), and both attempts at detailed routing
+  were stopped by the kernel for lack of memory at 8.4 GB beside other
+  builds (7,685 violations after the first pass, 4,244 at 60% of the
+  second), so it has no sign-off figures.
 - `mdc_port_wbuf` routed with no DRC violation and missed hold at BC on a
   data pin of a register-file macro whose library hold is 50 ps. A second
   run with 40 ps of hold margin stopped in global routing at the flow's
@@ -363,6 +370,9 @@ and the gate-level smoke test has not run with the port front end netlists.
   channel figure did not need, is not built, and one bank-group copy of a
   slot class bit still drives up to 192 pins in the timing engine. The
   pick loop after placement is in the layout table (Layout runs above).
+- `mdc_timing` has no sign-off on this source: global routing ended 6.9 ps
+  short of setup, and two attempts at detailed routing ran out of memory
+  (Layout runs above).
 - `mdc_port_wbuf` misses hold at the fast corner by 3.6 ps on a
   register-file macro pin (Layout runs above).
 - `mdc_sched_d8` misses after three attempts: the run on this source ended

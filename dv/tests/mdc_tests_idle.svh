@@ -719,7 +719,7 @@
 
     // Refresh on at the deadline row
     vt_cfg.ctrl = vt_id_bit(CTRL_REF_EN);
-    vt_id_arm_refresh_check(1'b0, 2, 1);
+    vt_id_arm_refresh_check(1'b0, int'(vt_cfg.ref0[3:0]), int'(vt_cfg.ref0[7:4]));
     vt_id_irq_rise = -1;
     vt_reg_wr(REG_CTRL, vt_cfg.ctrl | vt_id_bit(CTRL_SKIP_INIT));
     enabled_at = vt_cycle;

@@ -184,8 +184,8 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal; the service bound of the Interface Specification, section 11.6, is also checked by a concurrent assertion in every top-level test (`mdc_progress_chk`) |
 | Reset-value mutants M19, M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m19`, `make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 259,818 states); the pipeline model departs from the scheduler at the points listed in `dv/model/README.rst` |
-| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.7% of lines and 99.4% of branches, no exclusions, 34 of 34 cover properties hit |
-| Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 46 killed in the last `make ci`, which prints the counts and fails on any open row. M19 changes a reset value that reaches no output (its proof still holds) and is now killed by the scheduler checker's comparison of the slot copies. M61 removes the starvation hold of section 11.3 |
+| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.7% of lines and 99.4% of branches, no exclusions, 34 of 34 cover properties hit, on the previous source; the last run on this source did not reach its coverage report (see known issues) |
+| Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 46 killed in the previous `make ci`, which prints the counts and fails on any open row. In the last run on this source M57 and M58 timed out under load and were killed when run alone, and M60 had not finished. M19 changes a reset value that reaches no output (its proof still holds) and is now killed by the scheduler checker's comparison of the slot copies. M61 removes the starvation hold of section 11.3 |
 | Channel synthesis, ASAP7 slow corner, 600 MHz (`make synth DESIGN=mdc_chan`) | 158,530 cells, worst flop-to-flop slack +137.5 ps, on the pick loop; -209.2 ps from inputs timed 500 ps into the cycle (see known issues) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | not run on this source; 676,060 cells and -550.9 ps on an earlier source, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
 
@@ -412,14 +412,20 @@ and the gate-level smoke test has not run with the port front end netlists.
   The shells in `dv/gate/` repeat the port lists of their units, and the
   port front end's shell repeats its netlist hookup once per parameter set,
   so a change of a unit's ports must be made in its shell as well.
-- `make ci` took 24 min 51 s in a clean clone with an empty HOME on this
-  eight-core machine (aim 30 minutes), with nothing else running beside it.
-  It passed: 195 jobs passed, none failed, and no test is listed as a known
-  failure. Of the 49 mutant rows 46 were killed, 2 proved equivalent and 1
-  waived, and coverage was 94.7% of lines and 99.4% of branches with all 34
-  cover properties hit. The jobs took 8,349 s of CPU time, and the longest
-  was `top-split_join_pd` (425 s for its two seeds). Only the README and the
-  documents changed after the run.
+- The last `.ci/run` was made on a clean clone of this source before the
+  refresh check of `top-ref_prog_unmet` was armed with the test's own
+  POSTPONE, with an empty HOME, beside layout runs that held most of the
+  machine's cores and memory. Of its 250 jobs, 243 had passed when this
+  README was written and one mutant row (M60) was still running. The three
+  listed known failures failed as listed. `top-ref_prog_unmet` failed on its
+  device model's deadline check, which was armed with POSTPONE 2 while the
+  test programs POSTPONE 4. With that fixed it passes alone (`make
+  top-ref_prog_unmet`). Mutant rows M57 and M58 reached the 25-minute limit
+  of a mutant run while their top-level builds were slowed by the layouts,
+  which is a time-out and no kill. Run alone (`scripts/mutants.sh run M57`
+  and `run M58`) both are killed, by `top-cal_zq` and `top-refpb_idle_pair`.
+  The coverage report of that run was not reached. The previous `make ci`,
+  on an earlier source with nothing else running, took 24 min 51 s.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).

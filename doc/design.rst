@@ -294,8 +294,9 @@ Encoded fields (``slot_valid`` to ``slot_mreq``)                    37      PHY 
 ``slot_col_s1``, ``slot_qidx_s1``                                   7       First stage and batch counter
 ``slot_cmd``, ``slot_bank_hot``                                     33      Channel windows and bank-pair outputs of the
                                                                             timing engine
-``slot_cmd_group``, ``slot_bank_hot_group``                         4 x 33  The four bank timing units of one bank group
-                                                                            per copy
+``slot_cmd_group``, ``slot_bank_hot_group``                         4 x 33  Slot terms, counter loads and bank-group
+                                                                            counters of one bank group, and its four
+                                                                            bank timing units, per copy
 ==================================================================  ======  ==============================================
 
 Each copy that the entry drop clears takes the drop from its own flop of the
@@ -692,17 +693,25 @@ after a swap, so the first command after tFC goes out on its first legal
 cycle. The timing proof lets a swap fall on any cycle and keeps only the swap
 cycle empty.
 
-The engine is split into the modules below. Each bank and the counter
-block take the one-hot slot fields on their own, so that the slot reaches the
-outputs through the masks of one bank and not through the fanout of the
-counter loads.
+The engine is split into the modules below. Each bank group decodes its own
+copy of the one-hot slot fields once and hands its four banks the slot terms
+and counter loads that do not depend on the bank, formed for each position
+of the slot bank (the bank itself, any other bank, a bank of its refresh pair
+or one outside it). A bank then adds only the selection by its own bit and
+pair of ``slot_bank_hot``, so a class bit reaches an output through the masks
+of one group and one gate per bank, and the counter loads of the four banks
+hang on the group's shared terms and not on the class bit. The bank-group
+counters read the same copy. The channel copy serves the channel counters,
+the four-activate window, the bank-pair REFPB outputs and the channel
+outputs.
 
 =========================  ==============================================================
 Module                     Contents
 =========================  ==============================================================
-``mdc_timing``             Power state, bank-pair REFPB outputs, channel terms and
-                           outputs
-``mdc_timing_bank``        Counters, terms and masks of one bank (16 instances)
+``mdc_timing``             Power state, bank-group slot terms and counter loads,
+                           bank-pair REFPB outputs, channel terms and outputs
+``mdc_timing_bank``        Counters, registered terms and outputs of one bank (16
+                           instances)
 ``mdc_timing_chan``        Channel, bank-group and bank-pair counters
 ``mdc_timing_faw``         Four-activate window with its two terms
 ``mdc_timing_derive``      Derived table, a load value and a long flag per spacing

@@ -61,7 +61,10 @@ module mdc_timing #(
   `include "mdc_timing.vh"
 
   localparam NUM_PAIRS = MDC_NUM_BANKS / 2;
+  localparam BANKS_PER_GROUP = MDC_NUM_BANKS / MDC_NUM_BGS;
   localparam LOAD_W = TM_NUM_LOADS * CNT_W;
+  localparam GROUP_LOAD_W = TG_LD_NUM * CNT_W;
+  localparam [CNT_W-1:0] CNT_ZERO = {CNT_W{1'b0}};
 
   // ==========================================================================
   // Derived set
@@ -146,19 +149,21 @@ module mdc_timing #(
   mdc_timing_chan #(
       .CNT_W(CNT_W)
   ) u_chan (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tm_load       (tm_load),
-      .tm_bank16_q   (tm_bank16_q),
-      .tm_refpb_faw_q(tm_refpb_faw_q),
-      .slot_cmd      (slot_cmd),
-      .slot_bank_hot (slot_bank_hot),
-      .slot_mrr      (slot_mrr),
-      .chan_ready    (chan_ready),
-      .rd_group_ready(rd_group_ready),
-      .wr_group_ready(wr_group_ready),
-      .refpb_ready   (refpb_ready),
-      .tm_drained_q  (tm_chan_drained_q)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tm_load            (tm_load),
+      .tm_bank16_q        (tm_bank16_q),
+      .tm_refpb_faw_q     (tm_refpb_faw_q),
+      .slot_cmd           (slot_cmd),
+      .slot_bank_hot      (slot_bank_hot),
+      .slot_mrr           (slot_mrr),
+      .slot_cmd_group     (slot_cmd_group),
+      .slot_bank_hot_group(slot_bank_hot_group),
+      .chan_ready         (chan_ready),
+      .rd_group_ready     (rd_group_ready),
+      .wr_group_ready     (wr_group_ready),
+      .refpb_ready        (refpb_ready),
+      .tm_drained_q       (tm_chan_drained_q)
   );
 
   wire base_ready = chan_ready[TM_CH_ALL] && chan_ready[TM_CH_NONMR];
@@ -187,25 +192,177 @@ module mdc_timing #(
   wire faw_ok = slot_class[SC_PUSH] ? tm_faw_push_q : tm_faw_hold_q;
 
   // ==========================================================================
+  // Bank-group slot terms
+  // ==========================================================================
+
+  wire [CNT_W-1:0] ld_trcd = tm_load[TM_TRCD*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_tras = tm_load[TM_TRAS*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_trc = tm_load[TM_TRC*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_trppb = tm_load[TM_TRPPB*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_trpab = tm_load[TM_TRPAB*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_trrd = tm_load[TM_TRRD*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_tppd = tm_load[TM_TPPD*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_tccdmw = tm_load[TM_TCCDMW*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_trtp = tm_load[TM_TRTP*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_twtp = tm_load[TM_TWTP*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_rda_pre = tm_load[TM_RDA_PRE*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_wra_pre = tm_load[TM_WRA_PRE*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_trdaact = tm_load[TM_TRDAACT*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_twraact = tm_load[TM_TWRAACT*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_trfcpb = tm_load[TM_TRFCPB*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ld_far_act = tm_load[TM_FAR_ACT*CNT_W+:CNT_W];
+
+  wire [MDC_NUM_BGS*TG_NUM-1:0] group_term;
+  wire [MDC_NUM_BGS*GROUP_LOAD_W-1:0] group_load;
+
+  // Each group decodes its own slot copy once for its four banks, so that a
+  // class bit of the copy reaches the outputs through one set of masks and
+  // not through the decode and counter loads of every bank.
+  genvar group;
+  generate
+    for (group = 0; group < MDC_NUM_BGS; group = group + 1) begin : g_group
+      localparam GROUP_LOW = group * MDC_NUM_BANKS + group * BANKS_PER_GROUP;
+      wire [SC_NUM-1:0] group_class;
+      wire group_base_mask;
+
+      // Only the combined mask is read per group
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire group_any_mask;
+      wire group_mrd_mask;
+      wire group_pd_mask;
+      wire group_sr_mask;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      mdc_timing_slot u_slot (
+          .slot_cmd      (slot_cmd_group[group*SC_SLOT_NUM+:SC_SLOT_NUM]),
+          .tm_refpb_faw_q(tm_refpb_faw_q),
+          .slot_class    (group_class)
+      );
+
+      mdc_timing_mask u_mask (
+          .slot_class(group_class),
+          .tm_long   (tm_long),
+          .tm_pd_q   (tm_pd_q),
+          .tm_sr_q   (tm_sr_q),
+          .any_mask  (group_any_mask),
+          .mrd_mask  (group_mrd_mask),
+          .pd_mask   (group_pd_mask),
+          .sr_mask   (group_sr_mask),
+          .base_mask (group_base_mask)
+      );
+
+      wire is_act = group_class[SC_ACT];
+      wire is_rd = group_class[SC_RD];
+      wire is_wr = group_class[SC_WR];
+      wire is_pre = group_class[SC_PRE];
+      wire is_prea = group_class[SC_PREA];
+      wire is_refpb = group_class[SC_REFPB];
+      wire is_rda = group_class[SC_RDA];
+      wire is_wra = group_class[SC_WRA];
+      wire is_mrr = group_class[SC_MR] && slot_op[1];
+      wire same_group = !tm_bank16_q && (|slot_bank_hot_group[GROUP_LOW+:BANKS_PER_GROUP]);
+      wire group_faw_ok = group_class[SC_PUSH] ? tm_faw_push_q : tm_faw_hold_q;
+
+      // Masks by position of the slot bank
+      wire act_any_mask = is_prea && tm_long[TM_TRPAB];
+      wire act_same_mask = (is_act && tm_long[TM_TRC]) ||
+                           (is_pre && tm_long[TM_TRPPB]) ||
+                           (is_rda && tm_long[TM_TRDAACT]) ||
+                           (is_wra && tm_long[TM_TWRAACT]);
+      wire act_other_mask = is_act && tm_long[TM_TRRD];
+      wire act_pair_mask = is_refpb && tm_long[TM_TRFCPB];
+      wire act_far_mask = is_refpb && tm_long[TM_FAR_ACT];
+      wire col_same_mask = is_act && tm_long[TM_TRCD];
+      wire rd_group_mask = is_wr && (same_group ? tm_long[TM_TWTRL] : tm_long[TM_TWTRS]);
+      wire wr_group_mask = (is_wr && (same_group ? tm_long[TM_TCCDL] : tm_long[TM_TCCDS])) ||
+                           (is_rd && tm_long[TM_TRTW]);
+      wire mwr_same_mask = col_same_mask || (is_wr && tm_long[TM_TCCDMW]);
+      wire pre_any_mask = (is_pre || is_prea) && tm_long[TM_TPPD];
+      wire pre_same_mask = (is_act && tm_long[TM_TRAS]) ||
+                           (is_rd && tm_long[TM_TRTP]) ||
+                           (is_rda && tm_long[TM_TRDAACT]) ||
+                           (is_wr && tm_long[TM_TWTP]) ||
+                           (is_wra && tm_long[TM_TWRAACT]);
+
+      // The read spacing is two cycles or more, so an RD or MRR in the slot
+      // always holds the next RD, and tCCD needs no term of its own here
+      wire read_mask = is_rd || is_mrr;
+
+      wire [TG_NUM-1:0] term;
+
+      assign term[TG_ACT_OK]                  = group_faw_ok && !group_base_mask && !act_any_mask;
+      assign term[TG_ACT_SAME]                = act_same_mask;
+      assign term[TG_ACT_OTHER]               = act_other_mask;
+      assign term[TG_ACT_PAIR]                = act_pair_mask;
+      assign term[TG_ACT_FAR]                 = act_far_mask;
+      assign term[TG_RD_OK]                   = !group_base_mask && !rd_group_mask && !read_mask;
+      assign term[TG_WR_OK]                   = !group_base_mask && !wr_group_mask;
+      assign term[TG_COL_SAME]                = col_same_mask;
+      assign term[TG_MWR_SAME]                = mwr_same_mask;
+      assign term[TG_PRE_OK]                  = !group_base_mask && !pre_any_mask;
+      assign term[TG_PRE_SAME]                = pre_same_mask;
+
+      assign group_term[group*TG_NUM+:TG_NUM] = term;
+
+      // Counter loads
+      reg  [CNT_W-1:0] act_same_load;
+      reg  [CNT_W-1:0] act_other_load;
+      reg  [CNT_W-1:0] pre_same_load;
+      wire [CNT_W-1:0] act_pair_load = is_refpb ? ld_trfcpb : act_other_load;
+      wire [CNT_W-1:0] act_far_load = is_refpb ? ld_far_act : act_other_load;
+      wire [CNT_W-1:0] pre_other_load = (is_pre || is_prea) ? ld_tppd : CNT_ZERO;
+      wire [CNT_W-1:0] col_same_load = is_act ? ld_trcd : CNT_ZERO;
+      wire [CNT_W-1:0] mwr_same_load = is_wr ? ld_tccdmw : CNT_ZERO;
+
+      always @(*) begin
+        act_same_load = CNT_ZERO;
+        if (is_act) act_same_load = ld_trc;
+        if (is_pre) act_same_load = ld_trppb;
+        if (is_prea) act_same_load = ld_trpab;
+        if (is_rda) act_same_load = ld_trdaact;
+        if (is_wra) act_same_load = ld_twraact;
+        if (is_refpb) act_same_load = ld_trfcpb;
+      end
+
+      always @(*) begin
+        act_other_load = CNT_ZERO;
+        if (is_act) act_other_load = ld_trrd;
+        if (is_prea) act_other_load = ld_trpab;
+      end
+
+      always @(*) begin
+        pre_same_load = CNT_ZERO;
+        if (is_act) pre_same_load = ld_tras;
+        if (is_rd) pre_same_load = is_rda ? ld_rda_pre : ld_trtp;
+        if (is_wr) pre_same_load = is_wra ? ld_wra_pre : ld_twtp;
+        if (is_pre || is_prea) pre_same_load = ld_tppd;
+      end
+
+      wire [GROUP_LOAD_W-1:0] load;
+
+      assign load[TG_LD_ACT_SAME*CNT_W+:CNT_W] = act_same_load;
+      assign load[TG_LD_ACT_PAIR*CNT_W+:CNT_W] = act_pair_load;
+      assign load[TG_LD_ACT_FAR*CNT_W+:CNT_W] = act_far_load;
+      assign load[TG_LD_PRE_SAME*CNT_W+:CNT_W] = pre_same_load;
+      assign load[TG_LD_PRE_OTHER*CNT_W+:CNT_W] = pre_other_load;
+      assign load[TG_LD_COL_SAME*CNT_W+:CNT_W] = col_same_load;
+      assign load[TG_LD_MWR_SAME*CNT_W+:CNT_W] = mwr_same_load;
+
+      assign group_load[group*GROUP_LOAD_W+:GROUP_LOAD_W] = load;
+    end
+  endgenerate
+
+  // ==========================================================================
   // Banks
   // ==========================================================================
 
   wire [MDC_NUM_BANKS-1:0] pre_ready;
-  wire [MDC_NUM_BGS-1:0] slot_mrr_group;
   wire [MDC_NUM_BANKS-1:0] tm_bank_drained_q;
-
-  // MRR in the slot, one copy per bank group
-  genvar group;
-  generate
-    for (group = 0; group < MDC_NUM_BGS; group = group + 1) begin : g_group
-      assign slot_mrr_group[group] = slot_cmd_group[group*SC_SLOT_NUM+SC_MR] && slot_op[1];
-    end
-  endgenerate
 
   genvar bank;
   generate
     for (bank = 0; bank < MDC_NUM_BANKS; bank = bank + 1) begin : g_bank
-      localparam GROUP = bank / MDC_NUM_BGS;
+      localparam GROUP = bank / BANKS_PER_GROUP;
 
       mdc_timing_bank #(
           .CNT_W(CNT_W),
@@ -213,17 +370,9 @@ module mdc_timing #(
       ) u_bank (
           .clk           (clk),
           .rst_n         (rst_n),
-          .tm_load       (tm_load),
-          .tm_long       (tm_long),
-          .tm_bank16_q   (tm_bank16_q),
-          .tm_refpb_faw_q(tm_refpb_faw_q),
-          .tm_pd_q       (tm_pd_q),
-          .tm_sr_q       (tm_sr_q),
-          .tm_faw_push_q (tm_faw_push_q),
-          .tm_faw_hold_q (tm_faw_hold_q),
-          .slot_cmd      (slot_cmd_group[GROUP*SC_SLOT_NUM+:SC_SLOT_NUM]),
           .slot_bank_hot (slot_bank_hot_group[GROUP*MDC_NUM_BANKS+:MDC_NUM_BANKS]),
-          .slot_mrr      (slot_mrr_group[GROUP]),
+          .group_term    (group_term[GROUP*TG_NUM+:TG_NUM]),
+          .group_load    (group_load[GROUP*GROUP_LOAD_W+:GROUP_LOAD_W]),
           .base_ready    (base_ready),
           .rd_group_ready(rd_ready[GROUP]),
           .wr_group_ready(wr_group_ready[GROUP]),

@@ -13,6 +13,8 @@ module mdc_timing_chan #(
     slot_cmd,
     slot_bank_hot,
     slot_mrr,
+    slot_cmd_group,
+    slot_bank_hot_group,
     chan_ready,
     rd_group_ready,
     wr_group_ready,
@@ -46,6 +48,10 @@ module mdc_timing_chan #(
   input wire [SC_SLOT_NUM-1:0] slot_cmd;
   input wire [MDC_NUM_BANKS-1:0] slot_bank_hot;
   input wire slot_mrr;
+
+  // Copies of the one-hot fields, one per bank group for its counters
+  input wire [MDC_NUM_BGS*SC_SLOT_NUM-1:0] slot_cmd_group;
+  input wire [MDC_NUM_BGS*MDC_NUM_BANKS-1:0] slot_bank_hot_group;
 
   // Lookahead flags, indexed by the TM_CH_* counters
   output wire [NUM_CHAN_CNT-1:0] chan_ready;
@@ -192,18 +198,23 @@ module mdc_timing_chan #(
   genvar group;
   generate
     for (group = 0; group < MDC_NUM_BGS; group = group + 1) begin : g_group
-      wire same_group = !tm_bank16_q && (|slot_bank_hot[group*BANKS_PER_GROUP+:BANKS_PER_GROUP]);
+      // Only the group's own banks and its column classes are read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [MDC_NUM_BANKS-1:0] group_bank_hot = slot_bank_hot_group[group*MDC_NUM_BANKS+:MDC_NUM_BANKS];
+      wire [SC_SLOT_NUM-1:0] group_cmd = slot_cmd_group[group*SC_SLOT_NUM+:SC_SLOT_NUM];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire same_group = !tm_bank16_q && (|group_bank_hot[group*BANKS_PER_GROUP+:BANKS_PER_GROUP]);
       reg [CNT_W-1:0] rd_load;
       reg [CNT_W-1:0] wr_load;
 
       always @(*) begin
         rd_load = CNT_ZERO;
         wr_load = CNT_ZERO;
-        if (slot_class[SC_RD]) begin
+        if (group_cmd[SC_RD]) begin
           rd_load = same_group ? ld_tccdl : ld_tccds;
           wr_load = ld_trtw;
         end
-        if (slot_class[SC_WR]) begin
+        if (group_cmd[SC_WR]) begin
           rd_load = same_group ? ld_twtrl : ld_twtrs;
           wr_load = same_group ? ld_tccdl : ld_tccds;
         end

@@ -96,4 +96,36 @@ localparam SC_NUM        = 17;
 
 // The slot register carries every class below PUSH in one-hot form
 localparam SC_SLOT_NUM   = 16;
+
+// ----------------------------------------------------------------------------
+// Bank-group slot terms
+// ----------------------------------------------------------------------------
+// Formed once per bank group from its own slot copy and read by its four
+// banks. An OK term is the share of a legality output that does not depend on
+// the bank. The other terms are slot masks that apply when the slot bank is
+// the bank itself (SAME), any other bank (OTHER), a bank of its refresh pair
+// (PAIR) or a bank outside that pair (FAR).
+localparam TG_ACT_OK     = 0;
+localparam TG_ACT_SAME   = 1;
+localparam TG_ACT_OTHER  = 2;
+localparam TG_ACT_PAIR   = 3;
+localparam TG_ACT_FAR    = 4;
+localparam TG_RD_OK      = 5;
+localparam TG_WR_OK      = 6;
+localparam TG_COL_SAME   = 7;
+localparam TG_MWR_SAME   = 8;
+localparam TG_PRE_OK     = 9;
+localparam TG_PRE_SAME   = 10;
+localparam TG_NUM        = 11;
+
+// Bank counter loads of a bank group, selected in each bank by the same
+// position of the slot bank
+localparam TG_LD_ACT_SAME  = 0;
+localparam TG_LD_ACT_PAIR  = 1;
+localparam TG_LD_ACT_FAR   = 2;
+localparam TG_LD_PRE_SAME  = 3;
+localparam TG_LD_PRE_OTHER = 4;
+localparam TG_LD_COL_SAME  = 5;
+localparam TG_LD_MWR_SAME  = 6;
+localparam TG_LD_NUM       = 7;
 /* verilator lint_on UNUSEDPARAM */

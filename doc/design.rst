@@ -315,17 +315,20 @@ Slot flop                     Readers                          Netlist          
 ``slot_qidx[2]``              Field select of the queue entry  ``make synth DESIGN=mdc_sched``   262
 ``slot_col_s1``               First stage                      ``make synth DESIGN=mdc_sched``   19
 ``slot_bank_pick[8]``         Second stage                     ``make synth DESIGN=mdc_sched``   11
-``slot_cmd[6]`` (REFPB)       Channel windows                  ``make synth DESIGN=mdc_timing``  259
-``slot_cmd_group[63]`` (WRA)  Bank timing units of group 3     ``make synth DESIGN=mdc_timing``  192
+``slot_cmd[6]`` (REFPB)       Channel windows                  ``make synth DESIGN=mdc_timing``  262
+``slot_cmd_group[50]`` (WR)   Slot terms of group 3            ``make synth DESIGN=mdc_timing``  96
+``slot_bank_hot_group[63]``   Bank timing unit 15, group 3     ``make synth DESIGN=mdc_timing``  137
 ============================  ===============================  ================================  ====
 
 The largest fanout of any slot flop is therefore 262 pins, on the queue
-index, and 259 on the pick loop, on the REFPB bit of the channel-window copy.
-In the timing engine the slot fields are input ports of the unit run, so its
-counts are the loads that one copy will drive inside the channel. One copy
-per bank group divides the load of a class bit by four, to at most 192 pins
-and not to the 32 of the plan, because each bank timing unit reads a class
-bit at about 48 pins. Before the copies the slot flop with the most loads in
+index and on the REFPB bit of the channel-window copy, which feeds the
+bank-pair counters and REFPB outputs. In the timing engine the slot fields
+are input ports of the unit run, so its counts are the loads that one copy
+will drive inside the channel. A class bit of a bank-group copy reaches at
+most 96 pins, because the group decodes its copy once for its four banks and
+its bank-group counters. A bit of ``slot_bank_hot_group`` selects the
+counter loads of its own bank, which gives the largest load of a group copy.
+Before the copies the slot flop with the most loads in
 the scheduler was also ``slot_qidx[2]``, with 101.
 
 Grant last
@@ -388,9 +391,9 @@ paths from ``txq_bank`` reach the head flops through the first stage and the
 pick order, not through the grant, and moved by 10 ps between the two runs.
 
 The legality term itself is not changed by either step. In ``make synth
-DESIGN=mdc_timing`` on this source its worst path (+198.8 ps, from
-``slot_cmd_group[6]`` to ``tm_pre_ok[0]``) is 10 cells: two buffers and 8
-logic levels (AO22, AO221, OR5, OR4, AOI21, INV, OR4, INV) after the slot
+DESIGN=mdc_timing`` on this source its worst path (+197.7 ps, from
+``slot_cmd_group[48]`` to ``tm_mwr_ok[12]``) is 9 cells: two buffers and 7
+logic levels (AO22, AO221, OR5, OR4, AO221, INV, OA211) after the slot
 field, against the four or five of the registered form (finding P7).
 
 Legality from registers is not built. Each head would need, from the timing
@@ -734,18 +737,19 @@ registers. Both runs used the same flow settings on the same machine.
 ========================================  ===================================  ===================================
 Figure                                    Source ab510f8                       This source
 ========================================  ===================================  ===================================
-Cells                                     17,912                               25,048
-Slot field to legality output             -51.0 ps (``slot_op[2]`` to          +134.1 ps (``slot_op[0]`` to
-                                          ``tm_act_ok[1]``)                    ``tm_mwr_ok[4]``)
-Slot field to a register of the engine    +359.6 ps (``slot_op[2]`` to a PRE   +188.8 ps (``slot_op[1]`` to the
-                                          counter flag)                        MWR term of bank 10)
-Worst slack of the engine                 -51.0 ps                             +134.1 ps
+Cells                                     17,912                               24,555
+Slot field to legality output             -51.0 ps (``slot_op[2]`` to          +197.7 ps (``slot_cmd_group[48]``
+                                          ``tm_act_ok[1]``)                    to ``tm_mwr_ok[12]``)
+Slot field to a register of the engine    +359.6 ps (``slot_op[2]`` to a PRE   +286.0 ps (``slot_cmd[3]`` to the
+                                          counter flag)                        MWR term of bank 0)
+Worst slack of the engine                 -51.0 ps                             +197.7 ps
 ========================================  ===================================  ===================================
 
-The worst path to an output runs through the decode and masks of one bank in
-13 cells, four of them buffers. The register paths grew because every counter
-now feeds an AND of registered terms in the same cycle. The cell count grew
-with the per-bank decode and the registered terms. Timing after synthesis is
+The worst path to an output runs through the slot terms of one bank group
+and one gate of the bank in 9 cells, two of them buffers. The register paths
+grew because every counter now feeds an AND of registered terms in the same
+cycle, and the worst of them reaches the banks through ``base_ready``, which
+has 50 loads. The cell count grew with the registered terms. Timing after synthesis is
 an estimate. The layout of the engine is recorded in the README (Layout
 runs).
 

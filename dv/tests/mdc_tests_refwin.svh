@@ -252,114 +252,241 @@
   // Per-bank switch window ending just before a due
   // ==========================================================================
   // POSTPONE 2, SWITCH_WIN 2 and an interval L of 7 ticks (350 ns). Traffic
-  // keeps channel 0 near its postponement limit, so the headroom of the
-  // switch takes the debt to POSTPONE - SWITCH_WIN and the PREA follows its
-  // last REFPB. When the PREA comes e cycles before a due and the window
-  // ends shortly before the due two intervals later, the window holds two
-  // dues and lasts less than 2L, and the third due must not find the debt at
-  // POSTPONE before the REFPB after the window goes out.
+  // goes to the two banks of one pair only. Every other pair is refreshed at
+  // its due, so the busy pair is the last of each round and is refreshed only
+  // at its deadline (section 12.3). A round waits for the REFPB that leaves
+  // the busy pair alone in its round and writes FSP_SWITCH a swept number of
+  // cycles later, steered so that the PREA comes a few tens of ns before a
+  // due with the headroom paid. The clock manager's delay is then set so that
+  // the window lasts 2L less a small slack and ends shortly before the third
+  // due. The first command after the window is an ACT to the busy pair, so a
+  // REFPB of that pair waits for the row's close-out Cpb (section 12.8).
+  // tRAS is raised to 80 ns so that Cpb is longer than the gap between the
+  // window's end and the third due over most of the sweep.
+  //
+  // The switch asks one refresh more than SWITCH_WIN (section 12.4), so the
+  // window opens with the debt at most POSTPONE - SWITCH_WIN - 1 and the debt
+  // stays within POSTPONE past the third due. Dues come from the device
+  // model, which counts each one at the latest tick phase allowed (section
+  // 12.6), so its debt is never above the engine's.
   //
   // Set point 1 runs the clock and timing of set point 0, so that the window
   // from the PREA to the end of tFC after the swap (step 11 of section 13.1)
-  // depends only on the clock manager's delay. At the PREA the test sets that
-  // delay so that the window ends e+4 to e+16 cycles before the third due,
-  // which keeps it at most 2L - 4 cycles long. The first pass writes
-  // FSP_SWITCH at phases 10 cycles apart after a due of channel 0. The second
-  // pass repeats the phase whose PREA came closest before a due, moved later
-  // so that e sweeps 1 to 12 cycles. A due is taken one tick before the
-  // device model counts it (section 12.6 tolerance). The debt is checked by
-  // the device model and by the block's own assertion, which stop the run.
-  localparam int VT_RW_COARSE_STEP = 10;
-  localparam int VT_RW_FINE_ROUNDS = 12;
+  // depends only on the clock manager's delay. The first round measures the
+  // part of the window after the PHY handshake starts, with a delay of 20
+  // cycles.
+  localparam int VT_RW_DEBT_WIN    = 2;
+  localparam int VT_RW_DEBT_TRAS   = 48;
+  localparam int VT_RW_LEAD_FIRST  = 12;
+  localparam int VT_RW_LEAD_STEP   = 5;
+  localparam int VT_RW_LEAD_COUNT  = 10;
+  localparam int VT_RW_SLACK_STEP  = 3;
+  localparam int VT_RW_DEBT_ROUNDS = 3 * VT_RW_LEAD_COUNT;
+  localparam int VT_RW_DEBT_REACH  = 12;
 
-  longint vt_rw_rise;
-  longint vt_rw_due_seen;
+  // Round state of channel 0 at the ports
+  int        vt_rw_busy_pair;
+  bit  [7:0] vt_rw_round;
+  longint    vt_rw_alone_t;
+  bit [15:0] vt_rw_row        [2];
+  bit        vt_rw_traffic_on;
 
-  always @(posedge clk) begin
-    if (vt_rw_on && rst_n && vt_dev(0).ref_due != vt_rw_due_seen) begin
-      vt_rw_due_seen = vt_dev(0).ref_due;
-      vt_rw_rise     = vt_cycle;
+  // Dues, debt and commands around a switch window
+  bit        vt_rw_debt_on;
+  longint    vt_rw_due_t      [$];
+  longint    vt_rw_due_seen;
+  int        vt_rw_prea_debt;
+  bit        vt_rw_debt_watch;
+  int        vt_rw_debt_max;
+  longint    vt_rw_after_from;
+  longint    vt_rw_first_t;
+  bit  [4:0] vt_rw_first_op;
+  bit  [3:0] vt_rw_first_bank;
+  longint    vt_rw_ref_after_t;
+  int        vt_rw_ref_after_pair;
+
+  function automatic void vt_rw_debt_command(bit [4:0] op, bit [3:0] bank);
+    int pair = int'(bank[2:0]);
+    if (op == MDC_OP_REFPB) begin
+      if (pair == vt_rw_busy_pair) vt_rw_round = '0;
+      else if (!vt_rw_round[pair]) begin
+        vt_rw_round[pair] = 1'b1;
+        if ((vt_rw_round | (8'd1 << vt_rw_busy_pair)) == 8'hFF) vt_rw_alone_t = vt_cycle;
+      end
+    end
+    if (vt_rw_after_from >= 0 && vt_cycle >= vt_rw_after_from) begin
+      if (vt_rw_first_t < 0) begin
+        vt_rw_first_t    = vt_cycle;
+        vt_rw_first_op   = op;
+        vt_rw_first_bank = bank;
+      end
+      if (op == MDC_OP_REFPB && vt_rw_ref_after_t < 0) begin
+        vt_rw_ref_after_t    = vt_cycle;
+        vt_rw_ref_after_pair = pair;
+      end
+    end
+  endfunction
+
+  always @(posedge clk)
+    if (vt_rw_debt_on && rst_n && phy_cmd_valid[0]) vt_rw_debt_command(phy_cmd_op[4:0], phy_cmd_bank[3:0]);
+
+  // The model has taken the edge before each falling edge, so a due is
+  // logged with the cycle of that edge. The debt at a PREA is taken before
+  // the edge that issues it, because a due in the PREA's own cycle is covered
+  // by the refresh asked beyond SWITCH_WIN.
+  always @(negedge clk) begin
+    if (vt_rw_debt_on && rst_n) begin
+      if (vt_dev(0).ref_due != vt_rw_due_seen) begin
+        vt_rw_due_seen = vt_dev(0).ref_due;
+        vt_rw_due_t.push_back(vt_cycle - 1);
+        if (vt_rw_due_t.size() > 16) void'(vt_rw_due_t.pop_front());
+      end
+      if (phy_cmd_valid[0] && phy_cmd_op[4:0] == MDC_OP_PREA) begin
+        vt_rw_prea_debt  = vt_hr_debt(0);
+        vt_rw_debt_max   = vt_rw_prea_debt;
+        vt_rw_debt_watch = 1'b1;
+      end
+      if (vt_rw_debt_watch && vt_hr_debt(0) > vt_rw_debt_max) vt_rw_debt_max = vt_hr_debt(0);
     end
   end
 
-  task automatic vt_rw_debt_round(int r, int phase, int l, int tick, int shorten, inout int fixed_len,
-                                  output int epsilon, inout int reached);
-    int     n;
-    int     debt_prea;
-    int     delay;
-    longint rise;
-    longint prea;
-    longint due_next;
-    longint due3;
+  // Reads and writes to the two banks of the busy pair, one row each
+  task automatic vt_rw_pair_traffic(int p);
+    mdc_addr_map map = get_ref().map;
+    int          len = (32 / PORT_BYTES[p]) - 1;
+    int          side = p % 2;
+    while (vt_rw_traffic_on) begin
+      if (get_agent(p).outstanding() < 12) begin
+        bit [3:0]  bank = 4'(vt_rw_busy_pair + 8 * side);
+        bit [31:0] addr = 32'(map.encode(0, bank, vt_rw_row[side], 6'($urandom_range(63))));
+        side = 1 - side;
+        if (pct_hit(30)) void'(get_agent(p).write(6'($urandom_range(7)), addr, len));
+        else void'(get_agent(p).read(6'($urandom_range(7)), addr, len));
+      end
+      vt_cycles(2);
+    end
+  endtask
+
+  // The k-th due that the model counts after cycle t, or -1
+  function automatic longint vt_rw_due_after(longint t, int k);
+    int seen = 0;
+    foreach (vt_rw_due_t[i])
+      if (vt_rw_due_t[i] > t) begin
+        if (seen == k) return vt_rw_due_t[i];
+        seen++;
+      end
+    return -1;
+  endfunction
+
+  // Close-out Cpb of a pair (section 12.8)
+  function automatic int vt_rw_closeout(mdc_timing_set s);
+    return vt_rw_max(vt_rw_max(vt_rw_max(int'(s.tras), int'(s.trtp)), int'(s.twtp)) + int'(s.trppb),
+                     vt_rw_max(int'(s.trdaact), int'(s.twraact)));
+  endfunction
+
+  task automatic vt_rw_debt_round(int r, int wait_after, int slack, int l, inout int fixed_len, output int lead,
+                                  inout int reached);
+    int     postpone = int'(vt_cfg.ref0[3:0]);
+    int     pullin = int'(vt_cfg.ref0[7:4]);
+    int     closeout = vt_rw_closeout(vt_ts[vt_fw_active]);
+    int     n = vt_fw_count;
+    int     delay = 20;
+    int     room;
+    longint alone;
+    longint prea = -1;
     longint win_end;
-    longint first_ref;
+    longint due_first;
+    longint due_third;
+    bit     alone_seen;
+    bit     opened;
     bit     hit;
-    n     = vt_fw_count;
-    delay = 20;
-    prea  = -1;
-    due_next = -1;
-    debt_prea = 0;
-    rise = vt_rw_rise;
-    while (vt_rw_rise == rise) @(posedge clk);
-    vt_cycles(phase);
+    string  notes;
+
+    // Busy pair left alone in its round
+    alone = vt_rw_alone_t;
+    for (int i = 0; i < 12 * l && vt_rw_alone_t == alone; i++) @(posedge clk);
+    alone_seen = (vt_rw_alone_t != alone);
+    vt_cycles(wait_after);
+
+    // Switch, with the window length set at its PREA
     fork
       vt_fw_switch(1 - vt_fw_active);
       begin
         while (!(vt_fw_count == n + 1 && vt_fw_prea_t[0] >= 0)) @(posedge clk);
-        prea      = vt_fw_prea_t[0];
-        debt_prea = vt_hr_debt(0);
-        due_next  = vt_cycle + (vt_dev(0).next_due_t - longint'($time)) / longint'(u_clkm.period_ps[0]) -
-                    longint'(tick);
-        while (due_next < prea) due_next += longint'(l);
-        if (fixed_len >= 0) begin
-          longint target = prea + 2 * longint'(l) - 4 - longint'(shorten);
-          delay = int'(target - prea) - fixed_len;
-          if (delay < 1) delay = 1;
-        end
+        prea                 = vt_fw_prea_t[0];
+        vt_rw_first_t        = -1;
+        vt_rw_ref_after_t    = -1;
+        vt_rw_ref_after_pair = -1;
+        while (vt_fw_freq[n] < 0) @(posedge clk);
+        if (fixed_len >= 0) delay = vt_rw_max(int'(prea + 2 * longint'(l - slack) - vt_fw_freq[n]) - fixed_len, 1);
         u_clkm.switch_delay = delay;
+        while (vt_fw_swap[n] < 0) @(posedge clk);
+        vt_rw_after_from = vt_fw_tfc_end;
       end
     join
     win_end = vt_fw_tfc_end;
-    if (fixed_len < 0) fixed_len = int'(win_end - prea) - delay;
-    first_ref = -1;
-    for (int i = 0; i < 4 * l && first_ref < 0; i++) begin
-      if (vt_rw_refpb_t[0] >= win_end) first_ref = vt_rw_refpb_t[0];
-      else @(posedge clk);
-    end
-    due3    = due_next + 2 * longint'(l);
-    epsilon = int'(due_next - prea);
-    hit     = debt_prea <= 0 && win_end - prea <= 2 * longint'(l) && win_end < due3 && first_ref >= due3;
+    if (fixed_len < 0) fixed_len = int'(win_end - vt_fw_freq[n]) - delay;
+
+    // Third due after the PREA, and the first REFPB after the window
+    for (int i = 0; i < 4 * l && (vt_rw_due_after(prea, 2) < 0 || vt_rw_ref_after_t < 0); i++) @(posedge clk);
+    due_first = vt_rw_due_after(prea, 0);
+    due_third = vt_rw_due_after(prea, 2);
+    while (due_third >= 0 && vt_cycle <= due_third + 4) @(posedge clk);
+    vt_rw_debt_watch = 1'b0;
+    vt_rw_after_from = -1;
+
+    // Checks and reach
+    lead   = (due_first < 0) ? 0 : int'(due_first - prea);
+    room   = (due_third < 0) ? -1 : int'(due_third - win_end);
+    opened = vt_rw_first_t == win_end && vt_rw_first_op == MDC_OP_ACT &&
+             int'(vt_rw_first_bank[2:0]) == vt_rw_busy_pair;
+    hit    = vt_rw_prea_debt + VT_RW_DEBT_WIN <= postpone && win_end - prea <= 2 * longint'(l) && room > 0 &&
+             room < closeout && opened;
     if (hit) reached++;
-    $display("RESULT %s round %0d: phase %0d, PREA at %0d with debt %0d, due %0d later, window %0d cycles (2L %0d), ends %0d before the third due, first REFPB %0d after the end%s",
-             vt_name, r, phase, prea, debt_prea, epsilon, win_end - prea, 2 * l, due3 - win_end,
-             (first_ref < 0) ? -1 : first_ref - win_end, hit ? ", case reached" : "");
+    notes = opened ? "ACT to the busy pair at the end" : "busy pair not opened at the end";
+    if (!alone_seen) notes = {notes, ", busy pair not seen alone"};
+    if (hit) notes = {notes, ", case reached"};
+    $display("RESULT %s round %0d: switch %0d cycles after the busy pair was left alone, PREA at %0d with debt %0d, due %0d later, window %0d cycles (2L %0d), ends %0d before the third due (Cpb %0d), first REFPB %0d after the end (pair %0d), debt at most %0d, %s",
+             vt_name, r, wait_after, prea, vt_rw_prea_debt, lead, win_end - prea, 2 * l, room, closeout,
+             (vt_rw_ref_after_t < 0) ? -1 : vt_rw_ref_after_t - win_end, vt_rw_ref_after_pair, vt_rw_debt_max, notes);
+    if (due_third < 0) vt_fail($sformatf("round %0d: fewer than three dues within %0d cycles of the PREA", r, 4 * l));
+    if (vt_rw_prea_debt + VT_RW_DEBT_WIN + 1 > postpone && vt_rw_prea_debt > -pullin)
+      vt_fail($sformatf("round %0d: PREA at cycle %0d with debt %0d, so the headroom for SWITCH_WIN %0d plus one refresh was not restored (section 12.4)",
+                        r, prea, vt_rw_prea_debt, VT_RW_DEBT_WIN));
+    if (vt_rw_debt_max > postpone)
+      vt_fail($sformatf("round %0d: debt %0d after a window of %0d cycles that ended %0d cycles before the third due, POSTPONE %0d (sections 12.2 and 12.4)",
+                        r, vt_rw_debt_max, win_end - prea, room, postpone));
   endtask
 
   task automatic vt_test_rw_switch_debt();
     mdc_timing_set s;
     int            l;
-    int            tick;
     int            fixed_len;
     int            reached;
-    int            rounds;
-    int            best_phase;
-    int            best_epsilon;
-    int            epsilon;
+    int            lead;
+    int            wait_after;
     u_clkm.period_ps[1] = u_clkm.period_ps[0];
     vt_ts[1] = mdc_timing_set::lpddr5_like(u_clkm.period_ps[1], 1);
-    vt_ts[0].refipb = 7;
-    vt_ts[1].refipb = 7;
-    s    = vt_ts[0];
-    tick = vt_rw_tick(s);
-    l    = int'(s.refipb) * tick;
+    for (int sp = 0; sp < 2; sp++) begin
+      vt_ts[sp].refipb = 7;
+      vt_ts[sp].tras   = VT_RW_DEBT_TRAS;
+      vt_ts[sp].trc    = vt_ts[sp].tras + vt_ts[sp].trppb;
+    end
+    s = vt_ts[0];
+    l = int'(s.refipb) * vt_rw_tick(s);
     vt_cfg.ctrl = vt_fw_bit(CTRL_REF_EN) | vt_fw_bit(CTRL_REF_PB);
     vt_cfg.ref0 = {16'd0, 8'd255, 4'd8, 4'd2};
     vt_fw_start(0);
-    vt_reg_wr(REG_MAINT_WIN, {8'd0, 8'd1, 8'd1, 8'd2});
+    vt_reg_wr(REG_MAINT_WIN, {8'd0, 8'd1, 8'd1, 8'(VT_RW_DEBT_WIN)});
     vt_rw_reset();
-    vt_rw_due_seen = vt_dev(0).ref_due;
-    vt_rw_rise     = -1;
-    vt_rw_on       = 1'b1;
+    vt_rw_busy_pair  = $urandom_range(7);
+    vt_rw_round      = '0;
+    vt_rw_alone_t    = -1;
+    vt_rw_due_seen   = vt_dev(0).ref_due;
+    vt_rw_debt_watch = 1'b0;
+    vt_rw_after_from = -1;
+    vt_rw_on         = 1'b1;
+    vt_rw_debt_on    = 1'b1;
     u_clkm.random_delays = 1'b0;
     u_clkm.lock_delay    = 0;
     u_clkm.switch_delay  = 20;
@@ -369,45 +496,40 @@
       if (unmet != 2'b00) vt_fail($sformatf("STATUS.REF_UNMET %b inside the condition of section 12.8", unmet));
     end
 
-    vt_hr_busy = 0;
-    vt_hr_bank = 0;
-    foreach (vt_hr_row[b]) vt_hr_row[b] = 16'($urandom_range(4000, 100));
-    vt_hr_traffic_on = 1'b1;
+    // Traffic to the busy pair
+    foreach (vt_rw_row[i]) vt_rw_row[i] = 16'($urandom_range(4000, 100));
+    vt_rw_traffic_on = 1'b1;
     fork
-      vt_hr_traffic(0);
-      vt_hr_traffic(1);
-      vt_hr_traffic(2);
+      vt_rw_pair_traffic(0);
+      vt_rw_pair_traffic(1);
+      vt_rw_pair_traffic(2);
     join_none
-    vt_cycles(6 * l);
+    $display("NOTE %s: traffic to banks %0d and %0d of channel 0, L %0d cycles, Cpb %0d cycles", vt_name,
+             vt_rw_busy_pair, vt_rw_busy_pair + 8, l, vt_rw_closeout(s));
 
-    fixed_len    = -1;
-    reached      = 0;
-    rounds       = 0;
-    best_phase   = 0;
-    best_epsilon = l;
-    for (int phase = 0; phase < l; phase += VT_RW_COARSE_STEP) begin
-      vt_rw_debt_round(rounds, phase, l, tick, 0, fixed_len, epsilon, reached);
-      if (epsilon < best_epsilon) begin
-        best_epsilon = epsilon;
-        best_phase   = phase;
-      end
-      rounds++;
-      vt_cycles(l);
+    // Acceptance point steered towards a lead that steps through the sweep
+    fixed_len  = -1;
+    reached    = 0;
+    wait_after = l - 40;
+    for (int r = 0; r < VT_RW_DEBT_ROUNDS; r++) begin
+      int slack = VT_RW_SLACK_STEP * ((r / VT_RW_LEAD_COUNT) % 3);
+      int target = VT_RW_LEAD_FIRST + VT_RW_LEAD_STEP * ((r + 1) % VT_RW_LEAD_COUNT);
+      int step;
+      vt_rw_debt_round(r, wait_after, slack, l, fixed_len, lead, reached);
+      step = lead - target;
+      if (step > l / 2) step -= l;
+      if (step <= -l / 2) step += l;
+      wait_after = wait_after + step;
+      if (wait_after < 0) wait_after += l;
+      if (wait_after >= 2 * l) wait_after -= l;
     end
-    $display("NOTE %s: closest PREA %0d cycles before a due at phase %0d", vt_name, best_epsilon, best_phase);
-    for (int k = 0; k < VT_RW_FINE_ROUNDS; k++) begin
-      int target = 1 + k;
-      int phase = (best_phase + best_epsilon - target + l) % l;
-      vt_rw_debt_round(rounds, phase, l, tick, 6 * (k % 3), fixed_len, epsilon, reached);
-      rounds++;
-      vt_cycles(l);
-    end
-    vt_hr_traffic_on = 1'b0;
+    vt_rw_traffic_on = 1'b0;
     vt_wait_idle(400000, "traffic after the switches");
-    $display("RESULT %s: %0d of %0d rounds reached a PREA with the debt at 0 and a window within SWITCH_WIN that ends before the third due, with the next REFPB at or after that due",
-             vt_name, reached, rounds);
-    if (reached == 0) vt_fail("the sweep never reached a window ending just before a due with the REFPB after it");
-    vt_fw_summary(rounds);
+    $display("RESULT %s: %0d of %0d rounds reached a PREA with the headroom for SWITCH_WIN paid, a window within SWITCH_WIN intervals that ends less than Cpb before the third due, and an ACT to the busy pair as the first command after it",
+             vt_name, reached, VT_RW_DEBT_ROUNDS);
+    if (reached < VT_RW_DEBT_REACH)
+      vt_fail($sformatf("only %0d rounds reached the case, at least %0d needed", reached, VT_RW_DEBT_REACH));
+    vt_fw_summary(VT_RW_DEBT_ROUNDS);
     vt_finish();
   endtask
 

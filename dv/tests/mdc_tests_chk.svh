@@ -562,100 +562,63 @@
   // ==========================================================================
   // Power-down after the pull-ins that follow a self-refresh exit
   // ==========================================================================
-  // Reset REF0 (PULLIN 8, IDLE 32), PD_IDLE 40. After SRX the debt is 0,
-  // and with IDLE 32 the engine asks for a pull-in before the idle time
-  // reaches PD_IDLE. The PREA of that pull-in is a command of the engine, so
-  // it ends the idle state of section 12.2 and the request. The channel is
-  // then quiet and may enter power-down with the pull-ins still owed, and it
-  // leaves power-down for them once the engine sees it idle again. The entry
-  // bound of section 15.2 holds when the debt is at -PULLIN, or REF0.IDLE is
-  // not below the threshold, when the idle time reaches it. PWR1 then keeps
-  // self-refresh out (wake latency 186 against 32 cycles), so the bound is
-  // the one for power-down. Each round reads after SRX and again from
-  // power-down. The bound is checked wherever its conditions hold in every
-  // cycle in which the idle time can reach PD_IDLE. Otherwise PDE must still
-  // come, and a channel that entered power-down with pull-ins owed must pay
-  // them and be back in power-down, with the debt at -PULLIN, within 20,000
-  // cycles.
-  localparam bit [31:0] VT_CK_PWR0 = {16'd300, 16'd40};
-  localparam bit [31:0] VT_CK_PWR1_PD = 32'h0202_0202;
+  // Reset REF0 (POSTPONE 8, PULLIN 8, IDLE 32) at the top set point. Each
+  // round lets both channels enter self-refresh, clears CTRL.SR_EN and sends
+  // one read to one channel or to both. The debt restarts at 0 at SRX, so
+  // once the idle time passes IDLE the engine pulls in refreshes until the
+  // debt is at -PULLIN, and the channel must then be in power-down. With
+  // IDLE below PD_IDLE and the debt above -PULLIN when the idle time reaches
+  // PD_IDLE, the entry bound of section 15.2 does not apply. The bound is
+  // checked in any case where its conditions held in every cycle in which
+  // the idle time can reach PD_IDLE.
+  //
+  // The pull-in closes the bank of the read with a PREA of the engine, which
+  // ends the idle state of section 12.2, so its REFAB waits for another
+  // REF0.IDLE cycles. At PD_IDLE 40 the threshold falls inside that wait, and
+  // the channel may enter power-down with the pull-ins owed and leave it for
+  // them. At PD_IDLE 128 the threshold comes after the first REFAB. Each
+  // later pull-in is requested well inside tRFCab of the REFAB before it, so
+  // an entry started in between ends before its PDE (section 15), and the
+  // first PDE after the read must follow the pull-ins. It then comes past
+  // PD_IDLE + W_PD, and those cases are counted.
+  localparam bit [15:0] VT_CK_SR_IDLE   = 16'd300;
+  localparam int        VT_CK_PD_EARLY  = 40;
+  localparam int        VT_CK_PD_LATE   = 128;
+  localparam int        VT_CK_PD_ROUNDS = 6;
 
-  int vt_ck_bounds;
-
-  task automatic vt_ck_pde_round(int idle, string what);
+  task automatic vt_test_ck_pde_after_pullin();
     mdc_timing_set s = vt_ts[0];
-    mdc_addr_map   map = get_ref().map;
-    int            pd_idle = int'(VT_CK_PWR0[15:0]);
+    mdc_addr_map   map;
+    int            pullin = int'(vt_cfg.ref0[7:4]);
+    int            ref_idle = int'(vt_cfg.ref0[15:8]);
     int            d = vt_ck_max(int'(s.rdly + s.rwin), int'(s.wdly)) + 2;
     int            f = int'(s.trpab + s.trfcab) + vt_ck_close_out(s) + 8;
     int            w_pd = d + int'(s.trpab) + 2 * f + 16;
-    longint        start;
-    bit            pullin [2] = '{1'b0, 1'b0};
-    vt_ck_debt_on = 1'b1;
-    for (int ch = 0; ch < 2; ch++) begin
-      vt_ck_debt_at[ch].delete();
-      void'(get_agent(ch).read(6'(1), 32'(map.encode(ch, 4'(2), 16'(50), 6'($urandom_range(63)))), 0));
-    end
-    vt_wait_idle(20000, what);
-    start = vt_cycle;
-    for (int n = 0; n < 20000 && !(vt_ck_pde[0] > vt_ck_traffic[0] && vt_ck_pde[1] > vt_ck_traffic[1]); n++)
-      @(posedge clk);
-    vt_ck_debt_on = 1'b0;
-    for (int ch = 0; ch < 2; ch++) begin
-      longint c = vt_ck_traffic[ch];
-      bit     holds = 1'b1;
-      int     debt_pde;
-      if (!(vt_ck_pde[ch] > c)) begin
-        vt_fail($sformatf("%s: channel %0d did not enter power-down within 20000 cycles", what, ch));
-        continue;
-      end
-      debt_pde = vt_ck_debt_at[ch].exists(vt_ck_pde[ch]) ? vt_ck_debt_at[ch][vt_ck_pde[ch]] : 0;
-      for (longint x = c + pd_idle; x <= c + d + pd_idle + 4; x++) begin
-        int debt = vt_ck_debt_at[ch].exists(x) ? vt_ck_debt_at[ch][x] : 1;
-        if (debt > 0 || (idle < pd_idle && debt != -8)) holds = 1'b0;
-      end
-      $display("RESULT pde_after_pullin %s channel %0d: last traffic command at cycle %0d, PDE %0d cycles later, debt %0d at PDE, bound %0d (%s)",
-               what, ch, c, vt_ck_pde[ch] - c, debt_pde, pd_idle + w_pd, holds ? "applies" : "conditions not met");
-      if (holds) begin
-        vt_ck_bounds++;
-        if (vt_ck_pde[ch] - c > longint'(pd_idle + w_pd))
-          vt_fail($sformatf("%s: channel %0d PDE %0d cycles after its last traffic command, bound %0d (section 15.2)",
-                            what, ch, vt_ck_pde[ch] - c, pd_idle + w_pd));
-      end else if (idle < pd_idle && debt_pde > -8) begin
-        pullin[ch] = 1'b1;
-      end
-    end
-
-    // Pull-ins owed at PDE
-    for (int n = 0; n < 20000; n++) begin
-      bit open = 1'b0;
-      for (int ch = 0; ch < 2; ch++)
-        if (pullin[ch] && !(vt_mt_debt(ch) <= -8 && vt_ck_pde[ch] > vt_ck_last_ref(ch))) open = 1'b1;
-      if (!open) break;
-      @(posedge clk);
-    end
-    for (int ch = 0; ch < 2; ch++)
-      if (pullin[ch]) begin
-        $display("RESULT pde_after_pullin %s channel %0d: entered power-down with pull-ins owed, debt %0d at cycle %0d, last refresh at cycle %0d, last PDE at cycle %0d",
-                 what, ch, vt_mt_debt(ch), vt_cycle, vt_ck_last_ref(ch), vt_ck_pde[ch]);
-        if (!(vt_mt_debt(ch) <= -8 && vt_ck_pde[ch] > vt_ck_last_ref(ch)))
-          vt_fail($sformatf("%s: channel %0d did not pull in to -PULLIN and return to power-down within 20000 cycles (sections 12.2 and 15)",
-                            what, ch));
-      end
-  endtask
-
-  task automatic vt_test_ck_pde_after_pullin();
-    int idles[] = '{32, 64};
+    int            pd_idles [VT_CK_PD_ROUNDS] = '{VT_CK_PD_LATE, VT_CK_PD_LATE, VT_CK_PD_LATE, VT_CK_PD_EARLY,
+                                                   VT_CK_PD_EARLY, VT_CK_PD_EARLY};
+    bit [1:0]      targets  [VT_CK_PD_ROUNDS] = '{2'b01, 2'b10, 2'b11, 2'b01, 2'b10, 2'b11};
+    int            expected = 0;
+    int            reached = 0;
+    int            owed = 0;
+    int            bounds = 0;
     vt_cfg.ctrl = vt_fw_bit(CTRL_REF_EN);
     vt_fw_start(vt_fw_bit(CTRL_PD_EN) | vt_fw_bit(CTRL_SR_EN));
-    vt_reg_wr(REG_PWR0, VT_CK_PWR0);
+    map = get_ref().map;
     vt_ck_reset();
     vt_ck_on = 1'b1;
-    vt_ck_bounds = 0;
-    foreach (idles[r]) begin
-      bit [31:0] ref0 = {16'd0, 8'(idles[r]), 4'd8, 4'd8};
-      vt_reg_wr(REG_REF0, ref0);
-      vt_reg_wr(REG_PWR1, 32'hFFFF_FFFF);
+
+    for (int r = 0; r < VT_CK_PD_ROUNDS; r++) begin
+      int     pd_idle = pd_idles[r];
+      longint sent;
+      longint first_pde [2];
+      longint done_t    [2];
+      int     done_debt [2];
+      bit     done      [2];
+
+      // Traffic, then self-refresh on both channels
+      vt_reg_wr(REG_PWR0, {VT_CK_SR_IDLE, 16'(pd_idle)});
+      vt_fw_ctrl[CTRL_SR_EN] = 1'b1;
+      vt_reg_wr(REG_CTRL, vt_fw_ctrl);
       for (int p = 0; p < 4; p++)
         for (int i = 0; i < 6; i++) void'(vt_random_txn(p, pct_hit(50), 32'h0C00_0000, 16384, 7, 4));
       vt_wait_idle(100000, "traffic before self-refresh");
@@ -665,13 +628,98 @@
         vt_fail($sformatf("round %0d: self-refresh not entered", r));
         continue;
       end
-      vt_reg_wr(REG_PWR1, VT_CK_PWR1_PD);
-      vt_ck_pde_round(idles[r], $sformatf("IDLE %0d after SRX", idles[r]));
-      vt_cycles(3000);
-      vt_ck_pde_round(idles[r], $sformatf("IDLE %0d from power-down", idles[r]));
+
+      // One read with SR_EN cleared
+      vt_fw_ctrl[CTRL_SR_EN] = 1'b0;
+      vt_reg_wr(REG_CTRL, vt_fw_ctrl);
+      for (int ch = 0; ch < 2; ch++) begin
+        vt_ck_debt_at[ch].delete();
+        first_pde[ch] = -1;
+        done_t[ch]    = -1;
+        done[ch]      = !targets[r][ch];
+      end
+      vt_ck_debt_on = 1'b1;
+      sent          = vt_cycle;
+      for (int ch = 0; ch < 2; ch++)
+        if (targets[r][ch])
+          void'(get_agent(ch).read(6'(1), 32'(map.encode(ch, 4'(2), 16'(50 + r), 6'($urandom_range(63)))), 0));
+      vt_wait_idle(20000, $sformatf("read of round %0d", r));
+
+      // Power-down with the debt at -PULLIN
+      for (int n = 0; n < 20000 && !(done[0] && done[1]); n++) begin
+        @(posedge clk);
+        for (int ch = 0; ch < 2; ch++)
+          if (!done[ch] && vt_ck_traffic[ch] > sent && vt_ck_pde[ch] > vt_ck_traffic[ch]) begin
+            if (first_pde[ch] < 0) first_pde[ch] = vt_ck_pde[ch];
+            if (vt_mt_debt(ch) <= -pullin && vt_ck_pde[ch] > vt_ck_last_ref(ch)) begin
+              done[ch]      = 1'b1;
+              done_t[ch]    = vt_cycle;
+              done_debt[ch] = vt_mt_debt(ch);
+            end
+          end
+      end
+      vt_ck_debt_on = 1'b0;
+
+      for (int ch = 0; ch < 2; ch++) begin
+        longint c = vt_ck_traffic[ch];
+        longint srx = vt_ck_srx[ch];
+        longint pde = vt_ck_pde[ch];
+        bit     holds = 1'b1;
+        int     refs = 0;
+        int     debt_pde;
+        if (!targets[r][ch]) continue;
+        if (srx < sent || c < sent) begin
+          vt_fail($sformatf("round %0d: channel %0d did not leave self-refresh for the read", r, ch));
+          continue;
+        end
+        if (!done[ch]) begin
+          vt_fail($sformatf("round %0d: channel %0d was not in power-down with the debt at -PULLIN within 20000 cycles (sections 12.2 and 15)",
+                            r, ch));
+          continue;
+        end
+        foreach (vt_ck_ref_t[ch][i]) if (vt_ck_ref_t[ch][i] > srx && vt_ck_ref_t[ch][i] < pde) refs++;
+
+        // A due of some phase hypotheses of the device model can fall in the
+        // tick of the PDE, so the debt at PDE is the lowest it reads from the
+        // PDE to the end of the wait, a span without refresh
+        debt_pde = done_debt[ch];
+        for (longint x = pde; x <= done_t[ch]; x++)
+          if (vt_ck_debt_at[ch].exists(x) && vt_ck_debt_at[ch][x] < debt_pde) debt_pde = vt_ck_debt_at[ch][x];
+        for (longint x = c + pd_idle; x <= c + d + pd_idle + 4; x++) begin
+          int debt = vt_ck_debt_at[ch].exists(x) ? vt_ck_debt_at[ch][x] : 1;
+          if (debt > 0 || (ref_idle < pd_idle && debt != -pullin)) holds = 1'b0;
+        end
+        $display("RESULT pde_after_pullin round %0d channel %0d: PD_IDLE %0d, last traffic command at cycle %0d, first PDE %0d cycles later, PDE after %0d refreshes since SRX %0d cycles later with the debt at %0d, bound %0d (%s)",
+                 r, ch, pd_idle, c, first_pde[ch] - c, refs, pde - c, debt_pde, pd_idle + w_pd,
+                 holds ? "applies" : "conditions not met");
+
+        // Bound where its conditions held
+        if (holds) begin
+          bounds++;
+          if (first_pde[ch] - c > longint'(pd_idle + w_pd))
+            vt_fail($sformatf("round %0d: channel %0d PDE %0d cycles after its last traffic command, bound %0d (section 15.2)",
+                              r, ch, first_pde[ch] - c, pd_idle + w_pd));
+        end
+
+        // Pull-ins ahead of the PDE
+        if (refs < pullin || debt_pde != -pullin)
+          vt_fail($sformatf("round %0d: channel %0d entered power-down after %0d refreshes since SRX with the debt at %0d, PULLIN %0d",
+                            r, ch, refs, debt_pde, pullin));
+        if (first_pde[ch] < pde) owed++;
+        if (pd_idle == VT_CK_PD_LATE) begin
+          expected++;
+          if (first_pde[ch] < pde)
+            vt_fail($sformatf("round %0d: channel %0d entered power-down at cycle %0d with refreshes still to pull in (sections 12.2 and 15)",
+                              r, ch, first_pde[ch]));
+          else if (!holds && pde - c > longint'(pd_idle + w_pd)) reached++;
+        end
+      end
     end
-    $display("RESULT pde_after_pullin: the entry bound applied %0d times", vt_ck_bounds);
-    if (vt_ck_bounds < 4) vt_fail($sformatf("the entry bound applied only %0d times", vt_ck_bounds));
+
+    $display("RESULT pde_after_pullin: PDE after the pull-ins and past PD_IDLE + W_PD in %0d of %0d cases at PD_IDLE %0d, %0d entries with pull-ins owed, entry bound applied %0d times",
+             reached, expected, VT_CK_PD_LATE, owed, bounds);
+    if (expected == 0 || reached != expected)
+      vt_fail($sformatf("%0d of %0d cases entered power-down after the pull-ins and past the bound", reached, expected));
     vt_finish();
   endtask
 

@@ -1001,14 +1001,14 @@ rd_mrr_rwin0             MR4 reads among RD commands with RWIN 0, no bursts meet
 mrw_after_pre            First MRW of a switch held by tRPpb of an earlier PRE        passing
 pb_switch_window         Per-bank switch whose window outlasts the pairs' ages        passing
 pb_update_window         The same for a PHY update window (UPD_WIN 4)                 passing
-pb_switch_debt           Switch window ending just before a due, offset swept         passing
+pb_switch_debt           Switch PREA before a due, window ending before the third     passing
 ab_ref_vs_zq             All-bank refresh against a ZQ calibration always due         passing
 pb_force_yield           Periodic retraining yielding to a switch, offset swept       passing
 clkm_late_ack            Clock manager answering 4,000 cycles late in a switch        passing
 ref_unmet_tail           Per-bank debt paid after REF_UNMET falls at a switch         failing
 starve_rewrite           Service bound of a write queued across a lower STARVE        passing
 pair_quiet_gap           Per-bank refresh with an empty slot before its REFPB         failing
-pde_after_pullin         Power-down entry bound and pull-ins owed at PDE after SRX    passing
+pde_after_pullin         PDE after the pull-ins that one read after SRX starts        passing
 ======================== ============================================================ ========
 
 The loop tests cover findings P1 and P3 of the review of the pick-loop plan

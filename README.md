@@ -490,12 +490,6 @@ and the gate-level smoke test has not run with the port front end netlists.
   against 15 dues), and the device model stops on a debt of -9 against
   PULLIN 8. Whether the engine keeps a set point 0 interval too long after
   the swap, or the test's count of dues is wrong, has not been settled.
-- Two checks have no test that fails without them. `top-pb_switch_debt`
-  reaches its case (a switch window ending a few cycles before a due) but
-  also passes when a switch asks only SWITCH_WIN refreshes of headroom
-  instead of SWITCH_WIN + 1 (section 12.4). `top-pde_after_pullin` also
-  passes when the power-down entry bound checker ignores the pull-in term
-  of section 15.2, because in its rounds the bound is met either way.
 - Found by reasoning, with no test: with CTRL.ZQ_EN at 1 a ZQL granted just
   before a refresh reaches its deadline holds that refresh for tZQLAT. The
   deadline rows of section 12.8 leave room for this only while tZQLAT is

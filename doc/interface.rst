@@ -245,6 +245,7 @@ Every AXI ``*ready`` and ``*valid`` output 0
 apb_pready, apb_pslverr                    0
 phy_cmd_valid, phy_wr_valid                0
 phy_freq_req, phy_upd_ack, phy_train_start 0
+phy_freq_fsp                               0 (section 4.5)
 phy_init_req                               0
 clkm_req                                   0
 irq                                        0
@@ -420,6 +421,18 @@ once it sees the acknowledge, and the PHY then drops the acknowledge. No
 command is on the slot of a channel while its ``phy_freq_req`` or
 ``phy_freq_ack`` is high. Section 13 gives the place of
 this handshake in the switch.
+
+A reset of the block ends a frequency-change or clock-manager handshake that
+is under way. ``phy_freq_req`` and ``clkm_req`` fall with the reset and
+``phy_freq_fsp`` takes its reset value of 0, even while an acknowledge is
+still high. From the reset until the next rise of its request,
+``phy_freq_fsp`` or ``clkm_fsp`` carries no meaning and can change at any
+cycle. A PHY or clock manager must use the target set point only within a
+handshake whose request rose after the reset. An acknowledge that is high at
+the reset is dropped when the responder sees the request low, which can be
+any number of cycles later. Initialization raises no request of any
+handshake until every acknowledge left high by the reset is low, so the first
+handshake after a reset starts with its request and acknowledge both low.
 
 4.6 Clock-manager handshake
 ---------------------------
@@ -2634,9 +2647,10 @@ With SKIP_INIT at 0, STATUS.INIT_BUSY is set and the sequencer runs the steps
 below on both channels together.
 
 1. Once ``phy_freq_ack``, ``phy_init_ack`` and ``clkm_ack`` are all low (a
-   reset can leave an acknowledge high), the recovery handshake of section
-   4.9 runs with both PHYs. Each device is then idle, with every bank closed
-   and no timing constraint pending, whatever state the reset left it in.
+   reset can leave an acknowledge high for any length of time, see section
+   4.5), the recovery handshake of section 4.9 runs with both PHYs. Each
+   device is then idle, with every bank closed and no timing constraint
+   pending, whatever state the reset left it in.
 2. The frequency-change handshake with both PHYs and then the clock-manager
    handshake request the boot set point. A reset that came while the block
    ran at a faster set point therefore never runs the boot timings on the

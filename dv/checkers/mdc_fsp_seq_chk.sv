@@ -87,10 +87,28 @@ module mdc_fsp_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) clkm_req && !clkm_ack |=> clkm_req)
   else $error("clkm_req dropped before clkm_ack");
 
+  // Span from a rise of the request seen after reset to the fall of the
+  // acknowledge. A reset ends the span, so the target can move under an
+  // acknowledge that the reset left high.
+  logic clkm_req_q;
+  logic clkm_span_q;
+  logic clkm_rise;
+
+  assign clkm_rise = clkm_req && !clkm_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clkm_req_q  <= 1'b0;
+      clkm_span_q <= 1'b0;
+    end else begin
+      clkm_req_q  <= clkm_req;
+      clkm_span_q <= clkm_rise || (clkm_span_q && (clkm_req || clkm_ack));
+    end
+  end
+
   a_clkm_fsp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (clkm_req || clkm_ack) && $past(
-      clkm_req || clkm_ack
-  ) |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clkm_span_q && !clkm_rise && (clkm_req || clkm_ack) |-> $stable(
       clkm_fsp
   ))
   else $error("clkm_fsp changed during the handshake");
@@ -179,11 +197,26 @@ module mdc_fsp_seq_chk #(
         phy_freq_req[ch] && !phy_freq_ack[ch] |=> phy_freq_req[ch])
     else $error("phy_freq_req dropped before phy_freq_ack");
 
+    // Handshake span, as for clkm_fsp
+    logic freq_req_q;
+    logic freq_span_q;
+    logic freq_rise;
+
+    assign freq_rise = phy_freq_req[ch] && !freq_req_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        freq_req_q  <= 1'b0;
+        freq_span_q <= 1'b0;
+      end else begin
+        freq_req_q  <= phy_freq_req[ch];
+        freq_span_q <= freq_rise || (freq_span_q && (phy_freq_req[ch] || phy_freq_ack[ch]));
+      end
+    end
+
     a_freq_fsp_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (phy_freq_req[ch] || phy_freq_ack[ch]) && $past(
-        phy_freq_req[ch] || phy_freq_ack[ch]
-    ) |-> $stable(
+        freq_span_q && !freq_rise && (phy_freq_req[ch] || phy_freq_ack[ch]) |-> $stable(
         phy_freq_fsp[ch*2+:2]
     ))
     else $error("phy_freq_fsp changed during the handshake");

@@ -56,6 +56,8 @@ module mdc_phy_model
   int unsigned rd_k_fixed = 0;
   int unsigned freq_ack_delay = 6;
   int unsigned release_delay = 0;
+  // Replaces release_delay for the next frequency acknowledge only
+  int unsigned freq_release_late = 0;
   int unsigned upd_hold_cycles = 20;
   int unsigned train_cycles = 40;
   bit          check_mask_on_wr = 1'b1;
@@ -453,6 +455,10 @@ module mdc_phy_model
         freq_busy = 1'b0;
         phy_freq_ack <= 1'b1;
         freq_release = int'(release_delay);
+        if (freq_release_late != 0) begin
+          freq_release      = int'(freq_release_late);
+          freq_release_late = 0;
+        end
       end
     end
     if (!phy_freq_req && phy_freq_ack) begin

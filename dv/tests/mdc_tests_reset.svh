@@ -499,6 +499,244 @@
   endtask
 
   // ==========================================================================
+  // Reset with an acknowledge left high for a long time
+  // ==========================================================================
+  // The reset comes while the PHY or clock-manager acknowledge of a switch
+  // is high, and the responders drop it VT_FA_RELEASE cycles after the reset
+  // removed the request. Software loads all four sets and starts
+  // initialization long before that, at set point VT_FA_BOOT.
+  localparam int VT_FA_RELEASE = 1500;
+  localparam int VT_FA_BOOT    = 3;
+
+  bit           vt_fa_on;
+  bit     [1:0] vt_fa_left_freq;
+  bit     [1:0] vt_fa_left_init;
+  bit           vt_fa_left_clkm;
+  bit     [1:0] vt_fa_span;
+  bit     [1:0] vt_fa_span_fsp   [2];
+  bit           vt_fa_clkm_span;
+  bit     [1:0] vt_fa_clkm_fsp;
+  int           vt_fa_clkm_spans;
+  int           vt_fa_clkm_cut;
+  bit     [1:0] vt_fa_freq_q;
+  bit     [1:0] vt_fa_init_q;
+  bit           vt_fa_clkm_q;
+  bit     [5:0] vt_fa_fsp_q;
+  bit           vt_fa_rst_q;
+  int           vt_fa_spans      [2];
+  int           vt_fa_cut        [2];
+  int           vt_fa_changes;
+  int           vt_fa_early;
+  int           vt_fa_moves;
+  longint       vt_fa_first;
+  longint       vt_fa_left_end;
+  longint       vt_fa_init_write;
+  longint       vt_fa_first_req;
+
+  always @(posedge clk) begin
+    if (vt_fa_on && !rst_n) begin
+      // Reset ends every handshake
+      for (int ch = 0; ch < 2; ch++) if (vt_fa_span[ch]) vt_fa_cut[ch]++;
+      if (vt_fa_clkm_span) vt_fa_clkm_cut++;
+      vt_fa_span       = '0;
+      vt_fa_clkm_span  = 1'b0;
+      vt_fa_freq_q     = '0;
+      vt_fa_init_q     = '0;
+      vt_fa_clkm_q     = 1'b0;
+      vt_fa_left_freq  = phy_freq_ack;
+      vt_fa_left_init  = phy_init_ack;
+      vt_fa_left_clkm  = clkm_ack;
+      vt_fa_first      = -1;
+      vt_fa_left_end   = -1;
+      vt_fa_init_write = -1;
+      vt_fa_first_req  = -1;
+      if (phy_freq_fsp != '0) vt_fail($sformatf("phy_freq_fsp %b in reset, reset value 0", phy_freq_fsp));
+      if ({clkm_fsp, phy_freq_fsp} != vt_fa_fsp_q && (phy_freq_ack != '0 || clkm_ack)) vt_fa_moves++;
+    end else if (vt_fa_on) begin
+      bit left;
+      bit rise;
+      left = (vt_fa_left_freq | vt_fa_left_init) != '0 || vt_fa_left_clkm;
+      rise = ((phy_freq_req & ~vt_fa_freq_q) != '0) || ((phy_init_req & ~vt_fa_init_q) != '0) ||
+             (clkm_req && !vt_fa_clkm_q);
+      if (!vt_fa_rst_q) vt_fa_first = vt_cycle;
+
+      // No request while a reset-left acknowledge is high
+      if (rise && vt_fa_first_req < 0) vt_fa_first_req = vt_cycle;
+      if (rise && left) begin
+        vt_fa_early++;
+        vt_fail($sformatf("request raised at cycle %0d while an acknowledge left by the reset is high (freq %b, init %b, clkm %0d)",
+                          vt_cycle, vt_fa_left_freq, vt_fa_left_init, vt_fa_left_clkm));
+      end
+      if (left && {clkm_fsp, phy_freq_fsp} != vt_fa_fsp_q) vt_fa_moves++;
+      vt_fa_left_freq &= phy_freq_ack;
+      vt_fa_left_init &= phy_init_ack;
+      vt_fa_left_clkm &= clkm_ack;
+      if (left && (vt_fa_left_freq | vt_fa_left_init) == '0 && !vt_fa_left_clkm) vt_fa_left_end = vt_cycle;
+      if (vt_fa_init_write < 0 && apb_psel && apb_penable && apb_pready && apb_pwrite &&
+          apb_paddr[11:2] == REG_CTRL[11:2] && apb_pwdata[CTRL_INIT_START])
+        vt_fa_init_write = vt_cycle;
+
+      // Targets held from the rise of the request to the fall of the
+      // acknowledge
+      for (int ch = 0; ch < 2; ch++) begin
+        if (phy_freq_req[ch] && !vt_fa_freq_q[ch]) begin
+          vt_fa_span[ch]     = 1'b1;
+          vt_fa_span_fsp[ch] = phy_freq_fsp[2*ch+:2];
+        end else if (vt_fa_span[ch] && !phy_freq_req[ch] && !phy_freq_ack[ch]) begin
+          vt_fa_span[ch] = 1'b0;
+          vt_fa_spans[ch]++;
+        end else if (vt_fa_span[ch] && phy_freq_fsp[2*ch+:2] != vt_fa_span_fsp[ch]) begin
+          vt_fa_changes++;
+          vt_fail($sformatf("channel %0d: phy_freq_fsp %0d at cycle %0d inside a handshake to set point %0d", ch,
+                            phy_freq_fsp[2*ch+:2], vt_cycle, vt_fa_span_fsp[ch]));
+        end
+      end
+      if (clkm_req && !vt_fa_clkm_q) begin
+        vt_fa_clkm_span = 1'b1;
+        vt_fa_clkm_fsp  = clkm_fsp;
+      end else if (vt_fa_clkm_span && !clkm_req && !clkm_ack) begin
+        vt_fa_clkm_span = 1'b0;
+        vt_fa_clkm_spans++;
+      end else if (vt_fa_clkm_span && clkm_fsp != vt_fa_clkm_fsp) begin
+        vt_fa_changes++;
+        vt_fail($sformatf("clkm_fsp %0d at cycle %0d inside a handshake to set point %0d", clkm_fsp, vt_cycle,
+                          vt_fa_clkm_fsp));
+      end
+      vt_fa_freq_q = phy_freq_req;
+      vt_fa_init_q = phy_init_req;
+      vt_fa_clkm_q = clkm_req;
+    end
+    vt_fa_fsp_q = {clkm_fsp, phy_freq_fsp};
+    vt_fa_rst_q = rst_n;
+  end
+
+  function automatic int vt_fa_phy_changes(int ch);
+    return (ch == 0) ? g_phy[0].u_phy.freq_changes : g_phy[1].u_phy.freq_changes;
+  endfunction
+
+  task automatic vt_test_reset_freq_ack();
+    longint released;
+    vt_cfg.ctrl = 32'd1 << CTRL_REF_EN;
+    vt_rst_pwr0 = 32'h1000_0040;
+    vt_bring_up();
+    vt_reg_wr(REG_PWR0, vt_rst_pwr0);
+    vt_refresh_check(1'b1, "");
+    vt_reset_traffic(15);
+    vt_switch(VT_FA_BOOT);
+
+    for (int round = 0; round < 2; round++) begin
+      int    target = (round == 0) ? 2 : vt_other_set(VT_FA_BOOT);
+      int    changes[2];
+      int    spans[2];
+      int    clock_changes;
+      int    clock_spans;
+      int    moves;
+      int    recovered[2];
+      string what;
+      bit    found = 1'b0;
+      int    n;
+      vt_reset_traffic(20);
+      vt_cycles(200 + int'($urandom_range(300)));
+
+      // Switch with the late responder armed, reset at its acknowledge
+      vt_fa_on = 1'b1;
+      if (round == 0) begin
+        g_phy[0].u_phy.freq_release_late = VT_FA_RELEASE;
+        g_phy[1].u_phy.freq_release_late = VT_FA_RELEASE;
+        what = $sformatf("switch from %0d to %0d, PHY frequency acknowledge up", VT_FA_BOOT, target);
+      end else begin
+        u_clkm.release_delay = VT_FA_RELEASE;
+        what = $sformatf("switch from %0d to %0d, clock acknowledge up", VT_FA_BOOT, target);
+      end
+      vt_reg_wr(REG_FSP_SWITCH, 32'(target));
+      for (n = 0; n < 100000 && !found; n++) begin
+        @(negedge clk);
+        found = (round == 0) ? (phy_freq_req == '1 && phy_freq_ack != '0) : (clkm_req && clkm_ack);
+      end
+      if (!found) begin
+        vt_fail($sformatf("%s was not reached within %0d cycles", what, n));
+        $fatal(1, "%s: handshake step not reached", vt_name);
+      end
+      u_clkm.release_delay = 0;
+      for (int ch = 0; ch < 2; ch++)
+        if (round == 0 && phy_freq_fsp[2*ch+:2] != 2'(target))
+          vt_fail($sformatf("%s: phy_freq_fsp %0d on channel %0d", what, phy_freq_fsp[2*ch+:2], ch));
+      if (round == 1 && clkm_fsp != 2'(target)) vt_fail($sformatf("%s: clkm_fsp %0d", what, clkm_fsp));
+      $display("NOTE %s at cycle %0d: freq req/ack %b/%b, phy_freq_fsp %b, clkm req/ack %0d/%0d, clkm_fsp %0d", what,
+               vt_cycle, phy_freq_req, phy_freq_ack, phy_freq_fsp, clkm_req, clkm_ack, clkm_fsp);
+      moves = vt_fa_moves;
+      vt_reset_now(2, 1'b0, released, 1'b1);
+      for (int ch = 0; ch < 2; ch++) begin
+        changes[ch]   = vt_fa_phy_changes(ch);
+        spans[ch]     = vt_fa_spans[ch];
+        recovered[ch] = vt_recoveries(ch);
+      end
+      clock_changes = u_clkm.switches;
+      clock_spans   = vt_fa_clkm_spans;
+
+      // Every set, then initialization at VT_FA_BOOT
+      vt_program_sets();
+      vt_reg_wr(REG_CTRL, vt_cfg.ctrl | (32'(VT_FA_BOOT) << CTRL_BOOT_FSP_LSB) | (32'd1 << CTRL_INIT_START));
+      vt_program_cfg();
+      vt_reg_wr(REG_PWR0, vt_rst_pwr0);
+      vt_wait_init(20000);
+      vt_refresh_check(1'b1, "");
+      for (int ch = 0; ch < 2; ch++) begin
+        if (vt_recoveries(ch) == recovered[ch]) vt_fail($sformatf("%s: no recovery handshake on channel %0d", what, ch));
+        if (vt_init_handshake_left(ch))
+          vt_fail($sformatf("%s: no frequency handshake after the recovery on channel %0d", what, ch));
+      end
+      vt_check_boot_state(VT_FA_BOOT, $sformatf("initialization after a reset with %s", what));
+      vt_phy_fsp_zero();
+
+      // The case is reached only if INIT_START came before the acknowledge fell
+      $display("RESULT %s: from r = %0d, INIT_START at r+%0d, acknowledges low at r+%0d, first request at r+%0d, targets moved %0d times under a reset-left acknowledge",
+               what, vt_fa_first, vt_fa_init_write - vt_fa_first, vt_fa_left_end - vt_fa_first,
+               vt_fa_first_req - vt_fa_first, vt_fa_moves - moves);
+      if (vt_fa_init_write < 0 || vt_fa_left_end < 0 || vt_fa_init_write >= vt_fa_left_end)
+        vt_fail($sformatf("%s: INIT_START was not written while the acknowledge was still high", what));
+      if (vt_fa_first_req <= vt_fa_left_end)
+        vt_fail($sformatf("%s: first request at cycle %0d, acknowledges low only at %0d", what, vt_fa_first_req,
+                          vt_fa_left_end));
+
+      // Traffic and two switches, each with its own handshake
+      vt_reset_traffic(15);
+      vt_switch(vt_other_set(VT_FA_BOOT));
+      vt_reset_traffic(10);
+      vt_switch(VT_FA_BOOT);
+      vt_wait_idle(400000, "traffic after reset");
+      foreach (vt_rst_first[i])
+        if (!vt_rst_first[i].done) vt_fail($sformatf("%s of the first cycle never completed", vt_rst_first[i].describe()));
+      for (int ch = 0; ch < 2; ch++) begin
+        int checked = vt_fa_spans[ch] - spans[ch];
+        int acked = vt_fa_phy_changes(ch) - changes[ch];
+        $display("RESULT %s: channel %0d, %0d handshakes after the reset checked, %0d acknowledged by the PHY", what, ch,
+                 checked, acked);
+        if (checked != 3 || acked != 3)
+          vt_fail($sformatf("%s: channel %0d checked %0d handshakes and the PHY acknowledged %0d, expected 3", what, ch,
+                            checked, acked));
+      end
+      $display("RESULT %s: %0d clock-manager handshakes after the reset checked, %0d acknowledged", what,
+               vt_fa_clkm_spans - clock_spans, u_clkm.switches - clock_changes);
+      if (vt_fa_clkm_spans - clock_spans != 3 || u_clkm.switches - clock_changes != 3)
+        vt_fail($sformatf("%s: %0d clock-manager handshakes checked and %0d acknowledged, expected 3", what,
+                          vt_fa_clkm_spans - clock_spans, u_clkm.switches - clock_changes));
+    end
+    vt_fa_on = 1'b0;
+
+    $display("RESULT %s: handshakes cut by a reset %0d and %0d on the PHYs and %0d on the clock manager, requests under a reset-left acknowledge %0d, target changes inside a handshake %0d",
+             vt_name, vt_fa_cut[0], vt_fa_cut[1], vt_fa_clkm_cut, vt_fa_early, vt_fa_changes);
+    for (int ch = 0; ch < 2; ch++)
+      if (vt_fa_cut[ch] != 1) vt_fail($sformatf("channel %0d: %0d handshakes cut by a reset, expected 1", ch, vt_fa_cut[ch]));
+    if (vt_fa_clkm_cut != 1) vt_fail($sformatf("%0d clock-manager handshakes cut by a reset, expected 1", vt_fa_clkm_cut));
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_knobs(p, 0, 100, 100);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0800_0000 + 2048 * p, 2048);
+    for (int p = 0; p < MDC_NUM_PORTS; p++) vt_read_back(p, 32'h0810_0000 + 32'h1000 * p, 4096);
+    vt_wait_idle(100000, "read back");
+    vt_finish();
+  endtask
+
+  // ==========================================================================
   // Reset in mid-traffic, with and without device initialization
   // ==========================================================================
   task automatic vt_test_reset(bit skip_init);
@@ -892,6 +1130,7 @@
   `VT_TEST("reset_hs_switch",       1500000, vt_test_reset_handshake(VT_HS_SWITCH))
   `VT_TEST("reset_hs_update",       800000, vt_test_reset_handshake(VT_HS_UPDATE))
   `VT_TEST("reset_hs_train",        1000000, vt_test_reset_handshake(VT_HS_TRAIN))
+  `VT_TEST("reset_freq_ack",        1000000, vt_test_reset_freq_ack())
   `VT_TEST("soak",                  1000000, vt_test_soak(100000))
   `VT_TEST("soak_long",             10000000, vt_test_soak(4000000))
   `VT_TEST("soak_long_ab",          1000000, vt_test_soak(200000, 2'b01))

@@ -150,13 +150,7 @@ seed 1 with the offset at the start of the window, channel 0 moved data in
 for the command bus after an ACT), 7.3% to write-to-read turnaround, 3.5% to
 tCCD_L, 3.2% to row-command timing and the rest in classes under 1.1% each.
 Its 1,049 ACT, 2,905 column commands and 248 PRE took 66.0% of the command
-slots, 0.91 slots per data cycle. With the settings used before (AMAP0
-0x00100A00, AMAP1 0x09080706, SCHED0 0x200C0818) the same run gave 20.20
-bytes per cycle. Channel 0 then moved data in 63.3% of the window, lost
-14.5% to CA occupancy, 8.9% to row-command timing, 5.8% to write-to-read
-turnaround and 4.1% to tCCD_L, and its commands needed 1.07 command slots
-per data cycle, because a 128-byte access was split into two chunks per
-channel and nearly every access needed its own ACT on both channels.
+slots, 0.91 slots per data cycle.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
@@ -216,11 +210,11 @@ commit was not recorded.
 | `make pnr RUNS=mdc_addr_map` | 2,979 | 381.2 | 18.1 | f444d83 | pass |
 | `make pnr RUNS=mdc_port_split` | 3,881 | 354.1 | 19.7 | f444d83 | pass |
 | `make pnr RUNS=mdc_tick` | 5,119 | 36.1 | 18.9 | f444d83 | pass |
-| `make pnr RUNS=mdc_refresh` | 9,737 | 16.5 | 17.1 | 5485426 | pass |
+| `make pnr RUNS=mdc_refresh` | 11,151 | 82.6 | 16.4 | ef2f724 | pass |
 | `make pnr RUNS=mdc_port_wbuf` | 9,590 | 17.6 | -3.6 | f444d83 | miss |
 | `make pnr RUNS=mdc_phy_if` | 9,872 | 243.3 | 14.6 | 60ada62 | pass |
 | `make pnr RUNS=mdc_hazard_rd4` | 25,366 | 49.3 | 17.8 | f444d83 | pass |
-| `make pnr RUNS=mdc_timing` | 25,418 after synthesis | -6.9 after global routing | not reached | 5485426 | miss |
+| `make pnr RUNS=mdc_timing` | 24,928 | 16.1 | 15.3 | 82c9688 | pass |
 | `make pnr RUNS=mdc_txq_d16` | 13,651 | 188.7 | 19.0 | f444d83 | pass |
 | `make pnr RUNS=mdc_sched_d8` | 24,133 after synthesis | -3.7 after global routing | not reached | 5485426 | miss |
 | `make pnr RUNS=mdc_rd_return` | 23,702 after synthesis | +109.2 before detailed routing | not reached | f444d83 | miss |
@@ -230,18 +224,11 @@ commit was not recorded.
 
 The notes below go with the rows.
 
-- The calibration manager has changed since its run. `mdc_refresh` took
-  1 h 16 min and 3.4 GB, `mdc_fsp_seq` 14 min and 1.5 GB, both beside other
-  builds.
+- `mdc_refresh` took 30 min and 6.3 GB, `mdc_timing` 1 h 33 min and 7.8 GB
+  at the peak, `mdc_fsp_seq` 14 min and 1.5 GB. The calibration manager has
+  changed since its run.
 - `mdc_hazard_rd4` took 2 h 22 min and 8.6 GB at the peak and `mdc_txq_d16`
   1 h 22 min and 4.6 GB.
-- `mdc_timing` passed on f444d83 (26,011 cells, +21.0 ps and +22.5 ps, 56
-  min, 8.2 GB). On this source, with the read spacing and the precharge to
-  MRW rules, global routing ended at -6.9 ps worst setup slack on one
-  endpoint (the output `tm_mwr_ok[8]`), and both attempts at detailed routing
-  were stopped by the kernel for lack of memory at 8.4 GB beside other
-  builds (7,685 violations after the first pass, 4,244 at 60% of the
-  second), so it has no sign-off figures.
 - `mdc_port_wbuf` routed with no DRC violation and missed hold at BC on a
   data pin of a register-file macro whose library hold is 50 ps. A second
   run with 40 ps of hold margin stopped in global routing at the flow's
@@ -312,9 +299,7 @@ and the gate-level smoke test has not run with the port front end netlists.
   seed 1 against 4,968 for a head at both channels throughout, because most
   of the 24 transactions that its master keeps outstanding wait on a backed-up
   channel 0 and it has a head at the arbiter of channel 1 in only 46.6% of
-  the window. Passing the credit dropped at one channel to the other was
-  tried on a copy of the design and moved fewer chunks (4,707 and 4,783 on
-  seeds 1 and 2), so it was not kept.
+  the window.
 - The port-level monitor of section 12.7 (`mdc_join_mon`, Verification
   Plan, section 1.3) does not apply the force by age of section 12.2, so it
   uses no deadline through bank age. It only counts, without
@@ -370,9 +355,6 @@ and the gate-level smoke test has not run with the port front end netlists.
   channel figure did not need, is not built, and one bank-group copy of a
   slot class bit still drives up to 192 pins in the timing engine. The
   pick loop after placement is in the layout table (Layout runs above).
-- `mdc_timing` has no sign-off on this source: global routing ended 6.9 ps
-  short of setup, and two attempts at detailed routing ran out of memory
-  (Layout runs above).
 - `mdc_port_wbuf` misses hold at the fast corner by 3.6 ps on a
   register-file macro pin (Layout runs above).
 - `mdc_sched_d8` misses after three attempts: the run on this source ended
@@ -490,12 +472,23 @@ and the gate-level smoke test has not run with the port front end netlists.
   against 15 dues), and the device model stops on a debt of -9 against
   PULLIN 8. Whether the engine keeps a set point 0 interval too long after
   the swap, or the test's count of dues is wrong, has not been settled.
-- Found by reasoning, with no test: with CTRL.ZQ_EN at 1 a ZQL granted just
-  before a refresh reaches its deadline holds that refresh for tZQLAT. The
-  deadline rows of section 12.8 leave room for this only while tZQLAT is
-  well below L (18 cycles against an interval of thousands at the top set
-  point), and STATUS.REF_UNMET has no calibration term, so programming with
-  L close to tRFCab + tRPab + tZQLAT + 8 can miss a deadline without
-  REF_UNMET.
+- Found by reasoning, with no test: the close-out C of the progress
+  condition (Interface Specification, section 12.8) leaves out a WRA to one
+  bank while another bank is open, which holds the PREA for tWRA_ACT before
+  tRPab, and the tPPD and late-join terms that the deadline rows count. At
+  the top set point such a close-out takes 52 cycles against C of 41, so the
+  progress row S and the entry bound F of section 15.2 can be short by up
+  to 11 cycles. The deadline rows count these waits.
+- The refresh checker relaxes its debt limit after a window by the
+  refreshes of headroom that the engine itself requested, so a switch that
+  asks one refresh too few is caught by the device model's deadline check
+  (`top-pb_switch_debt`), not by the checker. The device model counts each
+  due at the latest tick phase that the tick rules allow, up to about ten
+  cycles after the engine's own due at TICK 30.
+- A pull-in from an open bank ends the engine's idle state with its own
+  PREA (section 12.2), so its REFAB waits REF0.IDLE once more. With PD_IDLE
+  between REF0.IDLE and about twice that, a channel can enter power-down
+  with pull-ins still owed and pull them in after a PDX, as sections 12.2
+  and 15 allow. `top-pde_after_pullin` covers both cases.
 - Only NUM_CH = 2 is built and tested. The STATUS and IRQ layouts have room
   for two channels only.

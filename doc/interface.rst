@@ -2188,26 +2188,36 @@ shortest refresh interval in cycles.
 REFI is REFIAB with CTRL.REF_PB at 0 and REFIPB with REF_PB at 1. Emin is the
 smallest multiplier the engine can use, which is 4 while REF1.MR4_EN is 0,
 and otherwise the smallest of 4 and the eight REF_RATE entries, with an
-entry of 0 counted as 1. Cpb is the close-out of a pair, the longest time
-from the last traffic command to a pair until a REFPB of that pair meets the
-rules of section 5.3.
+entry of 0 counted as 1. In the rows below a TICK of 0 is counted as 1.
+
+The rows bound the waits that a refresh at its deadline can meet before its
+REFAB or REFPB meets the rules of section 5.3. They use the terms below.
 
 ::
 
-    Cpb = max(max(tRAS, tRTP, tWTP) + tRPpb, tRDA_ACT, tWRA_ACT)
+    M   = max(tRAS, tRTP, tWTP, tRDA_ACT, tWRA_ACT, tZQLAT, tMRD)
+    Cab = M + tPPD + max(tRPab, tRPpb)
+    Cpb = M + 3 * tPPD + max(tRPab, tRPpb) + Z
+    Hab = max(Cab, tCKE + tXP)
+    Hpb = max(Cpb, tCKE + tXP)
 
-The programming is inside the condition when the rows below hold for the
-current mode.
+Z is max(tFAW, tRRD) with CTRL.REFPB_FAW at 1, and 0 otherwise. Cab and Cpb
+are the close-outs of all banks and of a pair, and Hab and Hpb the longest
+wait of a refresh after the last command that was granted before its
+deadline request. The terms count tZQLAT, tMRD, tCKE, tXP and tXSR whatever
+CTRL.ZQ_EN, REF1.MR4_EN and the power-state enables hold.
 
-The table below gives the rows. The constant 8 covers the engine's own
-spacing between a refresh and its next request and the precharge step of a
-refresh under traffic, and in per-bank mode the eight bank pairs of a round.
+The table below gives the rows. The programming is inside the condition when
+every row of the current mode holds.
 
 =========== ====================================================================
 Mode        Row
 =========== ====================================================================
-All-bank    L >= tRFCab + tRPab + 8
-Per-bank    L >= max(tpbR2pbR, Cpb) + 8 and 8 * L >= tRFCpb
+All-bank    L >= max(tRFCab, Hab) + Hab + 32
+All-bank    2 * L >= tXSR + TICK + Hab + 32
+Per-bank    L >= max(tpbR2pbR, Hpb) + 24
+Per-bank    2 * L >= tXSR + TICK + 24
+Per-bank    8 * L >= tRFCpb
 Both        W <= POSTPONE + PULLIN
 All-bank    W <= POSTPONE
 Per-bank    W + 9 <= 8 * (POSTPONE + 1)
@@ -2215,44 +2225,99 @@ Per-bank    W + 9 <= 8 * (POSTPONE + 1)
 
 W stands for each of MAINT_WIN.SWITCH_WIN + 1, MAINT_WIN.TRAIN_WIN + 1 and
 MAINT_WIN.UPD_WIN + 1, the lengths requested before the windows (section
-12.4), and every window row must hold for all three. The first row follows
-because headroom is paid at most down to -PULLIN. The other two keep the
-window inside the age deadline of the banks. A window opens at most one
+12.4), and every window row must hold for all three. The first window row
+follows because headroom is paid at most down to -PULLIN. The other two keep
+the window inside the age deadline of the banks. A window opens at most one
 interval after the last refresh of a bank, so in all-bank mode the window and
 the REFAB after it fit in POSTPONE+1 intervals. In per-bank mode every pair
 may have been refreshed just before the window, and the eight REFPB commands
-after it take up to eight intervals, one each by the per-bank row. With one
+after it take up to eight intervals, one each by the per-bank rows. With one
 interval more for the due at which the window opens, a headroom request also
 ends once every pair has been refreshed. With POSTPONE at 0 no window fits
-in per-bank mode. The all-bank row also holds for aligned refreshes. A REFAB waits
-for the other channel only while that channel closes its banks or leaves
-power-down, never for tRFCab of a REFAB that the other channel issued alone
-or for its tXSR, because that channel cannot join then (section 12.7).
+in per-bank mode.
 
-In per-bank mode a refresh forced under traffic masks the column commands
-and ACTs of its pair from its request on, so its REFPB waits for the
-close-out of the last command granted to that pair before the mask, and for
-tpbR2pbR after the REFPB before it. Both waits are already running when the
-request is presented and overlap, so forced REFPB commands follow each other
-within max(tpbR2pbR, Cpb) and the engine's own cycles, which the constant 8
-covers. Because tRPpb is part of Cpb, the row also covers the precharge
-step of a refresh whose pair has no traffic.
+A refresh reaches its deadline at a due (section 12.2), and its REFAB or
+REFPB must go out before the next due. The engine presents the deadline
+request 2 cycles after the due when the debt forces it and 5 cycles after it
+when the age of the banks does. An MR4 read of the engine in the slot at
+that time delays the request by 5 cycles more, because the engine makes no
+request in the 4 cycles after a command of its own, and in per-bank mode a
+force by age waits up to 4 cycles after a REFPB of another pair (section
+12.3). Until the request is presented, traffic, ZQ calibration and
+power-down entry can still be granted. Afterwards the only commands that go
+out before the refresh and hold it are traffic PRE commands to other banks,
+the engine's own PRE or PREA, a PDX and, in per-bank mode, ACTs to other
+pairs. The terms cover the waits after the last command granted before the
+request:
+
+- M covers the spacing to a PRE or PREA after an ACT (tRAS), an RD (tRTP), a
+  write (tWTP) and a column command with auto-precharge (tRDA_ACT, tWRA_ACT),
+  which hold a PREA even though their own bank is closed. It also covers a
+  ZQL (tZQLAT) or an MRR (tMRD) granted just before the request, which holds
+  the PRE, the PREA and the refresh alike.
+- tPPD covers a traffic PRE to a bank outside the refresh. It is not masked
+  and can take the last cycle before the engine's PRE or PREA becomes legal.
+- max(tRPab, tRPpb) covers the PREA or PRE before the refresh, whether the
+  engine or traffic closed the last bank.
+- In per-bank mode the engine can need a PRE for each bank of the pair. The
+  second follows the first by at least tPPD, and a traffic PRE can hold each
+  of them, which gives 3 * tPPD. With CTRL.REFPB_FAW at 1 the REFPB also
+  waits for tFAW and tRRD after the ACTs that traffic keeps issuing to other
+  pairs, which Z covers.
+- tCKE + tXP covers a channel that entered power-down just before the
+  request. Its PDX follows the PDE by tCKE and the refresh follows the PDX by
+  tXP. Every bank is closed in power-down, so this wait never adds to a
+  close-out.
+
+In all-bank mode the REFAB before a refresh at its deadline went out no later
+than the due, so tRFCab of that REFAB ends at most tRFCab after the due and
+overlaps the close-out. An aligned REFAB (section 12.7) also waits for the
+other channel. A channel that cannot join when the refresh reaches its
+deadline, because it is in a window or within tRFCab of a REFAB it issued
+alone or tXSR of its SRX, can become able to join while this channel still
+waits. This channel then holds its REFAB until the other channel has closed
+its own banks, which takes up to Hab more. The first all-bank row therefore
+adds Hab to max(tRFCab, Hab). Its constant 32 covers the presentation of the
+request and an MR4 read in the slot (up to 10 cycles), the registered join
+and ready terms of both channels (up to 7 cycles), the engine's cycles
+between a PREA and its REFAB, and the cycle in which the next due is counted.
+
+At SRX the debt and the ages restart (section 12.6), and the first due comes
+at least one interval less one tick after the SRX. A refresh forced at that
+due waits for tXSR, in all-bank mode also for the close-out of the other
+channel, and must go out before the next due. This gives the second row of
+each mode.
+
+In per-bank mode a refresh at its deadline masks the column commands and
+ACTs of its pair only, so its REFPB waits up to Hpb after the last command
+granted before the request, and tpbR2pbR after the REFPB before it. Both
+waits are already running when the request is presented and overlap, so a
+forced REFPB goes out within max(tpbR2pbR, Hpb) after its request and the
+engine's own cycles. The constant 24 covers a request presented up to 12
+cycles after its due, the engine's two cycles between its PRE commands and
+the cycles of the grant.
 
 A refresh at its deadline keeps its pair until its REFPB goes out (section
 12.3), so a pair that reaches its age deadline in that time waits for that
 REFPB and then for its own. A force by age that left one interval for each
-pair still owed would not cover that wait at the per-bank row. With one-cycle
-ticks at L = max(tpbR2pbR, Cpb) + 8, a refresh forced through the debt at the
-same due, whose pair had just been opened, goes out up to about Cpb after its
-request, and the waiting pair then misses its deadline by up to about Cpb - 5
-cycles. While the next due forces a refresh through the debt, the engine
-therefore counts that refresh as owed as well and forces by age one interval
-earlier. The two REFPB commands then have two intervals. Each waits at most
-max(tpbR2pbR, Cpb) and the engine's own cycles, the first after its request
+pair still owed would not cover that wait at the per-bank rows. With
+one-cycle ticks close to the first per-bank row, a refresh forced through the
+debt at the same due, whose pair had just been opened, goes out up to about
+Hpb after its request, and the waiting pair can then miss its deadline. While
+the next due forces a refresh through the debt, the engine therefore counts
+that refresh as owed as well and forces by age one interval earlier. The two
+REFPB commands then have two intervals. Each waits at most
+max(tpbR2pbR, Hpb) and the engine's own cycles, the first after its request
 and the second after the first, because the mask of the second pair starts
-only with its own request. Each interval is at least 8 cycles longer than
-that wait, so the constant 8 covers both refreshes, as it does a single
-forced refresh.
+only with its own request. Each interval is at least 24 cycles longer than
+that wait, so the constant covers both refreshes, as it does a single forced
+refresh.
+
+At the top set point of the testbench (tRAS 26, tRTP 5, tWTP 28, tRDA_ACT 16,
+tWRA_ACT 39, tZQLAT 18, tMRD 9, tPPD 2, tRPab 13, tRPpb 11, tCKE 5, tXP 5,
+tRFCab 168, tXSR 173, tpbR2pbR 54, TICK 30) M = 39, Hab = 54 and Hpb = 58.
+The all-bank rows then give L >= 254 cycles and the per-bank rows
+L >= 114 cycles.
 
 Inside the condition the controller meets every deadline of section 12.6 for
 windows no longer than their programmed lengths. Outside it, a deadline can be
@@ -2331,7 +2396,8 @@ The engine evaluates the progress condition together with the deadline
 condition, once every 14 cycles, so STATUS.PROG_UNMET follows a change of the
 programmed values, of the active set, of TXQ_CFG.STARVE or of SCHED0 within
 30 cycles. The two flags are independent, and both can be 1. The all-bank
-rows imply the all-bank deadline row, because C >= tRPab and F >= tRFCab. The
+rows do not imply the all-bank deadline rows, which also count calibration,
+polling, power-down exit, self-refresh exit and the other channel. The
 per-bank rows do not depend on L, because in per-bank mode a refresh closes
 only its own pair, and the row bounds how closely the refreshes of one pair
 can follow each other. They do not depend on Cpb either, because a close-out
@@ -2344,7 +2410,7 @@ tRDA_ACT 16, tWRA_ACT 39, tWTR_L 13, tRTW 9, tCCD_L 4, RWIN 3, tpbR2pbR 54,
 tpbR2act 5, CAACT 2, every other CA occupancy 1) the terms are X = 13,
 C = 41, S = 217, F = 179, R = 37, T = 54, D = 12 and E = 3. The all-bank rows
 then give L >= 228 cycles for reads and L >= 314 cycles for reads and writes,
-against 189 cycles for the deadline row. The per-bank rows hold for reads,
+against 254 cycles for the deadline rows. The per-bank rows hold for reads,
 and for reads and writes they hold while K is at most 19. The reset value of
 SCHED0 (K = 32) is therefore outside the progress condition in per-bank mode
 there, and STATUS.PROG_UNMET is 1 with it.
@@ -2435,7 +2501,7 @@ wait in cycles is not given for per-bank mode.
 Outside the progress condition, with the deadline rows met, every deadline
 is still met, but a queued read can wait without bound, because each opened
 row can be closed by a forced refresh before its column command. Near the
-all-bank deadline row the headroom before a window (section 12.4) is also
+all-bank deadline rows the headroom before a window (section 12.4) is also
 slow to pay, because each REFAB gains only about L - tRFCab cycles on the
 dues, and traffic stays stopped while it is paid (section 4.7).
 

@@ -26,6 +26,16 @@ module mdc_refresh (
     input wire        init_done,
 
     // ------------------------------------------------------------------------
+    // Waits of a refresh at its deadline
+    // ------------------------------------------------------------------------
+    input wire [ 7:0] tset_tppd,
+    input wire [ 7:0] tset_tmrd,
+    input wire [ 7:0] tset_tzqlat,
+    input wire [ 7:0] tset_tcke,
+    input wire [ 7:0] tset_txp,
+    input wire [11:0] tset_txsr,
+
+    // ------------------------------------------------------------------------
     // Progress condition
     // ------------------------------------------------------------------------
     input wire [31:0] cfg_txq,
@@ -133,6 +143,7 @@ module mdc_refresh (
   localparam LEN_W = 26;
   localparam STEP_W = 4;
   localparam CAP_W = 5;
+  localparam NEED_W = 13;
 
   localparam [SETTLE_W-1:0] SETTLE_CYCLES = 3'd3;
   localparam [PREP_W-1:0] PREP_SETTLED = 3'd4;
@@ -143,6 +154,8 @@ module mdc_refresh (
   localparam [SPARE_W-1:0] SPARE_MAX = 4'hF;
   localparam [STEP_W-1:0] STEP_LAST = 4'd12;
   localparam [CAP_W-1:0] PREP_CAP = 5'd16;
+  localparam [NEED_W-1:0] AB_SLACK = 13'd32;
+  localparam [NEED_W-1:0] PB_SLACK = 13'd24;
 
   // ==========================================================================
   // Configuration fields
@@ -884,21 +897,6 @@ module mdc_refresh (
       {{(IVAL_W - 1) {1'b0}}, 1'b1} : short_scaled[15:2];
   wire [11:0] tick_len = (tset_tick == 12'd0) ? 12'd1 : tset_tick;
 
-  // Cycles one refresh needs at the best rate of the engine
-  wire [7:0] pb_gap = (tset_tpbr2pbr > tset_trppb) ? tset_tpbr2pbr : tset_trppb;
-  wire [9:0] pb_rfc = ({1'b0, tset_trfcpb[11:3]} + {9'd0, |tset_trfcpb[2:0]});
-  wire [12:0] pb_need = ({5'd0, pb_gap} + 13'd8 > {3'd0, pb_rfc}) ? {5'd0, pb_gap} + 13'd8 :
-      {3'd0, pb_rfc};
-  wire [12:0] ab_need = {1'b0, tset_trfcab} + {5'd0, tset_trpab} + 13'd8;
-
-  // Close-out of a pair under traffic, folded into the need one cycle later
-  wire [7:0] pb_close_last = (tset_tras > tset_trtp) ?
-      ((tset_tras > tset_twtp) ? tset_tras : tset_twtp) :
-      ((tset_trtp > tset_twtp) ? tset_trtp : tset_twtp);
-  wire [7:0] pb_close_ap = (tset_trdaact > tset_twraact) ? tset_trdaact : tset_twraact;
-  wire [8:0] pb_close_pre = {1'b0, pb_close_last} + {1'b0, tset_trppb};
-  wire [8:0] pb_close = (pb_close_pre > {1'b0, pb_close_ap}) ? pb_close_pre : {1'b0, pb_close_ap};
-
   // Window rows
   // Every requested window length must fit between the two limits of the
   // debt, and within the age deadline of the banks. In per-bank mode the
@@ -919,13 +917,128 @@ module mdc_refresh (
   reg [LEN_W-1:0] ref_chk_len_q;
   reg [LEN_W-1:0] ref_chk_cand_q;
   reg [11:0] ref_chk_mult_q;
-  reg [12:0] ref_chk_need_q;
-  reg [8:0] ref_chk_close_q;
   reg ref_chk_win_q;
   reg ref_chk_pb_q;
-  wire [12:0] close_need = {4'd0, ref_chk_close_q} + 13'd8;
+  wire chk_load = (ref_chk_step_q == {STEP_W{1'b0}});
+
+  // Deadline rows
+  // The waits of a refresh at its deadline are taken at the load, with the
+  // first level of their maxima, and reduced by one compare or one add per
+  // cycle. The need settles nine cycles after the load, well before the
+  // shift and add ends.
+  wire [9:0] ppd_three = {1'b0, tset_tppd, 1'b0} + {2'd0, tset_tppd};
+  wire [7:0] faw_gap = (tset_tfaw > tset_trrd) ? tset_tfaw : tset_trrd;
+  wire faw_on = cfg_ref_pb && cfg_ctrl[CTRL_REFPB_FAW];
+  wire [9:0] pb_rfc = {1'b0, tset_trfcpb[11:3]} + {9'd0, |tset_trfcpb[2:0]};
+
+  // Snapshot
+  reg [7:0] ref_chk_ras_rtp_q;
+  reg [7:0] ref_chk_wtp_rda_q;
+  reg [7:0] ref_chk_wra_zq_q;
+  reg [7:0] ref_chk_mrd_q;
+  reg [7:0] ref_chk_rp_q;
+  reg [9:0] ref_chk_ppd_q;
+  reg [7:0] ref_chk_faw_q;
+  reg [8:0] ref_chk_pd_q;
+  reg [11:0] ref_chk_hold_q;
+  reg [NEED_W-1:0] ref_chk_exit_q;
+  reg [9:0] ref_chk_rfc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_chk_ras_rtp_q  <= 8'd0;
+      ref_chk_wtp_rda_q <= 8'd0;
+      ref_chk_wra_zq_q  <= 8'd0;
+      ref_chk_mrd_q   <= 8'd0;
+      ref_chk_rp_q    <= 8'd0;
+      ref_chk_ppd_q   <= 10'd0;
+      ref_chk_faw_q   <= 8'd0;
+      ref_chk_pd_q    <= 9'd0;
+      ref_chk_hold_q  <= 12'd0;
+      ref_chk_exit_q  <= {NEED_W{1'b0}};
+      ref_chk_rfc_q   <= 10'd0;
+    end else if (chk_load) begin
+      ref_chk_ras_rtp_q  <= (tset_tras > tset_trtp) ? tset_tras : tset_trtp;
+      ref_chk_wtp_rda_q <= (tset_twtp > tset_trdaact) ? tset_twtp : tset_trdaact;
+      ref_chk_wra_zq_q  <= (tset_twraact > tset_tzqlat) ? tset_twraact : tset_tzqlat;
+      ref_chk_mrd_q   <= tset_tmrd;
+      ref_chk_rp_q    <= (tset_trpab > tset_trppb) ? tset_trpab : tset_trppb;
+      ref_chk_ppd_q   <= cfg_ref_pb ? ppd_three : {2'd0, tset_tppd};
+      ref_chk_faw_q   <= faw_on ? faw_gap : 8'd0;
+      ref_chk_pd_q    <= {1'b0, tset_tcke} + {1'b0, tset_txp};
+      ref_chk_hold_q  <= cfg_ref_pb ? {4'd0, tset_tpbr2pbr} : tset_trfcab;
+      ref_chk_exit_q  <= {1'b0, tset_txsr} + {1'b0, tick_len};
+      ref_chk_rfc_q   <= cfg_ref_pb ? pb_rfc : 10'd0;
+    end
+  end
+
+  // Close-out, wait and need
+  // The half row of the exit term is rounded up through a second copy of
+  // the slack that is one larger.
+  reg [7:0] ref_chk_col_q;
+  reg [7:0] ref_chk_cmd_q;
+  reg [10:0] ref_chk_pre_q;
+  reg [7:0] ref_chk_last_q;
+  reg [10:0] ref_chk_tail_q;
+  reg [10:0] ref_chk_close_q;
+  reg [10:0] ref_chk_wait_q;
+  reg [11:0] ref_chk_held_q;
+  reg [NEED_W-1:0] ref_chk_slack_q;
+  reg [NEED_W-1:0] ref_chk_slack_up_q;
+  reg [NEED_W-1:0] ref_chk_row_q;
+  reg [NEED_W-1:0] ref_chk_half_q;
+  reg [NEED_W-1:0] ref_chk_both_q;
+  reg [NEED_W-1:0] ref_chk_need_q;
+
+  wire [NEED_W-1:0] wait_wide = {{(NEED_W - 11) {1'b0}}, ref_chk_wait_q};
+  wire [NEED_W:0] exit_sum = {1'b0, ref_chk_exit_q} + {1'b0, ref_chk_slack_up_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_chk_col_q      <= 8'd0;
+      ref_chk_cmd_q      <= 8'd0;
+      ref_chk_pre_q      <= 11'd0;
+      ref_chk_last_q     <= 8'd0;
+      ref_chk_tail_q     <= 11'd0;
+      ref_chk_close_q    <= 11'd0;
+      ref_chk_wait_q     <= 11'd0;
+      ref_chk_held_q     <= 12'd0;
+      ref_chk_slack_q    <= {NEED_W{1'b0}};
+      ref_chk_slack_up_q <= {NEED_W{1'b0}};
+      ref_chk_row_q      <= {NEED_W{1'b0}};
+      ref_chk_half_q     <= {NEED_W{1'b0}};
+      ref_chk_both_q     <= {NEED_W{1'b0}};
+      ref_chk_need_q     <= {NEED_W{1'b0}};
+    end else begin
+      ref_chk_col_q <= (ref_chk_ras_rtp_q > ref_chk_wtp_rda_q) ? ref_chk_ras_rtp_q : ref_chk_wtp_rda_q;
+      ref_chk_cmd_q <= (ref_chk_wra_zq_q > ref_chk_mrd_q) ? ref_chk_wra_zq_q : ref_chk_mrd_q;
+      ref_chk_pre_q <= {1'b0, ref_chk_ppd_q} + {3'd0, ref_chk_rp_q};
+
+      ref_chk_last_q <= (ref_chk_col_q > ref_chk_cmd_q) ? ref_chk_col_q : ref_chk_cmd_q;
+      ref_chk_tail_q <= ref_chk_pre_q + {3'd0, ref_chk_faw_q};
+
+      ref_chk_close_q <= ref_chk_tail_q + {3'd0, ref_chk_last_q};
+
+      ref_chk_wait_q <= (ref_chk_close_q > {2'd0, ref_chk_pd_q}) ? ref_chk_close_q :
+          {2'd0, ref_chk_pd_q};
+
+      ref_chk_held_q <= (ref_chk_hold_q > {1'b0, ref_chk_wait_q}) ? ref_chk_hold_q :
+          {1'b0, ref_chk_wait_q};
+      ref_chk_slack_q <= ref_chk_pb_q ? PB_SLACK : wait_wide + AB_SLACK;
+      ref_chk_slack_up_q <= ref_chk_pb_q ? PB_SLACK + 1'b1 : wait_wide + AB_SLACK + 1'b1;
+
+      ref_chk_row_q <= {1'b0, ref_chk_held_q} + ref_chk_slack_q;
+      ref_chk_half_q <= exit_sum[NEED_W:1];
+
+      ref_chk_both_q <= (ref_chk_row_q > ref_chk_half_q) ? ref_chk_row_q : ref_chk_half_q;
+
+      ref_chk_need_q <= (ref_chk_both_q > {3'd0, ref_chk_rfc_q}) ? ref_chk_both_q :
+          {3'd0, ref_chk_rfc_q};
+    end
+  end
+
   wire unmet_now = cfg_ref_en &&
-      (ref_chk_win_q || (ref_chk_len_q < {{(LEN_W - 13) {1'b0}}, ref_chk_need_q}));
+      (ref_chk_win_q || (ref_chk_len_q < {{(LEN_W - NEED_W) {1'b0}}, ref_chk_need_q}));
 
   // Progress rows, from the snapshot taken with the deadline terms
   wire [13:0] prog_ab_need;
@@ -935,7 +1048,7 @@ module mdc_refresh (
   mdc_refresh_progress u_progress (
       .clk          (clk),
       .rst_n        (rst_n),
-      .load         (ref_chk_step_q == {STEP_W{1'b0}}),
+      .load         (chk_load),
       .cfg_txq      (cfg_txq),
       .cfg_sched0   (cfg_sched0),
       .tset_trfcab  (tset_trfcab),
@@ -971,36 +1084,31 @@ module mdc_refresh (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_chk_step_q  <= {STEP_W{1'b0}};
-      ref_chk_len_q   <= {LEN_W{1'b0}};
-      ref_chk_cand_q  <= {LEN_W{1'b0}};
-      ref_chk_mult_q  <= 12'd0;
-      ref_chk_need_q  <= 13'd0;
-      ref_chk_close_q <= 9'd0;
-      ref_chk_win_q   <= 1'b0;
-      ref_chk_pb_q    <= 1'b0;
-      st_ref_unmet    <= 1'b0;
-      ev_ref_unmet    <= 1'b0;
-      st_prog_unmet   <= 1'b0;
-      ev_prog_unmet   <= 1'b0;
+      ref_chk_step_q <= {STEP_W{1'b0}};
+      ref_chk_len_q  <= {LEN_W{1'b0}};
+      ref_chk_cand_q <= {LEN_W{1'b0}};
+      ref_chk_mult_q <= 12'd0;
+      ref_chk_win_q  <= 1'b0;
+      ref_chk_pb_q   <= 1'b0;
+      st_ref_unmet   <= 1'b0;
+      ev_ref_unmet   <= 1'b0;
+      st_prog_unmet  <= 1'b0;
+      ev_prog_unmet  <= 1'b0;
     end else begin
       ev_ref_unmet  <= 1'b0;
       ev_prog_unmet <= 1'b0;
-      if (ref_chk_step_q == {STEP_W{1'b0}}) begin
-        ref_chk_step_q  <= ref_chk_step_q + 1'b1;
-        ref_chk_len_q   <= {LEN_W{1'b0}};
-        ref_chk_cand_q  <= {{(LEN_W - IVAL_W) {1'b0}}, short_ticks};
-        ref_chk_mult_q  <= tick_len;
-        ref_chk_need_q  <= cfg_ref_pb ? pb_need : ab_need;
-        ref_chk_close_q <= cfg_ref_pb ? pb_close : 9'd0;
-        ref_chk_win_q   <= win_over;
-        ref_chk_pb_q    <= cfg_ref_pb;
+      if (chk_load) begin
+        ref_chk_step_q <= ref_chk_step_q + 1'b1;
+        ref_chk_len_q  <= {LEN_W{1'b0}};
+        ref_chk_cand_q <= {{(LEN_W - IVAL_W) {1'b0}}, short_ticks};
+        ref_chk_mult_q <= tick_len;
+        ref_chk_win_q  <= win_over;
+        ref_chk_pb_q   <= cfg_ref_pb;
       end else if (ref_chk_step_q != STEP_LAST + 1'b1) begin
         ref_chk_step_q <= ref_chk_step_q + 1'b1;
         if (ref_chk_mult_q[0]) ref_chk_len_q <= ref_chk_len_q + ref_chk_cand_q;
         ref_chk_cand_q <= {ref_chk_cand_q[LEN_W-2:0], 1'b0};
         ref_chk_mult_q <= {1'b0, ref_chk_mult_q[11:1]};
-        if (close_need > ref_chk_need_q) ref_chk_need_q <= close_need;
       end else begin
         ref_chk_step_q <= {STEP_W{1'b0}};
         st_ref_unmet   <= unmet_now;
@@ -1012,6 +1120,6 @@ module mdc_refresh (
   end
 
   wire unused_bits = &{1'b0, cfg_ref0[31:16], mrr_data[7:TEMP_CODE_W], refi_scaled[1:0],
-                       short_scaled[1:0], cfg_maint_win[31:24], ref_round_q};
+                       short_scaled[1:0], cfg_maint_win[31:24], ref_round_q, exit_sum[0]};
 
 endmodule

@@ -26,6 +26,16 @@ module mdc_refresh (
     input wire        init_done,
 
     // ------------------------------------------------------------------------
+    // Waits of a refresh at its deadline
+    // ------------------------------------------------------------------------
+    input wire [ 7:0] tset_tppd,
+    input wire [ 7:0] tset_tmrd,
+    input wire [ 7:0] tset_tzqlat,
+    input wire [ 7:0] tset_tcke,
+    input wire [ 7:0] tset_txp,
+    input wire [11:0] tset_txsr,
+
+    // ------------------------------------------------------------------------
     // Progress condition
     // ------------------------------------------------------------------------
     input wire [31:0] cfg_txq,
@@ -135,6 +145,12 @@ module mdc_refresh (
       .tset_trppb     (tset_trppb),
       .tset_tpbr2pbr  (tset_tpbr2pbr),
       .init_done      (init_done),
+      .tset_tppd      (tset_tppd),
+      .tset_tmrd      (tset_tmrd),
+      .tset_tzqlat    (tset_tzqlat),
+      .tset_tcke      (tset_tcke),
+      .tset_txp       (tset_txp),
+      .tset_txsr      (tset_txsr),
       .cfg_txq        (cfg_txq),
       .cfg_sched0     (cfg_sched0),
       .tset_trcd      (tset_trcd),

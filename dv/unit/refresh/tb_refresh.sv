@@ -81,6 +81,12 @@ module tb_refresh;
   logic [ 7:0] tset_trpab;
   logic [ 7:0] tset_trppb;
   logic [ 7:0] tset_tpbr2pbr;
+  logic [ 7:0] tset_tppd;
+  logic [ 7:0] tset_tmrd;
+  logic [ 7:0] tset_tzqlat;
+  logic [ 7:0] tset_tcke;
+  logic [ 7:0] tset_txp;
+  logic [11:0] tset_txsr;
   logic [31:0] cfg_txq;
   logic [31:0] cfg_sched0;
   logic [ 7:0] tset_trcd;
@@ -141,6 +147,12 @@ module tb_refresh;
       .tset_trppb     (tset_trppb),
       .tset_tpbr2pbr  (tset_tpbr2pbr),
       .init_done      (init_done),
+      .tset_tppd      (tset_tppd),
+      .tset_tmrd      (tset_tmrd),
+      .tset_tzqlat    (tset_tzqlat),
+      .tset_tcke      (tset_tcke),
+      .tset_txp       (tset_txp),
+      .tset_txsr      (tset_txsr),
       .cfg_txq        (cfg_txq),
       .cfg_sched0     (cfg_sched0),
       .tset_trcd      (tset_trcd),
@@ -845,17 +857,74 @@ module tb_refresh;
     return longint'(ticks) * longint'(tick);
   endfunction
 
-  // Close-out of a pair under traffic, Cpb of the per-bank row
-  function automatic int pb_close_out();
+  // Terms of the deadline rows
+  function automatic int row_m();
+    int m;
+    m = int'(tset_tras);
+    if (int'(tset_trtp) > m) m = int'(tset_trtp);
+    if (int'(tset_twtp) > m) m = int'(tset_twtp);
+    if (int'(tset_trdaact) > m) m = int'(tset_trdaact);
+    if (int'(tset_twraact) > m) m = int'(tset_twraact);
+    if (int'(tset_tzqlat) > m) m = int'(tset_tzqlat);
+    if (int'(tset_tmrd) > m) m = int'(tset_tmrd);
+    return m;
+  endfunction
+
+  function automatic int row_z();
+    if (!cfg_ctrl[CTRL_REF_PB] || !cfg_ctrl[CTRL_REFPB_FAW]) return 0;
+    return (tset_tfaw > tset_trrd) ? int'(tset_tfaw) : int'(tset_trrd);
+  endfunction
+
+  // Cab in all-bank mode, Cpb in per-bank mode
+  function automatic int row_close();
+    int rp;
+    rp = (tset_trpab > tset_trppb) ? int'(tset_trpab) : int'(tset_trppb);
+    if (cfg_ctrl[CTRL_REF_PB]) return row_m() + 3 * int'(tset_tppd) + rp + row_z();
+    return row_m() + int'(tset_tppd) + rp;
+  endfunction
+
+  // Hab in all-bank mode, Hpb in per-bank mode
+  function automatic int row_hold();
+    int pd;
+    pd = int'(tset_tcke) + int'(tset_txp);
+    return (row_close() > pd) ? row_close() : pd;
+  endfunction
+
+  function automatic bit deadline_rows_met();
+    longint len;
+    int tick;
+    int h;
+    int first;
+    len  = short_interval();
+    tick = (tset_tick == 0) ? 1 : int'(tset_tick);
+    h    = row_hold();
+    if (cfg_ctrl[CTRL_REF_PB]) begin
+      first = (int'(tset_tpbr2pbr) > h) ? int'(tset_tpbr2pbr) : h;
+      return (len >= longint'(first + 24)) && (2 * len >= longint'(int'(tset_txsr) + tick + 24)) &&
+          (8 * len >= longint'(tset_trfcpb));
+    end
+    first = (int'(tset_trfcab) > h) ? int'(tset_trfcab) : h;
+    return (len >= longint'(first + h + 32)) && (2 * len >= longint'(int'(tset_txsr) + tick + h + 32));
+  endfunction
+
+  // Rows before the waits of a refresh at its deadline were counted, kept to
+  // show programming that they took as inside
+  function automatic bit former_rows_met();
+    longint len;
     int last;
     int close;
+    int need;
+    len = short_interval();
+    if (!cfg_ctrl[CTRL_REF_PB]) return len >= longint'(int'(tset_trfcab) + int'(tset_trpab) + 8);
     last = int'(tset_tras);
     if (int'(tset_trtp) > last) last = int'(tset_trtp);
     if (int'(tset_twtp) > last) last = int'(tset_twtp);
     close = last + int'(tset_trppb);
     if (int'(tset_trdaact) > close) close = int'(tset_trdaact);
     if (int'(tset_twraact) > close) close = int'(tset_twraact);
-    return close;
+    need = ((tset_tpbr2pbr > tset_trppb) ? int'(tset_tpbr2pbr) : int'(tset_trppb));
+    if (close > need) need = close;
+    return (len >= longint'(need + 8)) && (8 * len >= longint'(tset_trfcpb));
   endfunction
 
   // Window rows: each requested length (the field plus one) within the debt
@@ -872,17 +941,7 @@ module tb_refresh;
   endfunction
 
   function automatic bit unmet_expected();
-    longint len;
-    int need;
-    len = short_interval();
-    if (cfg_ctrl[CTRL_REF_PB]) begin
-      need = ((tset_tpbr2pbr > tset_trppb) ? int'(tset_tpbr2pbr) : int'(tset_trppb)) + 8;
-      if (pb_close_out() + 8 > need) need = pb_close_out() + 8;
-      if ((int'(tset_trfcpb) + 7) / 8 > need) need = (int'(tset_trfcpb) + 7) / 8;
-    end else begin
-      need = int'(tset_trfcab) + int'(tset_trpab) + 8;
-    end
-    return cfg_ctrl[CTRL_REF_EN] && ((len < longint'(need)) ||
+    return cfg_ctrl[CTRL_REF_EN] && (!deadline_rows_met() ||
         window_over(int'(cfg_maint_win[WIN_SWITCH_LSB+:8])) ||
         window_over(int'(cfg_maint_win[WIN_TRAIN_LSB+:8])) ||
         window_over(int'(cfg_maint_win[WIN_UPD_LSB+:8])));
@@ -892,7 +951,8 @@ module tb_refresh;
     logic [511:0] now_inputs;
     now_inputs = 512'({cfg_ctrl, cfg_ref0, cfg_ref1, cfg_ref_rate, cfg_maint_win, tset_tick, tset_refiab,
                   tset_refipb, tset_trfcab, tset_trfcpb, tset_trpab, tset_trppb, tset_tpbr2pbr, tset_tras,
-                  tset_trtp, tset_twtp, tset_trdaact, tset_twraact});
+                  tset_trtp, tset_twtp, tset_trdaact, tset_twraact, tset_tppd, tset_tmrd, tset_tzqlat,
+                  tset_tcke, tset_txp, tset_txsr, tset_tfaw, tset_trrd});
     if (!rst_n || now_inputs != unmet_inputs_prev) unmet_stable = 0;
     else if (unmet_stable < UNMET_SETTLE) unmet_stable++;
     unmet_inputs_prev = now_inputs;
@@ -910,42 +970,138 @@ module tb_refresh;
     end
   end
 
-  // Close-out boundary of the per-bank row. The close-out is placed exactly
-  // on the shortest interval less 8 or one cycle above, with tpbR2pbR, tRPpb
-  // and tRFCpb well inside, so that only the close-out decides. The lead
-  // term is tRAS, tRTP or tWTP (each plus tRPpb), tRDA_ACT or tWRA_ACT.
-  int n_close_edge[2];
-  int n_close_lead[5];
+  // Edges of the deadline rows. Each case puts one term of the rows of the
+  // current mode exactly on its row, or one cycle past it, with every other
+  // term well inside. Lead 0 is tRFCab or tpbR2pbR, leads 1 to 7 the terms
+  // of M (tRAS, tRTP, tWTP, tRDA_ACT, tWRA_ACT, tZQLAT, tMRD), 8 tCKE + tXP,
+  // 9 the tXSR row, and in per-bank mode 10 tRFCpb and 11 the four-activate
+  // term Z. A term that doubles in the all-bank row is put on the largest
+  // value inside it, and one above.
+  localparam int ROW_LEADS = 12;
+  int n_row_edge[2][2];
+  int n_row_lead[2][ROW_LEADS];
+  int n_row_former;
 
-  task automatic close_out_case(int lead, bit outside);
-    int len;
-    int close;
-    int rp;
-    int last;
-    @(negedge clk);
-    len   = int'(short_interval());
-    close = len - 8 + (outside ? 1 : 0);
-    if (close < 42 || close > 255) fail($sformatf("interval %0d leaves no close-out to test", len));
-    rp = $urandom_range(40, 2);
-    last = (lead <= 2) ? close - rp : $urandom_range(close - rp);
-    tset_trppb   = 8'(rp);
-    tset_tras    = 8'((lead == 0) ? last : $urandom_range(last));
-    tset_trtp    = 8'((lead == 1) ? last : $urandom_range(last));
-    tset_twtp    = 8'((lead == 2) ? last : $urandom_range(last));
-    tset_trdaact = 8'((lead == 3) ? close : $urandom_range(close));
-    tset_twraact = 8'((lead == 4) ? close : $urandom_range(close));
-    tset_tpbr2pbr = 8'($urandom_range(close - 1, 2));
-    tset_trfcpb   = 12'($urandom_range(400, 20));
+  task automatic set_m_term(int lead, int value);
+    case (lead)
+      1: tset_tras = 8'(value);
+      2: tset_trtp = 8'(value);
+      3: tset_twtp = 8'(value);
+      4: tset_trdaact = 8'(value);
+      5: tset_twraact = 8'(value);
+      6: tset_tzqlat = 8'(value);
+      default: tset_tmrd = 8'(value);
+    endcase
+  endtask
+
+  task automatic row_small();
+    for (int k = 1; k <= 7; k++) set_m_term(k, $urandom_range(6, 2));
+    tset_tppd     = 8'($urandom_range(2));
+    tset_trpab    = 8'($urandom_range(6, 2));
+    tset_trppb    = 8'($urandom_range(6, 2));
+    tset_tcke     = 8'($urandom_range(4, 2));
+    tset_txp      = 8'($urandom_range(4, 2));
+    tset_txsr     = 12'($urandom_range(20, 2));
+    tset_trfcab   = 12'($urandom_range(20, 2));
+    tset_tpbr2pbr = 8'($urandom_range(20, 2));
+    tset_trfcpb   = 12'($urandom_range(40, 2));
+    tset_tfaw     = 8'($urandom_range(8));
+    tset_trrd     = 8'($urandom_range(4));
+    cfg_ctrl[CTRL_REFPB_FAW] = 1'($urandom_range(1));
     cfg_maint_win = 32'h0001_0101;
-    if (pb_close_out() != close) fail($sformatf("close-out drawn as %0d, %0d intended", pb_close_out(), close));
+  endtask
+
+  task automatic row_case(int lead, bit outside);
+    bit pb;
+    int len;
+    int tick;
+    int hold;
+    int target;
+    int rest;
+    @(negedge clk);
+    pb   = cfg_ctrl[CTRL_REF_PB];
+    len  = int'(short_interval());
+    tick = (tset_tick == 0) ? 1 : int'(tset_tick);
+    row_small();
+    hold = row_hold();
+    target = pb ? len - 24 + int'(outside) : (len - 32) / 2 + int'(outside);
+    case (lead)
+      0: begin
+        if (pb) tset_tpbr2pbr = 8'(len - 24 + int'(outside));
+        else tset_trfcab = 12'(len - 32 - hold + int'(outside));
+      end
+      8: begin
+        tset_tcke = 8'(target / 2);
+        tset_txp  = 8'(target - target / 2);
+      end
+      9: begin
+        if (pb) tset_txsr = 12'(2 * len - tick - 24 + int'(outside));
+        else tset_txsr = 12'(2 * len - tick - hold - 32 + int'(outside));
+      end
+      10: tset_trfcpb = 12'(8 * len + int'(outside));
+      11: begin
+        cfg_ctrl[CTRL_REFPB_FAW] = 1'b1;
+        tset_tfaw = 8'd0;
+        tset_trrd = 8'($urandom_range(4));
+        rest = row_close() - row_z();
+        tset_tfaw = 8'(target - rest);
+      end
+      default: begin
+        set_m_term(lead, 0);
+        rest = row_close() - row_m();
+        set_m_term(lead, target - rest);
+      end
+    endcase
+    if (deadline_rows_met() != !outside)
+      fail($sformatf("row case %0d in mode %0d drawn %s the rows at interval %0d", lead, pb,
+                     deadline_rows_met() ? "inside" : "outside", len));
     if (unmet_expected() != outside)
-      fail($sformatf("condition model gives %0d with the close-out %0d at interval %0d", unmet_expected(), close, len));
+      fail($sformatf("condition model gives %0d for row case %0d at interval %0d", unmet_expected(), lead, len));
+    if (outside && former_rows_met()) n_row_former++;
     wait_cycles(UNMET_SETTLE + 8);
     if (st_ref_unmet !== outside)
-      fail($sformatf("REF_UNMET %0d with close-out %0d, tpbR2pbR %0d and interval %0d (lead term %0d)", st_ref_unmet,
-                     close, tset_tpbr2pbr, len, lead));
-    n_close_edge[outside]++;
-    n_close_lead[lead]++;
+      fail($sformatf("REF_UNMET %0d in row case %0d of mode %0d, %s the rows at interval %0d (hold %0d)",
+                     st_ref_unmet, lead, pb, outside ? "outside" : "inside", len, row_hold()));
+    n_row_edge[pb][outside]++;
+    n_row_lead[pb][lead]++;
+  endtask
+
+  // Programming of a deadline miss under the former all-bank row: a
+  // 60-cycle interval against tRFCab 20 and a close-out led by tRAS 50, with
+  // the other waits at the values of the top set point
+  int n_row_defect;
+
+  task automatic defect_case();
+    @(negedge clk);
+    tset_trfcab   = 12'd20;
+    tset_tras     = 8'd50;
+    tset_trc      = 8'd64;
+    tset_trcd     = 8'd11;
+    tset_trppb    = 8'd11;
+    tset_trpab    = 8'd13;
+    tset_trrd     = 8'd3;
+    tset_tfaw     = 8'd12;
+    tset_trtp     = 8'd5;
+    tset_twtp     = 8'd28;
+    tset_trdaact  = 8'd16;
+    tset_twraact  = 8'd39;
+    tset_tppd     = 8'd2;
+    tset_tmrd     = 8'd9;
+    tset_tzqlat   = 8'd18;
+    tset_tcke     = 8'd5;
+    tset_txp      = 8'd5;
+    tset_txsr     = 12'd173;
+    cfg_maint_win = 32'h0001_0101;
+    if (short_interval() != 60) fail($sformatf("defect case at interval %0d", short_interval()));
+    if (!former_rows_met() || deadline_rows_met())
+      fail("defect case not inside the former row and outside the new rows");
+    wait_cycles(UNMET_SETTLE + 8);
+    $display("RESULT defect case: interval %0d, former row %0d, Hab %0d, rows %0d and %0d, REF_UNMET %0d",
+             short_interval(), int'(tset_trfcab) + int'(tset_trpab) + 8, row_hold(),
+             (int'(tset_trfcab) > row_hold() ? int'(tset_trfcab) : row_hold()) + row_hold() + 32,
+             (int'(tset_txsr) + int'(tset_tick) + row_hold() + 33) / 2, st_ref_unmet);
+    if (st_ref_unmet !== 1'b1) fail("REF_UNMET 0 for the defect case, outside the all-bank rows");
+    n_row_defect++;
   endtask
 
   // A stop clears every age and the debt. The engine is stopped for one
@@ -1200,6 +1356,13 @@ module tb_refresh;
     tset_trpab    = 8'($urandom_range(40, 2));
     tset_trppb    = 8'($urandom_range(40, 2));
     tset_tpbr2pbr = 8'($urandom_range(150, 2));
+    tset_tppd     = 8'($urandom_range(4));
+    tset_tmrd     = 8'($urandom_range(20, 2));
+    tset_tzqlat   = 8'($urandom_range(40, 2));
+    tset_tcke     = 8'($urandom_range(10, 2));
+    tset_txp      = 8'($urandom_range(10, 2));
+    tset_txsr     = 12'($urandom_range(400, 2));
+    cfg_ctrl[CTRL_REFPB_FAW] = 1'($urandom_range(1));
     cfg_maint_win = 32'd0;
     cfg_maint_win[WIN_SWITCH_LSB+:8] = 8'($urandom_range(span));
     cfg_maint_win[WIN_TRAIN_LSB+:8]  = 8'($urandom_range(span));
@@ -1331,7 +1494,8 @@ module tb_refresh;
     wait_cycles(10);
   endtask
 
-  task automatic configure(bit pb, int pp, int pi, int idle, bit mr4, int mr4_per, int refipb = 0);
+  task automatic configure(bit pb, int pp, int pi, int idle, bit mr4, int mr4_per, int refipb = 0,
+                           int tick = 0, int refiab = 0);
     @(negedge clk);
     per_bank = pb;
     postpone = longint'(pp);
@@ -1350,9 +1514,9 @@ module tb_refresh;
     // command latency at these short test intervals.
     cfg_ref_rate = 32'd0;
     for (int c = 0; c < 8; c++) cfg_ref_rate[4*c+:4] = 4'($urandom_range(8, 2));
-    tset_tick   = 12'($urandom_range(12, 6));
+    tset_tick   = (tick != 0) ? 12'(tick) : 12'($urandom_range(12, 6));
     tset_refipb = (refipb != 0) ? 12'(refipb) : 12'($urandom_range(24, 16));
-    tset_refiab = 12'(8 * tset_refipb);
+    tset_refiab = (refiab != 0) ? 12'(refiab) : 12'(8 * tset_refipb);
     refab_gap   = $urandom_range(40, 10);
     refpb_gap   = $urandom_range(10, 3);
     draw_condition();
@@ -1783,6 +1947,13 @@ module tb_refresh;
     tset_twtp = 8'd10;
     tset_trdaact = 8'd20;
     tset_twraact = 8'd24;
+    tset_trpab = 8'd10;
+    tset_tppd = 8'd2;
+    tset_tmrd = 8'd5;
+    tset_tzqlat = 8'd8;
+    tset_tcke = 8'd3;
+    tset_txp = 8'd3;
+    tset_txsr = 12'd60;
     cfg_maint_win = {24'd0, 8'(field)};
     refab_gap = 2;
     refpb_gap = 54;
@@ -1878,6 +2049,12 @@ module tb_refresh;
     tset_trpab = 8'd10;
     tset_trppb = 8'd10;
     tset_tpbr2pbr = 8'd20;
+    tset_tppd = 8'd2;
+    tset_tmrd = 8'd5;
+    tset_tzqlat = 8'd8;
+    tset_tcke = 8'd3;
+    tset_txp = 8'd3;
+    tset_txsr = 12'd40;
     cfg_maint_win = 32'h0001_0101;
     draw_progress_terms();
     unmet_stable = 0;
@@ -2046,6 +2223,14 @@ module tb_refresh;
         tset_twtp     = 8'd6;
         tset_trdaact  = 8'd8;
         tset_twraact  = 8'd10;
+        tset_trpab    = 8'd4;
+        tset_tppd     = 8'd1;
+        tset_tmrd     = 8'd5;
+        tset_tzqlat   = 8'd8;
+        tset_tcke     = 8'd3;
+        tset_txp      = 8'd3;
+        tset_txsr     = 12'd16;
+        cfg_ctrl[CTRL_REFPB_FAW] = 1'b0;
         cfg_maint_win = 32'h0001_0101;
       end else begin
         draw_condition();
@@ -2067,18 +2252,41 @@ module tb_refresh;
     for (int k = 0; k < 8; k++) restart_at_age_force();
     disable_engine();
 
-    // Close-out of the per-bank row on both sides of the shortest interval,
-    // which is REFIPB ticks with MR4 polling off and short enough for every
-    // close-out term to reach it
-    configure(1'b1, 4, 4, 8, 1'b0, 16, $urandom_range(20, 9));
+    // The programming of a deadline miss under the former all-bank row
+    configure(1'b0, 2, 2, 32, 1'b0, 16, 0, 30, 2);
     traffic_kind = TRAFFIC_MIXED;
     traffic_pct = 50;
     prep_enable = 1'b0;
-    for (int k = 0; k < 40; k++) close_out_case(k % 5, k[0]);
-    count = n_refpb;
-    run_intervals(4);
-    if (n_refpb == count) fail("no refresh issued while the close-out is tested");
+    defect_case();
+    count = n_refab;
+    run_intervals(8);
+    if (n_refab == count) fail("no refresh issued in the defect case");
     disable_engine();
+
+    // Deadline rows on both sides of each of their terms. The shortest
+    // interval is REFIAB or REFIPB ticks with MR4 polling off, short enough
+    // for every term to reach it.
+    for (int pb = 0; pb < 2; pb++) begin
+      if (pb == 0) begin
+        count = $urandom_range(8, 6);
+        configure(1'b0, 4, 4, 8, 1'b0, 16, 0, count, $urandom_range(520 / count, 240 / count + 1));
+      end else begin
+        configure(1'b1, 4, 4, 8, 1'b0, 16, $urandom_range(20, 9));
+      end
+      traffic_kind = TRAFFIC_MIXED;
+      traffic_pct = 50;
+      prep_enable = 1'b0;
+      for (int r = 0; r < 2; r++) begin
+        for (int lead = 0; lead < (pb ? 12 : 10); lead++) begin
+          row_case(lead, 1'b0);
+          row_case(lead, 1'b1);
+        end
+      end
+      count = n_refab + n_refpb;
+      run_intervals(4);
+      if (n_refab + n_refpb == count) fail("no refresh issued while the deadline rows are tested");
+      disable_engine();
+    end
 
     // Progress condition in both modes, exactly at its rows and one cycle
     // outside them, with the engine refreshing throughout
@@ -2114,12 +2322,15 @@ module tb_refresh;
       fail("REF_UNMET was not seen on both sides of the condition");
     $display("RESULT restarts at an age force %0d", n_restart);
     if (n_restart == 0) fail("the engine was never restarted at an age force");
-    $display("RESULT close-out at the row %0d, one cycle past it %0d, led by tRAS %0d tRTP %0d tWTP %0d tRDA_ACT %0d tWRA_ACT %0d",
-             n_close_edge[0], n_close_edge[1], n_close_lead[0], n_close_lead[1], n_close_lead[2], n_close_lead[3],
-             n_close_lead[4]);
-    if (n_close_edge[0] == 0 || n_close_edge[1] == 0 || n_close_lead[0] == 0 || n_close_lead[1] == 0 ||
-        n_close_lead[2] == 0 || n_close_lead[3] == 0 || n_close_lead[4] == 0)
-      fail("the close-out term was not put on both sides of the per-bank row by each of its terms");
+    $display("RESULT deadline rows: all-bank inside %0d outside %0d, per-bank inside %0d outside %0d, outside only under the new rows %0d, defect case %0d",
+             n_row_edge[0][0], n_row_edge[0][1], n_row_edge[1][0], n_row_edge[1][1], n_row_former, n_row_defect);
+    for (int pb = 0; pb < 2; pb++) begin
+      for (int lead = 0; lead < (pb ? 12 : 10); lead++) begin
+        if (n_row_lead[pb][lead] < 2) fail($sformatf("row term %0d of mode %0d not put on both sides", lead, pb));
+      end
+    end
+    if (n_row_defect == 0 || n_row_former == 0)
+      fail("no programming inside the former rows was shown outside the new rows");
     $display("RESULT prog rise %0d high %0d low %0d, all-bank at row %0d below %0d, per-bank at row %0d beyond %0d, spacing met %0d short %0d",
              n_prog_rise, n_prog_high, n_prog_low, n_prog_edge[0][0], n_prog_edge[0][1], n_prog_edge[1][0],
              n_prog_edge[1][1], n_prog_hole[0], n_prog_hole[1]);

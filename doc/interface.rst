@@ -2277,10 +2277,11 @@ deadline, because it is in a window or within tRFCab of a REFAB it issued
 alone or tXSR of its SRX, can become able to join while this channel still
 waits. This channel then holds its REFAB until the other channel has closed
 its own banks, which takes up to Hab more. The first all-bank row therefore
-adds Hab to max(tRFCab, Hab). Its constant 32 covers the presentation of the
-request and an MR4 read in the slot (up to 10 cycles), the registered join
-and ready terms of both channels (up to 7 cycles), the engine's cycles
-between a PREA and its REFAB, and the cycle in which the next due is counted.
+adds Hab to max(tRFCab, Hab). Its constant 32 covers the cycles from the due
+to the presentation of the request (up to 10 with an MR4 read in the slot),
+the same cycles of the joining channel, the registered join and ready terms
+of section 12.7, and the engine's own cycles between a PREA, a PDX or a ZQL
+and the REFAB.
 
 At SRX the debt and the ages restart (section 12.6), and the first due comes
 at least one interval less one tick after the SRX. A refresh forced at that

@@ -1975,7 +1975,10 @@ all-bank mode the two channels issue their REFAB commands together (section
 
 REF0.PULLIN may be written while CTRL.REF_EN is 1. The engine takes the new
 limit only in a cycle in which it has no refresh request, no refresh command
-in the slot and no forced PREA waiting for its REFAB. A refresh that was
+in the slot and no forced PREA waiting for its REFAB. In the cycle in which it
+takes a changed limit it starts no request, except one that reaches its
+deadline through the debt or the age of its banks, so any other request
+starts one cycle later. A refresh that was
 already requested still follows the old limit, so after a write at most that
 one refresh takes the debt below the new -PULLIN (apart from a refresh at the
 deadline of section 12.6). While the debt is at or below the new -PULLIN, no

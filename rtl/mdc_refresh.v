@@ -152,6 +152,7 @@ module mdc_refresh (
   localparam signed [DEBT_W-1:0] DEBT_MAX = 8'sd127;
   localparam signed [DEBT_W-1:0] DEBT_MIN = -8'sd128;
   localparam [SPARE_W-1:0] SPARE_MAX = 4'hF;
+  localparam [STEP_W-1:0] STEP_FIRST = 4'd1;
   localparam [STEP_W-1:0] STEP_LAST = 4'd12;
   localparam [CAP_W-1:0] PREP_CAP = 5'd16;
   localparam [NEED_W-1:0] AB_SLACK = 13'd32;
@@ -171,9 +172,14 @@ module mdc_refresh (
   wire cfg_mr4_en = cfg_ref1[REF_MR4_EN];
 
   // A new pull-in limit is taken only between refreshes, so a refresh that
-  // is already requested keeps the limit it was requested under.
+  // is already requested keeps the limit it was requested under. The load
+  // does not wait for the request built in its cycle, which would put the
+  // whole step decision in front of the limit flops. No request is built in
+  // a cycle that changes the limit instead, except one at its deadline,
+  // which does not depend on the limit.
   reg [3:0] ref_pullin_q;
   wire pullin_load;
+  wire pullin_change;
   wire [3:0] pullin_next = pullin_load ? cfg_pullin : ref_pullin_q;
 
   wire signed [DEBT_W-1:0] postpone_s = {4'd0, cfg_postpone};
@@ -347,6 +353,7 @@ module mdc_refresh (
   reg ref_debt_pos_q;
   reg ref_above_pullin_q;
   reg ref_prep_debt_q;
+  reg ref_prep_debt_grant_q;
   reg ref_room_lost_q;
   reg ref_room_edge_q;
   reg [SPARE_W-1:0] ref_prep_spare_q;
@@ -372,6 +379,17 @@ module mdc_refresh (
     inc_wide + target_wide > postpone_wide,
     debt_wide + target_wide > postpone_wide
   };
+
+  // The headroom threshold is also kept for one debt less, which is the debt
+  // that a REFPB granted in the next cycle leaves. The step built in that
+  // grant cycle then reads a flop instead of adding the window input.
+  wire signed [SUM_W-1:0] dec_two_wide = debt_wide - 10'sd2;
+  wire [3:0] prep_grant_cand = {
+    target_wide > postpone_wide + 10'sd1,
+    dec_two_wide + target_wide > postpone_wide,
+    prep_cand[0],
+    prep_cand[2]
+  };
   wire [2:0] lost_cand = {
     dec_wide + win_wide > postpone_wide,
     inc_wide + win_wide > postpone_wide,
@@ -392,6 +410,7 @@ module mdc_refresh (
       ref_debt_pos_q <= 1'b0;
       ref_above_pullin_q <= 1'b0;
       ref_prep_debt_q <= 1'b0;
+      ref_prep_debt_grant_q <= 1'b0;
       ref_room_lost_q <= 1'b0;
       ref_room_edge_q <= 1'b0;
     end else if (debt_sel == 2'd3) begin
@@ -399,6 +418,7 @@ module mdc_refresh (
       ref_debt_pos_q <= 1'b0;
       ref_above_pullin_q <= cfg_pullin != 4'd0;
       ref_prep_debt_q <= target_wide > postpone_wide;
+      ref_prep_debt_grant_q <= prep_grant_cand[3];
       ref_room_lost_q <= win_wide > postpone_wide;
       ref_room_edge_q <= win_wide >= postpone_wide;
     end else begin
@@ -406,6 +426,7 @@ module mdc_refresh (
       ref_debt_pos_q <= pos_cand[debt_sel];
       ref_above_pullin_q <= pullin_load ? pullin_cfg_cand[debt_sel] : pullin_cand[debt_sel];
       ref_prep_debt_q <= prep_cand[debt_sel];
+      ref_prep_debt_grant_q <= prep_grant_cand[debt_sel];
       ref_room_lost_q <= lost_cand[debt_sel];
       ref_room_edge_q <= edge_cand[debt_sel];
     end
@@ -577,7 +598,7 @@ module mdc_refresh (
   wire debt_force_view = pb_view ? force_cand[2] : ref_debt_force_q;
   wire debt_pos_view = pb_view ? pos_cand[2] : ref_debt_pos_q;
   wire above_pullin_view = pb_view ? pullin_cand[2] : ref_above_pullin_q;
-  wire prep_debt_view = pb_view ? prep_cand[2] : ref_prep_debt_q;
+  wire prep_debt_view = pb_view ? ref_prep_debt_grant_q : ref_prep_debt_q;
   wire age_force_view = ref_age_force_q && !pb_fast;
   wire age_pay_view = ref_age_pay_q && !pb_fast;
   wire lock_view = ref_lock_q && !grant_ref;
@@ -632,7 +653,8 @@ module mdc_refresh (
   wire want_pull = chan_rest && above_pullin_view;
   wire want_due = debt_pos_view && (step_is_ref || tgt_quiet);
   wire settling = (ref_settle_q != {SETTLE_W{1'b0}}) || (slot_own && !grant_close);
-  wire quiet = !ref_run || ref_prep_done_q || (settling && !pb_fast);
+  wire quiet = !ref_run || ref_prep_done_q || (settling && !pb_fast) ||
+      (pullin_change && !ref_debt_force_q && !age_force_view);
 
   // In all-bank mode the engine joins a refresh of another channel as long as
   // it can still take a pull-in, and then takes over its deadline. Under
@@ -749,8 +771,8 @@ module mdc_refresh (
   assign step_force = want_force;
 
   // Pull-in limit load
-  assign pullin_load = !ref_run ||
-      (!ref_req_valid_q && !req_valid_d && !slot_own && !ref_force_lock_q);
+  assign pullin_load = !ref_run || (!ref_req_valid_q && !slot_own && !ref_force_lock_q);
+  assign pullin_change = pullin_load && (cfg_pullin != ref_pullin_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_pullin_q <= 4'd0;
@@ -880,19 +902,40 @@ module mdc_refresh (
   // ==========================================================================
   // The shortest interval in cycles is a 14 by 12 bit product of programmed
   // values, so it is built by shift and add over twelve cycles and the status
-  // trails a change of programming by up to about thirty cycles.
+  // trails a change of programming by up to about thirty cycles. REFI and the
+  // smallest multiplier are taken at the load, and their product enters the
+  // sum in the cycle after it, so that the rate compares and the multiply do
+  // not follow each other in one cycle.
 
-  reg [3:0] rate_min;
+  // Smallest multiplier, reduced as a tree of pairs
+  function [3:0] rate_less;
+    input [3:0] first;
+    input [3:0] second;
+    begin
+      rate_less = (first < second) ? first : second;
+    end
+  endfunction
+
+  reg [3:0] rate_floor[0:7];
   integer c;
   always @(*) begin
-    rate_min = RATE_NOMINAL;
     for (c = 0; c < 8; c = c + 1) begin
-      if (cfg_mr4_en && (cfg_ref_rate[4*c+:4] < rate_min))
-        rate_min = (cfg_ref_rate[4*c+:4] == 4'd0) ? 4'd1 : cfg_ref_rate[4*c+:4];
+      rate_floor[c] = (cfg_ref_rate[4*c+:4] == 4'd0) ? 4'd1 : cfg_ref_rate[4*c+:4];
     end
   end
 
-  wire [15:0] short_scaled = refi * rate_min;
+  wire [3:0] rate_pair0 = rate_less(rate_floor[0], rate_floor[1]);
+  wire [3:0] rate_pair1 = rate_less(rate_floor[2], rate_floor[3]);
+  wire [3:0] rate_pair2 = rate_less(rate_floor[4], rate_floor[5]);
+  wire [3:0] rate_pair3 = rate_less(rate_floor[6], rate_floor[7]);
+  wire [3:0] rate_low = rate_less(
+      rate_less(rate_pair0, rate_pair1), rate_less(rate_pair2, rate_pair3)
+  );
+  wire [3:0] rate_min = (cfg_mr4_en && (rate_low < RATE_NOMINAL)) ? rate_low : RATE_NOMINAL;
+
+  reg [11:0] ref_chk_refi_q;
+  reg [3:0] ref_chk_rate_q;
+  wire [15:0] short_scaled = ref_chk_refi_q * ref_chk_rate_q;
   wire [IVAL_W-1:0] short_ticks = (short_scaled[15:2] == {IVAL_W{1'b0}}) ?
       {{(IVAL_W - 1) {1'b0}}, 1'b1} : short_scaled[15:2];
   wire [11:0] tick_len = (tset_tick == 12'd0) ? 12'd1 : tset_tick;
@@ -1088,6 +1131,8 @@ module mdc_refresh (
       ref_chk_len_q  <= {LEN_W{1'b0}};
       ref_chk_cand_q <= {LEN_W{1'b0}};
       ref_chk_mult_q <= 12'd0;
+      ref_chk_refi_q <= 12'd0;
+      ref_chk_rate_q <= 4'd0;
       ref_chk_win_q  <= 1'b0;
       ref_chk_pb_q   <= 1'b0;
       st_ref_unmet   <= 1'b0;
@@ -1100,10 +1145,16 @@ module mdc_refresh (
       if (chk_load) begin
         ref_chk_step_q <= ref_chk_step_q + 1'b1;
         ref_chk_len_q  <= {LEN_W{1'b0}};
-        ref_chk_cand_q <= {{(LEN_W - IVAL_W) {1'b0}}, short_ticks};
         ref_chk_mult_q <= tick_len;
+        ref_chk_refi_q <= refi;
+        ref_chk_rate_q <= rate_min;
         ref_chk_win_q  <= win_over;
         ref_chk_pb_q   <= cfg_ref_pb;
+      end else if (ref_chk_step_q == STEP_FIRST) begin
+        ref_chk_step_q <= ref_chk_step_q + 1'b1;
+        if (ref_chk_mult_q[0]) ref_chk_len_q <= {{(LEN_W - IVAL_W) {1'b0}}, short_ticks};
+        ref_chk_cand_q <= {{(LEN_W - IVAL_W - 1) {1'b0}}, short_ticks, 1'b0};
+        ref_chk_mult_q <= {1'b0, ref_chk_mult_q[11:1]};
       end else if (ref_chk_step_q != STEP_LAST + 1'b1) begin
         ref_chk_step_q <= ref_chk_step_q + 1'b1;
         if (ref_chk_mult_q[0]) ref_chk_len_q <= ref_chk_len_q + ref_chk_cand_q;

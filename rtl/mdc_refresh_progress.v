@@ -94,8 +94,7 @@ module mdc_refresh_progress (
   );
   wire [7:0] act_to_col = max8(tset_trcd, max8({6'd0, ca_cycles(tset_caact)}, 8'd2));
   wire [7:0] close_last = max8(tset_tras, max8(tset_trtp, tset_twtp));
-  wire [8:0] close_pre = {1'b0, close_last} + {1'b0, tset_trpab};
-  wire [8:0] close_ap = {1'b0, max8(tset_trdaact, tset_twraact)};
+  wire [7:0] close_ap = max8(tset_trdaact, tset_twraact);
   wire [7:0] act_window = max8(tset_tfaw, tset_trc);
   wire [11:0] ab_open = (tset_trfcab > {4'd0, act_window}) ? tset_trfcab : {4'd0, act_window};
   wire [8:0] row_cycle = {1'b0, tset_tras} + {1'b0, tset_trppb};
@@ -105,7 +104,9 @@ module mdc_refresh_progress (
 
   reg [7:0] prog_col_gap_s1;
   reg [7:0] prog_act_col_s1;
-  reg [8:0] prog_close_s1;
+  reg [7:0] prog_close_last_s1;
+  reg [7:0] prog_close_rp_s1;
+  reg [7:0] prog_close_ap_s1;
   reg [11:0] prog_ab_open_s1;
   reg [8:0] prog_row_s1;
   reg [7:0] prog_pb_step_s1;
@@ -117,21 +118,25 @@ module mdc_refresh_progress (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prog_col_gap_s1  <= 8'd0;
-      prog_act_col_s1  <= 8'd0;
-      prog_close_s1    <= 9'd0;
-      prog_ab_open_s1  <= 12'd0;
-      prog_row_s1      <= 9'd0;
-      prog_pb_step_s1  <= 8'd0;
-      prog_pb_wait_s1  <= 8'd0;
-      prog_pb_slots_s1 <= 4'd0;
-      prog_pb_open_s1  <= 12'd0;
-      prog_batch_s1    <= {(SCHED_CNT_W + 1) {1'b0}};
-      prog_sched_s1    <= 1'b0;
+      prog_col_gap_s1    <= 8'd0;
+      prog_act_col_s1    <= 8'd0;
+      prog_close_last_s1 <= 8'd0;
+      prog_close_rp_s1   <= 8'd0;
+      prog_close_ap_s1   <= 8'd0;
+      prog_ab_open_s1    <= 12'd0;
+      prog_row_s1        <= 9'd0;
+      prog_pb_step_s1    <= 8'd0;
+      prog_pb_wait_s1    <= 8'd0;
+      prog_pb_slots_s1   <= 4'd0;
+      prog_pb_open_s1    <= 12'd0;
+      prog_batch_s1      <= {(SCHED_CNT_W + 1) {1'b0}};
+      prog_sched_s1      <= 1'b0;
     end else if (load) begin
       prog_col_gap_s1 <= col_gap;
       prog_act_col_s1 <= act_to_col;
-      prog_close_s1 <= (close_pre > close_ap) ? close_pre : close_ap;
+      prog_close_last_s1 <= close_last;
+      prog_close_rp_s1 <= tset_trpab;
+      prog_close_ap_s1 <= close_ap;
       prog_ab_open_s1 <= ab_open;
       prog_row_s1 <= (row_cycle > {1'b0, act_gap}) ? row_cycle : {1'b0, act_gap};
       prog_pb_step_s1 <= (tset_tpbr2pbr == 8'd0) ? 8'd1 : tset_tpbr2pbr;
@@ -149,9 +154,12 @@ module mdc_refresh_progress (
   // ==========================================================================
 
   wire [12:0] ab_first_col = {1'b0, prog_ab_open_s1} + {5'd0, prog_act_col_s1};
+  wire [8:0] close_pre = {1'b0, prog_close_last_s1} + {1'b0, prog_close_rp_s1};
+  wire [8:0] close_wait = (close_pre > {1'b0, prog_close_ap_s1}) ? close_pre : {1'b0, prog_close_ap_s1};
 
   reg [12:0] prog_ab_first_s2;
-  reg [NEED_W-1:0] prog_ab_base_s2;
+  reg [8:0] prog_close_s2;
+  reg [NEED_W-1:0] prog_ab_row_s2;
   reg [SPAN_W-1:0] prog_pb_span_s2;
   reg prog_pb_hole_s2;
   reg [PB_W-1:0] prog_pb_fixed_s2;
@@ -161,7 +169,8 @@ module mdc_refresh_progress (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prog_ab_first_s2 <= 13'd0;
-      prog_ab_base_s2  <= {NEED_W{1'b0}};
+      prog_close_s2    <= 9'd0;
+      prog_ab_row_s2   <= {NEED_W{1'b0}};
       prog_pb_span_s2  <= {SPAN_W{1'b0}};
       prog_pb_hole_s2  <= 1'b0;
       prog_pb_fixed_s2 <= {PB_W{1'b0}};
@@ -170,7 +179,8 @@ module mdc_refresh_progress (
     end else begin
       prog_ab_first_s2 <= (ab_first_col > {5'd0, prog_col_gap_s1}) ? ab_first_col :
           {5'd0, prog_col_gap_s1};
-      prog_ab_base_s2 <= {5'd0, prog_close_s1} + {4'd0, prog_row_s1, 1'b0} + AB_SLACK;
+      prog_close_s2 <= close_wait;
+      prog_ab_row_s2 <= {4'd0, prog_row_s1, 1'b0} + AB_SLACK;
       prog_pb_span_s2 <= {prog_pb_step_s1, 3'd0} - {3'd0, prog_pb_step_s1};
       prog_pb_hole_s2 <= {1'b0, prog_pb_step_s1} >= {1'b0, prog_pb_wait_s1} + {5'd0, prog_pb_slots_s1};
       prog_pb_fixed_s2 <= {3'd0, prog_pb_open_s1} + {7'd0, prog_pb_wait_s1} +
@@ -192,7 +202,7 @@ module mdc_refresh_progress (
       prog_pb_ok    <= 1'b0;
       prog_sched_ok <= 1'b0;
     end else begin
-      prog_ab_need <= prog_ab_base_s2 + {1'b0, prog_ab_first_s2};
+      prog_ab_need <= {5'd0, prog_close_s2} + prog_ab_row_s2 + {1'b0, prog_ab_first_s2};
       prog_pb_ok <= prog_pb_hole_s2 && ({{(PB_W + 1 - SPAN_W) {1'b0}}, prog_pb_span_s2} >= pb_need);
       prog_sched_ok <= prog_sched_s2;
     end

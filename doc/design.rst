@@ -1117,7 +1117,11 @@ and never pair again. The pull-in limit is held
 in a register that takes REF0.PULLIN only while the engine has no request, no
 own command in the slot and no forced PREA waiting for its REFAB, and the
 threshold register is loaded from the compare against the new value in that
-cycle.
+cycle. The load does not wait for the request built in the same cycle,
+because that would put the whole step decision in front of the limit
+registers. Instead no request is built in a cycle that changes the limit,
+except one at its deadline through the debt or the age, which does not
+depend on the limit.
 
 6.7 Refresh tick
 ----------------

@@ -520,6 +520,10 @@
     end
   endtask
 
+  // No self-refresh runs here, so tXSR is shortened to keep the interval of
+  // 90 cycles inside the self-refresh row of section 12.8
+  localparam int VT_CK_GAP_TXSR = 120;
+
   task automatic vt_test_ck_pair_quiet_gap();
     int cycles_run = 60000;
     vt_ts[0].tppd    = 1;
@@ -528,6 +532,7 @@
     vt_ts[0].trdaact = vt_ts[0].trtp + 2;
     vt_ts[0].twraact = vt_ts[0].twtp + 2;
     vt_ts[0].refipb  = 3;
+    vt_ts[0].txsr    = VT_CK_GAP_TXSR;
     vt_cfg.ctrl = vt_fw_bit(CTRL_REF_PB);
     vt_bring_up();
     vt_cfg.ctrl = vt_fw_bit(CTRL_REF_EN) | vt_fw_bit(CTRL_REF_PB);

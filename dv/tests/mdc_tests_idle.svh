@@ -177,6 +177,13 @@
     return chain * step + 2 * interval;
   endfunction
 
+  // tRCD lengthened until the read row lies margin cycles or more above the
+  // all-bank deadline rows, at the TICK of the set
+  function automatic void vt_id_read_row_above(mdc_timing_set s, int margin);
+    int short = vt_dr_ab_need(s) + margin - vt_id_read_row(s);
+    if (short > 0) s.trcd += short;
+  endfunction
+
   function automatic bit [1:0] vt_id_field(bit [31:0] value, int lsb);
     return value[lsb+:2];
   endfunction
@@ -437,16 +444,18 @@
   // ==========================================================================
   // One-cycle ticks with POSTPONE 2, PULLIN 1 and UPD_WIN 1 (POSTPONE 4 and
   // UPD_WIN 3 in ref_prog_unmet, whose update windows last over two of its
-  // shorter intervals), and update windows on the two channels in turn. The interval is first the all-bank
-  // row for reads (228 cycles at the top set point), which is outside the
-  // row for reads and writes, so STATUS.PROG_UNMET reads 1 there. Each
+  // shorter intervals), and update windows on the two channels in turn.
+  // tRCD is lengthened from 11 to 37 cycles, so that the all-bank row for
+  // reads (254 cycles at the top set point) is no shorter than the deadline
+  // rows. The interval is first that read row, which is outside the row for
+  // reads and writes, so STATUS.PROG_UNMET reads 1 there. Each
   // channel holds one single-chunk read at a time (port 0 on channel 0, port
   // 2 on channel 1), so a read that waits waits for its own RD, and every
   // read must complete within G of section 12.8, plus the cycles in which an
   // update window of either channel was requested or open, plus its read
   // latency and a fixed 64 cycles for the port front end and read return.
   // The active set is then swapped for a copy at the row for reads and
-  // writes (314 cycles), where PROG_UNMET must read 0 within 30 cycles of the
+  // writes (340 cycles), where PROG_UNMET must read 0 within 30 cycles of the
   // swap. Under reads and writes on both channels every span without a
   // column command on a channel with work queued and no window requested or
   // open is checked against G at that interval.
@@ -560,6 +569,7 @@
     vt_cfg.ref0 = 32'h0000_2012;
     s = vt_ts[0];
     s.tick = 1;
+    vt_id_read_row_above(s, 0);
     row       = vt_id_read_row(s);
     mixed_row = vt_id_write_row(s);
     s.refiab  = row;
@@ -577,9 +587,9 @@
     enabled_at = vt_cycle;
     vt_cycles(VT_ID_PU_LATE);
     vt_id_pu_rise(enabled_at, "REF_EN at the read row");
-    $display("NOTE %s: read row %0d cycles (C %0d, F %0d), row for reads and writes %0d (R %0d), G %0d at the read row, read bound %0d plus window cycles",
-             vt_name, row, vt_id_close_out(s), vt_id_first_column(s), mixed_row, vt_id_row_cycle(s), gap,
-             vt_id_pr_bound);
+    $display("NOTE %s: read row %0d cycles (C %0d, F %0d, tRCD %0d), deadline rows %0d, row for reads and writes %0d (R %0d), G %0d at the read row, read bound %0d plus window cycles",
+             vt_name, row, vt_id_close_out(s), vt_id_first_column(s), s.trcd, vt_dr_ab_need(s), mixed_row,
+             vt_id_row_cycle(s), gap, vt_id_pr_bound);
     vt_id_expect_status(2'b11, 2'b00, "at the read row");
     vt_id_expect_irq(2'b11, "at the read row");
 
@@ -663,10 +673,12 @@
   // ==========================================================================
   // All-bank programming between the deadline row and the progress rows
   // ==========================================================================
-  // The interval starts at the deadline row (189 cycles at the top set
-  // point) with the programming of the progress test, and the active set is
-  // then swapped for copies of itself with intervals of 228 (read row), 314
-  // (row for reads and writes), 227 and 314 cycles. Below the row for reads
+  // The interval starts at the deadline rows (254 cycles at the top set
+  // point) with the programming of the progress test, and tRCD is lengthened
+  // from 11 to 53 cycles, so that the read row lies 16 cycles above the
+  // deadline rows. The active set is then swapped for copies of itself with
+  // intervals of 270 (read row), 356 (row for reads and writes), 269 and 356
+  // cycles. Below the row for reads
   // and writes STATUS.PROG_UNMET must read 1 on both channels, raising its
   // event within 30 cycles when it rises, and STATUS.REF_UNMET must read 0.
   // Reads below the read row may wait without bound, so only the deadlines
@@ -702,7 +714,8 @@
     vt_cfg.ref0 = 32'h0000_2014;
     s = vt_ts[0];
     s.tick = 1;
-    deadline_row = int'(s.trfcab + s.trpab) + 8;
+    vt_id_read_row_above(s, 16);
+    deadline_row = vt_dr_ab_need(s);
     row          = vt_id_read_row(s);
     mixed_row    = vt_id_write_row(s);
     gap          = vt_id_gap(s, mixed_row, int'(vt_cfg.ref0[3:0]));
@@ -714,8 +727,8 @@
     vt_reg_wr(REG_IRQ_ENABLE, vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0) | vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0 + 1));
     vt_id_reset_monitor();
     vt_id_on = 1'b1;
-    $display("NOTE %s: deadline row %0d cycles, read row %0d, row for reads and writes %0d, longest G %0d", vt_name,
-             deadline_row, row, mixed_row, gap);
+    $display("NOTE %s: deadline rows %0d cycles, read row %0d (tRCD %0d), row for reads and writes %0d, longest G %0d",
+             vt_name, deadline_row, row, s.trcd, mixed_row, gap);
 
     // Refresh on at the deadline row
     vt_cfg.ctrl = vt_id_bit(CTRL_REF_EN);
@@ -764,7 +777,7 @@
   // ==========================================================================
   // Per-bank progress rows on both sides
   // ==========================================================================
-  // Per-bank refresh at the shortest interval of the per-bank deadline row.
+  // Per-bank refresh at the shortest interval of the per-bank deadline rows.
   // The per-bank progress rows do not depend on the interval, and the row
   // for reads and writes limits the batch K = max(BATCH_MIN, BATCH_MAX).
   // SCHED0 is written with K at that limit, one above it, back at it, and
@@ -795,10 +808,7 @@
     int            limit;
     int            batch_min = int'(vt_cfg.sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W]);
     s.tick = 1;
-    interval = vt_id_max(vt_id_max(int'(s.tpbr2pbr), int'(s.trppb)),
-                         vt_id_max(vt_id_max(vt_id_max(int'(s.tras), int'(s.trtp)), int'(s.twtp)) + int'(s.trppb),
-                                   vt_id_max(int'(s.trdaact), int'(s.twraact)))) + 8;
-    if (8 * interval < int'(s.trfcpb)) interval = (int'(s.trfcpb) + 7) / 8;
+    interval = vt_dr_pb_need(s, 1'b0);
     s.refipb = interval;
     vt_ts[0] = s;
     limit = vt_id_pb_batch_limit(s);
@@ -835,8 +845,8 @@
   // ==========================================================================
   // Per-bank age deadline behind a refresh at its deadline
   // ==========================================================================
-  // Per-bank refresh at the shortest interval the per-bank row of section
-  // 12.8 accepts, with POSTPONE 1 and open pages. Idle stretches pull
+  // Per-bank refresh at the shortest interval the per-bank rows of section
+  // 12.8 accept, with POSTPONE 1 and open pages. Idle stretches pull
   // refreshes in, and reads to every pair, heaviest on pair 0, keep every
   // pair busy in between, so that the round order shifts and pairs come close
   // to their age limit of section 12.6. The device models check every
@@ -956,10 +966,7 @@
     vt_cfg.ctrl = vt_id_bit(CTRL_REF_PB);
     vt_cfg.ref0 = {16'd0, 8'd32, 4'd2, 4'd1};
     s.tick = 1;
-    interval = vt_id_max(vt_id_max(int'(s.tpbr2pbr), int'(s.trppb)),
-                         vt_id_max(vt_id_max(vt_id_max(int'(s.tras), int'(s.trtp)), int'(s.twtp)) + int'(s.trppb),
-                                   vt_id_max(int'(s.trdaact), int'(s.twraact)))) + 8;
-    if (8 * interval < int'(s.trfcpb)) interval = (int'(s.trfcpb) + 7) / 8;
+    interval = vt_dr_pb_need(s, 1'b0);
     s.refipb = interval;
     vt_ts[0] = s;
     limit = 8 * interval * (int'(vt_cfg.ref0[3:0]) + 1);

@@ -124,7 +124,9 @@
   // groups of four consecutive cycles and each fifth ACT waits for tFAW.
   // tRCD keeps the reads out of the burst. In the per-bank cases refreshes
   // fall due under the latch and go out with the burst, so REFPB takes
-  // places in the window. With CTRL.REFPB_FAW set a REFPB counts as an ACT
+  // places in the window. The per-bank interval is the shortest that the
+  // rows of section 12.8 accept with this tZQLAT, a little longer than the
+  // latch. With CTRL.REFPB_FAW set a REFPB counts as an ACT
   // for tFAW (section 5.2), without it a REFPB does not delay an ACT.
   localparam int VT_LP_FAW   = 8;
   localparam int VT_LP_ZQLAT = 120;
@@ -146,7 +148,7 @@
     s.tpbr2act = 1;
     s.tpbr2pbr = 3;
     s.trfcpb   = 12;
-    s.refipb   = 2;
+    s.refipb   = (vt_dr_pb_need(s, refpb_faw) + vt_dr_tick(s) - 1) / vt_dr_tick(s);
     vt_cfg.sched1 = 32'h0000_0201;
     vt_cfg.ref0   = 32'h0000_2008;
     if (refresh) vt_lp_ctrl((32'd1 << CTRL_REF_PB) | (refpb_faw ? (32'd1 << CTRL_REFPB_FAW) : 32'd0));

@@ -588,6 +588,7 @@
   string      vt_ad_prea_rule [2];
   longint     vt_ad_zql_at    [2];
   int         vt_ad_refab     [2];
+  int         vt_ad_zql       [2];
   int         vt_ad_forced    [2];
   int         vt_ad_waited    [2];
   int         vt_ad_zq_held   [2];
@@ -603,6 +604,7 @@
       vt_ad_prea_rule[ch] = "";
       vt_ad_zql_at[ch]    = -1;
       vt_ad_refab[ch]     = 0;
+      vt_ad_zql[ch]       = 0;
       vt_ad_forced[ch]    = 0;
       vt_ad_waited[ch]    = 0;
       vt_ad_zq_held[ch]   = 0;
@@ -629,7 +631,7 @@
       close_rule = after_prea ? vt_ad_prea_rule[ch] : rule;
       vt_ad_forced[ch]++;
       if (wait_for > vt_ad_wait_max[ch]) vt_ad_wait_max[ch] = wait_for;
-      if ((vt_ad_traffic_rule(close_rule) || vt_ad_traffic_rule(rule)) && wait_for > longint'(vt_ad_trpab + 4)) begin
+      if ((vt_ad_traffic_rule(close_rule) || vt_ad_traffic_rule(rule)) && wait_for > longint'(vt_ad_trpab) + 4) begin
         if (vt_ad_waited[ch] < VT_AD_NOTES)
           $display("NOTE %s channel %0d: forced REFAB at cycle %0d, %0d cycles after the force, %s bound by %s, debt %0d before it",
                    vt_name, ch, vt_cycle, wait_for, after_prea ? "PREA" : "REFAB", close_rule, prior);
@@ -657,7 +659,10 @@
               vt_ad_prea_at[ch]   = vt_cycle;
               vt_ad_prea_rule[ch] = d.last_rule;
             end
-            MDC_OP_ZQL:   vt_ad_zql_at[ch] = vt_cycle;
+            MDC_OP_ZQL: begin
+              vt_ad_zql_at[ch] = vt_cycle;
+              vt_ad_zql[ch]++;
+            end
             MDC_OP_REFAB: vt_ad_refab_seen(ch, d.last_rule, debt);
             default: ;
           endcase
@@ -676,6 +681,7 @@
   localparam int        VT_AD_TXSR      = 40;
   localparam int        VT_AD_EXIT_STEP = 40;
   localparam bit [31:0] VT_AD_REF0      = 32'h0000_2022;
+  localparam bit [31:0] VT_AD_CAL0      = {16'd1, 16'd2};
 
   // Reads and writes of one chunk from every port to both channels, to eight
   // rows of every bank
@@ -733,9 +739,10 @@
   // POSTPONE 2, PULLIN 2, IDLE 32, MAINT_WIN at reset and the closed page
   // policy, so that nearly every access opens a row. Every port keeps ten
   // reads and writes outstanding for VT_AD_INTERVALS intervals. With ZQ
-  // calibration on, CAL0.PERIOD of about half an interval keeps one due
-  // after every refresh, and tZQCAL of L - 48 cycles places its ZQL near
-  // the next due.
+  // calibration on, CAL0.PERIOD 2 and LIMIT 1 bring a ZQS to its deadline
+  // every few ticks, two cycles after a tick, and a tZQCAL of TICK - 3
+  // cycles places its ZQL one cycle before the next tick, which is often a
+  // due that forces a refresh.
   //
   // Outside the rows, STATUS.REF_UNMET must read 1 on both channels, and the
   // deadline check of the device models is then off, because the debt may
@@ -772,7 +779,7 @@
     int            settled [2];
     if (!outside) s = vt_ad_at(s, row);
     l = vt_dr_ab_interval(s);
-    if (zq) s.tzqcal = l - 48;
+    if (zq) s.tzqcal = vt_id_max(vt_dr_tick(s) - 3, 2);
     vt_ad_describe(s, "programming");
     if (l < vt_ad_old_row(s))
       vt_fail("the programming is outside the row without the close-out, so it tests nothing new");
@@ -786,7 +793,7 @@
     vt_ad_postpone = int'(vt_cfg.ref0[3:0]);
     vt_ad_trpab    = int'(s.trpab);
     vt_bring_up();
-    vt_reg_wr(REG_CAL0, {16'd256, 16'(vt_id_max(l / 2 / vt_dr_tick(s), 1))});
+    vt_reg_wr(REG_CAL0, VT_AD_CAL0);
     vt_reg_wr(REG_IRQ_ENABLE, vt_id_bit(IRQ_REF_UNMET_CH0) | vt_id_bit(IRQ_REF_UNMET_CH1));
     vt_rr_irq_q    = irq;
     vt_rr_irq_rise = -1;
@@ -823,8 +830,8 @@
     vt_ad_on = 1'b0;
 
     for (int ch = 0; ch < 2; ch++) begin
-      $display("RESULT %s channel %0d: %0d REFAB, %0d forced, %0d waited on the close-out of traffic, %0d held by a ZQL, longest wait %0d cycles against L %0d",
-               vt_name, ch, vt_ad_refab[ch], vt_ad_forced[ch], vt_ad_waited[ch], vt_ad_zq_held[ch],
+      $display("RESULT %s channel %0d: %0d REFAB, %0d forced, %0d waited on the close-out of traffic, %0d held by one of %0d ZQL, longest wait %0d cycles against L %0d",
+               vt_name, ch, vt_ad_refab[ch], vt_ad_forced[ch], vt_ad_waited[ch], vt_ad_zq_held[ch], vt_ad_zql[ch],
                vt_ad_wait_max[ch], l);
       $display("RESULT %s channel %0d: highest debt %0d, %0d REFAB with the debt past POSTPONE %0d, debt at 0 or below %0d cycles after the ports went idle",
                vt_name, ch, vt_ad_debt_max[ch], vt_ad_past[ch], vt_ad_postpone, settled[ch]);

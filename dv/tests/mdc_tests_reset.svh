@@ -648,14 +648,29 @@
     return g_phy[0].u_phy.freq_changes + g_phy[1].u_phy.freq_changes;
   endfunction
 
+  // Intervals lengthened until the set is inside the deadline rows of
+  // section 12.8 at the soak's largest rate, in either refresh mode and with
+  // either setting of CTRL.REFPB_FAW
+  function automatic void vt_soak_fit(mdc_timing_set s);
+    longint scale = 15;
+    longint tick = longint'((s.tick == 0) ? 1 : s.tick);
+    longint need;
+    for (int code = 0; code < 8; code++) begin
+      longint e = longint'(VT_SOAK_REF_RATE[4*code+:4]);
+      if (e == 0) e = 1;
+      if (e < scale) scale = e;
+    end
+    need = longint'(vt_dr_pb_need(s, 1'b1));
+    while ((longint'(s.refipb) * scale / 4) * tick < need) s.refipb++;
+    need = longint'(vt_dr_ab_need(s));
+    while ((longint'(s.refiab) * scale / 4) * tick < need) s.refiab++;
+  endfunction
+
   // A set for the clock of set point sp with longer timings and another
   // mode-register table. Every value stays legal for that clock.
   function automatic mdc_timing_set vt_soak_variant(int sp);
     mdc_timing_set s = mdc_timing_set::lpddr5_like(u_clkm.period_ps[sp], sp);
     bit [7:0]      addrs[] = '{8'd1, 8'd2, 8'd3, 8'd10, 8'd11, 8'd12, 8'd13, 8'd17, 8'd18, 8'd22};
-    longint        scale = 15;
-    longint        close;
-    longint        need;
     s.trcd  += $urandom_range(2);
     s.tras  += $urandom_range(3);
     s.trppb += $urandom_range(2);
@@ -669,17 +684,7 @@
     s.trc     = s.tras + s.trppb;
     s.trdaact = s.trtp + s.trppb;
     s.twraact = s.twtp + s.trppb;
-    // The longer close-out of a pair can need a longer per-bank interval at
-    // the soak's largest rate (section 12.8)
-    for (int code = 0; code < 8; code++) begin
-      longint e = longint'(VT_SOAK_REF_RATE[4*code+:4]);
-      if (e == 0) e = 1;
-      if (e < scale) scale = e;
-    end
-    close = vt_soak_max(vt_soak_max(vt_soak_max(s.tras, s.trtp), s.twtp) + s.trppb, vt_soak_max(s.trdaact, s.twraact));
-    need  = vt_soak_max(vt_soak_max(s.tpbr2pbr, s.trppb), close) + 8;
-    need  = vt_soak_max(need, (s.trfcpb + 7) / 8);
-    while ((longint'(s.refipb) * scale / 4) * longint'((s.tick == 0) ? 1 : s.tick) < need) s.refipb++;
+    vt_soak_fit(s);
     // Distinct addresses, so that every entry can be checked in the device
     for (int i = addrs.size() - 1; i > 0; i--) begin
       int       j = int'($urandom_range(i));
@@ -807,6 +812,7 @@
     int     rewrites = 0;
     int     quiet_spells = 0;
     if ($value$plusargs("soak_cycles=%d", plus)) budget = plus;
+    for (int sp = 0; sp < MDC_NUM_FSP; sp++) vt_soak_fit(vt_ts[sp]);
     $display("NOTE soak: %0d cycles in %0d segment%s", budget, $countones(halves), (halves == 2'b11) ? "s" : "");
     for (int segment = 0; segment < 2; segment++) begin
       longint stop;

@@ -225,6 +225,8 @@
   // ==========================================================================
   // The review_t11 programming (POSTPONE 2, PULLIN 1, UPD_WIN 1, one-cycle
   // ticks) with the interval at exactly the progress row of section 12.8.
+  // tRCD is lengthened from 11 to 37 cycles, so that the row (254 cycles at
+  // the top set point) is no shorter than the deadline rows.
   // Update windows on the two channels in turn build up the debt, and each
   // burst of windows is followed by a stretch of twice G without windows.
   // While a channel holds a read and no update window is requested or open
@@ -293,6 +295,7 @@
     vt_cfg.ref0 = 32'h0000_2012;
     s = vt_ts[0];
     s.tick = 1;
+    vt_id_read_row_above(s, 0);
 
     // Progress row and gap of section 12.8
     close_out = int'(((s.tras > s.twtp) ? s.tras : s.twtp) + s.trpab);
@@ -304,6 +307,7 @@
     chain     = ((int'(vt_cfg.ref0[3:0]) + 1) * interval + (interval - step) - 1) / (interval - step);
     vt_tp_gap = chain * step + 2 * interval;
     s.refiab  = interval;
+    if (!vt_dr_ab_inside(s)) vt_fail("the progress row is outside the deadline rows of section 12.8");
     vt_bring_up();
     vt_reg_wr(REG_MAINT_WIN, 32'h0001_0101);
     for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, 1'b0, 2, 1);

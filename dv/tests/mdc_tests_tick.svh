@@ -262,9 +262,19 @@
     longint  dues = 0;
     longint  pullins = 0;
     int      hypotheses = 0;
-    for (int sp = 0; sp < MDC_NUM_FSP; sp++) begin
-      vt_ts[sp].refiab = 24;
-      vt_ts[sp].refipb = 8;
+    int      refipb = 8;
+    bit      outside = 1'b1;
+
+    // The shortest REFIPB from 8 up that keeps every set point inside the
+    // per-bank rows of section 12.8 (9, for set point 3)
+    while (outside) begin
+      outside = 1'b0;
+      for (int sp = 0; sp < MDC_NUM_FSP; sp++) begin
+        vt_ts[sp].refiab = 24;
+        vt_ts[sp].refipb = refipb;
+        if (!vt_dr_pb_inside(vt_ts[sp], 1'b0)) outside = 1'b1;
+      end
+      if (outside) refipb++;
     end
     vt_cfg.ctrl = '0;
     vt_fw_depth = 24;

@@ -574,10 +574,13 @@
   // that brings the debt to POSTPONE, or from a REFAB that leaves it there,
   // until its REFAB. Its close-out waited on traffic when the PREA after the
   // force, or the REFAB itself, was bound by tRAS, tRTP, tWTP, tRDA_ACT or
-  // tWRA_ACT and the REFAB came more than tRPab + 4 cycles after the force
-  // (the request is presented three cycles after the due, and an aligned
-  // REFAB one cycle later). It was held by a ZQL when that rule was tZQLAT.
-  localparam int VT_AD_NOTES = 4;
+  // tWRA_ACT and the REFAB came more than tRPab + 4 cycles after the force,
+  // which leaves the presentation of the request and the aligned REFAB
+  // cycle (sections 12.7 and 12.8). It was held by a ZQL when that rule was
+  // tZQLAT and the ZQL went out no more than VT_AD_ZQL_NEAR cycles before
+  // the force.
+  localparam int VT_AD_NOTES    = 4;
+  localparam int VT_AD_ZQL_NEAR = 8;
 
   bit         vt_ad_on;
   int         vt_ad_postpone;
@@ -637,7 +640,8 @@
                    vt_name, ch, vt_cycle, wait_for, after_prea ? "PREA" : "REFAB", close_rule, prior);
         vt_ad_waited[ch]++;
       end
-      if (close_rule == "tZQLAT" || rule == "tZQLAT") begin
+      if ((close_rule == "tZQLAT" || rule == "tZQLAT") &&
+          vt_ad_zql_at[ch] >= vt_ad_forced_at[ch] - longint'(VT_AD_ZQL_NEAR)) begin
         if (vt_ad_zq_held[ch] < VT_AD_NOTES)
           $display("NOTE %s channel %0d: forced REFAB at cycle %0d, %0d cycles after the force, held by the ZQL at cycle %0d, debt %0d before it",
                    vt_name, ch, vt_cycle, wait_for, vt_ad_zql_at[ch], prior);
@@ -681,7 +685,7 @@
   localparam int        VT_AD_TXSR      = 40;
   localparam int        VT_AD_EXIT_STEP = 40;
   localparam bit [31:0] VT_AD_REF0      = 32'h0000_2022;
-  localparam bit [31:0] VT_AD_CAL0      = {16'd1, 16'd2};
+  localparam bit [31:0] VT_AD_CAL0      = {16'd0, 16'd2};
 
   // Reads and writes of one chunk from every port to both channels, to eight
   // rows of every bank
@@ -739,10 +743,11 @@
   // POSTPONE 2, PULLIN 2, IDLE 32, MAINT_WIN at reset and the closed page
   // policy, so that nearly every access opens a row. Every port keeps ten
   // reads and writes outstanding for VT_AD_INTERVALS intervals. With ZQ
-  // calibration on, CAL0.PERIOD 2 and LIMIT 1 bring a ZQS to its deadline
-  // every few ticks, two cycles after a tick, and a tZQCAL of TICK - 3
-  // cycles places its ZQL one cycle before the next tick, which is often a
-  // due that forces a refresh.
+  // calibration on, TICK is L and REFIAB 1, so that every tick is a due.
+  // CAL0.PERIOD 2 and LIMIT 0 then put a ZQS at its deadline two cycles
+  // after every other due, unless a refresh at its deadline goes first, and
+  // a tZQCAL of L - 3 cycles places its ZQL one cycle before the next due,
+  // which often brings the debt to POSTPONE.
   //
   // Outside the rows, STATUS.REF_UNMET must read 1 on both channels, and the
   // deadline check of the device models is then off, because the debt may
@@ -779,7 +784,11 @@
     int            settled [2];
     if (!outside) s = vt_ad_at(s, row);
     l = vt_dr_ab_interval(s);
-    if (zq) s.tzqcal = vt_id_max(vt_dr_tick(s) - 3, 2);
+    if (zq) begin
+      s.tick   = l;
+      s.refiab = 1;
+      s.tzqcal = l - 3;
+    end
     vt_ad_describe(s, "programming");
     if (l < vt_ad_old_row(s))
       vt_fail("the programming is outside the row without the close-out, so it tests nothing new");

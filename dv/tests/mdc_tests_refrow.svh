@@ -194,9 +194,10 @@
   // ==========================================================================
   // Set 0 is given a tpbR2pbR of 30 cycles and a tXSR of 40 cycles, and in
   // turn a first per-bank row decided by tWTP, tWRA_ACT, tRDA_ACT, tZQLAT
-  // and tMRD through M, by tCKE + tXP, and by tpbR2pbR. TICK and REFIPB
-  // place L exactly at that row and one cycle below it, through switches to
-  // set point 0 that load committed copies of set 0. The last points move
+  // and tMRD through M, by tCKE + tXP, and by tpbR2pbR. REFIPB places L
+  // exactly at that row and one cycle below it, through switches to set
+  // point 0 that load committed copies of set 0. Ticks are one cycle long
+  // throughout, so that no swap changes the length of a tick (section 5.1). The last points move
   // tXSR to the self-refresh row at an L of 150 cycles and one cycle beyond
   // it. After every swap STATUS.REF_UNMET of both channels and the
   // REF_UNMET events are read over APB, and read again after a dwell of 16
@@ -255,15 +256,12 @@
   function automatic mdc_timing_set vt_rr_point(mdc_timing_set base, vt_rr_point_t p);
     mdc_timing_set s = vt_rr_term_set(base, p.term);
     int            l;
+    s.tick = 1;
     if (p.term == VT_RR_TXSR_ROW) begin
       l      = VT_RR_EXIT_L;
-      s.tick = vt_dr_tick_for(l);
-      s.txsr = 2 * l - int'(s.tick) - 24 + (p.below ? 1 : 0);
-    end else begin
-      l      = vt_dr_pb_row(s, 1'b0) - (p.below ? 1 : 0);
-      s.tick = vt_dr_tick_for(l);
-    end
-    s.refipb = l / int'(s.tick);
+      s.txsr = 2 * l - 1 - 24 + (p.below ? 1 : 0);
+    end else l = vt_dr_pb_row(s, 1'b0) - (p.below ? 1 : 0);
+    s.refipb = l;
     return s;
   endfunction
 

@@ -71,14 +71,14 @@
   // ==========================================================================
   // Split all-bank pair at the all-bank row of the programming condition
   // ==========================================================================
-  // The interval is twice tRFCab+tRPab+8 with one-cycle ticks, so the device
-  // model places dues to the cycle and traffic still moves between
-  // refreshes. PHY update windows of up to UPD_WIN
-  // intervals on one channel at a time make the other channel refresh alone
-  // at its deadline. The later REFAB of each split pair is then timed from
-  // its own deadline, or from the end of its window, against the
-  // tRFCab+tRPab+8 cycles that the all-bank row allows for one refresh
-  // (sections 12.7 and 12.8).
+  // The interval is twice the first all-bank row, max(tRFCab, Hab) + Hab +
+  // 32 (254 cycles at the top set point), with one-cycle ticks, so the
+  // device model places dues to the cycle and traffic still moves between
+  // refreshes. PHY update windows of up to UPD_WIN intervals on one channel
+  // at a time make the other channel refresh alone at its deadline. The
+  // later REFAB of each split pair is then timed from its own deadline, or
+  // from the end of its window, against the wait that the first all-bank
+  // row allows one refresh (sections 12.7 and 12.8).
   longint vt_sg_deadline [2];
   longint vt_sg_win_end  [2];
   bit     vt_sg_on;
@@ -110,7 +110,7 @@
     vt_cfg.ref0 = 32'h0000_2012;
     s = vt_ts[0];
     s.tick   = 1;
-    budget   = int'(s.trfcab + s.trpab + 8);
+    budget   = vt_dr_ab_row(s);
     s.refiab = 2 * budget;
     vt_bring_up();
     vt_reg_wr(REG_MAINT_WIN, 32'h0001_0101);
@@ -118,9 +118,9 @@
     vt_cycles(40);
     vt_reg_rd(REG_STATUS, status);
     if (status[STATUS_REF_UNMET_LSB+:2] != 2'b00)
-      vt_fail($sformatf("STATUS.REF_UNMET %0b with the interval at the all-bank row", status[STATUS_REF_UNMET_LSB+:2]));
-    $display("NOTE review_t11: interval %0d cycles, tRFCab %0d, tRPab %0d, POSTPONE 2, PULLIN 1, UPD_WIN 1", s.refiab,
-             s.trfcab, s.trpab);
+      vt_fail($sformatf("STATUS.REF_UNMET %0b with the interval at twice the first all-bank row", status[STATUS_REF_UNMET_LSB+:2]));
+    $display("NOTE review_t11: interval %0d cycles, tRFCab %0d, H %0d, wait allowed %0d, POSTPONE 2, PULLIN 1, UPD_WIN 1",
+             s.refiab, s.trfcab, vt_dr_hab(s), budget);
 
     vt_sg_deadline = '{-1, -1};
     vt_sg_win_end  = '{-1, -1};
@@ -155,7 +155,7 @@
             $display("RESULT review_t11: channel %0d REFAB alone at cycle %0d, channel %0d REFAB at cycle %0d, %0d cycles after its deadline or window end",
                      1 - ch, lone_at[1-ch], ch, vt_cycle, wait_cycles);
             if (wait_cycles > budget)
-              vt_fail($sformatf("channel %0d REFAB at cycle %0d waited %0d cycles, more than the %0d of the all-bank row (section 12.8)",
+              vt_fail($sformatf("channel %0d REFAB at cycle %0d waited %0d cycles, more than the %0d of the first all-bank row (section 12.8)",
                                 ch, vt_cycle, wait_cycles, budget));
             lone_at[1-ch] = -1;
           end

@@ -574,9 +574,12 @@
   // force, or the REFAB itself, was bound by tRAS, tRTP, tWTP, tRDA_ACT or
   // tWRA_ACT and the REFAB came more than tRPab + 4 cycles after the force,
   // which leaves the presentation of the request and the aligned REFAB
-  // cycle (sections 12.7 and 12.8). It was held by a ZQL when that rule was
-  // tZQLAT and the ZQL went out no more than VT_AD_ZQL_NEAR cycles before
-  // the force.
+  // cycle (sections 12.7 and 12.8). The force is taken from the device
+  // model's hypothesis with the fewest dues, so that the wait is not
+  // overstated. The REFAB was held by a ZQL when that rule was tZQLAT and
+  // the ZQL went out no more than VT_AD_ZQL_NEAR cycles before the force in
+  // the hypothesis with the most dues, the earliest the engine can have
+  // reached its deadline.
   localparam int VT_AD_NOTES    = 4;
   localparam int VT_AD_ZQL_NEAR = 8;
 
@@ -585,6 +588,7 @@
   int         vt_ad_trpab;
   mdc_dev_cmd vt_ad_seen      [2];
   longint     vt_ad_forced_at [2];
+  longint     vt_ad_early_at  [2];
   longint     vt_ad_prea_at   [2];
   string      vt_ad_prea_rule [2];
   longint     vt_ad_zql_at    [2];
@@ -601,6 +605,7 @@
     for (int ch = 0; ch < 2; ch++) begin
       vt_ad_seen[ch]      = vt_dev(ch).last_cmd;
       vt_ad_forced_at[ch] = -1;
+      vt_ad_early_at[ch]  = -1;
       vt_ad_prea_at[ch]   = -1;
       vt_ad_prea_rule[ch] = "";
       vt_ad_zql_at[ch]    = -1;
@@ -613,6 +618,15 @@
       vt_ad_debt_max[ch]  = -1000;
       vt_ad_wait_max[ch]  = 0;
     end
+  endfunction
+
+  // Debt in the device model's hypothesis with the most dues, which places
+  // a due no later than the engine does
+  function automatic int vt_ad_debt_early(int ch);
+    mdc_dev_model d = vt_dev(ch);
+    longint       most = d.ref_due;
+    foreach (d.trackers[i]) if (d.trackers[i].dues > most) most = d.trackers[i].dues;
+    return int'(most - d.ref_issued);
   endfunction
 
   function automatic bit vt_ad_traffic_rule(string rule);
@@ -638,15 +652,16 @@
                    vt_name, ch, vt_cycle, wait_for, after_prea ? "PREA" : "REFAB", close_rule, prior);
         vt_ad_waited[ch]++;
       end
-      if ((close_rule == "tZQLAT" || rule == "tZQLAT") &&
-          vt_ad_zql_at[ch] >= vt_ad_forced_at[ch] - longint'(VT_AD_ZQL_NEAR)) begin
+      if ((close_rule == "tZQLAT" || rule == "tZQLAT") && vt_ad_early_at[ch] >= 0 &&
+          vt_ad_zql_at[ch] >= vt_ad_early_at[ch] - longint'(VT_AD_ZQL_NEAR)) begin
         if (vt_ad_zq_held[ch] < VT_AD_NOTES)
-          $display("NOTE %s channel %0d: forced REFAB at cycle %0d, %0d cycles after the force, held by the ZQL at cycle %0d, debt %0d before it",
-                   vt_name, ch, vt_cycle, wait_for, vt_ad_zql_at[ch], prior);
+          $display("NOTE %s channel %0d: forced REFAB at cycle %0d, %0d cycles after the force, held by the ZQL at cycle %0d, earliest force at cycle %0d, debt %0d before it",
+                   vt_name, ch, vt_cycle, wait_for, vt_ad_zql_at[ch], vt_ad_early_at[ch], prior);
         vt_ad_zq_held[ch]++;
       end
     end
     vt_ad_forced_at[ch] = (debt >= vt_ad_postpone) ? vt_cycle : -1;
+    vt_ad_early_at[ch]  = (vt_ad_debt_early(ch) >= vt_ad_postpone) ? vt_cycle : -1;
   endfunction
 
   always @(negedge clk) begin
@@ -671,6 +686,7 @@
           vt_ad_seen[ch] = d.last_cmd;
         end
         if (debt >= vt_ad_postpone && vt_ad_forced_at[ch] < 0) vt_ad_forced_at[ch] = vt_cycle;
+        if (vt_ad_debt_early(ch) >= vt_ad_postpone && vt_ad_early_at[ch] < 0) vt_ad_early_at[ch] = vt_cycle;
       end
   end
 

@@ -597,6 +597,7 @@
   int         vt_ad_forced    [2];
   int         vt_ad_waited    [2];
   int         vt_ad_zq_held   [2];
+  int         vt_ad_zq_any    [2];
   int         vt_ad_past      [2];
   int         vt_ad_debt_max  [2];
   longint     vt_ad_wait_max  [2];
@@ -614,6 +615,7 @@
       vt_ad_forced[ch]    = 0;
       vt_ad_waited[ch]    = 0;
       vt_ad_zq_held[ch]   = 0;
+      vt_ad_zq_any[ch]    = 0;
       vt_ad_past[ch]      = 0;
       vt_ad_debt_max[ch]  = -1000;
       vt_ad_wait_max[ch]  = 0;
@@ -652,6 +654,7 @@
                    vt_name, ch, vt_cycle, wait_for, after_prea ? "PREA" : "REFAB", close_rule, prior);
         vt_ad_waited[ch]++;
       end
+      if (close_rule == "tZQLAT" || rule == "tZQLAT") vt_ad_zq_any[ch]++;
       if ((close_rule == "tZQLAT" || rule == "tZQLAT") && vt_ad_early_at[ch] >= 0 &&
           vt_ad_zql_at[ch] >= vt_ad_early_at[ch] - longint'(VT_AD_ZQL_NEAR)) begin
         if (vt_ad_zq_held[ch] < VT_AD_NOTES)
@@ -772,7 +775,10 @@
   // 0, 1, 0 and 1. Inside the rows, with L exactly at the first row,
   // REF_UNMET must read 0 and the device models check every deadline. Each
   // test requires forced refreshes whose REFAB waited on what it is about,
-  // on both channels.
+  // on both channels. ab_deadline_zqlat requires ZQL commands just before
+  // the force. At the longer interval of ab_deadline_zqlat_inside a ZQL
+  // rarely falls just before a due that forces a refresh, so that test
+  // requires only forced refreshes held by a ZQL.
   function automatic mdc_timing_set vt_ad_exit_point(mdc_timing_set base, int l, int beyond);
     mdc_timing_set s = vt_ad_at(base, l);
     s.txsr = 2 * l - vt_dr_tick(s) - vt_dr_hab(s) - 32 + beyond;
@@ -853,9 +859,9 @@
     vt_ad_on = 1'b0;
 
     for (int ch = 0; ch < 2; ch++) begin
-      $display("RESULT %s channel %0d: %0d REFAB, %0d forced, %0d waited on the close-out of traffic, %0d held by one of %0d ZQL, longest wait %0d cycles against L %0d",
-               vt_name, ch, vt_ad_refab[ch], vt_ad_forced[ch], vt_ad_waited[ch], vt_ad_zq_held[ch], vt_ad_zql[ch],
-               vt_ad_wait_max[ch], l);
+      $display("RESULT %s channel %0d: %0d REFAB, %0d forced, %0d waited on the close-out of traffic, %0d held by a ZQL (%0d of them just before the force) of %0d ZQL, longest wait %0d cycles against L %0d",
+               vt_name, ch, vt_ad_refab[ch], vt_ad_forced[ch], vt_ad_waited[ch], vt_ad_zq_any[ch], vt_ad_zq_held[ch],
+               vt_ad_zql[ch], vt_ad_wait_max[ch], l);
       $display("RESULT %s channel %0d: highest debt %0d, %0d REFAB with the debt past POSTPONE %0d, debt at 0 or below %0d cycles after the ports went idle",
                vt_name, ch, vt_ad_debt_max[ch], vt_ad_past[ch], vt_ad_postpone, settled[ch]);
       if (settled[ch] < 0)
@@ -863,7 +869,9 @@
                           vt_mt_debt(ch), VT_AD_SETTLE));
       if (vt_ad_waited[ch] == 0)
         vt_fail($sformatf("channel %0d: no forced REFAB waited on the close-out of traffic", ch));
-      if (zq && vt_ad_zq_held[ch] == 0) vt_fail($sformatf("channel %0d: no forced REFAB was held by a ZQL", ch));
+      if (zq && outside && vt_ad_zq_held[ch] == 0)
+        vt_fail($sformatf("channel %0d: no forced REFAB was held by a ZQL just before the force", ch));
+      if (zq && vt_ad_zq_any[ch] == 0) vt_fail($sformatf("channel %0d: no forced REFAB was held by a ZQL", ch));
     end
 
     // Report at the edges of both rows

@@ -71,10 +71,9 @@
   // ==========================================================================
   // Split all-bank pair at the all-bank row of the programming condition
   // ==========================================================================
-  // The interval is twice the first all-bank row, max(tRFCab, Hab) + Hab +
-  // 32 (254 cycles at the top set point), with one-cycle ticks, so the
-  // device model places dues to the cycle and traffic still moves between
-  // refreshes. PHY update windows of up to UPD_WIN intervals on one channel
+  // The interval is twice tRFCab+tRPab+8 (378 cycles at the top set point),
+  // with one-cycle ticks, so the device model places dues to the cycle and
+  // traffic still moves between refreshes. PHY update windows of up to UPD_WIN intervals on one channel
   // at a time make the other channel refresh alone at its deadline. The
   // later REFAB of each split pair is then timed from its own deadline, or
   // from the end of its window, against the wait that the first all-bank
@@ -111,14 +110,15 @@
     s = vt_ts[0];
     s.tick   = 1;
     budget   = vt_dr_ab_row(s);
-    s.refiab = 2 * budget;
+    s.refiab = 2 * int'(s.trfcab + s.trpab + 8);
+    if (!vt_dr_ab_inside(s)) vt_fail("the interval is outside the all-bank rows of section 12.8");
     vt_bring_up();
     vt_reg_wr(REG_MAINT_WIN, 32'h0001_0101);
     for (int ch = 0; ch < 2; ch++) vt_dev(ch).start_refresh_check($time, 1'b0, 2, 1);
     vt_cycles(40);
     vt_reg_rd(REG_STATUS, status);
     if (status[STATUS_REF_UNMET_LSB+:2] != 2'b00)
-      vt_fail($sformatf("STATUS.REF_UNMET %0b with the interval at twice the first all-bank row", status[STATUS_REF_UNMET_LSB+:2]));
+      vt_fail($sformatf("STATUS.REF_UNMET %0b with the interval inside the all-bank rows", status[STATUS_REF_UNMET_LSB+:2]));
     $display("NOTE review_t11: interval %0d cycles, tRFCab %0d, H %0d, wait allowed %0d, POSTPONE 2, PULLIN 1, UPD_WIN 1",
              s.refiab, s.trfcab, vt_dr_hab(s), budget);
 

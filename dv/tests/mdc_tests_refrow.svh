@@ -701,6 +701,7 @@
   localparam int        VT_AD_DEPTH     = 10;
   localparam int        VT_AD_TXSR      = 40;
   localparam int        VT_AD_EXIT_STEP = 40;
+  localparam int        VT_AD_ZQS_LAG   = 45;
   localparam bit [31:0] VT_AD_REF0      = 32'h0000_2022;
   localparam bit [31:0] VT_AD_CAL0      = {16'd0, 16'd2};
 
@@ -764,7 +765,10 @@
   // CAL0.PERIOD 2 and LIMIT 0 then put a ZQS at its deadline two cycles
   // after every other due, unless a refresh at its deadline goes first, and
   // a tZQCAL of L - 3 cycles places its ZQL one cycle before the next due,
-  // which often brings the debt to POSTPONE.
+  // which often brings the debt to POSTPONE. At the row every due forces a
+  // refresh under this traffic, so the ZQS waits for that REFAB and tRFCab
+  // after it, about tRFCab + 45 cycles after the due, and tZQCAL is
+  // shortened by that much.
   //
   // Outside the rows, STATUS.REF_UNMET must read 1 on both channels, and the
   // deadline check of the device models is then off, because the debt may
@@ -776,9 +780,9 @@
   // REF_UNMET must read 0 and the device models check every deadline. Each
   // test requires forced refreshes whose REFAB waited on what it is about,
   // on both channels. ab_deadline_zqlat requires ZQL commands just before
-  // the force. At the longer interval of ab_deadline_zqlat_inside a ZQL
-  // rarely falls just before a due that forces a refresh, so that test
-  // requires only forced refreshes held by a ZQL.
+  // the force. The placement of ab_deadline_zqlat_inside depends on the
+  // close-out before each ZQS, so that test requires only forced
+  // refreshes held by a ZQL.
   function automatic mdc_timing_set vt_ad_exit_point(mdc_timing_set base, int l, int beyond);
     mdc_timing_set s = vt_ad_at(base, l);
     s.txsr = 2 * l - vt_dr_tick(s) - vt_dr_hab(s) - 32 + beyond;
@@ -807,7 +811,7 @@
     if (zq) begin
       s.tick   = l;
       s.refiab = 1;
-      s.tzqcal = l - 3;
+      s.tzqcal = outside ? l - 3 : l - 3 - int'(s.trfcab) - VT_AD_ZQS_LAG;
     end
     vt_ad_describe(s, "programming");
     if (l < vt_ad_old_row(s))

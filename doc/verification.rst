@@ -82,7 +82,7 @@ against its own model, as listed below.
      - Behavioral channels, PHYs and clock manager check the step order, command list, handshakes, swap and overhead of every initialization and switch.
    * - unit-refresh
      - ``mdc_refresh``, ``mdc_refresh_deadline``
-     - A tick-based model checks the debt limit, bank deadlines, pull-in, per-bank rounds, MR4 polling and the window handshake. The scheduler model grants through the slot register, and the programming condition is recomputed from the programmed values. The close-out of a pair is checked on both sides of the per-bank row for each of its five terms, and the engine is restarted one cycle after a stop with no forced request allowed after it.
+     - A tick-based model checks the debt limit, bank deadlines, pull-in, per-bank rounds, MR4 polling and the window handshake. The scheduler model grants through the slot register, and the programming condition is recomputed from the programmed values. Every term of the deadline rows is checked on its row and one cycle past it, in both modes, and the engine is restarted one cycle after a stop with no forced request allowed after it.
    * - unit-power
      - ``mdc_power``
      - A power-state model checks entry conditions, wake latency, exit causes, reported state and refresh debt at self-refresh entry.
@@ -769,7 +769,7 @@ that check it.
    * - 12.2, 12.3
      - Age deadline of a pair behind a refresh at its deadline (per-bank)
      - refpb_age_wait (passing)
-     - Per-bank refresh at the shortest interval of the per-bank deadline row (62 cycles at the top set point), POSTPONE 1 and open pages, with idle stretches and reads to every pair, heaviest on pair 0. The device models check every deadline. A pair with at most two intervals (124 cycles) left to its limit of 992 cycles is counted once, by how it was served. It waited behind another pair (after) when that much or less was left at the REFPB of another pair at its deadline through the debt. Otherwise it went out with that much or less left, either by a refresh at its deadline through the debt (taken) or forced by age under traffic with the debt at POSTPONE-1 (early). The test requires at least one pair served after, which is the wait of section 12.8, and that every pair left behind is refreshed later. On seed 1, in the plain and the coverage build alike, the two channels had 2 and 3 pairs served after, 14 and 14 taken and none early, the least margin to the limit was 53 cycles, and the longest pair age was 939 cycles. In the first such case pair 0, last refreshed by the pull-in when REF_EN was set (cycle 870), had 109 cycles left when pair 7 went out at its deadline (cycle 1,753), and it took the next refresh at its deadline 55 cycles before its limit. On a copy with the engine before its early age force, the device model stops the run at cycle 1,864 on seeds 1 and 2 with bank 0 unrefreshed for 994 cycles.
+     - Per-bank refresh at the shortest interval of the per-bank deadline row, POSTPONE 1 and open pages, with idle stretches and reads to every pair, heaviest on pair 0. The device models check every deadline. A pair with at most two intervals (124 cycles) left to its limit of 992 cycles is counted once, by how it was served. It waited behind another pair (after) when that much or less was left at the REFPB of another pair at its deadline through the debt. Otherwise it went out with that much or less left, either by a refresh at its deadline through the debt (taken) or forced by age under traffic with the debt at POSTPONE-1 (early). The test requires at least one pair served after, which is the wait of section 12.8, and that every pair left behind is refreshed later. On seed 1, in the plain and the coverage build alike, the two channels had 2 and 3 pairs served after, 14 and 14 taken and none early, the least margin to the limit was 53 cycles, and the longest pair age was 939 cycles. In the first such case pair 0, last refreshed by the pull-in when REF_EN was set (cycle 870), had 109 cycles left when pair 7 went out at its deadline (cycle 1,753), and it took the next refresh at its deadline 55 cycles before its limit. On a copy with the engine before its early age force, the device model stops the run at cycle 1,864 on seeds 1 and 2 with bank 0 unrefreshed for 994 cycles.
    * - 13.1
      - Switch sequence
      - unit-fsp_seq (passing), fsp_switch (passing)
@@ -1009,6 +1009,11 @@ ref_unmet_tail           Per-bank debt paid after REF_UNMET falls at a switch   
 starve_rewrite           Service bound of a write queued across a lower STARVE        passing
 pair_quiet_gap           Per-bank refresh with an empty slot before its REFPB         failing
 pde_after_pullin         PDE after the pull-ins that one read after SRX starts        passing
+ab_deadline_closeout     All-bank refresh at its deadline behind a tRAS close-out     passing
+ab_deadline_inside       The same traffic at the deadline row, REF_UNMET 0            passing
+ab_deadline_zqlat        All-bank refresh at its deadline behind a ZQL                passing
+ab_deadline_zqlat_inside The same at the deadline row with tZQLAT counted             passing
+reset_freq_ack           Reset with acknowledges falling 1,500 cycles after it       passing
 ======================== ============================================================ ========
 
 The loop tests cover findings P1 and P3 of the review of the pick-loop plan

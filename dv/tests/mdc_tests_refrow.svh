@@ -701,7 +701,7 @@
   localparam int        VT_AD_DEPTH     = 10;
   localparam int        VT_AD_TXSR      = 40;
   localparam int        VT_AD_EXIT_STEP = 40;
-  localparam int        VT_AD_ZQS_LAG   = 45;
+  localparam int        VT_AD_ZQS_LAG   = 51;
   localparam bit [31:0] VT_AD_REF0      = 32'h0000_2022;
   localparam bit [31:0] VT_AD_CAL0      = {16'd0, 16'd2};
 
@@ -765,10 +765,11 @@
   // CAL0.PERIOD 2 and LIMIT 0 then put a ZQS at its deadline two cycles
   // after every other due, unless a refresh at its deadline goes first, and
   // a tZQCAL of L - 3 cycles places its ZQL one cycle before the next due,
-  // which often brings the debt to POSTPONE. At the row every due forces a
-  // refresh under this traffic, so the ZQS waits for that REFAB and tRFCab
-  // after it, about tRFCab + 45 cycles after the due, and tZQCAL is
-  // shortened by that much.
+  // which often brings the debt to POSTPONE. At the row under this traffic
+  // every other due forces a refresh, and the ZQ deadline meets those dues.
+  // The ZQS then waits for that REFAB and tRFCab after it, about tRFCab + 51
+  // cycles after the due, so tZQCAL is 2L - 3 cycles less that wait, which
+  // places the ZQL just before the next forcing due.
   //
   // Outside the rows, STATUS.REF_UNMET must read 1 on both channels, and the
   // deadline check of the device models is then off, because the debt may
@@ -811,7 +812,7 @@
     if (zq) begin
       s.tick   = l;
       s.refiab = 1;
-      s.tzqcal = outside ? l - 3 : l - 3 - int'(s.trfcab) - VT_AD_ZQS_LAG;
+      s.tzqcal = outside ? l - 3 : 2 * l - 3 - int'(s.trfcab) - VT_AD_ZQS_LAG;
     end
     vt_ad_describe(s, "programming");
     if (l < vt_ad_old_row(s))

@@ -180,8 +180,8 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 259,818 states); the pipeline model departs from the scheduler at the points listed in `dv/model/README.rst` |
 | Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.7% of lines and 99.4% of branches, no exclusions, 34 of 34 cover properties hit, on the previous source; the last run on this source did not reach its coverage report (see known issues) |
 | Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 46 killed in the previous `make ci`, which prints the counts and fails on any open row. In the last run on this source M57 and M58 timed out under load and were killed when run alone, and M60 had not finished. M19 changes a reset value that reaches no output (its proof still holds) and is now killed by the scheduler checker's comparison of the slot copies. M61 removes the starvation hold of section 11.3 |
-| Channel synthesis, ASAP7 slow corner, 600 MHz (`make synth DESIGN=mdc_chan`) | 158,530 cells, worst flop-to-flop slack +137.5 ps, on the pick loop; -209.2 ps from inputs timed 500 ps into the cycle (see known issues) |
-| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | not run on this source; 676,060 cells and -550.9 ps on an earlier source, missed (see known issues); the earlier figures were -885.9 ps, -1,144.9 ps and -1,563.2 ps |
+| Channel synthesis, ASAP7 slow corner, 600 MHz (`make synth DESIGN=mdc_chan`) | 159,121 cells, worst flop-to-flop slack +76.9 ps, from the power state to the heads' open-bank flops; -181.3 ps from inputs timed 500 ps into the cycle (see known issues) |
+| Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | not run on this source; 676,060 cells and -550.9 ps on an earlier source, missed (see known issues) |
 
 Outside CI the random top-level tests were also run on seeds 3 to 28.
 `top-fsp_all_pairs`, `top-fsp_ref_headroom` and `top-fsp_train_mid_drain`
@@ -339,22 +339,19 @@ and the gate-level smoke test has not run with the port front end netlists.
   progress bound at the all-bank row.
 - Timing closure at 600 MHz is not shown for the whole block. Inside the
   channel every path from a flop to a flop meets it before placement:
-  `make synth DESIGN=mdc_chan` on this source, with the starvation hold of
-  section 11.3, gives 158,530 cells and a worst flop-to-flop slack of
-  +137.5 ps at the slow corner, on the pick loop (Design Description,
-  section 2.1), after the slot register was copied per consumer group, the
-  heads and slot register took the grant last, and the power-state entry
-  drop became a flop. The same run still reports -209.2 ps from channel
-  inputs that it times 500 ps into the cycle (`seq_ref_prep`, `init_done`),
-  which the
-  register block and the sequencer drive from flops, and those paths are
-  timed against their real sources only in the full design. `make synth` on
-  the full design was not run on this source; its last run, on an earlier
-  source, gave 676,060 cells and -550.9 ps (earlier -885.9 ps, -1,144.9 ps
-  and -1,563.2 ps). Legality from registers, the plan's step that the
+  `make synth DESIGN=mdc_chan` on this source gives 159,121 cells and a
+  worst flop-to-flop slack of +76.9 ps at the slow corner, from the
+  power-state register to the heads' open-bank flops of the scheduler. The
+  same run reports -181.3 ps from channel inputs that it times 500 ps into
+  the cycle (`cfg_ctrl` into the heads' row-hit flops), which the register
+  block drives from flops, and those paths are timed against their real
+  sources only in the full design. Synthesis figures of one source move by
+  up to about 100 ps between runs. `make synth` on the full design was not
+  run on this source; its last run, on an earlier source, gave 676,060
+  cells and -550.9 ps. Legality from registers, the plan's step that the
   channel figure did not need, is not built, and one bank-group copy of a
-  slot class bit still drives up to 192 pins in the timing engine. The
-  pick loop after placement is in the layout table (Layout runs above).
+  slot class bit drives up to 96 pins in the timing engine. The pick loop
+  after placement is in the layout table (Layout runs above).
 - `mdc_port_wbuf` misses hold at the fast corner by 3.6 ps on a
   register-file macro pin (Layout runs above).
 - `mdc_sched_d8` misses after three attempts: the run on this source ended

@@ -364,29 +364,28 @@ and the gate-level smoke test has not run with the port front end netlists.
   RUNS=mdc_pick_loop`) misses setup after placement, and its figure after
   timing repair was not reached (Layout runs above).
 - The channel wrapper and the top level cannot be laid out on this machine.
-- Gate level (`make gate`) was run on netlists synthesized by `make
-  gate-netlists` from the RTL at commit 247b622 for twelve units, the port
-  front end once per port. Of these the scheduler, the timing engine and
-  the refresh engine have changed since, and their netlists were not made
-  again. The queue, scheduler, register
-  block, tick and port front ends run inside shells that check their
-  instances' parameters against the synthesized ones (Design Description,
-  section 9.4). The netlists have 1,272 (`mdc_power`) to 75,189 cells
-  (`mdc_port_fe` of port 1), with 62,245 for the queue, 69,756 for the
-  scheduler and 59,455 for the register block. All twelve in one Icarus run do
-  not fit in 8 GB, so `make gate-reset` runs the queue, port front ends and
-  register block apart from the other nine units. Both halves pass, with 36
-  control bits known for 64 cycles and 932 of 1,066 payload bits unknown (9
-  min 31 s in all, 5.6 GB at the peak). `make gate-smoke` was run with
-  `GATE_UNITS` set to three groups: the eight units checked before
-  (`mdc_timing` to `mdc_tick`), the queue, and the register block with the
-  scheduler. `smoke`, `axi_smoke` and `refresh_pb` on seed 1 pass in each, in
-  806, 1,230 and 26,805 to 26,838 cycles (15 to 20 min and up to 4.5 GB per
-  build). The port front end netlists have passed only the reset check,
-  because their Verilator build was stopped after 47 min, still compiling (44
-  min of model conversion at 5.4 GB). A build with the queue, port front ends,
-  register block and scheduler together was stopped by the kernel at 6.2 GB
-  for lack of memory, so `make gate-smoke` with all twelve units has not run.
+- Gate level (`make gate`) was run on netlists that `make gate-netlists`
+  synthesized from the RTL of this source for twelve units, the port front
+  end once per port. The queue, scheduler, register block, tick and port
+  front ends run inside shells that check their instances' parameters
+  against the synthesized ones (Design Description, section 9.4). The
+  netlists have 1,272 (`mdc_power`) to 75,189 cells (`mdc_port_fe` of port
+  1), with 62,245 for the queue, 69,591 for the scheduler, 59,455 for the
+  register block, 19,836 for the timing engine and 10,113 for the refresh
+  engine. All twelve in one Icarus run do not fit in 8 GB, so `make
+  gate-reset` runs the queue, port front ends and register block apart from
+  the other nine units. Both halves pass, with 36 control bits known for 64
+  cycles and 932 of 1,066 payload bits unknown (8 min 57 s in all). `make
+  gate-smoke` was run with `GATE_UNITS` set to three groups: eight units
+  (`mdc_timing`, `mdc_refresh`, `mdc_power`, `mdc_calib`, `mdc_phy_if`,
+  `mdc_hazard`, `mdc_qos_arb`, `mdc_tick`), the queue, and the register
+  block with the scheduler. `smoke`, `axi_smoke` and `refresh_pb` on seed 1
+  pass in each, in 806, 1,230 and 26,805 to 26,838 cycles (15 to 22 min per
+  group with its build). The port front end netlists have passed only the
+  reset check, because their Verilator build did not finish in 47 min, and a
+  build with the queue, port front ends, register block and scheduler
+  together ran out of memory at 6.2 GB, so `make gate-smoke` with all twelve
+  units has not run.
   The full `mdc_top` netlist does not fit the Icarus compiler in 7 GB.
   The shells in `dv/gate/` repeat the port lists of their units, and the
   port front end's shell repeats its netlist hookup once per parameter set,

@@ -146,11 +146,11 @@ to 16 write entries) and the adaptive page policy.
 The mix prints each channel's data-bus cycles by class and the buffer table
 described in the verification plan (section 2.4). In the refresh-on mix on
 seed 1 with the offset at the start of the window, channel 0 moved data in
-72.6% of the window and lost 11.3% to CA occupancy (a column command waiting
-for the command bus after an ACT), 7.3% to write-to-read turnaround, 3.5% to
-tCCD_L, 3.2% to row-command timing and the rest in classes under 1.1% each.
-Its 1,049 ACT, 2,905 column commands and 248 PRE took 66.0% of the command
-slots, 0.91 slots per data cycle.
+72.6% of the window and lost 10.4% to CA occupancy (a column command waiting
+for the command bus after an ACT), 8.2% to write-to-read turnaround, 3.5% to
+tCCD_L, 2.9% to row-command timing and the rest in classes under 1.3% each.
+Its 1,054 ACT, 2,904 column commands, 263 PRE and 29 other commands took
+66.3% of the command slots, 0.91 slots per data cycle.
 
 | Target | Requirement | Measured | Make target | Result |
 |---|---|---|---|---|
@@ -178,12 +178,12 @@ layout, which run outside CI (`make model`, `make synth`, `make pnr`).
 | Progress: a request issues within 24 cycles of its starvation limit | bounded, no failure to depth 30, with every command legal; the service bound of the Interface Specification, section 11.6, is also checked by a concurrent assertion in every top-level test (`mdc_progress_chk`) |
 | Reset-value mutants M19, M33 and M60 equivalent to the design | proved unbounded by miters from reset with `rst_n` free (`make formal-reset_equiv_m19`, `make formal-reset_equiv_m33`, `make formal-reset_equiv_m60`) |
 | Ordering message model and scheduler pipeline model (rumur, `make model`) | no error, no deadlock (824,304 and 259,818 states); the pipeline model departs from the scheduler at the points listed in `dv/model/README.rst` |
-| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.7% of lines and 99.4% of branches, no exclusions, 34 of 34 cover properties hit, on the previous source; the last run on this source did not reach its coverage report (see known issues) |
-| Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 46 killed in the previous `make ci`, which prints the counts and fails on any open row. In the last run on this source M57 and M58 timed out under load and were killed when run alone, and M60 had not finished. M19 changes a reset value that reaches no output (its proof still holds) and is now killed by the scheduler checker's comparison of the slot copies. M61 removes the starvation hold of section 11.3 |
+| Line and branch coverage over the tests (`make coverage`, also in `make ci`) | 94.8% of lines and 99.5% of branches, no exclusions, 37 of 37 cover properties hit |
+| Mutants (49 one-line faults, deliberate test bugs, `dv/mutants/mutants.tsv`) | M06 waived with its reason in `dv/mutants/waived.txt`; M33 and M60 proved equivalent (`dv/mutants/equivalent.txt`); the other 46 killed in `make ci`, which prints the counts and fails on any open row. M19 changes a reset value that reaches no output (its proof still holds) and is killed by the scheduler checker's comparison of the slot copies. M61 removes the starvation hold of section 11.3 |
 | Channel synthesis, ASAP7 slow corner, 600 MHz (`make synth DESIGN=mdc_chan`) | 159,121 cells, worst flop-to-flop slack +76.9 ps, from the power state to the heads' open-bank flops; -181.3 ps from inputs timed 500 ps into the cycle (see known issues) |
 | Full-size synthesis, ASAP7 slow corner, 600 MHz (`make synth`) | not run on this source; 676,060 cells and -550.9 ps on an earlier source, missed (see known issues) |
 
-Outside CI the random top-level tests were also run on seeds 3 to 28.
+On an earlier source the random top-level tests were also run outside CI on seeds 3 to 28.
 `top-fsp_all_pairs`, `top-fsp_ref_headroom` and `top-fsp_train_mid_drain`
 passed seeds 1 to 28, the other set-point tests passed their listed seeds,
 and the AXI, reset, QoS, soak and urgent-display tests passed every seed run.
@@ -390,20 +390,11 @@ and the gate-level smoke test has not run with the port front end netlists.
   The shells in `dv/gate/` repeat the port lists of their units, and the
   port front end's shell repeats its netlist hookup once per parameter set,
   so a change of a unit's ports must be made in its shell as well.
-- The last `.ci/run` was made on a clean clone of this source before the
-  refresh check of `top-ref_prog_unmet` was armed with the test's own
-  POSTPONE, with an empty HOME, beside layout runs that held most of the
-  machine's cores and memory. Of its 250 jobs, 243 had passed when this
-  README was written and one mutant row (M60) was still running. The three
-  listed known failures failed as listed. `top-ref_prog_unmet` failed on its
-  device model's deadline check, which was armed with POSTPONE 2 while the
-  test programs POSTPONE 4. With that fixed it passes alone (`make
-  top-ref_prog_unmet`). Mutant rows M57 and M58 reached the 25-minute limit
-  of a mutant run while their top-level builds were slowed by the layouts,
-  which is a time-out and no kill. Run alone (`scripts/mutants.sh run M57`
-  and `run M58`) both are killed, by `top-cal_zq` and `top-refpb_idle_pair`.
-  The coverage report of that run was not reached. The previous `make ci`,
-  on an earlier source with nothing else running, took 24 min 51 s.
+- The last `.ci/run` ran on a clean clone of this source with an empty
+  HOME and took 44 min 37 s in `make ci`. It reported 211 jobs passed and
+  none failed, the two listed known failures failed as listed, every mutant
+  row was killed, proved equivalent or waived, and the coverage report
+  passed.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
   read-return properties are bounded (depth 12); 15 and 20 minutes of PDR did
   not close them. The progress proof is bounded (depth 30).

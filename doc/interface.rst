@@ -245,7 +245,7 @@ Every AXI ``*ready`` and ``*valid`` output 0
 apb_pready, apb_pslverr                    0
 phy_cmd_valid, phy_wr_valid                0
 phy_freq_req, phy_upd_ack, phy_train_start 0
-phy_freq_fsp                               0 (section 4.5)
+phy_freq_fsp, clkm_fsp                     0 (section 4.5)
 phy_init_req                               0
 clkm_req                                   0
 irq                                        0
@@ -424,8 +424,8 @@ this handshake in the switch.
 
 A reset of the block ends a frequency-change or clock-manager handshake that
 is under way. ``phy_freq_req`` and ``clkm_req`` fall with the reset and
-``phy_freq_fsp`` takes its reset value of 0, even while an acknowledge is
-still high. From the reset until the next rise of its request,
+``phy_freq_fsp`` and ``clkm_fsp`` take their reset value of 0, even while
+an acknowledge is still high. From the reset until the next rise of its request,
 ``phy_freq_fsp`` or ``clkm_fsp`` carries no meaning and can change at any
 cycle. A PHY or clock manager must use the target set point only within a
 handshake whose request rose after the reset. An acknowledge that is high at
@@ -442,7 +442,7 @@ with ``clkm_fsp`` holding the target set point, stable until ``clkm_ack``
 falls. The clock manager raises ``clkm_ack`` when it changes the period of
 ``clk`` to that of the set point. The controller then drops ``clkm_req`` and
 the clock manager drops ``clkm_ack``. No command is on either slot during
-this handshake.
+this handshake. A reset ends it as section 4.5 states.
 
 The clock keeps the old period up to and including the cycle in which the
 clock manager raises ``clkm_ack``, and every later cycle has the period of

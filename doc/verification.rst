@@ -761,11 +761,11 @@ that check it.
    * - 12.8
      - Progress row and the bound G between RD commands
      - ref_tight_progress (passing)
-     - The review_t11 programming with the interval at exactly the progress row (228 cycles at the top set point). In each of three rounds, four update windows on the two channels in turn build up the debt under reads on both channels, and a stretch of 2 G without windows follows. While a channel holds a read and no update window is requested or open on either channel, every span without an RD on it is checked against G (14,127 cycles). Each stretch must keep a read queued outside the windows for longer than G on both channels, so that the bound is exercised, and the reads left at the end must complete within 8 G + 256 cycles. On seed 1 the longest spans without RD were 927 and 954 cycles in the plain build and 922 and 952 in the coverage build, and every stretch held reads outside the windows for at least 28,328 cycles. Writes, per-bank mode and the other windows are not covered.
+     - The review_t11 programming with the interval at exactly the progress row (the top set point with tRCD lengthened, so that the progress row lies above the deadline rows). In each of three rounds, four update windows on the two channels in turn build up the debt under reads on both channels, and a stretch of 2 G without windows follows. While a channel holds a read and no update window is requested or open on either channel, every span without an RD on it is checked against G. Each stretch must keep a read queued outside the windows for longer than G on both channels, so that the bound is exercised, and the reads left at the end must complete within 8 G + 256 cycles. Writes, per-bank mode and the other windows are not covered.
    * - 12.8
      - Progress condition and STATUS.PROG_UNMET
-     - ref_prog_row, ref_prog_unmet and ref_prog_pb (failing)
-     - All-bank, one-cycle ticks, POSTPONE 2, PULLIN 1 and UPD_WIN 2, with update windows on the two channels in turn. At the read row (228 cycles at the top set point) each channel holds one single-chunk read at a time, and every read must complete within G (14,127 cycles) plus the cycles in which an update window of either channel was requested or open, plus RDLY + RWIN + 3 and 64 cycles for the front end and read return. At the row for reads and writes (314 cycles), under reads and writes on both channels, every span without a column command on a channel with work queued outside the windows is checked against G at that interval (2,798 cycles). STATUS.PROG_UNMET must read 1 on both channels below the row for reads and writes (189, 227 and 228 cycles) and 0 at it, within 30 cycles of REF_EN or of the swap of the active set for a copy with the new interval, IRQ_STATUS.PROG_UNMET_CHc must be set on each rise only, and STATUS.REF_UNMET must read 0 throughout. Below the read row only the deadlines are checked under the windows, and the reads left queued must complete after the swap to the read row. In per-bank mode at the shortest interval of the deadline row, SCHED0 is written with the batch K at the largest value of the per-bank row for reads and writes (19), one above it, and with BATCH_MAX at 0, and PROG_UNMET must follow within 30 cycles. No bound in cycles is checked in per-bank mode, because the section gives none. The swaps use MAINT_WIN.SWITCH_WIN 3, because the switch blackout is longer than one interval at these rows. On this source the three tests fail only on STATUS.PROG_UNMET and its event, which are not built here. On seed 1 every deadline held through the update windows and the four swaps, the longest read at the read row took 1,031 cycles outside windows against 14,207, and the longest span without a column command at the row for reads and writes was 580 cycles against 2,798.
+     - ref_prog_row, ref_prog_unmet and ref_prog_pb (passing)
+     - All-bank, one-cycle ticks, POSTPONE 2, PULLIN 1 and UPD_WIN 2, with update windows on the two channels in turn. At the read row each channel holds one single-chunk read at a time, and every read must complete within G plus the cycles in which an update window of either channel was requested or open, plus RDLY + RWIN + 3 and 64 cycles for the front end and read return. At the row for reads and writes, under reads and writes on both channels, every span without a column command on a channel with work queued outside the windows is checked against G at that interval. STATUS.PROG_UNMET must read 1 on both channels below the row for reads and writes and 0 at it, within 30 cycles of REF_EN or of the swap of the active set for a copy with the new interval, IRQ_STATUS.PROG_UNMET_CHc must be set on each rise only, and STATUS.REF_UNMET must read 0 throughout. Below the read row only the deadlines are checked under the windows, and the reads left queued must complete after the swap to the read row. In per-bank mode at the shortest interval of the deadline row, SCHED0 is written with the batch K at the largest value of the per-bank row for reads and writes (19), one above it, and with BATCH_MAX at 0, and PROG_UNMET must follow within 30 cycles. No bound in cycles is checked in per-bank mode, because the section gives none. The swaps use MAINT_WIN.SWITCH_WIN 3, because the switch blackout is longer than one interval at these rows.
    * - 12.2, 12.3
      - Age deadline of a pair behind a refresh at its deadline (per-bank)
      - refpb_age_wait (passing)

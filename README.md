@@ -477,5 +477,13 @@ and the gate-level smoke test has not run with the port front end netlists.
   between REF0.IDLE and about twice that, a channel can enter power-down
   with pull-ins still owed and pull them in after a PDX, as sections 12.2
   and 15 allow. `top-pde_after_pullin` covers both cases.
+- `top-review_t11` keeps its interval of 378 cycles and is timed against
+  the all-bank row's allowance of 254 cycles for one refresh, which is a
+  looser check than the former 189. `top-ab_deadline_zqlat_inside` reaches
+  its case (a forced REFAB held by a ZQL at the deadline row) only once or
+  twice per channel. The device model takes a new refresh interval from the
+  handover of the set at the switch acknowledges, not from the swap of
+  section 12.1, so a test that changes TICK across a swap must use
+  one-cycle ticks.
 - Only NUM_CH = 2 is built and tested. The STATUS and IRQ layouts have room
   for two channels only.

@@ -2366,7 +2366,7 @@ CA occupancy field of 0 counted as 1.
 
     X     = max(tCCD_L, tWTR_L, tRTW, RWIN + 1, 2, CACOL)
     tRCD' = max(tRCD, CAACT, 2)
-    C     = max(max(tRAS, tRTP, tWTP) + tRPab, tRDA_ACT, tWRA_ACT)
+    C     = 2 * Cab + 8
     S     = tRFCab + C + 8
     F     = max(max(tRFCab, tFAW, tRC) + tRCD', X)
     R     = max(tRAS + tRPpb, tRRD, tFAW)
@@ -2377,8 +2377,16 @@ CA occupancy field of 0 counted as 1.
 
 X is the longest spacing of two column commands, and tRCD' the shortest
 spacing of an ACT and a column command to its row. C is the longest
-close-out, from the last traffic command before a forced REFAB to the first
-cycle in which that REFAB meets the rules of section 5.3. S is the longest
+close-out of a forced REFAB, from the last traffic command granted before
+its deadline request to the first cycle in which that REFAB can go out. Cab,
+the term of the deadline rows above, is the close-out of its own channel,
+with every wait that the deadline rows count in it: a column command with auto-precharge to one bank while another
+bank is open holds the PREA for tRDA_ACT or tWRA_ACT before tRPab, and a
+traffic PRE to another bank can hold the PREA by tPPD. An aligned REFAB
+(section 12.7) also waits for the other channel, which can become able to
+join while this channel still waits and then closes its own banks, within
+the second Cab. The constant 8 covers the registered join and ready terms
+between the channels and the request of the joining channel. S is the longest
 spacing of two REFAB commands of one channel while its debt stays positive,
 and F the longest time from a REFAB to the column command of the first row
 opened after it. R is the longest time from an ACT until another row can be
@@ -2413,8 +2421,8 @@ The engine evaluates the progress condition together with the deadline
 condition, once every 14 cycles, so STATUS.PROG_UNMET follows a change of the
 programmed values, of the active set, of TXQ_CFG.STARVE or of SCHED0 within
 30 cycles. The two flags are independent, and both can be 1. The all-bank
-rows do not imply the all-bank deadline rows, which also count calibration,
-polling, power-down exit, self-refresh exit and the other channel. The
+rows do not imply the all-bank deadline rows, which also count power-down
+exit, self-refresh exit and the tRFCab of the previous REFAB. The
 per-bank rows do not depend on L, because in per-bank mode a refresh closes
 only its own pair, and the row bounds how closely the refreshes of one pair
 can follow each other. They do not depend on Cpb either, because a close-out
@@ -2424,10 +2432,11 @@ commands.
 At the top set point of the testbench (tRFCab 168, tRFCpb 84, tRPab 13,
 tRPpb 11, tRAS 26, tRC 37, tRCD 11, tRRD 3, tFAW 12, tRTP 5, tWTP 28,
 tRDA_ACT 16, tWRA_ACT 39, tWTR_L 13, tRTW 9, tCCD_L 4, RWIN 3, tpbR2pbR 54,
-tpbR2act 5, CAACT 2, every other CA occupancy 1) the terms are X = 13,
-C = 41, S = 217, F = 179, R = 37, T = 54, D = 12 and E = 3. The all-bank rows
-then give L >= 228 cycles for reads and L >= 314 cycles for reads and writes,
-against 254 cycles for the deadline rows. The per-bank rows hold for reads,
+tpbR2act 5, CAACT 2, every other CA occupancy 1, and tZQLAT 18, tMRD 9 and
+tPPD 2 as for the deadline rows) the terms are X = 13, C = 116, S = 292,
+F = 179, R = 37, T = 54, D = 12 and E = 3. The all-bank rows then give
+L >= 303 cycles for reads and L >= 389 cycles for reads and writes, against
+254 cycles for the deadline rows. The per-bank rows hold for reads,
 and for reads and writes they hold while K is at most 19. The reset value of
 SCHED0 (K = 32) is therefore outside the progress condition in per-bank mode
 there, and STATUS.PROG_UNMET is 1 with it.
@@ -2464,7 +2473,7 @@ its own window to the wait.
     N = ceil((POSTPONE + 1) * L / (L - S))
     G = N * S + 2 * L
 
-At the top set point with POSTPONE 2 and L = 228, N = 63 and G = 14,127
+At the top set point with POSTPONE 2 and L = 303, N = 83 and G = 24,842
 cycles.
 
 With writes queued as well, C and X already cover the spacings after a write,

@@ -1083,7 +1083,8 @@ module mdc_refresh (
   wire unmet_now = cfg_ref_en &&
       (ref_chk_win_q || (ref_chk_len_q < {{(LEN_W - NEED_W) {1'b0}}, ref_chk_need_q}));
 
-  // Progress rows, from the snapshot taken with the deadline terms
+  // Progress rows, from the snapshot taken with the deadline terms and, in
+  // all-bank mode, from their close-out Cab
   wire [13:0] prog_ab_need;
   wire prog_pb_ok;
   wire prog_sched_ok;
@@ -1100,16 +1101,11 @@ module mdc_refresh (
       .tset_tras    (tset_tras),
       .tset_trc     (tset_trc),
       .tset_trppb   (tset_trppb),
-      .tset_trpab   (tset_trpab),
       .tset_trrd    (tset_trrd),
       .tset_tfaw    (tset_tfaw),
       .tset_tccdl   (tset_tccdl),
       .tset_trtw    (tset_trtw),
       .tset_twtrl   (tset_twtrl),
-      .tset_trtp    (tset_trtp),
-      .tset_twtp    (tset_twtp),
-      .tset_trdaact (tset_trdaact),
-      .tset_twraact (tset_twraact),
       .tset_tpbr2pbr(tset_tpbr2pbr),
       .tset_tpbr2act(tset_tpbr2act),
       .tset_rwin    (tset_rwin),
@@ -1117,6 +1113,7 @@ module mdc_refresh (
       .tset_cacol   (tset_cacol),
       .tset_capre   (tset_capre),
       .tset_caref   (tset_caref),
+      .close_ab     (ref_chk_close_q),
       .prog_ab_need (prog_ab_need),
       .prog_pb_ok   (prog_pb_ok),
       .prog_sched_ok(prog_sched_ok)

@@ -22,16 +22,11 @@ module mdc_refresh_progress (
     input wire [ 7:0] tset_tras,
     input wire [ 7:0] tset_trc,
     input wire [ 7:0] tset_trppb,
-    input wire [ 7:0] tset_trpab,
     input wire [ 7:0] tset_trrd,
     input wire [ 7:0] tset_tfaw,
     input wire [ 7:0] tset_tccdl,
     input wire [ 7:0] tset_trtw,
     input wire [ 7:0] tset_twtrl,
-    input wire [ 7:0] tset_trtp,
-    input wire [ 7:0] tset_twtp,
-    input wire [ 7:0] tset_trdaact,
-    input wire [ 7:0] tset_twraact,
     input wire [ 7:0] tset_tpbr2pbr,
     input wire [ 7:0] tset_tpbr2act,
     input wire [ 3:0] tset_rwin,
@@ -41,7 +36,13 @@ module mdc_refresh_progress (
     input wire [ 1:0] tset_caref,
 
     // ------------------------------------------------------------------------
-    // Terms, valid from the third cycle after load until the next load
+    // All-bank close-out Cab of the deadline terms, valid from the fourth
+    // cycle after load until the next load
+    // ------------------------------------------------------------------------
+    input wire [10:0] close_ab,
+
+    // ------------------------------------------------------------------------
+    // Terms, valid from the fifth cycle after load until the next load
     // ------------------------------------------------------------------------
     output reg [13:0] prog_ab_need,
     output reg        prog_pb_ok,
@@ -54,7 +55,9 @@ module mdc_refresh_progress (
   localparam SPAN_W = 11;
   localparam PB_W = 15;
 
-  localparam [NEED_W-1:0] AB_SLACK = 14'd20;
+  // The constant of the all-bank row for reads and writes (20) and the
+  // joining channel's cycles of C (8)
+  localparam [NEED_W-1:0] AB_SLACK = 14'd28;
 
   // ==========================================================================
   // Field helpers
@@ -93,8 +96,6 @@ module mdc_refresh_progress (
           max8(tset_trtw, max8({4'd0, tset_rwin} + 8'd1, 8'd2)), {6'd0, ca_cycles(tset_cacol)})
   );
   wire [7:0] act_to_col = max8(tset_trcd, max8({6'd0, ca_cycles(tset_caact)}, 8'd2));
-  wire [7:0] close_last = max8(tset_tras, max8(tset_trtp, tset_twtp));
-  wire [7:0] close_ap = max8(tset_trdaact, tset_twraact);
   wire [7:0] act_window = max8(tset_tfaw, tset_trc);
   wire [11:0] ab_open = (tset_trfcab > {4'd0, act_window}) ? tset_trfcab : {4'd0, act_window};
   wire [8:0] row_cycle = {1'b0, tset_tras} + {1'b0, tset_trppb};
@@ -104,9 +105,6 @@ module mdc_refresh_progress (
 
   reg [7:0] prog_col_gap_s1;
   reg [7:0] prog_act_col_s1;
-  reg [7:0] prog_close_last_s1;
-  reg [7:0] prog_close_rp_s1;
-  reg [7:0] prog_close_ap_s1;
   reg [11:0] prog_ab_open_s1;
   reg [8:0] prog_row_s1;
   reg [7:0] prog_pb_step_s1;
@@ -120,9 +118,6 @@ module mdc_refresh_progress (
     if (!rst_n) begin
       prog_col_gap_s1    <= 8'd0;
       prog_act_col_s1    <= 8'd0;
-      prog_close_last_s1 <= 8'd0;
-      prog_close_rp_s1   <= 8'd0;
-      prog_close_ap_s1   <= 8'd0;
       prog_ab_open_s1    <= 12'd0;
       prog_row_s1        <= 9'd0;
       prog_pb_step_s1    <= 8'd0;
@@ -134,9 +129,6 @@ module mdc_refresh_progress (
     end else if (load) begin
       prog_col_gap_s1 <= col_gap;
       prog_act_col_s1 <= act_to_col;
-      prog_close_last_s1 <= close_last;
-      prog_close_rp_s1 <= tset_trpab;
-      prog_close_ap_s1 <= close_ap;
       prog_ab_open_s1 <= ab_open;
       prog_row_s1 <= (row_cycle > {1'b0, act_gap}) ? row_cycle : {1'b0, act_gap};
       prog_pb_step_s1 <= (tset_tpbr2pbr == 8'd0) ? 8'd1 : tset_tpbr2pbr;
@@ -154,11 +146,8 @@ module mdc_refresh_progress (
   // ==========================================================================
 
   wire [12:0] ab_first_col = {1'b0, prog_ab_open_s1} + {5'd0, prog_act_col_s1};
-  wire [8:0] close_pre = {1'b0, prog_close_last_s1} + {1'b0, prog_close_rp_s1};
-  wire [8:0] close_wait = (close_pre > {1'b0, prog_close_ap_s1}) ? close_pre : {1'b0, prog_close_ap_s1};
 
   reg [12:0] prog_ab_first_s2;
-  reg [8:0] prog_close_s2;
   reg [NEED_W-1:0] prog_ab_row_s2;
   reg [SPAN_W-1:0] prog_pb_span_s2;
   reg prog_pb_hole_s2;
@@ -169,7 +158,6 @@ module mdc_refresh_progress (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prog_ab_first_s2 <= 13'd0;
-      prog_close_s2    <= 9'd0;
       prog_ab_row_s2   <= {NEED_W{1'b0}};
       prog_pb_span_s2  <= {SPAN_W{1'b0}};
       prog_pb_hole_s2  <= 1'b0;
@@ -179,7 +167,6 @@ module mdc_refresh_progress (
     end else begin
       prog_ab_first_s2 <= (ab_first_col > {5'd0, prog_col_gap_s1}) ? ab_first_col :
           {5'd0, prog_col_gap_s1};
-      prog_close_s2 <= close_wait;
       prog_ab_row_s2 <= {4'd0, prog_row_s1, 1'b0} + AB_SLACK;
       prog_pb_span_s2 <= {prog_pb_step_s1, 3'd0} - {3'd0, prog_pb_step_s1};
       prog_pb_hole_s2 <= {1'b0, prog_pb_step_s1} >= {1'b0, prog_pb_wait_s1} + {5'd0, prog_pb_slots_s1};
@@ -191,21 +178,32 @@ module mdc_refresh_progress (
   end
 
   // ==========================================================================
-  // Stage 3: rows
+  // Stage 3: rows without the close-out
   // ==========================================================================
 
   wire [PB_W:0] pb_need = {1'b0, prog_pb_fixed_s2} + {1'b0, prog_pb_batch_s2};
 
+  reg [NEED_W-1:0] prog_ab_base_s3;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prog_ab_need  <= {NEED_W{1'b0}};
-      prog_pb_ok    <= 1'b0;
-      prog_sched_ok <= 1'b0;
+      prog_ab_base_s3 <= {NEED_W{1'b0}};
+      prog_pb_ok      <= 1'b0;
+      prog_sched_ok   <= 1'b0;
     end else begin
-      prog_ab_need <= {5'd0, prog_close_s2} + prog_ab_row_s2 + {1'b0, prog_ab_first_s2};
+      prog_ab_base_s3 <= prog_ab_row_s2 + {1'b0, prog_ab_first_s2};
       prog_pb_ok <= prog_pb_hole_s2 && ({{(PB_W + 1 - SPAN_W) {1'b0}}, prog_pb_span_s2} >= pb_need);
       prog_sched_ok <= prog_sched_s2;
     end
+  end
+
+  // ==========================================================================
+  // Stage 4: the close-out C = 2 * Cab + 8 of both channels
+  // ==========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prog_ab_need <= {NEED_W{1'b0}};
+    else prog_ab_need <= prog_ab_base_s3 + {2'd0, close_ab, 1'b0};
   end
 
 endmodule

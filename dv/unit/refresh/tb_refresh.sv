@@ -1104,6 +1104,68 @@ module tb_refresh;
     n_row_defect++;
   endtask
 
+  // Progress row at the top set point, where a WR with auto-precharge to one
+  // bank holds the PREA of a forced REFAB for tWRA_ACT while another bank is
+  // open. The row for reads and writes is 389 cycles with C = 2 * Cab + 8
+  // (Cab 54). The interval of 314 cycles meets the row built on the former
+  // close-out max(max(tRAS, tRTP, tWTP) + tRPab, tRDA_ACT, tWRA_ACT) of 41.
+  int n_prog_defect;
+
+  task automatic prog_defect_step(int len, bit unmet);
+    @(negedge clk);
+    tset_refiab = 12'(len);
+    if (short_interval() != longint'(len)) fail($sformatf("progress case at interval %0d", short_interval()));
+    wait_cycles(UNMET_SETTLE + 8);
+    $display("RESULT progress case: interval %0d, row %0d, PROG_UNMET %0d, REF_UNMET %0d", len,
+             prog_ab_row(prog_terms()), st_prog_unmet, st_ref_unmet);
+    if (st_prog_unmet !== unmet)
+      fail($sformatf("PROG_UNMET %0d at interval %0d of the progress case, %0d expected", st_prog_unmet, len, unmet));
+    if (st_ref_unmet !== 1'b0) fail("REF_UNMET 1 in the progress case, inside the deadline rows");
+  endtask
+
+  task automatic prog_defect_case();
+    @(negedge clk);
+    tset_trfcab   = 12'd168;
+    tset_trfcpb   = 12'd84;
+    tset_tras     = 8'd26;
+    tset_trc      = 8'd37;
+    tset_trcd     = 8'd11;
+    tset_trppb    = 8'd11;
+    tset_trpab    = 8'd13;
+    tset_trrd     = 8'd3;
+    tset_tfaw     = 8'd12;
+    tset_tccdl    = 8'd4;
+    tset_twtrl    = 8'd13;
+    tset_trtw     = 8'd9;
+    tset_trtp     = 8'd5;
+    tset_twtp     = 8'd28;
+    tset_trdaact  = 8'd16;
+    tset_twraact  = 8'd39;
+    tset_tppd     = 8'd2;
+    tset_tmrd     = 8'd9;
+    tset_tzqlat   = 8'd18;
+    tset_tcke     = 8'd5;
+    tset_txp      = 8'd5;
+    tset_txsr     = 12'd173;
+    tset_tpbr2pbr = 8'd54;
+    tset_tpbr2act = 8'd5;
+    tset_rwin     = 4'd3;
+    tset_caact    = 2'd2;
+    tset_cacol    = 2'd1;
+    tset_capre    = 2'd1;
+    tset_caref    = 2'd1;
+    cfg_maint_win = 32'h0001_0101;
+    cfg_txq[TXQ_STARVE_LSB+:TXQ_STARVE_W] = 16'd2048;
+    cfg_sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W] = 6'd4;
+    cfg_sched0[SCHED_BATCH_MAX_LSB+:SCHED_CNT_W] = 6'd8;
+    if (prog_terms().c != 116 || prog_ab_row(prog_terms()) != 64'd389)
+      fail($sformatf("progress case with C %0d and row %0d", prog_terms().c, prog_ab_row(prog_terms())));
+    prog_defect_step(314, 1'b1);
+    prog_defect_step(388, 1'b1);
+    prog_defect_step(389, 1'b0);
+    n_prog_defect++;
+  endtask
+
   // A stop clears every age and the debt. The engine is stopped for one
   // cycle at an age force under POSTPONE 0 and restarted with POSTPONE 2,
   // where nothing can be forced until the first due, so no forced request
@@ -1182,8 +1244,8 @@ module tb_refresh;
     p.x = imax(imax(int'(tset_tccdl), int'(tset_twtrl)), imax(imax(int'(tset_trtw), imax(int'(tset_rwin) + 1, 2)),
                                                              ca_count(tset_cacol)));
     p.rcd = imax(int'(tset_trcd), imax(ca_count(tset_caact), 2));
-    p.c = imax(imax(imax(int'(tset_tras), int'(tset_trtp)), int'(tset_twtp)) + int'(tset_trpab),
-               imax(int'(tset_trdaact), int'(tset_twraact)));
+    // C = 2 * Cab + 8, with Cab the all-bank close-out of the deadline rows
+    p.c = 2 * (row_m() + int'(tset_tppd) + imax(int'(tset_trpab), int'(tset_trppb))) + 8;
     p.f = imax(imax(imax(int'(tset_trfcab), int'(tset_tfaw)), int'(tset_trc)) + p.rcd, p.x);
     p.r = imax(int'(tset_tras) + int'(tset_trppb), imax(int'(tset_trrd), int'(tset_tfaw)));
     p.t = imax(int'(tset_tpbr2pbr), 1);
@@ -1219,7 +1281,7 @@ module tb_refresh;
                       tset_trfcpb, tset_trpab, tset_trppb, tset_tpbr2pbr, cfg_txq, cfg_sched0, tset_trcd,
                       tset_tras, tset_trc, tset_trrd, tset_tfaw, tset_tccdl, tset_trtw, tset_twtrl,
                       tset_trtp, tset_twtp, tset_trdaact, tset_twraact, tset_tpbr2act, tset_rwin,
-                      tset_caact, tset_cacol, tset_capre, tset_caref});
+                      tset_caact, tset_cacol, tset_capre, tset_caref, tset_tppd, tset_tmrd, tset_tzqlat});
     if (!rst_n || now_inputs != prog_inputs_prev) prog_stable = 0;
     else if (prog_stable < UNMET_SETTLE) prog_stable++;
     prog_inputs_prev = now_inputs;
@@ -2061,6 +2123,7 @@ module tb_refresh;
     unmet_inputs_prev = '0;
     prog_stable = 0;
     prog_inputs_prev = '0;
+    n_prog_defect = 0;
     init_done = 1'b0;
     chan_idle = 1'b1;
     port_chunk_pend = 1'b0;
@@ -2263,6 +2326,17 @@ module tb_refresh;
     if (n_refab == count) fail("no refresh issued in the defect case");
     disable_engine();
 
+    // The progress row at the top set point
+    configure(1'b0, 2, 2, 32, 1'b0, 16, 0, 1, 314);
+    traffic_kind = TRAFFIC_MIXED;
+    traffic_pct = 50;
+    prep_enable = 1'b0;
+    prog_defect_case();
+    count = n_refab;
+    run_intervals(4);
+    if (n_refab == count) fail("no refresh issued in the progress case");
+    disable_engine();
+
     // Deadline rows on both sides of each of their terms. The shortest
     // interval is REFIAB or REFIPB ticks with MR4 polling off, short enough
     // for every term to reach it.
@@ -2336,6 +2410,7 @@ module tb_refresh;
              n_prog_edge[1][1], n_prog_hole[0], n_prog_hole[1]);
     if (n_prog_rise == 0 || n_prog_high == 0 || n_prog_low == 0)
       fail("PROG_UNMET was not seen on both sides of the condition");
+    if (n_prog_defect == 0) fail("the progress case at the top set point did not run");
     if (n_prog_edge[0][0] == 0 || n_prog_edge[0][1] == 0 || n_prog_edge[1][0] == 0 || n_prog_edge[1][1] == 0 ||
         n_prog_hole[0] == 0 || n_prog_hole[1] == 0)
       fail("a progress row was not programmed on both of its edges");

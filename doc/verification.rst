@@ -81,8 +81,8 @@ against its own model, as listed below.
      - ``mdc_regs``, ``mdc_fsp_seq``
      - Behavioral channels, PHYs and clock manager check the step order, command list, handshakes, swap and overhead of every initialization and switch.
    * - unit-refresh
-     - ``mdc_refresh``, ``mdc_refresh_deadline``
-     - A tick-based model checks the debt limit, bank deadlines, pull-in, per-bank rounds, MR4 polling and the window handshake. The scheduler model grants through the slot register, and the programming condition is recomputed from the programmed values. Every term of the deadline rows is checked on its row and one cycle past it, in both modes, and the engine is restarted one cycle after a stop with no forced request allowed after it.
+     - ``mdc_refresh``, ``mdc_refresh_deadline``, ``mdc_refresh_progress``
+     - A tick-based model checks the debt limit, bank deadlines, pull-in, per-bank rounds, MR4 polling and the window handshake. The scheduler model grants through the slot register, and the programming and progress conditions are recomputed from the programmed values. Every term of the deadline rows is checked on its row and one cycle past it, in both modes, and so is each progress row with random spacings. At the top set point STATUS.PROG_UNMET must read 1 at intervals of 314 and 388 cycles and 0 at 389 (the row for reads and writes with C = 2 * Cab + 8). The engine is restarted one cycle after a stop with no forced request allowed after it.
    * - unit-power
      - ``mdc_power``
      - A power-state model checks entry conditions, wake latency, exit causes, reported state and refresh debt at self-refresh entry.
@@ -761,11 +761,15 @@ that check it.
    * - 12.8
      - Progress row and the bound G between RD commands
      - ref_tight_progress (passing)
-     - The review_t11 programming with the interval at exactly the progress row (the top set point with tRCD lengthened, so that the progress row lies above the deadline rows). In each of three rounds, four update windows on the two channels in turn build up the debt under reads on both channels, and a stretch of 2 G without windows follows. While a channel holds a read and no update window is requested or open on either channel, every span without an RD on it is checked against G. Each stretch must keep a read queued outside the windows for longer than G on both channels, so that the bound is exercised, and the reads left at the end must complete within 8 G + 256 cycles. Writes, per-bank mode and the other windows are not covered.
+     - The review_t11 programming with the interval at exactly the progress row (the top set point, where the progress row of 303 cycles lies above the deadline rows of 254). In each of three rounds, four update windows on the two channels in turn build up the debt under reads on both channels, and a stretch of 2 G without windows follows. While a channel holds a read and no update window is requested or open on either channel, every span without an RD on it is checked against G. Each stretch must keep a read queued outside the windows for longer than G on both channels, so that the bound is exercised, and the reads left at the end must complete within 8 G + 256 cycles. Writes, per-bank mode and the other windows are not covered.
    * - 12.8
      - Progress condition and STATUS.PROG_UNMET
      - ref_prog_row, ref_prog_unmet and ref_prog_pb (passing)
      - All-bank, one-cycle ticks, POSTPONE 2, PULLIN 1 and UPD_WIN 2, with update windows on the two channels in turn. At the read row each channel holds one single-chunk read at a time, and every read must complete within G plus the cycles in which an update window of either channel was requested or open, plus RDLY + RWIN + 3 and 64 cycles for the front end and read return. At the row for reads and writes, under reads and writes on both channels, every span without a column command on a channel with work queued outside the windows is checked against G at that interval. STATUS.PROG_UNMET must read 1 on both channels below the row for reads and writes and 0 at it, within 30 cycles of REF_EN or of the swap of the active set for a copy with the new interval, IRQ_STATUS.PROG_UNMET_CHc must be set on each rise only, and STATUS.REF_UNMET must read 0 throughout. Below the read row only the deadlines are checked under the windows, and the reads left queued must complete after the swap to the read row. In per-bank mode at the shortest interval of the deadline row, SCHED0 is written with the batch K at the largest value of the per-bank row for reads and writes (19), one above it, and with BATCH_MAX at 0, and PROG_UNMET must follow within 30 cycles. No bound in cycles is checked in per-bank mode, because the section gives none. The swaps use MAINT_WIN.SWITCH_WIN 3, because the switch blackout is longer than one interval at these rows.
+   * - 12.8
+     - Close-out C of a forced REFAB
+     - ab_prog_closeout and ab_closeout_wra (passing), unit-refresh (passing)
+     - ab_prog_closeout runs reads and writes in all-bank mode at the top set point, inside the deadline rows, with the interval swapped through 314 cycles (the row that the former close-out of 41 cycles gave), a random interval between, 388 and 389. STATUS.PROG_UNMET must read 1 on both channels below 389 cycles, with IRQ_STATUS.PROG_UNMET_CHc set within 30 cycles of each rise, and 0 at 389, with STATUS.REF_UNMET 0 throughout. ab_closeout_wra runs closed-page reads and writes from all four ports to both channels at the top set point with POSTPONE 0, 1 and 2, 40,000 cycles each. Every REFAB must follow the last traffic command of its channel by at most C, every refresh at its deadline must go out within C + 8 of its due (the device model's latest placement of the due), and each round must show a close-out over 41 cycles after a write with auto-precharge while another bank was open. The longest close-outs seen are 53 to 59 cycles at a deadline and 93 cycles for a REFAB whose other channel joined late, against C = 116.
    * - 12.2, 12.3
      - Age deadline of a pair behind a refresh at its deadline (per-bank)
      - refpb_age_wait (passing)
@@ -1014,6 +1018,8 @@ ab_deadline_inside       The same traffic at the deadline row, REF_UNMET 0      
 ab_deadline_zqlat        All-bank refresh at its deadline behind a ZQL                passing
 ab_deadline_zqlat_inside The same at the deadline row with tZQLAT counted             passing
 reset_freq_ack           Reset with acknowledges falling 1,500 cycles after it       passing
+ab_prog_closeout         STATUS.PROG_UNMET from 314 to 389 cycles, top set point      passing
+ab_closeout_wra          All-bank close-outs against C and C + 8 under closed pages   passing
 ======================== ============================================================ ========
 
 The loop tests cover findings P1 and P3 of the review of the pick-loop plan
@@ -1054,7 +1060,7 @@ the tree itself.
      - The harness passes the REFAB of channel 1 one cycle late whenever both channels present REFAB in the same cycle
      - With the monitor that counts accepted work per channel: FAIL on refresh_ab seed 1, channel 0 REFAB alone at cycle 5,786 while both channels could join in cycle 5,785, each with a debt of at least 1. With the bug applied only from cycle 900 of ref_temp seed 1, the idle clause fails the run at cycle 931, with debts of -1 and -1 and both channels idle.
    * - Progress gap of ref_tight_progress
-     - G taken as 900 cycles instead of 14,127 (the stretches shrink to 2 G with it)
+     - G taken as 900 cycles instead of the G of section 12.8 (run on an earlier source, where the read row was 228 cycles and G 14,127; the stretches shrink to 2 G with it)
      - FAIL on seed 1: channel 0 issued no RD from cycle 5,154 to 6,055 and channel 1 none from cycle 9,674 to 10,575 with a read queued. With the interval one cycle below the progress row (227 cycles) and G kept, the test passed on seed 1 with longest spans of 925 and 970 cycles, because the row is a sufficient condition and reads still progressed there.
    * - Pull-in limit of ref_pullin_reprogram
      - The test writes PULLIN 3 while the device model expects 2

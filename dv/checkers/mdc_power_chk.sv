@@ -340,6 +340,8 @@ module mdc_power_bound_chk (
   int d_term, p_term, f_term, z_term, m_term, w_sr, w_pd, w_full, refi_min, tick;
 
   always_comb begin
+    int close_wait;
+    int close_all;
     int close_out;
     int emin;
     int refi;
@@ -348,9 +350,16 @@ module mdc_power_bound_chk (
                   field(TS_WDLY_LSB, TS_WDLY_W)) + 2;
     p_term = max2(field(TS_TCKE_LSB, TS_TCKE_W) + field(TS_TXP_LSB, TS_TXP_W),
                   field(TS_TRPAB_LSB, TS_TRPAB_W));
-    close_out = max2(max2(max2(field(TS_TRAS_LSB, TS_TRAS_W), field(TS_TRTP_LSB, TS_TRTP_W)),
-                          field(TS_TWTP_LSB, TS_TWTP_W)) + field(TS_TRPAB_LSB, TS_TRPAB_W),
-                     max2(field(TS_TRDAACT_LSB, TS_TRDAACT_W), field(TS_TWRAACT_LSB, TS_TWRAACT_W)));
+
+    // Close-out C of section 12.8, twice Cab and the join cycles
+    close_wait = max2(max2(max2(field(TS_TRAS_LSB, TS_TRAS_W), field(TS_TRTP_LSB, TS_TRTP_W)),
+                           field(TS_TWTP_LSB, TS_TWTP_W)),
+                      max2(field(TS_TRDAACT_LSB, TS_TRDAACT_W), field(TS_TWRAACT_LSB, TS_TWRAACT_W)));
+    close_wait = max2(close_wait, max2(field(TS_TZQLAT_LSB, TS_TZQLAT_W), field(TS_TMRD_LSB, TS_TMRD_W)));
+    close_all = close_wait + field(TS_TPPD_LSB, TS_TPPD_W) +
+        max2(field(TS_TRPAB_LSB, TS_TRPAB_W), field(TS_TRPPB_LSB, TS_TRPPB_W));
+    close_out = 2 * close_all + 8;
+
     if (!cfg_ctrl[CTRL_REF_EN]) f_term = 0;
     else if (cfg_ctrl[CTRL_REF_PB])
       f_term = field(TS_TRPPB_LSB, TS_TRPPB_W) +

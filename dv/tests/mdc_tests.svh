@@ -858,6 +858,7 @@
   `include "mdc_tests_cmd.svh"
   `include "mdc_tests_refwin.svh"
   `include "mdc_tests_chk.svh"
+  `include "mdc_tests_closeout.svh"
 
   // ==========================================================================
   // Dispatch

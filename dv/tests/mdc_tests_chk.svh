@@ -86,11 +86,6 @@
   endfunction
 
   // Close-out C of section 12.8
-  function automatic int vt_ck_close_out(mdc_timing_set s);
-    return vt_ck_max(vt_ck_max(vt_ck_max(int'(s.tras), vt_ck_max(int'(s.trtp), int'(s.twtp))) + int'(s.trpab),
-                               int'(s.trdaact)), int'(s.twraact));
-  endfunction
-
   // Read STATUS.REF_UNMET of both channels
   task automatic vt_ck_ref_unmet(output bit [1:0] flags);
     bit [31:0] status;
@@ -176,7 +171,7 @@
     // Pace of the repayment
     begin
       mdc_timing_set s = vt_ts[0];
-      int            big_s = int'(s.trfcab) + vt_ck_close_out(s) + 8;
+      int            big_s = int'(s.trfcab) + vt_id_close_out(s) + 8;
       int            l = vt_ck_interval(s, 1'b0);
       for (int ch = 0; ch < 2; ch++) begin
         int need = debt_swap[ch] - postpone + 1;
@@ -597,7 +592,7 @@
     int            pullin = int'(vt_cfg.ref0[7:4]);
     int            ref_idle = int'(vt_cfg.ref0[15:8]);
     int            d = vt_ck_max(int'(s.rdly + s.rwin), int'(s.wdly)) + 2;
-    int            f = int'(s.trpab + s.trfcab) + vt_ck_close_out(s) + 8;
+    int            f = int'(s.trpab + s.trfcab) + vt_id_close_out(s) + 8;
     int            w_pd = d + int'(s.trpab) + 2 * f + 16;
     int            pd_idles [VT_CK_PD_ROUNDS] = '{VT_CK_PD_LATE, VT_CK_PD_LATE, VT_CK_PD_LATE, VT_CK_PD_EARLY,
                                                    VT_CK_PD_EARLY, VT_CK_PD_EARLY};

@@ -124,9 +124,11 @@
     return (a > b) ? a : b;
   endfunction
 
+  // Close-out C of a forced REFAB, twice the all-bank close-out Cab of the
+  // deadline rows and the join cycles
   function automatic int vt_id_close_out(mdc_timing_set s);
-    int c = vt_id_max(vt_id_max(int'(s.tras), int'(s.trtp)), int'(s.twtp)) + int'(s.trpab);
-    return vt_id_max(vt_id_max(c, int'(s.trdaact)), int'(s.twraact));
+    int cab = vt_dr_wait(s) + int'(s.tppd) + vt_dr_precharge(s);
+    return 2 * cab + 8;
   endfunction
 
   function automatic int vt_id_spacing(mdc_timing_set s);
@@ -233,7 +235,10 @@
   // that entry, and the last ACT, RD, WR or MWR is the last traffic command.
   // REF_RATE holds 4 in every entry, so that the shortest interval L of
   // section 12.8 stays the programmed one with MR4 polling on, and the ZQ
-  // and MR4 periods are longer than W, as the bound requires.
+  // and MR4 periods are longer than W, as the bound requires. Where W is not
+  // shorter than the interval of the set or the periods, they are lengthened
+  // to the first tick past W. At the lowest set point with ZQ and MR4 on, W
+  // is 411 cycles against an interval of 390 and periods of 400.
   localparam int        VT_ID_SR_ROUNDS  = 5;
   localparam bit [31:0] VT_ID_RATE_FLAT  = 32'h4444_4444;
   localparam int        VT_ID_SR_PERIODS = 80;
@@ -252,8 +257,8 @@
   task automatic vt_test_id_sr_idle(int sp, int sr_idle, bit calibration);
     mdc_timing_set s = vt_ts[sp];
     int            tick = (s.tick == 0) ? 1 : int'(s.tick);
-    int            interval = int'(s.refiab) * tick;
     int            window = vt_id_sr_window(s, calibration, calibration);
+    int            interval;
     int            bound = sr_idle + window;
     int            drain = int'((s.rdly + s.rwin > s.wdly) ? s.rdly + s.rwin : s.wdly) + 8;
     bit [31:0]     cal0 = VT_MT_CAL_RESET;
@@ -265,10 +270,14 @@
     int            silent_zq [2];
     int            silent_mrr [2];
     bit [31:0]     base = VT_MT_BASE;
+    int            periods = VT_ID_SR_PERIODS;
+    if (int'(s.refiab) * tick <= window) s.refiab = window / tick + 1;
+    if (periods * tick <= window) periods = window / tick + 1;
+    interval = int'(s.refiab) * tick;
     if (calibration) begin
       on |= vt_id_bit(CTRL_ZQ_EN);
-      cal0 = {16'd10, 16'(VT_ID_SR_PERIODS)};
-      ref1 = (VT_MT_REF1_RESET & ~32'hFFFF) | 32'(VT_ID_SR_PERIODS) | vt_id_bit(REF_MR4_EN);
+      cal0 = {16'd10, 16'(periods)};
+      ref1 = (VT_MT_REF1_RESET & ~32'hFFFF) | 32'(periods) | vt_id_bit(REF_MR4_EN);
     end
     vt_cfg.ctrl = '0;
     vt_id_bring_up(sp);
@@ -286,9 +295,8 @@
     vt_id_on = 1'b1;
     $display("NOTE %s: set point %0d, refresh interval %0d cycles, SR_IDLE %0d, W %0d, entry bound %0d cycles%s", vt_name,
              sp, interval, sr_idle, window, bound,
-             calibration ? $sformatf(", ZQ and MR4 every %0d ticks (%0d cycles)", VT_ID_SR_PERIODS,
-                                     VT_ID_SR_PERIODS * tick) : "");
-    if (window >= interval || (calibration && window >= VT_ID_SR_PERIODS * tick))
+             calibration ? $sformatf(", ZQ and MR4 every %0d ticks (%0d cycles)", periods, periods * tick) : "");
+    if (window >= interval || (calibration && window >= periods * tick))
       vt_fail("W is not shorter than the refresh interval and the ZQ and MR4 periods, so section 15.2 gives no bound");
     worst      = '{0, 0};
     checked    = '{0, 0};
@@ -445,17 +453,18 @@
   // One-cycle ticks with POSTPONE 2, PULLIN 1 and UPD_WIN 1 (POSTPONE 4 and
   // UPD_WIN 3 in ref_prog_unmet, whose update windows last over two of its
   // shorter intervals), and update windows on the two channels in turn.
-  // tRCD is lengthened from 11 to 37 cycles, so that the all-bank row for
-  // reads (254 cycles at the top set point) is no shorter than the deadline
-  // rows. The interval is first that read row, which is outside the row for
-  // reads and writes, so STATUS.PROG_UNMET reads 1 there. Each
+  // tRCD would be lengthened where the all-bank row for reads fell below the
+  // deadline rows, but at the top set point the read row (303 cycles) lies
+  // above them (254 cycles) and tRCD keeps its 11 cycles. The interval is
+  // first that read row, which is outside the row for reads and writes, so
+  // STATUS.PROG_UNMET reads 1 there. Each
   // channel holds one single-chunk read at a time (port 0 on channel 0, port
   // 2 on channel 1), so a read that waits waits for its own RD, and every
   // read must complete within G of section 12.8, plus the cycles in which an
   // update window of either channel was requested or open, plus its read
   // latency and a fixed 64 cycles for the port front end and read return.
   // The active set is then swapped for a copy at the row for reads and
-  // writes (340 cycles), where PROG_UNMET must read 0 within 30 cycles of the
+  // writes (389 cycles), where PROG_UNMET must read 0 within 30 cycles of the
   // swap. Under reads and writes on both channels every span without a
   // column command on a channel with work queued and no window requested or
   // open is checked against G at that interval.
@@ -674,10 +683,11 @@
   // All-bank programming between the deadline row and the progress rows
   // ==========================================================================
   // The interval starts at the deadline rows (254 cycles at the top set
-  // point) with the programming of the progress test, and tRCD is lengthened
-  // from 11 to 53 cycles, so that the read row lies 16 cycles above the
-  // deadline rows. The active set is then swapped for copies of itself with
-  // intervals of 270 (read row), 356 (row for reads and writes), 269 and 356
+  // point) with the programming of the progress test. tRCD would be
+  // lengthened where the read row lay less than 16 cycles above the deadline
+  // rows, but at the top set point it lies 49 cycles above them with tRCD at
+  // 11 cycles. The active set is then swapped for copies of itself with
+  // intervals of 303 (read row), 389 (row for reads and writes), 302 and 389
   // cycles. Below the row for reads
   // and writes STATUS.PROG_UNMET must read 1 on both channels, raising its
   // event within 30 cycles when it rises, and STATUS.REF_UNMET must read 0.
@@ -770,6 +780,135 @@
     vt_id_pu_wait_done("switch back to the row for reads and writes");
     vt_wait_idle(8 * gap + 256, "reads left queued, at the row for reads and writes");
     vt_id_expect_irq(2'b00, "back at the row for reads and writes");
+    vt_id_on = 1'b0;
+    vt_finish();
+  endtask
+
+  // ==========================================================================
+  // All-bank close-out below the row for reads and writes
+  // ==========================================================================
+  // One-cycle ticks at the top set point with POSTPONE 2, PULLIN 1, every
+  // MAINT_WIN field at 1, and TXQ_CFG.STARVE, BATCH_MIN and BATCH_MAX at
+  // their nonzero defaults. The intervals from 314 cycles to one below the row for
+  // reads and writes (389 cycles) are inside the deadline rows and outside
+  // the progress condition. 314 cycles is the row that a close-out of 41
+  // cycles would give, a PREA of one channel without the auto-precharge,
+  // tPPD and join waits that C counts. Refresh is enabled at 314 cycles,
+  // and the active set is then swapped for copies at a random interval in
+  // between, at 388, at 389, back at 388 and at 389 again. Below the row
+  // STATUS.PROG_UNMET must read 1 on both channels, with its event raised
+  // within 30 cycles of each rise, and at the row it must read 0 within 30
+  // cycles of the swap. STATUS.REF_UNMET must read 0 throughout. Reads and
+  // writes run on both channels at every interval, and at the row the work
+  // left queued must complete within 8 G.
+  localparam int VT_ID_AC_FORMER_ROW = 314;
+  localparam int VT_ID_AC_TOP_ROW    = 389;
+
+  // Reads and writes on both channels for a few intervals
+  task automatic vt_id_ac_traffic(int interval);
+    for (longint stop_at = vt_cycle + longint'($urandom_range(12 * interval, 6 * interval)); vt_cycle < stop_at;)
+      vt_id_cg_step();
+  endtask
+
+  task automatic vt_test_id_ab_prog_closeout();
+    mdc_timing_set s;
+    int            mixed_row;
+    int            between;
+    int            gap;
+    int            columns [2];
+    int            refreshes [2];
+    bit     [31:0] txq_cfg;
+    bit     [31:0] sched0;
+    longint        enabled_at;
+    vt_cfg.ctrl = '0;
+    vt_cfg.ref0 = 32'h0000_2012;
+    s = vt_ts[0];
+    s.tick = 1;
+    mixed_row = vt_id_write_row(s);
+    between   = int'($urandom_range(mixed_row - 2, VT_ID_AC_FORMER_ROW + 1));
+    gap       = vt_id_gap(s, mixed_row, int'(vt_cfg.ref0[3:0]));
+    s.refiab  = VT_ID_AC_FORMER_ROW;
+    vt_ts[0]  = s;
+    $display("NOTE %s: C %0d, S %0d, deadline rows %0d, read row %0d, row for reads and writes %0d, G %0d there, intervals %0d, %0d, %0d and %0d cycles",
+             vt_name, vt_id_close_out(s), vt_id_spacing(s), vt_dr_ab_need(s), vt_id_read_row(s), mixed_row, gap,
+             VT_ID_AC_FORMER_ROW, between, mixed_row - 1, mixed_row);
+    if (mixed_row != VT_ID_AC_TOP_ROW || !vt_dr_ab_inside(s)) begin
+      vt_fail($sformatf("the row for reads and writes is %0d cycles, not %0d, or %0d cycles is outside the deadline rows (section 12.8)",
+                        mixed_row, VT_ID_AC_TOP_ROW, VT_ID_AC_FORMER_ROW));
+      vt_finish();
+    end
+    vt_bring_up();
+    vt_reg_wr(REG_MAINT_WIN, 32'h0001_0101);
+    vt_reg_wr(REG_IRQ_ENABLE, vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0) | vt_id_bit(VT_ID_IRQ_PROG_UNMET_CH0 + 1));
+    vt_reg_rd(REG_TXQ_CFG, txq_cfg);
+    vt_reg_rd(REG_SCHED0, sched0);
+    $display("RESULT %s: TXQ_CFG.STARVE %0d, SCHED0.BATCH_MIN %0d, SCHED0.BATCH_MAX %0d", vt_name,
+             txq_cfg[TXQ_STARVE_LSB+:TXQ_STARVE_W], sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W],
+             sched0[SCHED_BATCH_MAX_LSB+:SCHED_CNT_W]);
+    if (txq_cfg[TXQ_STARVE_LSB+:TXQ_STARVE_W] == 0 || sched0[SCHED_BATCH_MIN_LSB+:SCHED_CNT_W] == 0 ||
+        sched0[SCHED_BATCH_MAX_LSB+:SCHED_CNT_W] == 0)
+      vt_fail("STARVE, BATCH_MIN or BATCH_MAX reads 0, so the last row of the progress condition fails as well");
+    vt_id_reset_monitor();
+    vt_id_on = 1'b1;
+
+    // Refresh on at 314 cycles
+    vt_cfg.ctrl = vt_id_bit(CTRL_REF_EN);
+    vt_id_arm_refresh_check(1'b0, int'(vt_cfg.ref0[3:0]), int'(vt_cfg.ref0[7:4]));
+    vt_id_irq_rise = -1;
+    vt_reg_wr(REG_CTRL, vt_cfg.ctrl | vt_id_bit(CTRL_SKIP_INIT));
+    enabled_at = vt_cycle;
+    vt_cycles(VT_ID_PU_LATE);
+    vt_id_pu_rise(enabled_at, $sformatf("REF_EN at %0d cycles", VT_ID_AC_FORMER_ROW));
+    vt_id_expect_status(2'b11, 2'b00, $sformatf("at %0d cycles", VT_ID_AC_FORMER_ROW));
+    vt_id_expect_irq(2'b11, $sformatf("at %0d cycles", VT_ID_AC_FORMER_ROW));
+    vt_id_ac_traffic(VT_ID_AC_FORMER_ROW);
+    vt_id_expect_status(2'b11, 2'b00, $sformatf("after traffic at %0d cycles", VT_ID_AC_FORMER_ROW));
+
+    // Inside the band
+    vt_id_pu_switch(between);
+    vt_id_expect_status(2'b11, 2'b00, $sformatf("at %0d cycles", between));
+    vt_id_pu_wait_done($sformatf("switch to %0d cycles", between));
+    vt_id_ac_traffic(between);
+    vt_id_expect_irq(2'b00, $sformatf("at %0d cycles", between));
+
+    vt_id_pu_switch(mixed_row - 1);
+    vt_id_expect_status(2'b11, 2'b00, "one cycle below the row for reads and writes");
+    vt_id_pu_wait_done("switch to one cycle below the row for reads and writes");
+    vt_id_ac_traffic(mixed_row - 1);
+    vt_id_expect_irq(2'b00, "one cycle below the row for reads and writes");
+
+    // At the row, below it once more, and back
+    vt_id_pu_switch(mixed_row);
+    vt_id_expect_status(2'b00, 2'b00, "at the row for reads and writes");
+    vt_id_pu_wait_done("switch to the row for reads and writes");
+    vt_id_ac_traffic(mixed_row);
+    vt_id_expect_irq(2'b00, "at the row for reads and writes");
+
+    vt_id_pu_switch(mixed_row - 1);
+    vt_id_pu_rise(vt_id_swap_at, "swap to one cycle below the row for reads and writes");
+    vt_id_expect_status(2'b11, 2'b00, "back one cycle below the row for reads and writes");
+    vt_id_expect_irq(2'b11, "back one cycle below the row for reads and writes");
+    vt_id_pu_wait_done("switch back below the row for reads and writes");
+    vt_id_ac_traffic(mixed_row - 1);
+
+    vt_id_pu_switch(mixed_row);
+    vt_id_expect_status(2'b00, 2'b00, "back at the row for reads and writes");
+    vt_id_pu_wait_done("switch back to the row for reads and writes");
+    vt_id_ac_traffic(mixed_row);
+    vt_wait_idle(8 * gap + 256, "reads and writes left queued, at the row for reads and writes");
+    vt_id_expect_status(2'b00, 2'b00, "after the traffic at the row for reads and writes");
+    vt_id_expect_irq(2'b00, "after the traffic at the row for reads and writes");
+
+    // The channels were not idle
+    for (int ch = 0; ch < 2; ch++) begin
+      columns[ch]   = vt_id_count(ch, MDC_OP_RD) + vt_id_count(ch, MDC_OP_WR) + vt_id_count(ch, MDC_OP_MWR);
+      refreshes[ch] = vt_id_count(ch, MDC_OP_REFAB);
+      $display("RESULT %s channel %0d: %0d RD, %0d WR and MWR, %0d REFAB", vt_name, ch, vt_id_count(ch, MDC_OP_RD),
+               vt_id_count(ch, MDC_OP_WR) + vt_id_count(ch, MDC_OP_MWR), refreshes[ch]);
+      if (vt_id_count(ch, MDC_OP_RD) == 0 || columns[ch] == vt_id_count(ch, MDC_OP_RD))
+        vt_fail($sformatf("channel %0d issued no RD or no write, so the intervals were not run under reads and writes", ch));
+      if (refreshes[ch] == 0) vt_fail($sformatf("channel %0d issued no REFAB", ch));
+    end
     vt_id_on = 1'b0;
     vt_finish();
   endtask
@@ -1034,5 +1173,6 @@
   `VT_TEST("sr_idle_sp0",      600000, vt_test_id_sr_idle(0, 8000, 1'b0))
   `VT_TEST("ref_prog_row",     600000, vt_test_id_ref_prog_row())
   `VT_TEST("ref_prog_unmet",   1500000, vt_test_id_ref_prog_unmet())
+  `VT_TEST("ab_prog_closeout", 400000, vt_test_id_ab_prog_closeout())
   `VT_TEST("ref_prog_pb",      600000, vt_test_id_ref_prog_pb())
   `VT_TEST("refpb_age_wait",   600000, vt_test_id_refpb_age_wait())

@@ -123,9 +123,7 @@
   // Dues keep coming at one per interval L, so n refreshes net take
   // n*T*L/(L-T) cycles.
   function automatic int vt_rw_headroom_bound(mdc_timing_set s, int postpone, int pullin);
-    int cpb = vt_rw_max(vt_rw_max(vt_rw_max(int'(s.tras), int'(s.trtp)), int'(s.twtp)) + int'(s.trppb),
-                        vt_rw_max(int'(s.trdaact), int'(s.twraact)));
-    int t = vt_rw_max(int'(s.tpbr2pbr), cpb) + 8;
+    int t = vt_rw_max(int'(s.tpbr2pbr), vt_rw_closeout(s, vt_cfg.ctrl[CTRL_REFPB_FAW])) + 8;
     int l = int'(s.refipb) * vt_rw_tick(s);
     int n = postpone + pullin + 8 + 1;
     if (l <= t) return 1000000;
@@ -379,16 +377,17 @@
   endfunction
 
   // Close-out Cpb of a pair (section 12.8)
-  function automatic int vt_rw_closeout(mdc_timing_set s);
-    return vt_rw_max(vt_rw_max(vt_rw_max(int'(s.tras), int'(s.trtp)), int'(s.twtp)) + int'(s.trppb),
-                     vt_rw_max(int'(s.trdaact), int'(s.twraact)));
+  function automatic int vt_rw_closeout(mdc_timing_set s, bit refpb_faw);
+    int cpb = vt_dr_wait(s) + 3 * int'(s.tppd) + vt_dr_precharge(s);
+    if (refpb_faw) cpb += vt_rw_max(int'(s.tfaw), int'(s.trrd));
+    return cpb;
   endfunction
 
   task automatic vt_rw_debt_round(int r, int wait_after, int slack, int l, inout int fixed_len, output int lead,
                                   inout int reached);
     int     postpone = int'(vt_cfg.ref0[3:0]);
     int     pullin = int'(vt_cfg.ref0[7:4]);
-    int     closeout = vt_rw_closeout(vt_ts[vt_fw_active]);
+    int     closeout = vt_rw_closeout(vt_ts[vt_fw_active], vt_cfg.ctrl[CTRL_REFPB_FAW]);
     int     n = vt_fw_count;
     int     delay = 20;
     int     room;
@@ -505,7 +504,7 @@
       vt_rw_pair_traffic(2);
     join_none
     $display("NOTE %s: traffic to banks %0d and %0d of channel 0, L %0d cycles, Cpb %0d cycles", vt_name,
-             vt_rw_busy_pair, vt_rw_busy_pair + 8, l, vt_rw_closeout(s));
+             vt_rw_busy_pair, vt_rw_busy_pair + 8, l, vt_rw_closeout(s, vt_cfg.ctrl[CTRL_REFPB_FAW]));
 
     // Acceptance point steered towards a lead that steps through the sweep
     fixed_len  = -1;

@@ -225,8 +225,8 @@
   // ==========================================================================
   // The review_t11 programming (POSTPONE 2, PULLIN 1, UPD_WIN 1, one-cycle
   // ticks) with the interval at exactly the progress row of section 12.8.
-  // tRCD is lengthened from 11 to 37 cycles, so that the row (254 cycles at
-  // the top set point) is no shorter than the deadline rows.
+  // tRCD would be lengthened where the row fell below the deadline rows, but
+  // at the top set point the row (303 cycles) lies above them (254 cycles).
   // Update windows on the two channels in turn build up the debt, and each
   // burst of windows is followed by a stretch of twice G without windows.
   // While a channel holds a read and no update window is requested or open
@@ -298,14 +298,11 @@
     vt_id_read_row_above(s, 0);
 
     // Progress row and gap of section 12.8
-    close_out = int'(((s.tras > s.twtp) ? s.tras : s.twtp) + s.trpab);
-    if (int'(s.trtp + s.trpab) > close_out) close_out = int'(s.trtp + s.trpab);
-    if (int'(s.trdaact) > close_out) close_out = int'(s.trdaact);
-    if (int'(s.twraact) > close_out) close_out = int'(s.twraact);
-    step      = int'(s.trfcab) + close_out + 8;
-    interval  = step + int'(s.trcd);
+    close_out = vt_id_close_out(s);
+    step      = vt_id_spacing(s);
+    interval  = vt_id_read_row(s);
     chain     = ((int'(vt_cfg.ref0[3:0]) + 1) * interval + (interval - step) - 1) / (interval - step);
-    vt_tp_gap = chain * step + 2 * interval;
+    vt_tp_gap = vt_id_gap(s, interval, int'(vt_cfg.ref0[3:0]));
     s.refiab  = interval;
     if (!vt_dr_ab_inside(s)) vt_fail("the progress row is outside the deadline rows of section 12.8");
     vt_bring_up();

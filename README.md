@@ -210,7 +210,7 @@ commit was not recorded.
 | `make pnr RUNS=mdc_addr_map` | 2,979 | 381.2 | 18.1 | f444d83 | pass |
 | `make pnr RUNS=mdc_port_split` | 3,881 | 354.1 | 19.7 | f444d83 | pass |
 | `make pnr RUNS=mdc_tick` | 5,119 | 36.1 | 18.9 | f444d83 | pass |
-| `make pnr RUNS=mdc_refresh` | 11,151 | 82.6 | 16.4 | ef2f724 | pass |
+| `make pnr RUNS=mdc_refresh` | 10,919 | 48.2 | 15.8 | d047d99 | pass |
 | `make pnr RUNS=mdc_port_wbuf` | 9,590 | 17.6 | -3.6 | f444d83 | miss |
 | `make pnr RUNS=mdc_phy_if` | 9,872 | 243.3 | 14.6 | 60ada62 | pass |
 | `make pnr RUNS=mdc_hazard_rd4` | 25,366 | 49.3 | 17.8 | f444d83 | pass |
@@ -224,7 +224,7 @@ commit was not recorded.
 
 The notes below go with the rows.
 
-- `mdc_refresh` took 30 min and 6.3 GB, `mdc_timing` 1 h 33 min and 7.8 GB
+- `mdc_refresh` took 23 min and 4.2 GB, `mdc_timing` 1 h 33 min and 7.8 GB
   at the peak, `mdc_fsp_seq` 14 min and 1.5 GB. The calibration manager has
   changed since its run.
 - `mdc_hazard_rd4` took 2 h 22 min and 8.6 GB at the peak and `mdc_txq_d16`
@@ -459,13 +459,23 @@ and the gate-level smoke test has not run with the port front end netlists.
   against 15 dues), and the device model stops on a debt of -9 against
   PULLIN 8. Whether the engine keeps a set point 0 interval too long after
   the swap, or the test's count of dues is wrong, has not been settled.
-- Found by reasoning, with no test: the close-out C of the progress
-  condition (Interface Specification, section 12.8) leaves out a WRA to one
-  bank while another bank is open, which holds the PREA for tWRA_ACT before
-  tRPab, and the tPPD and late-join terms that the deadline rows count. At
-  the top set point such a close-out takes 52 cycles against C of 41, so the
-  progress row S and the entry bound F of section 15.2 can be short by up
-  to 11 cycles. The deadline rows count these waits.
+- Found by a sweep of unit-refresh seeds 4 to 30 (CI runs seeds 1 to 3):
+  seeds 9 and 21 stop on the refresh checker's assertion that a forced
+  precharge in the slot is followed by the next step of its refresh. In both
+  the testbench clears CTRL.REF_EN in the cycle of that precharge, which the
+  Interface Specification allows, and the engine correctly drops the
+  refresh, so the assertion lacks a running-engine term. Seed 25 stops on
+  the testbench's demand that the per-bank spacing term of the progress rows
+  is drawn on both sides, which is left to six random draws.
+- Weaknesses of the tests found in reading them: the self-refresh entry
+  tests (`top-sr_idle_sp3`, `top-sr_idle_sp0`) take the data term D of the
+  entry bound as max(RDLY + RWIN, WDLY) + 8, six cycles above section 15.2.
+  `top-pde_after_pullin` reports its own entry bound as not applied in
+  every round (the conditions of section 15.2 do not hold at the measured
+  PDE), so the bound is checked there only by the power checker's
+  `a_pde_bound`. `top-split_join_pd` and `top-pd_urgent_display_ref` run
+  the same number of cycles on seeds 1 and 2, so their seeds may not change
+  the stimulus.
 - The refresh checker relaxes its debt limit after a window by the
   refreshes of headroom that the engine itself requested, so a switch that
   asks one refresh too few is caught by the device model's deadline check

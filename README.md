@@ -371,16 +371,16 @@ and the gate-level smoke test has not run with the port front end netlists.
   against the synthesized ones (Design Description, section 9.4). The
   netlists have 1,272 (`mdc_power`) to 75,189 cells (`mdc_port_fe` of port
   1), with 62,245 for the queue, 69,591 for the scheduler, 59,455 for the
-  register block, 19,836 for the timing engine and 10,113 for the refresh
+  register block, 19,836 for the timing engine and 9,912 for the refresh
   engine. All twelve in one Icarus run do not fit in 8 GB, so `make
   gate-reset` runs the queue, port front ends and register block apart from
   the other nine units. Both halves pass, with 36 control bits known for 64
-  cycles and 932 of 1,066 payload bits unknown (8 min 57 s in all). `make
+  cycles and 932 of 1,066 payload bits unknown (14 min 24 s in all, beside a CI run). `make
   gate-smoke` was run with `GATE_UNITS` set to three groups: eight units
   (`mdc_timing`, `mdc_refresh`, `mdc_power`, `mdc_calib`, `mdc_phy_if`,
   `mdc_hazard`, `mdc_qos_arb`, `mdc_tick`), the queue, and the register
   block with the scheduler. `smoke`, `axi_smoke` and `refresh_pb` on seed 1
-  pass in each, in 806, 1,230 and 26,805 to 26,838 cycles (15 to 22 min per
+  pass in each, in 806, 1,230 and 26,805 to 26,838 cycles (17 to 25 min per
   group with its build). The port front end netlists have passed only the
   reset check, because their Verilator build did not finish in 47 min, and a
   build with the queue, port front ends, register block and scheduler
@@ -391,8 +391,9 @@ and the gate-level smoke test has not run with the port front end netlists.
   port front end's shell repeats its netlist hookup once per parameter set,
   so a change of a unit's ports must be made in its shell as well.
 - The last `.ci/run` ran on a clean clone of this source with an empty
-  HOME and took 44 min 37 s in `make ci`. It reported 211 jobs passed and
-  none failed, the two listed known failures failed as listed, every mutant
+  HOME and took 64 min 57 s in `make ci`, against the aim of 30 min, with
+  `make gate-reset` running beside it for 14 of those minutes. It reported
+  213 jobs passed and none failed, the two listed known failures failed as listed, every mutant
   row was killed, proved equivalent or waived, and the coverage report
   passed.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
@@ -467,6 +468,10 @@ and the gate-level smoke test has not run with the port front end netlists.
   refresh, so the assertion lacks a running-engine term. Seed 25 stops on
   the testbench's demand that the per-bank spacing term of the progress rows
   is drawn on both sides, which is left to six random draws.
+- `make ci` misses its aim of 30 minutes on the 8-core machine: 44 min 37 s
+  alone on an earlier source and 64 min 57 s on this one, with part of the
+  gate-level check beside it. Most of the time is the top-level tests and
+  the mutant rows that rebuild the top-level model.
 - Weaknesses of the tests found in reading them: the self-refresh entry
   tests (`top-sr_idle_sp3`, `top-sr_idle_sp0`) take the data term D of the
   entry bound as max(RDLY + RWIN, WDLY) + 8, six cycles above section 15.2.

@@ -68,3 +68,8 @@ export HOLD_SLACK_MARGIN    = 20
 # ----------------------------------------------------------------------------
 export POST_CTS_TCL          = $(REPO)/syn/reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(REPO)/syn/signoff.tcl
+
+# Hold into the register-file macros is repaired with extra margin on
+# global-route parasitics, and the margin is taken off before routing
+# (macro_hold.tcl).
+export PRE_GLOBAL_ROUTE_TCL  = $(REPO)/syn/macro_hold.tcl

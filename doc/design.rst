@@ -1442,16 +1442,31 @@ placement.
 
 The design is far over 40,000 cells, so it is laid out unit by unit, and a
 unit instantiated inside a run's module is laid out with it. Every module of
-``rtl/mdc.f`` is in some run except the glue logic of ``mdc_chan`` and
-``mdc_top``. In the last full-size synthesis ``mdc_chan`` held about 160,000
+``rtl/mdc.f`` is in some run except the glue logic of ``mdc_port_fe``,
+``mdc_chan`` and ``mdc_top``. In the last full-size synthesis ``mdc_chan`` held about 160,000
 cells, with no parameter that reduces its depth, and ``mdc_top`` about
 700,000. A layout takes about 18 GB per 60,000 cells, so neither fits in the
 24 GB of the build machine. For the same reason the transaction queue runs at
 16 entries (``DEPTH=16``, ``IDX_W=4``) and the scheduler at 8 (``DEPTH=8``,
 ``IDX_W=3``), against 48 in the product (about 59,000 and 69,000 cells), and
 the hazard tracker at 4 waiting reads per port (``RD_DEPTH=4``) against 16.
-The register block (about 58,000 cells) and the port front end (about
-41,000 for port 0) run at full size, and each needs most of the machine.
+The register block (about 69,000 cells) runs at full size and needs most
+of the machine. The port front end (about 75,000 cells for port 0) is laid
+out through its units with port 0's parameters: the address split, the read
+command FIFO (the largest of its FIFOs), the read return path, the write
+buffer and the write response unit. As one block its clock tree put 140 ps
+of insertion spread between its 44 register-file macros at WC, the spread
+entered the hold of every input, and hold repair did not close it.
+
+Hold into the register-file macros is repaired with 30 ps more clock
+uncertainty at the macro clock pins than the SDC gives, because the clock
+wire to a macro comes out later after extraction than in the global-route
+estimate, and a write-buffer data pin repaired to the common margin missed
+hold by 3.6 ps after routing. ``syn/macro_hold.tcl`` wraps the repair after
+global routing: setup is repaired first with the SDC's figures, since setup
+repair leaves alone any path whose hold it would worsen, then hold with the
+extra, which is taken off again before routing. Sign-off times every path
+with the SDC's figures.
 
 Two flow settings depart from the common ones. ``mdc_fsp_seq`` has 1,232
 pins on about 740 cells, so its die is set by its pins, and it is laid out at

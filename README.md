@@ -65,12 +65,18 @@ SDC, one run per line of `syn/pnr_runs.txt`, because the whole block is far
 over 40,000 cells; `make pnr-report` prints the table of the runs made. The
 transaction queue is laid out at 16 entries and the scheduler at 8 (parameter
 overrides `DEPTH` and `IDX_W`), and the hazard tracker at 4 waiting reads per
-port (`RD_DEPTH`), against 48 and 16 in the product. The channel wrapper and
-the top level have no run, because they hold every other unit (about 160,000
-and 650,000 cells). Port and `rst_n` delays are referred to the register
-clocks once the clock tree is built, with the insertion spread of each
-corner, and hold is timed with 20 ps of clock uncertainty against 50 ps for
-setup (Design Description, section 9.1).
+port (`RD_DEPTH`), against 48 and 16 in the product. The port front end
+(about 75,000 cells) is laid out through its units with the parameters of
+port 0: the address split, the read command FIFO, the read return path, the
+write buffer and the write response unit, so its own glue has no run. The
+channel wrapper and the top level have no run, because they hold every other
+unit (about 160,000 and 650,000 cells). Port and `rst_n` delays are referred
+to the register clocks once the clock tree is built, with the insertion
+spread of each corner, and hold is timed with 20 ps of clock uncertainty
+against 50 ps for setup (Design Description, section 9.1). Hold into the
+register-file macros is repaired on global-route parasitics with 30 ps more
+uncertainty at their clock pins, which is taken off before routing, so
+sign-off uses the SDC's figures (`syn/macro_hold.tcl`).
 `make gate` runs the X-start reset check on `mdc_top` in Icarus and the
 top-level tests `smoke` and `refresh_pb` in Verilator, on flop models of its
 own, with twelve units replaced by netlists that `make gate-netlists`
@@ -209,17 +215,17 @@ commit was not recorded.
 | `make pnr RUNS=mdc_qos_arb` | 3,049 | 70.2 | 19.5 | earlier source | pass |
 | `make pnr RUNS=mdc_addr_map` | 2,979 | 381.2 | 18.1 | f444d83 | pass |
 | `make pnr RUNS=mdc_port_split` | 3,881 | 354.1 | 19.7 | f444d83 | pass |
+| `make pnr RUNS=mdc_port_fifo_rd` | 8,413 | 296.1 | 20.8 | f5eb50f | pass |
 | `make pnr RUNS=mdc_tick` | 5,119 | 36.1 | 18.9 | f444d83 | pass |
 | `make pnr RUNS=mdc_refresh` | 10,919 | 48.2 | 15.8 | d047d99 | pass |
-| `make pnr RUNS=mdc_port_wbuf` | 9,590 | 17.6 | -3.6 | f444d83 | miss |
+| `make pnr RUNS=mdc_port_wbuf` | 10,106 | 17.0 | 12.1 | f5eb50f | pass |
 | `make pnr RUNS=mdc_phy_if` | 9,872 | 243.3 | 14.6 | 60ada62 | pass |
 | `make pnr RUNS=mdc_hazard_rd4` | 25,366 | 49.3 | 17.8 | f444d83 | pass |
 | `make pnr RUNS=mdc_timing` | 24,928 | 16.1 | 15.3 | 82c9688 | pass |
 | `make pnr RUNS=mdc_txq_d16` | 13,651 | 188.7 | 19.0 | f444d83 | pass |
-| `make pnr RUNS=mdc_sched_d8` | 24,133 after synthesis | -3.7 after global routing | not reached | 5485426 | miss |
-| `make pnr RUNS=mdc_rd_return` | 23,702 after synthesis | +109.2 before detailed routing | not reached | f444d83 | miss |
-| `make pnr RUNS=mdc_port_fe` | about 41,000 after synthesis | | | | not run |
-| `make pnr RUNS=mdc_regs` | about 58,000 after synthesis | | | | not run |
+| `make pnr RUNS=mdc_sched_d8` | 25,803 | -17.2 | 18.6 | ebf2d08 | miss |
+| `make pnr RUNS=mdc_rd_return` | 27,656 | 138.9 | 17.3 | f5eb50f | pass |
+| `make pnr RUNS=mdc_regs` | 68,867 | -96.8 | 9.1 | ebf2d08 | miss |
 | `make pnr-place RUNS=mdc_pick_loop` (place only) | 110,024 | -458.9 after placement, before timing repair | not reached | earlier source | miss |
 
 The notes below go with the rows.
@@ -229,29 +235,36 @@ The notes below go with the rows.
   changed since its run.
 - `mdc_hazard_rd4` took 2 h 22 min and 8.6 GB at the peak and `mdc_txq_d16`
   1 h 22 min and 4.6 GB.
-- `mdc_port_wbuf` routed with no DRC violation and missed hold at BC on a
-  data pin of a register-file macro whose library hold is 50 ps. A second
-  run with 40 ps of hold margin stopped in global routing at the flow's
-  hold-repair buffer limit (1,965 buffers, three macro data pins left at
-  +22.9 ps), so the first run's figures stand, and the margin was taken out
-  again.
-- `mdc_sched_d8` misses. Two earlier runs reached global routing with a
-  setup miss on the heads' pick-order flops (`head_before`) that timing
-  repair did not close (-55.3 ps at the end of global routing). The run on
-  this source ended global routing at -3.7 ps worst setup slack and -16.1 ps
-  of total negative slack, on the heads' age flops (`head_age_h`), with
-  5.6 GB at the peak. Like the earlier runs it was stopped in detailed
-  routing to free memory for other builds, so it has no sign-off figures.
-- `mdc_rd_return` missed after two attempts. The first stopped at the flow's
-  hold-repair buffer limit under the former constraints. The second repaired
-  hold with 634 buffers, and the first pass of detailed routing ended with
-  6,305 violations. It was stopped in the second pass after 82 minutes.
+- The rows of `mdc_port_wbuf` and `mdc_rd_return` (the two units with
+  register-file macros) come from the flow with this configuration run from
+  global routing on, on the placement and clock tree of a run of the same
+  configuration: 31 min and 4.5 GB, and 1 h 22 min and 9.5 GB. Hold repair
+  put in 1,113 and 533 buffers. Without the extra macro margin the write
+  buffer missed hold at BC by 3.6 ps on a macro data pin, whose library hold
+  is 50 ps, because the clock wire to the macro came out later after
+  extraction than in the global-route estimate. `mdc_port_fifo_rd` (the read
+  command FIFO of port 0) ran the whole flow in 30 min and 3.3 GB.
+- The rows of `mdc_sched_d8` and `mdc_regs` come from a full `make pnr` of
+  commit ebf2d08, whose RTL of both units is that of this source. Both
+  routed with no DRC violation and miss setup at WC: the scheduler by
+  17.2 ps (TNS -310.4 ps, 46 min, 8.6 GB) and the register block by 96.8 ps
+  (TNS -5,917.9 ps, 1 h 35 min, 19.2 GB). Neither was run again on this
+  source.
+- The port front end as one block (port 0, 74,942 cells) routed in that
+  same run and missed hold by 85.6 ps at BC and 3.5 ps at WC (TNS
+  -20,255.1 ps), in 2 h 46 min and 22.8 GB. Its clock tree puts 140 ps of
+  insertion spread between its 44 register-file macros, and that spread
+  enters the hold of every input. Seven other clock-tree settings, each run
+  through clock-tree synthesis only (level balancing, macro cluster sizes of
+  2 and 3, cluster diameters from 1 to 30 um, a buffer every 20 or 40 um),
+  left the spread between 138 and 248 ps at WC, and a macro cluster size of
+  1 crashed the tool. The block is therefore laid out through its units.
 - `mdc_pick_loop` holds the scheduler at depth 48 with the timing engine.
   After placement 696 endpoints fail, on paths from the first stage's
   per-bank choice to the heads' pick order, not through the slot register.
   The figure after timing repair was not reached.
-- The port front end and the register block were not run. The channel
-  wrapper and the top level have no run (see Building and testing).
+- The channel wrapper and the top level have no run (see Building and
+  testing), and neither has the glue of the port front end.
 
 ### Long soak
 
@@ -290,8 +303,9 @@ The table below gives every run that finished.
 Each line below is a missed target, a failing test, a missing feature or a
 weakness that is known. The failing tests stay in `make test` and are listed
 in `dv/known_failures.txt`. This source is not a release: timing closure of
-the whole block at 600 MHz is not shown, layouts of some units are missing,
-and the gate-level smoke test has not run with the port front end netlists.
+the whole block at 600 MHz is not shown, two unit layouts miss, the glue of
+three blocks has no layout, and the gate-level smoke test has not run with
+the port front end netlists.
 
 - A port's regulated share is guaranteed per channel, not at the port
   (Interface Specification, section 10.4), and `top-qos_share` checks it
@@ -352,14 +366,12 @@ and the gate-level smoke test has not run with the port front end netlists.
   channel figure did not need, is not built, and one bank-group copy of a
   slot class bit drives up to 96 pins in the timing engine. The pick loop
   after placement is in the layout table (Layout runs above).
-- `mdc_port_wbuf` misses hold at the fast corner by 3.6 ps on a
-  register-file macro pin (Layout runs above).
-- `mdc_sched_d8` misses after three attempts: the run on this source ended
-  global routing 3.7 ps short of setup and was stopped in detailed routing
-  for memory (Layout runs above).
-- `mdc_rd_return` misses after two attempts, both stopped before detailed
-  routing finished (Layout runs above).
-- `mdc_port_fe` and `mdc_regs` have not been laid out (Layout runs above).
+- `make pnr` fails on `mdc_sched_d8` (setup -17.2 ps at WC) and `mdc_regs`
+  (setup -96.8 ps at WC), figures of a full run of the RTL of this source
+  (Layout runs above).
+- The port front end as one block misses hold by 85.6 ps at BC, from
+  140 ps of clock insertion spread between its macros, and is laid out
+  through its units, so its glue has no layout (Layout runs above).
 - The pick loop at full scheduler depth (`make pnr-place
   RUNS=mdc_pick_loop`) misses setup after placement, and its figure after
   timing repair was not reached (Layout runs above).

@@ -266,9 +266,11 @@ checker that runs in Verilator. The progress proof assumes that every command
 is legal, which no testbench arranges, so its concurrent form
 (``mdc_progress_chk``, bound to every channel of the top level) checks the
 service bound of Interface Specification, section 11.6, with the programmed
-device spacings instead. It applies the bound with maintenance on as well,
-counting the older entries of each bank and the maintenance windows it sees
-during each wait.
+device spacings instead. It applies the bound with maintenance on as well. For
+each chunk it counts as k the older chunks still queued when the chunk
+passes STARVE that are of the same bank, of either direction, or of the other
+direction on another bank, and it adds the maintenance windows it sees during
+the wait.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -716,8 +718,8 @@ that check it.
      - No ACT or column command to a bank masked by forced maintenance, and no traffic under hold or read block.
    * - 11.6
      - Service bound
-     - unit-sched (passing), xport_latency and audio_starve (passing)
-     - A starved entry under a row-hit stream issues within a bound built from STARVE and the row spacings, and the top-level tests use T.
+     - unit-sched (passing), xport_latency and audio_starve (passing), ubound_other_dir (passing), progress checker (every top-level test)
+     - A starved entry under a row-hit stream issues within a bound built from STARVE and the row spacings, and the top-level tests use T. In ubound_other_dir a write to a bank with no older entry waits behind older starved reads of two other banks for longer than STARVE + U + 64 and issues within T, with k counting those reads.
    * - 12.1, 12.6
      - Intervals, multiplier and deadlines
      - unit-refresh (passing), refresh_ab and refresh_pb (passing)
@@ -1000,6 +1002,7 @@ refpb_closeout_deadline  The same under traffic with the refresh at its deadline
 split_pullin_apart       Lone REFABs of two idle channels pulling in                  passing
 split_join_pd            Joined REFAB pair around power-down entry                    passing
 ubound_wtr               Service bound under write trains below tWTR_L                passing
+ubound_other_dir         Write held by older starved reads of other banks, bound T    passing
 urgent_head              Urgent display read to a missed row heads its bank           passing
 rd_mrr_rwin0             MR4 reads among RD commands with RWIN 0, no bursts meeting   passing
 mrw_after_pre            First MRW of a switch held by tRPpb of an earlier PRE        passing
@@ -1263,6 +1266,9 @@ revision have not yet been run.
      - Directed
    * - Starved read against a write train under tWTR_L
      - unit-sched, ubound_wtr
+     - Directed
+   * - Write held by older starved reads of other banks past STARVE + U + 64
+     - ubound_other_dir
      - Directed
    * - ACT of the other direction during a read batch
      - unit-sched

@@ -161,9 +161,9 @@ module mdc_progress_chk #(
     end
 
     // Bound of each chunk: one row cycle for itself and for every older chunk
-    // of its bank still queued when it passed STARVE, and one row cycle and
-    // the length of every maintenance window during its wait. STARVE is the
-    // largest value in force since the chunk was queued.
+    // counted in k (below), and one row cycle and the length of every
+    // maintenance window during its wait. STARVE is the largest value in
+    // force since the chunk was queued.
     for (int i = 0; i < RECS; i++) begin
       starve_of[i] = larger(rec_starve[i], starve);
       rec_bound[i] = longint'(starve_of[i]) + longint'(row_cycle) + 64 +
@@ -179,8 +179,11 @@ module mdc_progress_chk #(
     depart_exempt = (depart_index >= 0) && (disturbed || (rec_arrival[depart_index] <= last_disturbed));
   end
 
-  // Older chunks of the same bank, counted up to the cycle a chunk passes
-  // STARVE. No older chunk can arrive after it, so the last count stands.
+  // Older chunks counted in k of the service bound: those of the same bank,
+  // of either direction, and those of the other direction on the other
+  // banks, which can hold the direction against the chunk. They are counted
+  // up to the cycle the chunk passes STARVE. No older chunk can arrive after
+  // it, so the last count stands.
   int unsigned older_count[RECS];
 
   always_comb begin
@@ -188,7 +191,8 @@ module mdc_progress_chk #(
       older_count[i] = 0;
       if (rec_valid[i] && (now - rec_arrival[i] <= longint'(starve_of[i]))) begin
         for (int j = 0; j < RECS; j++) begin
-          if (j != i && rec_valid[j] && (rec_bank[j] == rec_bank[i]) && (rec_arrival[j] < rec_arrival[i]))
+          if (j != i && rec_valid[j] && (rec_arrival[j] < rec_arrival[i]) &&
+              ((rec_bank[j] == rec_bank[i]) || (rec_name[j].write != rec_name[i].write)))
             older_count[i]++;
         end
       end
@@ -265,7 +269,7 @@ module mdc_progress_chk #(
   // A chunk past its starvation limit issues within the rest of the bound
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n) !late)
-  else $error("chunk port %0d %s slot %0d bank %0d queued %0d cycles without its column command, bound %0d (STARVE %0d, %0d older on the bank, %0d windows of %0d cycles, row cycle %0d)",
+  else $error("chunk port %0d %s slot %0d bank %0d queued %0d cycles without its column command, bound %0d (STARVE %0d, k %0d older on the bank or of the other direction, %0d windows of %0d cycles, row cycle %0d)",
               rec_name[late_index].port, rec_name[late_index].write ? "write" : "read",
               rec_name[late_index].bslot, rec_bank[late_index], now - rec_arrival[late_index],
               rec_bound[late_index], starve_of[late_index], rec_older[late_index], rec_windows[late_index],

@@ -215,3 +215,146 @@
   endtask
 
   `VT_TEST("ubound_wtr", 400000, vt_test_ubound_wtr())
+
+  // ==========================================================================
+  // Older reads of other banks holding the direction against a write
+  // ==========================================================================
+  // Reads of channel 0 to banks 0 and 7, each to a row of its own, are queued
+  // together through ports 1 and 2. Once the last of them has passed STARVE,
+  // a lone write to bank 10 is queued through port 0. Until the last of the
+  // older reads has issued, the oldest starved entry of the channel is a read,
+  // which holds the read direction against the write (section 11.3), and the
+  // reads are row misses served on two banks. No entry of bank 10 is older
+  // than the write, so a wait past STARVE + U + 64 is allowed only through
+  // the term k of section 11.6, which counts the older entries of the other
+  // direction on the other banks. Each round checks that the case is built
+  // (the write waits longer than that), takes k from the column commands it
+  // sees and checks the write's age against T, and every read's age against
+  // its own T, with k the older reads of its bank. Maintenance is off, so w
+  // and W are 0. Ages run from the cycle after insertion to the command on
+  // the PHY interface, so they include the cycles between the slot and the
+  // PHY, and k counts the reads whose RD is on the PHY after the cycle the
+  // write reached STARVE. The progress checker bound into each channel checks
+  // the same chunks against the bound from its own count.
+  bit     vt_ux_on;
+  longint vt_ux_ins [bit [10:0]];
+  longint vt_ux_col [bit [10:0]];
+
+  always @(negedge clk)
+    if (vt_ux_on) begin
+      if (u_dut.g_ch[0].u_chan.ins_valid)
+        vt_ux_ins[{u_dut.g_ch[0].u_chan.ins_write, u_dut.g_ch[0].u_chan.ins_bank, u_dut.g_ch[0].u_chan.ins_col}] =
+            vt_cycle;
+      if (phy_cmd_valid[0] && mdc_dev_model::is_col(phy_cmd_op[4:0]))
+        vt_ux_col[{mdc_dev_model::is_wr(phy_cmd_op[4:0]), phy_cmd_bank[3:0], phy_cmd_col[5:0]}] = vt_cycle;
+    end
+
+  function automatic bit [10:0] vt_ux_key(bit write, int bank, int col);
+    return {write, 4'(bank), 6'(col)};
+  endfunction
+
+  task automatic vt_test_ubound_other_dir();
+    int          starves [2] = '{64, 170};
+    int          counts  [2] = '{24, 36};
+    int          u;
+    mdc_addr_map map;
+
+    vt_cfg.txq_cfg = {16'(starves[0]), 8'h20, 8'h04};
+    vt_cfg.sched0  = 32'h0305_0A0E;
+    vt_cfg.sched1  = 32'h0000_0200;
+    vt_bring_up();
+    map = get_ref().map;
+    u   = vt_ub_row_cycle();
+
+    for (int r = 0; r < 2; r++) begin
+      int         starve = starves[r];
+      int         reads  = counts[r];
+      int         wcol   = r;
+      longint     last_ins = -1;
+      longint     w_ins;
+      longint     w_col;
+      longint     w_starve_at;
+      int         age;
+      int         k = 0;
+      int         rd_after = 0;
+      int         t;
+      mdc_axi_txn w;
+      bit [10:0]  wkey = vt_ux_key(1'b1, 10, wcol);
+
+      vt_cfg.txq_cfg = {16'(starve), 8'h20, 8'h04};
+      vt_reg_wr(REG_TXQ_CFG, vt_cfg.txq_cfg);
+      vt_cycles(20);
+      vt_ux_ins.delete();
+      vt_ux_col.delete();
+      vt_ux_on = 1'b1;
+
+      // Reads: even ones to bank 0 through port 1, odd ones to bank 7 through
+      // port 2, column i / 2 and a row of their own
+      for (int i = 0; i < reads; i++) begin
+        int p = 1 + i % 2;
+        void'(get_agent(p).read(6'((i / 2) % 16),
+                                32'(map.encode(0, (i % 2 == 0) ? 4'd0 : 4'd7, 16'(1000 * (r + 1) + i), 6'(i / 2))),
+                                32 / PORT_BYTES[p] - 1));
+      end
+      for (int n = 0; n < 20000 && vt_ux_ins.size() < reads; n++) @(posedge clk);
+      if (vt_ux_ins.size() != reads) begin
+        vt_fail($sformatf("round %0d: %0d of %0d reads queued on channel 0", r, vt_ux_ins.size(), reads));
+        break;
+      end
+      foreach (vt_ux_ins[key]) if (vt_ux_ins[key] > last_ins) last_ins = vt_ux_ins[key];
+
+      // The write once every read has passed STARVE
+      while (vt_cycle < last_ins + 1 + longint'(starve) + 8) @(posedge clk);
+      w = get_agent(0).write(6'(r), 32'(map.encode(0, 4'd10, 16'(3000 + r), 6'(wcol))), 32 / PORT_BYTES[0] - 1);
+      vt_wait_txn(w, 20000);
+      vt_wait_idle(20000, "reads");
+      vt_cycles(40);
+      vt_ux_on = 1'b0;
+
+      if (!vt_ux_ins.exists(wkey) || !vt_ux_col.exists(wkey)) begin
+        vt_fail($sformatf("round %0d: the write to bank 10 was not seen queued and issued on channel 0", r));
+        continue;
+      end
+      w_ins       = vt_ux_ins[wkey];
+      w_col       = vt_ux_col[wkey];
+      w_starve_at = w_ins + 1 + longint'(starve);
+      age         = int'(w_col - w_ins - 1);
+
+      // Each read against its own bound, and the older reads of the write
+      for (int i = 0; i < reads; i++) begin
+        bit [10:0] key = vt_ux_key(1'b0, (i % 2 == 0) ? 0 : 7, i / 2);
+        longint    starve_at;
+        int        kr = 0;
+        int        tr;
+        if (!vt_ux_ins.exists(key) || !vt_ux_col.exists(key)) begin
+          vt_fail($sformatf("round %0d: read %0d was not seen queued and issued on channel 0", r, i));
+          continue;
+        end
+        starve_at = vt_ux_ins[key] + 1 + longint'(starve);
+        for (int j = 0; j < reads; j++) begin
+          bit [10:0] other = vt_ux_key(1'b0, (j % 2 == 0) ? 0 : 7, j / 2);
+          if (j % 2 == i % 2 && vt_ux_ins.exists(other) && vt_ux_col.exists(other) &&
+              vt_ux_ins[other] < vt_ux_ins[key] && vt_ux_col[other] > starve_at)
+            kr++;
+        end
+        tr = starve + (1 + kr) * u + 64;
+        if (vt_ux_col[key] - vt_ux_ins[key] - 1 > longint'(tr))
+          vt_fail($sformatf("round %0d: read %0d to bank %0d waited %0d cycles, bound T %0d (k %0d, section 11.6)", r,
+                            i, (i % 2 == 0) ? 0 : 7, vt_ux_col[key] - vt_ux_ins[key] - 1, tr, kr));
+        if (vt_ux_ins[key] < w_ins && vt_ux_col[key] > w_starve_at) k++;
+        if (vt_ux_col[key] > w_starve_at && vt_ux_col[key] < w_col) rd_after++;
+      end
+
+      t = starve + (1 + k) * u + 64;
+      $display("RESULT ubound_other_dir round %0d: STARVE %0d, U %0d, %0d reads to banks 0 and 7, write to bank 10 queued at cycle %0d, WR at cycle %0d, age %0d, %0d RD between its STARVE and its WR, k %0d, T %0d, bound without the other banks %0d",
+               r, starve, u, reads, w_ins, w_col, age, rd_after, k, t, starve + u + 64);
+      if (age <= starve + u + 64)
+        vt_fail($sformatf("round %0d: the write waited %0d cycles, within STARVE + U + 64 = %0d, case not built", r,
+                          age, starve + u + 64));
+      if (age > t)
+        vt_fail($sformatf("round %0d: the write waited %0d cycles, bound T %0d (k %0d, section 11.6)", r, age, t, k));
+    end
+    vt_finish();
+  endtask
+
+  `VT_TEST("ubound_other_dir", 200000, vt_test_ubound_other_dir())

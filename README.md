@@ -403,8 +403,8 @@ the port front end netlists.
   port front end's shell repeats its netlist hookup once per parameter set,
   so a change of a unit's ports must be made in its shell as well.
 - The last `.ci/run` ran on a clean clone of this source with an empty
-  HOME and took 39 min 36 s in `make ci`, against the aim of 30 min. It
-  reported 213 jobs passed and none failed, the two listed known failures
+  HOME and took 34 min 47 s in `make ci`, against the aim of 30 min. It
+  reported 214 jobs passed and none failed, the two listed known failures
   failed as listed, every mutant row was killed, proved equivalent or
   waived, and the coverage report passed.
 - The hazard-tracker proof is bounded (depth 11), and six of the eight
@@ -480,7 +480,7 @@ the port front end netlists.
   the testbench's demand that the per-bank spacing term of the progress rows
   is drawn on both sides, which is left to six random draws.
 - `make ci` misses its aim of 30 minutes on the 8-core machine: 44 min 37 s
-  alone on an earlier source and 39 min 36 s on this one. Most of the time
+  alone and 39 min 36 s on earlier sources, and 34 min 47 s on this one. Most of the time
   is the top-level tests and the mutant rows that rebuild the top-level
   model.
 - Weaknesses of the tests found in reading them: the self-refresh entry
